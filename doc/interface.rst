@@ -1,0 +1,858 @@
+=========================
+Glencoe-TF interface
+=========================
+
+Glencoe-TF receives one event in every 72-cycle slot on 24 stub links, finds track
+seeds in pairs of barrel layers, extends them into the other layers, fits them with
+a Kalman filter and sends the fitted tracks on a 128-bit AXI4-Stream. The first
+word of every event leaves exactly 1,024 cycles after the first stub cycle of that
+event. This document states what is seen at the ports and registers. Every rule is
+given in closed form, so a reference model can compute the outputs of an event
+from its inputs, the constants and the state carried between events.
+
+Names of records and fields are those of the shared package (``gct_pkg``).
+Integers are two's complement. ``x >>> k`` is an arithmetic shift right, which
+rounds towards minus infinity. ``sat(x, W)`` clamps ``x`` to the signed range of
+``W`` bits, and ``|x|`` is the magnitude as an unsigned number.
+
+Ports
+=====
+
+The block has one clock and one active-low reset. All ports are synchronous to
+``clk_i``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Width
+     - Direction
+     - Description
+   * - ``clk_i``
+     - 1
+     - in
+     - Block clock, 450 MHz
+   * - ``rst_ni``
+     - 1
+     - in
+     - Asynchronous reset, active low, released through a two-stage synchronizer
+   * - ``link_stub_i[l]``
+     - 64
+     - in
+     - Stub word of link ``l`` (``stub_word_t``), 24 links
+   * - ``link_stub_valid_i[l]``
+     - 1
+     - in
+     - Stub word valid
+   * - ``link_frame_i[l]``
+     - 32
+     - in
+     - Framing word of link ``l``
+   * - ``link_frame_valid_i[l]``
+     - 1
+     - in
+     - Framing word valid
+   * - ``link_frame_kind_i[l]``
+     - 1
+     - in
+     - 0 for a header, 1 for a CRC trailer
+   * - ``trk_tvalid_o``, ``trk_tready_i``
+     - 1
+     - out, in
+     - Track stream handshake
+   * - ``trk_tdata_o``
+     - 128
+     - out
+     - Header or track word
+   * - ``trk_tlast_o``
+     - 1
+     - out
+     - Last word of an event
+   * - ``ro_tvalid_o``, ``ro_tready_i``
+     - 1
+     - out, in
+     - Readout stream handshake
+   * - ``ro_tdata_o``
+     - 64
+     - out
+     - Readout record word
+   * - ``ro_tlast_o``
+     - 1
+     - out
+     - Last word of a record
+   * - ``psel_i``, ``penable_i``, ``pwrite_i``
+     - 1
+     - in
+     - APB4 control
+   * - ``paddr_i``
+     - 16
+     - in
+     - APB byte address, word aligned
+   * - ``pwdata_i``, ``prdata_o``
+     - 32
+     - in, out
+     - APB data
+   * - ``pstrb_i``
+     - 4
+     - in
+     - Ignored, every write is a full word
+   * - ``pprot_i``
+     - 3
+     - in
+     - Ignored
+   * - ``pready_o``, ``pslverr_o``
+     - 1
+     - out
+     - APB response
+   * - ``irq_o``
+     - 1
+     - out
+     - Level interrupt, the OR of the enabled interrupt status bits
+
+The top level has one parameter, ``Build``. Only the prompt build
+(``BUILD_PROMPT``) is built at present. It instantiates seed types 0 and 1 in
+every region (``NumSeedTypes = 2``).
+
+Reset
+=====
+
+The block has one clock domain and one reset. While ``rst_ni`` is low, and for
+two cycles after it rises, the block is in reset. In reset ``pready_o``,
+``trk_tvalid_o``, ``ro_tvalid_o`` and ``irq_o`` are low and the link inputs are
+ignored, so no port accepts a transfer. An APB access that starts while the
+block is in reset waits with ``pready_o`` low and completes normally once reset
+ends.
+
+Reset clears the run bit, the alignment, every counter, the output buffer, the
+readout FIFO, the arbiter state, the pending swap and the interrupt status. Both
+banks of every constant table return to their default values (the default
+constant set, ``gct_const_pkg``), and bank 0 becomes the active bank. Events in
+flight are lost without a trace.
+
+Links
+=====
+
+Stub word
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Format
+   * - 63:56
+     - ``module_id``
+     - Unsigned, carried to no output
+   * - 55:53
+     - ``layer``
+     - 0 to 5 for L1 to L6. Values 6 and 7 select no memory
+   * - 52:41
+     - ``r``
+     - Unsigned radius, LSB 0.5 mm
+   * - 40:24
+     - ``phi``
+     - Unsigned azimuth, LSB 2π/2\ :sup:`17` (one phi unit)
+   * - 23:9
+     - ``z``
+     - Signed, LSB 0.125 mm
+   * - 8:4
+     - ``bend``
+     - Signed, stored and carried to no output
+   * - 3:0
+     - ``spare``
+     - Ignored
+
+Framing and CRC
+---------------
+
+A frame on one link is a header framing word, up to 72 stub words and a trailer
+framing word. The header carries the event tag in bits 11:0. Bits 31:12 are
+ignored. The trailer carries the CRC-32 of the frame. Framing words and stub words
+have their own valid signals and may arrive in the same cycle. Idle cycles (no
+valid) may appear anywhere.
+
+The CRC uses the polynomial 0x04C11DB7, an initial value of 0xFFFFFFFF, no bit
+reflection and no final inversion. It covers the header word (32 bits) and then
+every stub word (64 bits) in arrival order, each most significant bit first. A
+stub word in the cycle of the trailer is part of the frame and of the CRC.
+
+Alignment and slots
+-------------------
+
+After reset the block waits for the run bit. While running and not aligned, it
+looks at every cycle for a majority: at least ``ALIGN_CFG.threshold`` enabled
+links presenting a header with the same tag in that cycle. The first such cycle is
+cycle 0 of slot 0 of event 0, and from then on a slot starts every 72 cycles.
+
+In cycle 0 of every slot the event tag is the tag of the lowest-numbered enabled
+link whose header tag is shared by at least ``threshold`` enabled links. If there
+is none, the slot is empty. An empty slot starts no event, produces no output and
+no readout record, and every link's words in it are discarded. The event number
+counts slots, valid or empty, from 0 at alignment and wraps at 256. After
+``ALIGN_CFG.loss`` consecutive empty slots the sticky alignment-lost status is
+set. Slot timing continues unchanged. Clearing the run bit stops new events from
+starting and clears the alignment. Events in flight complete. Setting the run bit
+again starts a new search for alignment once no event is in flight, and the event
+number restarts from 0.
+
+Link checks
+-----------
+
+Each enabled link is checked for every event. A link fails the event when any of
+the following holds. The three causes are counted separately, and a link can fail
+with several causes at once.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cause
+     - Condition
+   * - Header
+     - No header in cycle 0, or a header whose tag is not the event tag
+   * - CRC
+     - A trailer whose CRC differs from the CRC computed over the frame
+   * - Frame
+     - No trailer by cycle 71, a second header or trailer, or a stub word after the trailer
+
+A stub word in a cycle before the header cannot occur, because the header arrives
+in cycle 0. A failed link loses all its stubs of that event and sets its bit in
+the event's link error mask. The other links of the event are not affected, and
+every link starts afresh at the next cycle 0. A disabled link is ignored, is never
+failed and contributes no stubs. Every stub of a passed link is accepted. Its
+origin is its link number and its arrival cycle (0 to 71).
+
+Schedule
+========
+
+Each processing step works on one event in a window of 72 cycles. The window
+starts of an event are fixed offsets from its cycle 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Window start (cycles)
+     - Slot
+   * - Link unpacker
+     - 4
+     - 0
+   * - Stub router
+     - 88
+     - 1
+   * - Seeding engines
+     - 176
+     - 2
+   * - Projection and match
+     - 264
+     - 3
+   * - Admission
+     - 360
+     - 5
+   * - Kalman fitter (144 cycles)
+     - 448
+     - 6 and 7
+   * - Duplicate removal
+     - 632
+     - 8
+   * - Output formatter
+     - 720
+     - 10
+   * - Constants release
+     - 800
+     - 11
+   * - Emission strobe
+     - 1016
+     - 14
+
+The header word of the event is presented on the track stream 8 cycles after the
+emission strobe, which is cycle 1024. A step never waits for data, so the latency
+does not depend on any event's content. An event uses the constants bank carried
+in its descriptor from its cycle 0 until the constants release.
+
+Routing
+=======
+
+The router takes the accepted stubs of an event in (arrival cycle, link) order.
+Each stub selects its destination memories from its fields and the constants of
+the event's bank.
+
+* The home region is ``k = phi[16:14]`` and the local azimuth is
+  ``u = phi[13:0]``. The home copy is primary and is stored with ``phi = u``.
+* If ``u < edge_band``, a secondary copy goes to region ``k - 1`` (modulo 8),
+  stored with ``phi = u + 16384``.
+* If ``u >= 16384 - edge_band``, a secondary copy goes to region ``k + 1``
+  (modulo 8), stored with ``phi = u - 16384``.
+* L3 to L6 use one memory per region. L1 and L2 have a minus and a plus
+  half. The minus half is selected when ``z < z_band`` and the plus half when
+  ``z >= -z_band``, so both are selected in the band around z = 0.
+* Layers 6 and 7 select no memory. Such stubs are counted as unrouted.
+
+A copy therefore goes to one of the 64 memories (region ``k``, index from
+``mem_of_layer``), up to four copies per stub. Each copy is stored as a
+``stub_t`` with the stub's ``z``, ``r``, ``bend`` and origin.
+
+Within one memory, the copies of one arrival cycle are ranked by link number.
+A copy of rank 4 or more is refused and counted as port truncation. The others
+are written in rank order at the next free address, up to 32 per event. A copy
+that finds the memory full is refused and counted as budget truncation. In closed
+form, a memory holds the first 32 of its copies in (arrival cycle, link) order,
+leaving out every copy beyond the fourth of its arrival cycle. Every copy is
+either stored or counted once.
+
+Stub memories
+=============
+
+Each memory has four pages of 32 entries, and event ``n`` uses page ``n mod 4``.
+Address ``a`` lives in bank ``a mod 4``, row ``a div 4``. The memory keeps the
+number of valid entries of each page. There are two copies, one streamed to the
+seeding engines and one to the match engines. A stream delivers one row (four
+entries) per cycle with the page count. The seeding stream delivers rows 0 to 7
+once, starting 2 cycles after the seeding window start. The match stream delivers
+rows 0, 1, ..., 7, 0, 1, ... for 80 cycles, starting 2 cycles after the match
+window start. Entries at or beyond the count are not valid.
+
+Seeding
+=======
+
+There is one seeding engine per region and seed type. Seed type ``s`` pairs an
+inner and an outer memory of the region (layer table in ``SeedLayers``). Types 0
+and 1 pair L1 and L2 in the minus and the plus half.
+
+Pairs and the issue deadline
+----------------------------
+
+Inner stub ``i`` and outer stub ``j`` form a compatible pair when
+
+* ``|phi_j - phi_i| <= pair_dphi[s]``, and
+* ``|z_j - z_i| <= pair_dz[s]``.
+
+The compatible pairs are ordered by ``(i, j)``. Pair ``k`` with inner address
+``i_k`` has the issue cycle
+
+* ``t_0 = i_0 + 1``
+* ``t_k = max(i_k + 1, t_(k-1) + 1)``
+
+and is issued when ``t_k <= 47``. The issued pairs are therefore a prefix of the
+list. The others are counted as pair truncation.
+
+Tracklet arithmetic
+-------------------
+
+For an issued pair with inner stub ``a`` and outer stub ``b``:
+
+.. code-block:: text
+
+   dr    = b.r - a.r
+   idx   = clamp(dr - gap_base[s], 0, 31)
+   inv   = gap_recip[s][idx]                    unsigned, 18 bits
+   rinv  = sat((-((b.phi - a.phi) * inv)) >>> 10, 18)
+   tanl  = sat(((b.z - a.z) * inv) >>> 12, 18)
+   phi0  = sat((a.phi << 2) + ((rinv * a.r) >>> 12), 18)
+   z0    = sat((a.z << 3) - ((tanl * a.r) >>> 9), 18)
+
+The units are: ``rinv`` in 2\ :sup:`-12` phi units per mm, ``phi0`` in quarter
+phi units (region local), ``tanl`` in 2\ :sup:`-14`, ``z0`` in 1/64 mm. The
+default ``gap_recip[s][i]`` is ``round(2^24 / (gap_base[s] + i))``.
+
+A pair passes the cuts when ``|rinv| <= rinv_max[s]`` and ``|z0| <= z0_max[s]``.
+Passing pairs enter the engine's seed buffer in issue order at indices 0 to 15.
+Further passing pairs are counted as seed-buffer truncation. A seed holds its
+helix parameters and the addresses of its inner and outer stubs. The canonical ID
+of a seed is (region, seed type, index).
+
+Projection and match
+====================
+
+Grant sequence
+--------------
+
+Each region and seed type is a requester. Requester ``q = region * NumSeedTypes
++ s`` has ``e_q = min(n_q, match_quota[region][s], 16)`` eligible seeds, where
+``n_q`` is the number of seeds in its buffer, and needs ``p_q = ceil(e_q / 4)``
+passes. A pass carries the requester's next (up to) four eligible seeds in index
+order. Weights are counted in passes. The arbiter keeps a pointer ``ptr`` and a
+visit credit ``credit`` from event to event. Both are 0 after reset. For each
+event it issues grants as follows, stopping after 112 grants or when no requester
+needs a pass.
+
+.. code-block:: text
+
+   while granted < 112 and some p_q > 0:
+     q = ptr
+     if p_q == 0:
+       credit = 0; ptr = (q + 1) mod NumReq; continue
+     if credit == 0:
+       credit = weight[type of q]
+     grant one pass to q;  p_q -= 1;  credit -= 1;  granted += 1
+     if credit == 0 or p_q == 0:
+       credit = 0; ptr = (q + 1) mod NumReq
+
+Grant ``g`` of the event is issued in cycle ``g div 2`` of the match window to
+match engine ``g mod 16``. Every weight is at least 1, and the constants check
+keeps one round of all requesters within the window, so a requester with a
+pending pass is granted within ``NumRegions * sum(weight)`` grants, that is
+within 56 cycles. The seeds of requester ``q`` that are not granted, those above
+the quota included, are counted as match truncation.
+
+Matching one seed
+-----------------
+
+For every projection layer ``L`` of the seed type, with ``R = radius[L]``:
+
+.. code-block:: text
+
+   phi_p = sat(phi0 - ((rinv * R) >>> 12), 18)
+   z_p   = sat(z0 + ((tanl * R) >>> 9), 18)
+
+A projection into L1 or L2 uses the minus half when ``z_p < 0`` and the plus half
+otherwise. A stored stub ``x`` of that memory is in the window when
+``|(x.phi << 2) - phi_p| <= win_phi[s][L]`` and
+``|(x.z << 3) - z_p| <= win_z[s][L]``. The matched stub of the layer is the one in
+the window with the smallest ``|(x.phi << 2) - phi_p|``, ties going to the lower
+address. The seed becomes a candidate when at least ``min_layers`` projection
+layers are matched. The candidate holds its canonical ID, the seed's helix, the
+hit mask and the stored stubs of its hit layers: the seed's own inner and outer
+stubs and the matched stubs. Layers without a hit hold zero.
+
+Candidates are written into the region's candidate buffer at position
+``s * 16 + index``, so the buffer is in canonical order whatever the grant order.
+
+Admission
+=========
+
+Admission works on each region alone and reads its candidates in canonical
+order. Lane ``r`` of the fitter belongs to region ``r``. Its 12 thread slots are
+split by seed type: type ``s`` owns slots ``base_s`` to
+``base_s + fit_quota[r][s] - 1``, where ``base_s`` is the sum of the quotas of the
+lower types. For each candidate:
+
+1. The innermost stub is the stub of the lowest hit layer. If it is a secondary
+   copy, the candidate is a guest. It is dropped and counted.
+2. Otherwise, if an admitted candidate of the region has the same hit mask and
+   the same origin in every hit layer, the candidate is merged into it. It is
+   dropped and counted.
+3. Otherwise, if type ``s`` has admitted fewer than ``fit_quota[r][s]``
+   candidates, the candidate is admitted into the next slot of type ``s``.
+4. Otherwise it is counted as fit truncation of requester ``(r, s)``.
+
+Slots that receive no candidate are empty for the event.
+
+Kalman fit
+==========
+
+Every admitted candidate is fitted by one thread, which starts from the seed's
+helix and the initial covariance of its seed type and applies one update per hit
+layer, from L1 to L6. The arithmetic is given in full in the section below. The
+fit produces the fitted helix, the chi-square of each layer and their total.
+
+Fit arithmetic
+--------------
+
+*Given by the fitter's specification below.*
+
+Duplicate removal
+=================
+
+Two fitted tracks share a stub in layer ``L`` when both have a hit in ``L`` with
+the same origin. Track ``A`` is removed when some other track ``B`` of the event
+shares at least two stubs with ``A`` and has a smaller total chi-square, or an
+equal one and a smaller canonical ID. The canonical ID is compared as the number
+``{region, type, index}``. ``B`` counts whether or not it is removed itself. The
+rule is applied to every pair, so the result does not depend on any order.
+Removed tracks are counted per region of ``A``.
+
+Output
+======
+
+Ranking and caps
+----------------
+
+The surviving tracks are ranked by the key (``|rinv|``, canonical ID), ascending.
+A track is dropped by its region's cap when at least ``region_cap[r]`` tracks of
+the same region rank before it. Of the rest, a track is dropped as overflow when
+at least 64 rank before it. The remaining tracks are sent in rank order. Quality
+bits are ``{chi2 <= q_chi2_tight, chi2 <= q_chi2_loose, hits >= q_hits}``, where
+``hits`` is the number of hit layers.
+
+Words
+-----
+
+Every event with a valid slot sends a header word, followed by one word per
+track. ``trk_tlast_o`` marks the last word, which is the header when there are no
+tracks.
+
+.. list-table:: Header word
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 127:116
+     - Event tag
+   * - 115:108
+     - Event number
+   * - 107:101
+     - Track count, 0 to 64
+   * - 100:77
+     - Link error mask
+   * - 76:71
+     - Truncation flags: router port, router budget, seeding (pair or seed buffer), match, fit, output (cap or overflow)
+   * - 70:0
+     - Zero
+
+.. list-table:: Track word
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 127:110
+     - ``rinv``
+   * - 109:92
+     - ``phi0``, region local
+   * - 91:74
+     - ``tanl``
+   * - 73:56
+     - ``z0``
+   * - 55:40
+     - Total chi-square, unsigned, LSB 1/16
+   * - 39:34
+     - Hit mask, bit ``L`` for layer ``L``
+   * - 33:31
+     - Quality bits
+   * - 30:20
+     - Canonical ID (region 30:28, type 27:24, index 23:20)
+   * - 19:2
+     - ``d0``, zero in the prompt build
+   * - 1:0
+     - Zero
+
+Emission and the drop rule
+--------------------------
+
+The output buffer has eight pages, and event ``n`` uses page ``n mod 8``. The
+schedule needs six. A page is occupied from the formatter window start of its
+event until its last word is accepted. If the page of event ``n`` is still
+occupied at the formatter window start of event ``n``, event ``n`` is dropped
+whole: it sends no word and is counted as a page drop.
+
+Events leave in event order. The header of event ``n`` is presented in cycle
+1024 of the event or, if the previous event's last word has not been accepted by
+then, in the cycle after it is. Each later word of the event is presented in the
+cycle after the previous word is accepted. With ``trk_tready_i`` held high, every
+header leaves exactly 1,024 cycles after the event's cycle 0. Backpressure delays
+words but never alters, drops or reorders them.
+
+Readout
+=======
+
+After the output formatter has finished an event, the monitor writes a readout
+record of four 64-bit words into the readout FIFO (64 words). If fewer than four
+words are free, the record is dropped whole and counted. The FIFO drains to the
+readout stream, which the DAQ may stall for any time. Nothing in the readout
+path affects the track path.
+
+.. list-table:: Readout record
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+   * - 0
+     - 63:60
+     - Kind, 1 for an event record
+   * - 0
+     - 59:48
+     - Event tag
+   * - 0
+     - 47:40
+     - Event number
+   * - 0
+     - 39:16
+     - Link error mask
+   * - 0
+     - 15:8
+     - Tracks sent
+   * - 0
+     - 5:0
+     - Truncation flags, as in the header
+   * - 1
+     - 63:0
+     - Router port, router budget, pair and seed-buffer truncation, 16 bits each
+   * - 2
+     - 63:0
+     - Match truncation, guests, merges and fit truncation, 16 bits each
+   * - 3
+     - 63:0
+     - Duplicates removed, region-cap drops, overflow (16 bits each), unrouted stubs (15 bits), page drop (bit 0)
+
+Each count is the event's total, saturated at its width. ``ro_tlast_o`` marks
+word 3.
+
+Registers
+=========
+
+Every register is 32 bits. Register and table accesses complete in the first
+cycle of the access phase. Counter accesses take one wait state. An access to an unmapped address, a write to a
+read-only register and a write to a constant bank in use complete with
+``pslverr_o`` and have no effect. Reads of unmapped addresses return 0.
+
+.. list-table:: Control and status
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - 0x0000
+     - ``ID``
+     - RO
+     - 0x47435446
+     - Block identifier
+   * - 0x0004
+     - ``BUILD``
+     - RO
+     - 0x00010200
+     - Bit 0 displaced build, bits 15:8 seed types per region, bits 23:16 version
+   * - 0x0008
+     - ``CTRL``
+     - RW
+     - 0
+     - Bit 0 run
+   * - 0x000C
+     - ``SWAP``
+     - RW
+     - 0
+     - Writing 1 to bit 0 requests a swap. Reads return the pending bit
+   * - 0x0010
+     - ``STATUS``
+     - RO
+     - 0
+     - Bit 0 aligned, bit 1 active bank, bit 2 swap pending, bit 3 shadow bank writable, bits 7:4 result of the last constants check
+   * - 0x0014
+     - ``LINK_EN``
+     - RW
+     - 0x00FFFFFF
+     - Link enables
+   * - 0x0018
+     - ``ALIGN_CFG``
+     - RW
+     - 0x0000040D
+     - Bits 4:0 threshold, bits 11:8 loss (empty slots before alignment-lost)
+   * - 0x001C
+     - ``IRQ_STATUS``
+     - W1C
+     - 0
+     - Bit 0 alignment lost (sticky), bit 1 swap done, bit 2 swap refused, bit 3 readout record dropped
+   * - 0x0020
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - Enables for ``IRQ_STATUS``
+   * - 0x0024
+     - ``EVENT_COUNT``
+     - RO
+     - 0
+     - Events started, wrapping
+
+.. list-table:: Counters (read only, 16-bit saturating, zero-extended)
+   :header-rows: 1
+
+   * - Address
+     - Counter
+   * - 0x0100 + 16 l + 4 c
+     - Link ``l`` failures by cause ``c`` (0 header, 1 CRC, 2 frame)
+   * - 0x0400 + 4 m
+     - Router port truncation of memory ``m`` (``m = 8 region + index``)
+   * - 0x0500 + 4 m
+     - Router budget truncation of memory ``m``
+   * - 0x0600 + 64 r + 4 s
+     - Pair truncation of region ``r``, seed type ``s``
+   * - 0x0800 + 64 r + 4 s
+     - Seed-buffer truncation
+   * - 0x0A00 + 64 r + 4 s
+     - Match truncation
+   * - 0x0C00 + 64 r + 4 s
+     - Fit truncation
+   * - 0x0E00 + 4 r
+     - Guests dropped in region ``r``
+   * - 0x0E20 + 4 r
+     - Merged candidates
+   * - 0x0E40 + 4 r
+     - Duplicates removed
+   * - 0x0E60 + 4 r
+     - Region-cap drops
+   * - 0x0E80
+     - Output overflow
+   * - 0x0E84
+     - Output page drops
+   * - 0x0E88
+     - Readout records dropped
+   * - 0x0E8C
+     - Unrouted stubs
+   * - 0x0E90
+     - Readout records written
+   * - 0x0F00
+     - ``COUNTER_CLEAR`` (WO): writing 1 to bit 0 clears every counter
+
+A counter incremented in the cycle of a clear is cleared.
+
+Constant tables
+---------------
+
+Bank ``b`` occupies 0x4000 + 0x2000 b to 0x5FFF + 0x2000 b. Each entry is one
+word, right aligned. Unused bits read as 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Table
+     - Bits
+   * - 0x0000 + 4 L
+     - ``radius[L]``, L = 0..5
+     - 12
+   * - 0x0018
+     - ``edge_band``
+     - 13
+   * - 0x001C
+     - ``z_band``
+     - 14
+   * - 0x0020
+     - ``min_layers``
+     - 3
+   * - 0x0024
+     - ``q_chi2_tight``
+     - 16
+   * - 0x0028
+     - ``q_chi2_loose``
+     - 16
+   * - 0x002C
+     - ``q_hits``
+     - 3
+   * - 0x0040 + 4 s
+     - ``weight[s]``, s = 0..10
+     - 4
+   * - 0x0080 + 32 s + 4 f
+     - Seeding cuts of type ``s``: f = 0 ``pair_dphi``, 1 ``pair_dz``, 2 ``gap_base``, 3 ``rinv_max``, 4 ``z0_max``
+     - 16, 16, 13, 17, 17
+   * - 0x0200 + 128 s + 4 i
+     - ``gap_recip[s][i]``, i = 0..31
+     - 18
+   * - 0x0800 + 32 s + 4 L
+     - ``win_phi[s][L]``
+     - 16
+   * - 0x0A00 + 32 s + 4 L
+     - ``win_z[s][L]``
+     - 16
+   * - 0x0C00 + 64 r + 4 s
+     - ``match_quota[r][s]``
+     - 5
+   * - 0x0E00 + 64 r + 4 s
+     - ``fit_quota[r][s]``
+     - 4
+   * - 0x1000 + 4 L
+     - ``var_phi[L]``
+     - 24
+   * - 0x1020 + 4 L
+     - ``var_z[L]``
+     - 24
+   * - 0x1040 + 32 s + 4 k
+     - ``cov_init[s][k]``, k = 0..3 for rinv, phi0, tanl, z0
+     - 24
+   * - 0x1200 + 4 r
+     - ``region_cap[r]``
+     - 7
+   * - 0x1400 + 4 i
+     - ``fit_recip[i]``, i = 0..255
+     - 18
+
+Bank swap
+---------
+
+Exactly one bank is active. New events take the active bank into their
+descriptor and use it in every step until their constants release. A bank is in
+use when it is the active bank, when a swap to it is pending, or when an event in
+flight (started and not yet released) carries it. Writes to a bank in use fail with ``pslverr_o``. Reads of
+either bank always succeed.
+
+Software writes the shadow bank and writes 1 to ``SWAP``. The request completes
+in the APB access cycle ``t``. The constants check then runs on the shadow bank:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Check
+   * - 1
+     - For every region, the fit quotas of the instantiated seed types sum to at most 12
+   * - 2
+     - Every instantiated weight is at least 1, and ``NumRegions * sum(weight)`` is at most 112
+   * - 3
+     - The region caps sum to at most 64
+
+If a check fails, the swap is refused, ``STATUS`` bits 7:4 take the lowest
+failing code, the pending bit clears and ``IRQ_STATUS`` bit 2 is set. Otherwise
+the swap stays pending until the next slot start ``c`` with ``c >= t + 3``, and
+the event of that slot (or the next non-empty slot) is the first to use the new
+bank. At that slot start the banks exchange roles, the pending bit clears,
+``STATUS`` bits 7:4 become 0 and ``IRQ_STATUS`` bit 1 is set. A swap also takes
+effect while the block is not running, at the cycle ``t + 3``.
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - A swap request while one is pending
+     - Ignored. The pending swap is unchanged
+   * - A swap request completing in cycle 71 of a slot
+     - Takes effect at the slot start after the next one
+   * - A write to the shadow bank while a swap is pending
+     - Fails with ``pslverr_o``, because the pending bank counts as in use
+   * - A counter increment in the cycle of a clear
+     - The counter is cleared
+   * - ``IRQ_STATUS`` write clearing a bit that is set again in the same cycle
+     - The bit stays set
+   * - Two units reporting in the same cycle
+     - Both reports are counted
+
+Capacities
+==========
+
+.. list-table::
+   :header-rows: 1
+
+   * - Limit
+     - Value
+     - Counted as
+   * - Stubs per link per event
+     - 72
+     - Frame error beyond it
+   * - Copies per memory per arrival cycle
+     - 4
+     - Router port truncation
+   * - Copies per memory per event
+     - 32
+     - Router budget truncation
+   * - Pairs per engine per event
+     - Issue cycle 47
+     - Pair truncation
+   * - Seeds per engine per event
+     - 16
+     - Seed-buffer truncation
+   * - Match passes per event
+     - 112 (448 seeds)
+     - Match truncation per requester
+   * - Fit candidates per region
+     - 12, split by the fit quotas
+     - Fit truncation per requester
+   * - Tracks per region
+     - ``region_cap``
+     - Region-cap drops
+   * - Tracks per event
+     - 64
+     - Output overflow
