@@ -7,13 +7,25 @@ YOSYS ?= yosys
 JOBS ?= $(shell nproc)
 
 PROMPT_F := rtl/gct_prompt.f
+LINT_FLAGS := --lint-only -Wall -Irtl rtl/lint_waivers.vlt
 SIM_FLAGS := --binary --timing --assert -j $(JOBS) -Wno-lint -Wno-style -Wno-fatal \
              --x-assign unique --x-initial unique -Irtl -Idv
 RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
 UNIT_TESTS := $(sort $(notdir $(wildcard dv/unit/*)))
 
-.PHONY: lint test elab unit-tests clean
+.PHONY: ci lint elab test unit-tests mutants synth pnr clean cases
+
+ci:
+	dv/ci.sh
+
+lint:
+	$(VERILATOR) $(LINT_FLAGS) -f $(PROMPT_F) --top-module gct_top
+	$(SLANG) -Irtl -f $(PROMPT_F) --top gct_top -Wextra --error-limit=20
+
+elab:
+	@mkdir -p $(BUILD)/elab
+	$(YOSYS) -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
 
 # one unit testbench, dv/unit/NAME/files.f with top module tb_NAME
 unit-%:
@@ -26,5 +38,29 @@ unit-%:
 
 unit-tests: $(addprefix unit-,$(UNIT_TESTS))
 
+-include dv/tb/tb.mk
+
+test:
+	dv/run_tests.sh
+
+mutants:
+	dv/mutants/run.sh
+
+synth:
+	$(MAKE) -C syn synth
+
+pnr:
+	$(MAKE) -C syn pnr
+
 clean:
 	rm -rf $(BUILD)
+
+# committed directed inputs, regenerated from fixed seeds
+CASES := dv/tests/cases
+cases:
+	cd dv/gen && python3 gen_events.py ../tests/cases/smoke.stubs --events 4 --tracks 2 --seed 1
+	cd dv/gen && python3 gen_events.py ../tests/cases/tracks.stubs --events 8 --tracks 12 --seed 2
+	cd dv/gen && python3 gen_events.py ../tests/cases/pileup.stubs --events 6 --tracks 8 \
+	  --occupancy 0.3 --empty-every 3 --seed 3
+	cd dv/gen && python3 gen_events.py ../tests/cases/boundary.stubs --events 4 --tracks 1 \
+	  --edge --pt-min 10 --seed 4

@@ -1,0 +1,5 @@
+`verilator_config
+// the default constant set fills every table field, including those of seed types not built
+lint_off -rule UNUSEDPARAM -file "*/gct_const_pkg.sv"
+// the shared package declares the sizes of every build
+lint_off -rule UNUSEDPARAM -file "*/gct_pkg.sv"
