@@ -1,35 +1,90 @@
 `include "gct_assert.svh"
 
 module gct_ram_1r1w #(
-  parameter int unsigned Width = 32,
-  parameter int unsigned Depth = 32,
-  localparam int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1
+    parameter  int unsigned Width = 32,
+    parameter  int unsigned Depth = 32,
+    localparam int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1
 ) (
-  input  logic             clk_i,
-  input  logic             rst_ni,
-  input  logic             we_i,
-  input  logic [AddrW-1:0] waddr_i,
-  input  logic [Width-1:0] wdata_i,
-  input  logic             re_i,
-  input  logic [AddrW-1:0] raddr_i,
-  output logic [Width-1:0] rdata_o
+    input  logic             clk_i,
+    input  logic             rst_ni,
+    input  logic             we_i,
+    input  logic [AddrW-1:0] waddr_i,
+    input  logic [Width-1:0] wdata_i,
+    input  logic             re_i,
+    input  logic [AddrW-1:0] raddr_i,
+    output logic [Width-1:0] rdata_o
 );
+
+`ifdef GCT_ASAP7_MACROS
+  localparam bit UseMacro = Width * Depth > 4096;
+`else
+  localparam bit UseMacro = 1'b0;
+`endif
 
   // read data follows the read enable by one cycle and returns the old word on a
   // same-address write
-  logic [Width-1:0] mem_q [Depth];
-  logic [Width-1:0] rdata_q;
+  if (UseMacro) begin : g_macro
+`ifdef GCT_ASAP7_MACROS
+    localparam int unsigned MacroDepth = 64;
+    localparam int unsigned MacroWidth = 64;
+    localparam int unsigned Rows = (Depth + MacroDepth - 1) / MacroDepth;
+    localparam int unsigned Cols = (Width + MacroWidth - 1) / MacroWidth;
+    localparam int unsigned RowW = (Rows > 1) ? $clog2(Rows) : 1;
+    localparam int unsigned LowW = $clog2(MacroDepth);
 
-  always_ff @(posedge clk_i) begin
-    if (we_i) begin
-      mem_q[waddr_i] <= wdata_i;
+    logic [Rows-1:0][Cols*MacroWidth-1:0] row_data;
+    logic [RowW-1:0] read_row_q;
+    logic [Cols*MacroWidth-1:0] wdata_wide;
+
+    assign wdata_wide = {{(Cols * MacroWidth - Width) {1'b0}}, wdata_i};
+
+    for (genvar row = 0; row < Rows; row++) begin : g_row
+      logic row_we;
+      logic row_re;
+
+      assign row_we = we_i && (32'(waddr_i) / MacroDepth == row);
+      assign row_re = re_i && (32'(raddr_i) / MacroDepth == row);
+
+      for (genvar col = 0; col < Cols; col++) begin : g_col
+        fakeregfile_64x64 u_macro (
+            .rclk     (clk_i),
+            .wclk     (clk_i),
+            .ren_in   (row_re),
+            .wen_in   (row_we),
+            .raddr_in (LowW'(32'(raddr_i) % MacroDepth)),
+            .waddr_in (LowW'(32'(waddr_i) % MacroDepth)),
+            .wdata_in (wdata_wide[col*MacroWidth+:MacroWidth]),
+            .wmask_in ('1),
+            .rdata_out(row_data[row][col*MacroWidth+:MacroWidth])
+        );
+      end
     end
-    if (re_i) begin
-      rdata_q <= mem_q[raddr_i];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        read_row_q <= '0;
+      end else if (re_i) begin
+        read_row_q <= RowW'(32'(raddr_i) / MacroDepth);
+      end
     end
+
+    assign rdata_o = row_data[read_row_q][Width-1:0];
+`endif
+  end else begin : g_flops
+    logic [Width-1:0] mem_q[Depth];
+    logic [Width-1:0] rdata_q;
+
+    always_ff @(posedge clk_i) begin
+      if (we_i) begin
+        mem_q[waddr_i] <= wdata_i;
+      end
+      if (re_i) begin
+        rdata_q <= mem_q[raddr_i];
+      end
+    end
+
+    assign rdata_o = rdata_q;
   end
-
-  assign rdata_o = rdata_q;
 
   `GCT_ASSERT(write_in_range, we_i |-> 32'(waddr_i) < Depth)
   `GCT_ASSERT(read_in_range, re_i |-> 32'(raddr_i) < Depth)

@@ -1,0 +1,76 @@
+#!/usr/bin/env bash
+# applies each listed mutant to a copy of the tree and runs the test that should catch it
+set -u
+cd "$(dirname "$0")/../.."
+root=$PWD
+build=${BUILD:-build}/mutants
+table=dv/mutants/mutants.tsv
+enabled=dv/mutants/enabled_units.txt
+parallel=${PARALLEL:-4}
+mkdir -p "$build"
+
+run_one() {
+  local id=$1 unit=$2 file=$3 line=$4 old=$5 new=$6 test=$7
+  local root=$8 build=$9
+  local copy=$build/$id
+  rm -rf "$copy"
+  mkdir -p "$copy"
+  cp -r "$root/rtl" "$root/dv" "$root/Makefile" "$copy/"
+  if [ "$(sed -n "${line}p" "$copy/$file")" != "$old" ]; then
+    echo "GONE" > "$copy/status"
+    return
+  fi
+  printf '%s\n' "$new" > "$copy/new_line"
+  awk -v n="$line" 'NR == FNR { text = $0; next } FNR == n { print text; next } { print }' \
+    "$copy/new_line" "$copy/$file" > "$copy/mutated" && mv "$copy/mutated" "$copy/$file"
+  ( cd "$copy" && timeout 600 make -s "unit-$test" BUILD=build JOBS=2 > run.log 2>&1 )
+  local rc=$?
+  if [ ! -x "$copy/build/unit/$test/sim" ]; then
+    echo "NOBUILD" > "$copy/status"
+  elif [ $rc -eq 124 ]; then
+    echo "TIMEOUT" > "$copy/status"
+  elif [ $rc -ne 0 ]; then
+    echo "KILLED" > "$copy/status"
+  else
+    echo "SURVIVED" > "$copy/status"
+  fi
+}
+export -f run_one
+
+if [ ! -f "$table" ]; then
+  echo "FAIL  no mutant table"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
+
+rows=()
+while IFS=$'\t' read -r id unit kind file line old new test; do
+  [[ $id =~ ^# ]] && continue
+  [ -z "$id" ] && continue
+  grep -qx "$unit" "$enabled" 2> /dev/null || continue
+  rows+=("$id")
+  printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$unit" "$file" "$line" "$old" "$new" \
+    "$test" "$root" "$build"
+done < "$table" | xargs -0 -n 9 -P "$parallel" bash -c 'run_one "$@"' _
+
+passed=0
+failed=0
+while IFS=$'\t' read -r id unit kind file line old new test; do
+  [[ $id =~ ^# ]] && continue
+  [ -z "$id" ] && continue
+  grep -qx "$unit" "$enabled" 2> /dev/null || continue
+  status=$(cat "$build/$id/status" 2> /dev/null || echo MISSING)
+  waived=$(grep -E "^${id}[[:space:]]" dv/mutants/waived.txt 2> /dev/null | cut -f2-)
+  if [ "$status" = KILLED ]; then
+    passed=$((passed + 1))
+    echo "KILLED    $id $unit $file:$line ($test)"
+  elif [ "$status" = SURVIVED ] && [ -n "$waived" ]; then
+    passed=$((passed + 1))
+    echo "WAIVED    $id $unit $file:$line: $waived"
+  else
+    failed=$((failed + 1))
+    echo "$status  $id $unit $file:$line ($test)"
+  fi
+done < "$table"
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]

@@ -1,0 +1,16 @@
+# 450 MHz, in the platform's time unit (ps)
+set clock_period 2222
+set input_max [expr {0.30 * $clock_period}]
+set input_min 20
+set output_max [expr {0.30 * $clock_period}]
+set output_min 20
+
+create_clock -name clk -period $clock_period [get_ports clk_i]
+set_clock_uncertainty 50 [get_clocks clk]
+
+# the reset is released through the synchronizer, so only its data pins are timed
+set data_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk_i]]
+set_input_delay -clock clk -max $input_max $data_inputs
+set_input_delay -clock clk -min $input_min $data_inputs
+set_output_delay -clock clk -max $output_max [all_outputs]
+set_output_delay -clock clk -min $output_min [all_outputs]
