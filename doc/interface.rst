@@ -175,14 +175,16 @@ valid) may appear anywhere.
 The CRC uses the polynomial 0x04C11DB7, an initial value of 0xFFFFFFFF, no bit
 reflection and no final inversion. It covers the header word (32 bits) and then
 every stub word (64 bits) in arrival order, each most significant bit first. A
-stub word in the cycle of the trailer is part of the frame and of the CRC.
+stub word in the cycle of the trailer is part of the frame and of the CRC. Only
+the first trailer of a frame is compared, and words after it are not folded in.
 
 Alignment and slots
 -------------------
 
 After reset the block waits for the run bit. While running and not aligned, it
 looks at every cycle for a majority: at least ``ALIGN_CFG.threshold`` enabled
-links presenting a header with the same tag in that cycle. The first such cycle is
+links presenting a header with the same tag in that cycle. A threshold of 0
+behaves as 1. The first such cycle is
 cycle 0 of slot 0 of event 0, and from then on a slot starts every 72 cycles.
 
 In cycle 0 of every slot the event tag is the tag of the lowest-numbered enabled
@@ -191,7 +193,7 @@ is none, the slot is empty. An empty slot starts no event, produces no output an
 no readout record, and every link's words in it are discarded. The event number
 counts slots, valid or empty, from 0 at alignment and wraps at 256. After
 ``ALIGN_CFG.loss`` consecutive empty slots the sticky alignment-lost status is
-set. Slot timing continues unchanged. Clearing the run bit stops new events from
+set (at the first empty slot when ``loss`` is 0). Slot timing continues unchanged. Clearing the run bit stops new events from
 starting and clears the alignment. Events in flight complete. Setting the run bit
 again starts a new search for alignment once no event is in flight, and the event
 number restarts from 0.
@@ -213,7 +215,7 @@ with several causes at once.
    * - CRC
      - A trailer whose CRC differs from the CRC computed over the frame
    * - Frame
-     - No trailer by cycle 71, a second header or trailer, or a stub word after the trailer
+     - No trailer by cycle 71, a header after cycle 0, a second trailer, or a stub word after the trailer
 
 A stub word in a cycle before the header cannot occur, because the header arrives
 in cycle 0. A failed link loses all its stubs of that event and sets its bit in
@@ -449,7 +451,107 @@ fit produces the fitted helix, the chi-square of each layer and their total.
 Fit arithmetic
 --------------
 
-*Given by the fitter's specification below.*
+The state of a thread is the helix ``x = (rinv, phi0, tanl, z0)`` in the seed
+units, indexed 0 to 3, each entry 18 bits signed. The covariance ``P`` is
+symmetric and is held as the ten entries ``P[i][j]`` with ``i <= j``, each 24 bits
+signed. ``P[i][j]`` for ``i > j`` means ``P[j][i]``. A covariance entry counts in
+units of ``LSB_i * LSB_j / 4``, where ``LSB_i`` is the unit of state entry ``i``,
+so a stored variance is four times the variance in state LSBs squared. The
+measurement variances ``var_phi[L]`` and ``var_z[L]`` use the same convention
+with the units of ``phi0`` and ``z0``. The tables ``var_phi``, ``var_z`` and
+``cov_init`` are unsigned.
+
+A thread of seed type ``s`` starts from the seed helix with
+``P[k][k] = min(cov_init[s][k], 2^23 - 1)`` and every off-diagonal entry 0. It
+then takes the layers L1 to L6 in order. A layer without a hit leaves ``x`` and
+``P`` unchanged and has a chi-square of 0. A layer ``L`` with stored stub ``h``
+applies the update below, in which every value is an exact integer and only
+``sat`` and ``clamp`` bound a value. ``bitlen(v)`` is the number of bits of the
+positive integer ``v``, ``shl(v, k)`` is ``v * 2^k`` for ``k >= 0`` and
+``v >>> -k`` for ``k < 0``, and ``d[16:9]`` selects bits 16 to 9 of ``d``.
+
+.. code-block:: text
+
+    1  r       = h.r
+       m1      = h.phi << 2
+       m2      = h.z << 3
+
+    2  p1      = sat(phi0 - ((rinv * r) >>> 12), 18)
+       p2      = sat(z0 + ((tanl * r) >>> 9), 18)
+       e1      = sat(m1 - p1, 18)
+       e2      = sat(m2 - p2, 18)
+
+    3  for i = 0 to 3:
+         c1[i] = sat(P[i][1] - ((P[i][0] * r) >>> 12), 24)
+         c2[i] = sat(P[i][3] + ((P[i][2] * r) >>> 9), 24)
+
+    4  S11     = sat(c1[1] - ((c1[0] * r) >>> 12) + var_phi[L], 24)
+       S12     = sat(c2[1] - ((c2[0] * r) >>> 12), 24)
+       S22     = sat(c2[3] + ((c2[2] * r) >>> 9) + var_z[L], 24)
+
+    5  det     = S11 * S22 - S12 * S12
+       if det <= 0:
+         chi2_layer[L] = 4095, x and P keep their values, the update ends here
+
+    6  n       = bitlen(det)
+       d       = shl(det, 18 - n)
+       y0      = fit_recip[d[16:9]]
+       t       = (d * y0) >>> 17
+       u       = clamp(2^18 - t, 0, 2^18 - 1)
+       y1      = min((y0 * u + 2^16) >>> 17, 2^18 - 1)
+
+    7  for (a, A) in (11, S22), (12, -S12), (22, S11):
+         if A == 0:
+           g[a] = 0
+           f[a] = 0
+         else:
+           f[a] = bitlen(|A|) - 17
+           g[a] = sat((shl(A, -f[a]) * y1) >>> 17, 18)
+
+    8  comb(v1, v2, a, b, o, T, W) =
+         sat(sat(shl(v1 * g[a], f[a] - n + o), T) + sat(shl(v2 * g[b], f[b] - n + o), T), W)
+
+    9  for j = 0 to 3:
+         k1[j] = comb(c1[j], c2[j], 11, 12, 14, 20, 18)
+         k2[j] = comb(c1[j], c2[j], 12, 22, 14, 20, 18)
+
+   10  w1      = comb(e1, e2, 11, 12, 21, 26, 24)
+       w2      = comb(e1, e2, 12, 22, 21, 26, 24)
+       chi2_layer[L] = clamp((e1 * w1 + e2 * w2) >>> 14, 0, 4095)
+
+   11  for j = 0 to 3:
+         x[j]  = sat(x[j] + ((k1[j] * e1 + k2[j] * e2) >>> 13), 18)
+
+   12  for i = 0 to 3, j = i to 3:
+         P[i][j] = sat(P[i][j] - ((c1[i] * k1[j] + c2[i] * k2[j]) >>> 13), 24)
+
+Step 6 gives ``1/det`` as ``y1 * 2^-(n + 16)``. The table entry approximates the
+reciprocal of the mantissa ``d / 2^17``, and one Newton step refines it. Step 7
+normalizes each entry of ``adj(S)`` to a mantissa of 17 significant bits, so
+``g[a] * 2^(f[a] - n + 1)`` is the entry ``a`` of ``S^-1``. The gain
+``K = P H^T S^-1`` is held in ``k1`` and ``k2`` with 13 fractional bits, and the
+vector ``w = S^-1 (e1, e2)`` with 20 fractional bits. Step 12 uses the entries of
+``P`` from before the update, and every ``c1``, ``c2``, ``k1``, ``k2`` comes from
+the same update.
+
+The fitted helix is ``x`` after the last layer. The track's chi-square is
+``min(chi2_layer[0] + ... + chi2_layer[5], 65535)``.
+
+.. list-table:: Fit results
+   :header-rows: 1
+
+   * - Result
+     - Format
+   * - ``par``
+     - Fitted helix, 18 bits signed per entry, seed units
+   * - ``chi2_layer[L]``
+     - Unsigned, 12 bits, LSB 1/16, saturating
+   * - ``chi2``
+     - Unsigned, 16 bits, LSB 1/16, saturating sum of ``chi2_layer``
+
+The measurement model is the linear helix of seeding and matching, without the
+arcsine term of the exact circle. Its accuracy is therefore limited for tracks of
+low transverse momentum.
 
 Duplicate removal
 =================
@@ -518,7 +620,7 @@ tracks.
    * - 39:34
      - Hit mask, bit ``L`` for layer ``L``
    * - 33:31
-     - Quality bits
+     - Quality bits: 33 tight chi-square, 32 loose chi-square, 31 hit count
    * - 30:20
      - Canonical ID (region 30:28, type 27:24, index 23:20)
    * - 19:2
@@ -571,7 +673,7 @@ path affects the track path.
      - Link error mask
    * - 0
      - 15:8
-     - Tracks sent
+     - Tracks sent, 0 for an event dropped by the output page rule
    * - 0
      - 5:0
      - Truncation flags, as in the header

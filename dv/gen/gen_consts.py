@@ -78,9 +78,9 @@ def build():
     c["match_quota"] = [[16] * NUM_TYPES for _ in range(NUM_REGIONS)]
     c["fit_quota"] = [[(12 // PROMPT_TYPES if s < PROMPT_TYPES else 0) for s in range(NUM_TYPES)]
                       for _ in range(NUM_REGIONS)]
-    c["var_phi"] = [16 * 4 for _ in range(NUM_LAYERS)]
+    c["var_phi"] = [4 * 4**2 for _ in range(NUM_LAYERS)]
     c["var_z"] = [round(64 * 64 * (h * 2) ** 2 / 12.0 * 4) for h in Z_HALF_STRIP_MM]
-    c["cov_init"] = [[4096, 4096, 4096, 65536] for _ in range(NUM_TYPES)]
+    c["cov_init"] = [[4 * 512**2, 4 * 64**2, 4 * 512**2, 4 * 640**2] for _ in range(NUM_TYPES)]
     c["region_cap"] = [8] * NUM_REGIONS
     c["fit_recip"] = [min(2**18 - 1, round(2**25 / (256 + i))) for i in range(256)]
     return c
