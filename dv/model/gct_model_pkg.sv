@@ -1,0 +1,1096 @@
+package gct_model_pkg;
+
+  import gct_pkg::*;
+  import gct_const_pkg::*;
+
+  localparam int unsigned NumCauses = 3;
+  localparam int unsigned CauseHeader = 0;
+  localparam int unsigned CauseCrc = 1;
+  localparam int unsigned CauseFrame = 2;
+  localparam int unsigned TypeSlots = 16;
+  localparam int unsigned RegionPhiSpan = 1 << PhiLocalW;
+  localparam logic [31:0] CrcPoly = 32'h04C1_1DB7;
+  localparam logic [31:0] CrcInit = 32'hFFFF_FFFF;
+  localparam int unsigned CntMax = (1 << CntW) - 1;
+  localparam int unsigned UnroutedMax = (1 << (CntW - 1)) - 1;
+  localparam longint CovMax = (longint'(1) <<< (CovW - 1)) - 1;
+  localparam int unsigned Chi2LayerMax = (1 << Chi2LayerW) - 1;
+  localparam int unsigned Chi2Max = (1 << Chi2W) - 1;
+  localparam int Inv11 = 0;
+  localparam int Inv12 = 1;
+  localparam int Inv22 = 2;
+
+  function automatic longint sat(longint value, int unsigned width);
+    longint high;
+    longint low;
+    high = (longint'(1) <<< (width - 1)) - 1;
+    low  = -(longint'(1) <<< (width - 1));
+    if (value > high) return high;
+    if (value < low) return low;
+    return value;
+  endfunction
+
+  function automatic longint mag(longint value);
+    return value < 0 ? -value : value;
+  endfunction
+
+  function automatic int unsigned sat_count(int unsigned value, int unsigned limit);
+    return value > limit ? limit : value;
+  endfunction
+
+  function automatic longint clamp(longint value, longint low, longint high);
+    if (value < low) return low;
+    if (value > high) return high;
+    return value;
+  endfunction
+
+  function automatic int bitlen(longint value);
+    int bits;
+    bits = 0;
+    while (value > 0) begin
+      bits++;
+      value = value >> 1;
+    end
+    return bits;
+  endfunction
+
+  function automatic longint shl(longint value, int shift);
+    if (shift >= 0) return value <<< shift;
+    if (shift <= -63) return value < 0 ? -1 : 0;
+    return value >>> -shift;
+  endfunction
+
+  // a left shift past 63 bits always saturates and is decided by the sign alone
+  function automatic longint sat_shl(longint value, int shift, int unsigned width);
+    if (shift > 0 && value != 0 && bitlen(mag(value)) + shift > 62) begin
+      return value < 0 ? -(longint'(1) <<< (width - 1)) : (longint'(1) <<< (width - 1)) - 1;
+    end
+    return sat(shl(value, shift), width);
+  endfunction
+
+  class fit_state;
+    longint x[4];
+    longint p[4][4];
+    int unsigned chi2_layer[NumLayers];
+
+    function new();
+      foreach (chi2_layer[layer]) chi2_layer[layer] = 0;
+    endfunction
+  endclass
+
+  class slot_in;
+    bit          [NumLinks-1:0] enable;
+    int unsigned                threshold;
+    bit                         stub_valid [NumLinks][SlotCycles];
+    stub_word_t                 stub       [NumLinks][SlotCycles];
+    bit                         frame_valid[NumLinks][SlotCycles];
+    bit                         frame_kind [NumLinks][SlotCycles];
+    bit          [        31:0] frame      [NumLinks][SlotCycles];
+
+    // every field is cleared because 4-state fields start random under x-initial unique
+    function new();
+      enable = '0;
+      threshold = 0;
+      for (int unsigned link = 0; link < NumLinks; link++) begin
+        for (int unsigned cycle = 0; cycle < SlotCycles; cycle++) begin
+          stub_valid[link][cycle] = 1'b0;
+          stub[link][cycle] = '0;
+          frame_valid[link][cycle] = 1'b0;
+          frame_kind[link][cycle] = 1'b0;
+          frame[link][cycle] = '0;
+        end
+      end
+    endfunction
+
+    function void put_header(int unsigned link, int unsigned cycle, bit [TagW-1:0] tag);
+      frame_valid[link][cycle] = 1'b1;
+      frame_kind[link][cycle]  = FRAME_HEADER;
+      frame[link][cycle]       = 32'(tag);
+    endfunction
+
+    function void put_stub(int unsigned link, int unsigned cycle, stub_word_t word);
+      stub_valid[link][cycle] = 1'b1;
+      stub[link][cycle]       = word;
+    endfunction
+
+    function void put_trailer(int unsigned link, int unsigned cycle, bit [31:0] crc);
+      frame_valid[link][cycle] = 1'b1;
+      frame_kind[link][cycle]  = FRAME_TRAILER;
+      frame[link][cycle]       = crc;
+    endfunction
+  endclass
+
+  class slot_out;
+    bit                          valid;
+    bit           [    TagW-1:0] tag;
+    bit           [    EvtW-1:0] number;
+    bit                          bank;
+    bit           [  TrackW-1:0] words       [                 $];
+    bit           [ReadoutW-1:0] record      [ReadoutRecordWords];
+
+    int unsigned                 link_fail   [          NumLinks] [     NumCauses];
+    int unsigned                 port_trunc  [           NumMems];
+    int unsigned                 budget_trunc[           NumMems];
+    int unsigned                 pair_trunc  [        NumRegions] [     TypeSlots];
+    int unsigned                 sbuf_trunc  [        NumRegions] [     TypeSlots];
+    int unsigned                 match_trunc [        NumRegions] [     TypeSlots];
+    int unsigned                 fit_trunc   [        NumRegions] [     TypeSlots];
+    int unsigned                 guests      [        NumRegions];
+    int unsigned                 merges      [        NumRegions];
+    int unsigned                 dup_removed [        NumRegions];
+    int unsigned                 region_cap  [        NumRegions];
+    int unsigned                 overflow;
+    int unsigned                 unrouted;
+
+    stub_t                       mem         [           NumMems] [             $];
+    seed_t                       seeds       [        NumRegions] [     TypeSlots] [$];
+    cand_t                       cands       [        NumRegions] [             $];
+    fitted_t                     fitted      [        NumRegions] [ThreadsPerLane];
+
+    bit           [NumLinks-1:0] link_err;
+    trunc_flags_t                flags;
+    int unsigned                 tracks;
+    int unsigned                 grants      [                 $];
+    cand_t                       lane        [        NumRegions] [ThreadsPerLane];
+    bit                          removed     [        NumRegions] [ThreadsPerLane];
+    fitted_t                     sent        [                 $];
+
+    function new();
+      valid = 1'b0;
+      tag = '0;
+      number = '0;
+      bank = 1'b0;
+      overflow = 0;
+      unrouted = 0;
+      link_err = '0;
+      flags = '0;
+      tracks = 0;
+      foreach (record[word]) record[word] = '0;
+      foreach (link_fail[link, cause]) link_fail[link][cause] = 0;
+      for (int unsigned m = 0; m < NumMems; m++) begin
+        port_trunc[m]   = 0;
+        budget_trunc[m] = 0;
+      end
+      for (int unsigned region = 0; region < NumRegions; region++) begin
+        for (int unsigned stype = 0; stype < TypeSlots; stype++) begin
+          pair_trunc[region][stype]  = 0;
+          sbuf_trunc[region][stype]  = 0;
+          match_trunc[region][stype] = 0;
+          fit_trunc[region][stype]   = 0;
+        end
+        guests[region] = 0;
+        merges[region] = 0;
+        dup_removed[region] = 0;
+        region_cap[region] = 0;
+        for (int unsigned slot = 0; slot < ThreadsPerLane; slot++) begin
+          fitted[region][slot] = '0;
+          lane[region][slot] = '0;
+          removed[region][slot] = 1'b0;
+        end
+      end
+    endfunction
+  endclass
+
+  class gct_model;
+    const_bank_t             bank        [  2];
+    bit                      active;
+    int unsigned             num_types          = NumSeedTypes;
+
+    int unsigned             arb_ptr;
+    int unsigned             arb_credit;
+    bit           [EvtW-1:0] next_number;
+
+    // alignment-lost tracking, loss is ALIGN_CFG bits 11:8
+    int unsigned             loss               = 4;
+    int unsigned             empty_run;
+    bit                      align_lost;
+
+    protected bit [    31:0] crc_table   [256];
+
+    function new();
+      for (int unsigned value = 0; value < 256; value++) begin
+        bit [31:0] crc;
+        crc = 32'(value) << 24;
+        for (int bit_index = 0; bit_index < 8; bit_index++) begin
+          crc = crc[31] ? (crc << 1) ^ CrcPoly : crc << 1;
+        end
+        crc_table[value] = crc;
+      end
+      reset();
+    endfunction
+
+    function void reset();
+      bank[0] = DefaultConsts;
+      bank[1] = DefaultConsts;
+      active = 1'b0;
+      arb_ptr = 0;
+      arb_credit = 0;
+      next_number = '0;
+      empty_run = 0;
+      align_lost = 1'b0;
+    endfunction
+
+    function void set_const(bit b, const_bank_t value);
+      bank[b] = value;
+    endfunction
+
+    function void swap();
+      active = ~active;
+    endfunction
+
+    function void align();
+      next_number = '0;
+      empty_run   = 0;
+    endfunction
+
+    // frame crc
+
+    function bit [31:0] crc32_update(bit [31:0] crc, bit [63:0] data, int unsigned num_bytes);
+      for (int index = int'(num_bytes) - 1; index >= 0; index--) begin
+        bit [7:0] value;
+        value = data[index*8+:8];
+        crc   = (crc << 8) ^ crc_table[crc[31:24]^value];
+      end
+      return crc;
+    endfunction
+
+    function bit [31:0] crc32(bit [31:0] header, stub_word_t stubs[$]);
+      bit [31:0] crc;
+      crc = crc32_update(CrcInit, 64'(header), 4);
+      foreach (stubs[index]) crc = crc32_update(crc, stubs[index], 8);
+      return crc;
+    endfunction
+
+    // event tag vote
+
+    function bit vote(slot_in in, output bit [TagW-1:0] tag);
+      tag = '0;
+      for (int unsigned link = 0; link < NumLinks; link++) begin
+        int unsigned shared;
+        if (!has_header(in, link)) continue;
+        shared = 0;
+        for (int unsigned other = 0; other < NumLinks; other++) begin
+          if (has_header(in, other) && in.frame[other][0][TagW-1:0] == in.frame[link][0][TagW-1:0])
+            shared++;
+        end
+        if (shared >= in.threshold) begin
+          tag = in.frame[link][0][TagW-1:0];
+          return 1'b1;
+        end
+      end
+      return 1'b0;
+    endfunction
+
+    protected function bit has_header(slot_in in, int unsigned link);
+      return in.enable[link] && in.frame_valid[link][0] && in.frame_kind[link][0] == FRAME_HEADER;
+    endfunction
+
+    // link checks
+
+    function void check_link(slot_in in, int unsigned link, bit [TagW-1:0] tag,
+                             output bit [NumCauses-1:0] fail);
+      bit [31:0] crc;
+      int trailer;
+
+      fail = '0;
+      trailer = -1;
+      crc = CrcInit;
+
+      if (in.frame_valid[link][0] && in.frame_kind[link][0] == FRAME_HEADER) begin
+        crc = crc32_update(crc, 64'(in.frame[link][0]), 4);
+        if (in.frame[link][0][TagW-1:0] != tag) fail[CauseHeader] = 1'b1;
+      end else begin
+        fail[CauseHeader] = 1'b1;
+      end
+
+      for (int cycle = 0; cycle < int'(SlotCycles); cycle++) begin
+        if (in.stub_valid[link][cycle]) begin
+          if (trailer >= 0) fail[CauseFrame] = 1'b1;
+          else crc = crc32_update(crc, in.stub[link][cycle], 8);
+        end
+        if (in.frame_valid[link][cycle]) begin
+          if (in.frame_kind[link][cycle] == FRAME_HEADER) begin
+            if (cycle > 0) fail[CauseFrame] = 1'b1;
+          end else if (trailer >= 0) begin
+            fail[CauseFrame] = 1'b1;
+          end else begin
+            trailer = cycle;
+            if (in.frame[link][cycle] != crc) fail[CauseCrc] = 1'b1;
+          end
+        end
+      end
+
+      if (trailer < 0) fail[CauseFrame] = 1'b1;
+    endfunction
+
+    // stub routing
+
+    function void copies_of(stub_word_t word, origin_t origin, output int unsigned mems[$],
+                            output stub_t copies[$]);
+      int unsigned home;
+      longint local_phi;
+      longint z;
+      longint z_band;
+      int unsigned regions[$];
+      longint phis[$];
+
+      mems   = {};
+      copies = {};
+      if (word.layer >= NumLayers) return;
+
+      home = int'(word.phi[PhiW-1:PhiLocalW]);
+      local_phi = longint'(word.phi[PhiLocalW-1:0]);
+      z = longint'($signed(word.z));
+      z_band = longint'(bank[active].z_band);
+
+      regions.push_back(home);
+      phis.push_back(local_phi);
+      if (local_phi < longint'(bank[active].edge_band)) begin
+        regions.push_back((home + NumRegions - 1) % NumRegions);
+        phis.push_back(local_phi + RegionPhiSpan);
+      end
+      if (local_phi >= RegionPhiSpan - longint'(bank[active].edge_band)) begin
+        regions.push_back((home + 1) % NumRegions);
+        phis.push_back(local_phi - RegionPhiSpan);
+      end
+
+      foreach (regions[index]) begin
+        stub_t copy;
+        copy.phi = PhiStoredW'(phis[index]);
+        copy.z = word.z;
+        copy.r = word.r;
+        copy.bend = word.bend;
+        copy.origin = origin;
+        copy.primary = index == 0;
+        if (word.layer < 2) begin
+          if (z < z_band) begin
+            mems.push_back(regions[index] * MemsPerRegion + mem_of_layer(word.layer, 1'b0));
+            copies.push_back(copy);
+          end
+          if (z >= -z_band) begin
+            mems.push_back(regions[index] * MemsPerRegion + mem_of_layer(word.layer, 1'b1));
+            copies.push_back(copy);
+          end
+        end else begin
+          mems.push_back(regions[index] * MemsPerRegion + mem_of_layer(word.layer, 1'b0));
+          copies.push_back(copy);
+        end
+      end
+    endfunction
+
+    // stubs must come in (arrival cycle, link) order
+    function void route(stub_word_t words[$], origin_t origins[$], slot_out out);
+      int unsigned cycle_copies[NumMems];
+      int last_cycle[NumMems];
+
+      foreach (last_cycle[m]) last_cycle[m] = -1;
+
+      foreach (words[index]) begin
+        int unsigned mems[$];
+        stub_t copies[$];
+
+        if (words[index].layer >= NumLayers) begin
+          out.unrouted++;
+          continue;
+        end
+
+        copies_of(words[index], origins[index], mems, copies);
+        foreach (mems[copy]) begin
+          int unsigned m;
+          m = mems[copy];
+          if (last_cycle[m] != int'(origins[index].cycle)) begin
+            last_cycle[m]   = int'(origins[index].cycle);
+            cycle_copies[m] = 0;
+          end
+          if (cycle_copies[m] >= PortLimit) out.port_trunc[m]++;
+          else if (out.mem[m].size() >= MemDepth) out.budget_trunc[m]++;
+          else out.mem[m].push_back(copies[copy]);
+          cycle_copies[m]++;
+        end
+      end
+    endfunction
+
+    // seeding engines
+
+    function int unsigned seed_mem(int unsigned region, int unsigned stype, bit outer);
+      seed_layers_t layers;
+      logic [LayerW-1:0] layer;
+      layers = SeedLayers[stype];
+      layer  = outer ? layers.outer : layers.inner;
+      return region * MemsPerRegion + mem_of_layer(layer, layers.half == HalfPlus);
+    endfunction
+
+    function bit pair_ok(int unsigned stype, stub_t inner, stub_t outer);
+      longint dphi, dz, dphi_max, dz_max;
+      dphi = longint'($signed(outer.phi)) - longint'($signed(inner.phi));
+      dz = longint'($signed(outer.z)) - longint'($signed(inner.z));
+      dphi_max = longint'(bank[active].pair_dphi[stype]);
+      dz_max = longint'(bank[active].pair_dz[stype]);
+      return mag(dphi) <= dphi_max && mag(dz) <= dz_max;
+    endfunction
+
+    function helix_t tracklet(int unsigned stype, stub_t a, stub_t b);
+      helix_t par;
+      longint dr, idx, inv, rinv, tanl, phi0, z0;
+      longint a_phi, b_phi, a_z, b_z, a_r, b_r;
+
+      a_phi = longint'($signed(a.phi));
+      b_phi = longint'($signed(b.phi));
+      a_z = longint'($signed(a.z));
+      b_z = longint'($signed(b.z));
+      a_r = longint'(a.r);
+      b_r = longint'(b.r);
+
+      dr = b_r - a_r;
+      idx = dr - longint'(bank[active].gap_base[stype]);
+      if (idx < 0) idx = 0;
+      if (idx > GapEntries - 1) idx = GapEntries - 1;
+      inv = longint'(bank[active].gap_recip[stype][idx]);
+      rinv = sat((-((b_phi - a_phi) * inv)) >>> 10, ParW);
+      tanl = sat(((b_z - a_z) * inv) >>> 12, ParW);
+      phi0 = sat((a_phi <<< 2) + ((rinv * a_r) >>> 12), ParW);
+      z0 = sat((a_z <<< 3) - ((tanl * a_r) >>> 9), ParW);
+
+      par.rinv = ParW'(rinv);
+      par.tanl = ParW'(tanl);
+      par.phi0 = ParW'(phi0);
+      par.z0 = ParW'(z0);
+      return par;
+    endfunction
+
+    function bit seed_cut(int unsigned stype, helix_t par);
+      return mag(longint'($signed(par.rinv))) <= longint'(bank[active].rinv_max[stype]) &&
+          mag(longint'($signed(par.z0))) <= longint'(bank[active].z0_max[stype]);
+    endfunction
+
+    function void seed_engine(int unsigned region, int unsigned stype, slot_out out);
+      stub_t inner[$];
+      stub_t outer[$];
+      int unsigned issue;
+      int unsigned pairs;
+
+      inner = out.mem[seed_mem(region, stype, 1'b0)];
+      outer = out.mem[seed_mem(region, stype, 1'b1)];
+      pairs = 0;
+      issue = 0;
+
+      foreach (inner[i]) begin
+        foreach (outer[j]) begin
+          stub_t a, b;
+          seed_t seed;
+          a = inner[i];
+          b = outer[j];
+          if (!pair_ok(stype, a, b)) continue;
+
+          issue = (pairs == 0 || i + 1 > issue + 1) ? i + 1 : issue + 1;
+          pairs++;
+          if (issue > PairLastIssue) begin
+            out.pair_trunc[region][stype]++;
+            continue;
+          end
+
+          seed.par = tracklet(stype, a, b);
+          seed.inner_addr = AddrW'(i);
+          seed.outer_addr = AddrW'(j);
+          if (!seed_cut(stype, seed.par)) continue;
+          if (out.seeds[region][stype].size() >= SeedsPerEngine) out.sbuf_trunc[region][stype]++;
+          else out.seeds[region][stype].push_back(seed);
+        end
+      end
+    endfunction
+
+    // grant sequence, need and weight per requester
+
+    function void grant(int unsigned need[$], int unsigned weight[$], output int unsigned order[$]);
+      int unsigned left[$];
+      int unsigned pending;
+      int unsigned requesters;
+
+      order = {};
+      left = need;
+      requesters = need.size();
+      pending = 0;
+      foreach (left[q]) pending += left[q];
+
+      while (order.size() < MatchPasses && pending > 0) begin
+        int unsigned q;
+        q = arb_ptr;
+        if (left[q] == 0) begin
+          arb_credit = 0;
+          arb_ptr = (q + 1) % requesters;
+          continue;
+        end
+        if (arb_credit == 0) arb_credit = weight[q];
+        order.push_back(q);
+        left[q]--;
+        pending--;
+        arb_credit--;
+        if (arb_credit == 0 || left[q] == 0) begin
+          arb_credit = 0;
+          arb_ptr = (q + 1) % requesters;
+        end
+      end
+    endfunction
+
+    // projection and match
+
+    function void project(helix_t par, int unsigned layer, output longint phi_p,
+                          output longint z_p);
+      longint radius;
+      radius = longint'(bank[active].radius[layer]);
+      phi_p =
+          sat(longint'($signed(par.phi0)) - ((longint'($signed(par.rinv)) * radius) >>> 12), ParW);
+      z_p = sat(longint'($signed(par.z0)) + ((longint'($signed(par.tanl)) * radius) >>> 9), ParW);
+    endfunction
+
+    // index of the matched stub of one layer, -1 when the window is empty
+    function int best_stub(int unsigned stype, int unsigned layer, longint phi_p, longint z_p,
+                           stub_t stubs[$]);
+      int best;
+      longint best_dphi;
+      best = -1;
+      best_dphi = 0;
+      foreach (stubs[address]) begin
+        longint dphi, dz;
+        dphi = mag((longint'($signed(stubs[address].phi)) <<< 2) - phi_p);
+        dz   = mag((longint'($signed(stubs[address].z)) <<< 3) - z_p);
+        if (dphi > longint'(bank[active].win_phi[stype][layer])) continue;
+        if (dz > longint'(bank[active].win_z[stype][layer])) continue;
+        if (best < 0 || dphi < best_dphi) begin
+          best = address;
+          best_dphi = dphi;
+        end
+      end
+      return best;
+    endfunction
+
+    function bit match_seed(int unsigned region, int unsigned stype, int unsigned index,
+                            seed_t seed, slot_out out, output cand_t cand);
+      seed_layers_t layers;
+      int unsigned  matched;
+
+      layers = SeedLayers[stype];
+      cand = '0;
+      cand.cid.region = RegionW'(region);
+      cand.cid.stype = TypeW'(stype);
+      cand.cid.index = SeedIdxW'(index);
+      cand.par = seed.par;
+      cand.hit[layers.inner] = 1'b1;
+      cand.stub[layers.inner] = out.mem[seed_mem(region, stype, 1'b0)][seed.inner_addr];
+      cand.hit[layers.outer] = 1'b1;
+      cand.stub[layers.outer] = out.mem[seed_mem(region, stype, 1'b1)][seed.outer_addr];
+
+      matched = 0;
+      for (int unsigned layer = 0; layer < NumLayers; layer++) begin
+        longint phi_p, z_p;
+        int unsigned m;
+        int best;
+        if (!layers.proj[layer]) continue;
+        project(seed.par, layer, phi_p, z_p);
+        m = region * MemsPerRegion + mem_of_layer(LayerW'(layer), z_p >= 0);
+        best = best_stub(stype, layer, phi_p, z_p, out.mem[m]);
+        if (best < 0) continue;
+        cand.hit[layer]  = 1'b1;
+        cand.stub[layer] = out.mem[m][best];
+        matched++;
+      end
+
+      cand.valid = matched >= bank[active].min_layers;
+      return cand.valid;
+    endfunction
+
+    function void match(slot_out out);
+      int unsigned need[$];
+      int unsigned weight[$];
+      int unsigned eligible[$];
+      int unsigned granted[$];
+
+      for (int unsigned region = 0; region < NumRegions; region++) begin
+        for (int unsigned stype = 0; stype < num_types; stype++) begin
+          int unsigned count;
+          count = out.seeds[region][stype].size();
+          if (count > bank[active].match_quota[region][stype])
+            count = bank[active].match_quota[region][stype];
+          if (count > SeedsPerEngine) count = SeedsPerEngine;
+          eligible.push_back(count);
+          need.push_back((count + SeedsPerPass - 1) / SeedsPerPass);
+          weight.push_back(bank[active].weight[stype]);
+          granted.push_back(0);
+        end
+      end
+
+      grant(need, weight, out.grants);
+      foreach (out.grants[g]) begin
+        int unsigned q;
+        q = out.grants[g];
+        granted[q] += SeedsPerPass;
+        if (granted[q] > eligible[q]) granted[q] = eligible[q];
+      end
+
+      for (int unsigned region = 0; region < NumRegions; region++) begin
+        for (int unsigned stype = 0; stype < num_types; stype++) begin
+          int unsigned q;
+          q = region * num_types + stype;
+          out.match_trunc[region][stype] = out.seeds[region][stype].size() - granted[q];
+          for (int unsigned index = 0; index < granted[q]; index++) begin
+            cand_t cand;
+            if (match_seed(region, stype, index, out.seeds[region][stype][index], out, cand))
+              out.cands[region].push_back(cand);
+          end
+        end
+      end
+    endfunction
+
+    // candidate admission
+
+    function bit same_stubs(cand_t a, cand_t b);
+      if (a.hit != b.hit) return 1'b0;
+      for (int unsigned layer = 0; layer < NumLayers; layer++) begin
+        if (a.hit[layer] && a.stub[layer].origin != b.stub[layer].origin) return 1'b0;
+      end
+      return 1'b1;
+    endfunction
+
+    function void admit(int unsigned region, slot_out out);
+      int unsigned base[TypeSlots];
+      int unsigned taken[TypeSlots];
+      cand_t admitted[$];
+      cand_t cands[$];
+
+      foreach (taken[stype]) taken[stype] = 0;
+      base[0] = 0;
+      for (int unsigned stype = 1; stype < TypeSlots; stype++) begin
+        base[stype] = base[stype-1];
+        if (stype - 1 < num_types) base[stype] += bank[active].fit_quota[region][stype-1];
+      end
+
+      cands = out.cands[region];
+      foreach (cands[index]) begin
+        cand_t cand;
+        int unsigned stype;
+        int unsigned inner;
+        bit merged;
+
+        cand  = cands[index];
+        stype = cand.cid.stype;
+        inner = 0;
+        while (!cand.hit[inner]) inner++;
+
+        if (!cand.stub[inner].primary) begin
+          out.guests[region]++;
+          continue;
+        end
+
+        merged = 1'b0;
+        foreach (admitted[other]) if (same_stubs(admitted[other], cand)) merged = 1'b1;
+        if (merged) begin
+          out.merges[region]++;
+          continue;
+        end
+
+        if (taken[stype] >= bank[active].fit_quota[region][stype]) begin
+          out.fit_trunc[region][stype]++;
+          continue;
+        end
+        out.lane[region][base[stype]+taken[stype]] = cand;
+        taken[stype]++;
+        admitted.push_back(cand);
+      end
+    endfunction
+
+    // kalman fit
+
+    function fit_state fit_start(int unsigned stype, helix_t par);
+      fit_state state;
+      state = new();
+      state.x[0] = longint'($signed(par.rinv));
+      state.x[1] = longint'($signed(par.phi0));
+      state.x[2] = longint'($signed(par.tanl));
+      state.x[3] = longint'($signed(par.z0));
+      for (int i = 0; i < 4; i++) begin
+        for (int j = 0; j < 4; j++) state.p[i][j] = 0;
+        state.p[i][i] = longint'(bank[active].cov_init[stype][i]);
+        if (state.p[i][i] > CovMax) state.p[i][i] = CovMax;
+      end
+      return state;
+    endfunction
+
+    // one layer update, p is kept full and symmetric
+    function void fit_update(fit_state state, int unsigned layer, stub_t h);
+      longint r, m1, m2, p1, p2, e1, e2;
+      longint c1[4], c2[4], k1[4], k2[4];
+      longint s11, s12, s22, det, d, y0, t, u, y1, w1, w2;
+      longint g[3];
+      int f[3];
+      int n;
+      longint adj[3];
+
+      r  = longint'(h.r);
+      m1 = longint'($signed(h.phi)) <<< 2;
+      m2 = longint'($signed(h.z)) <<< 3;
+
+      p1 = sat(state.x[1] - ((state.x[0] * r) >>> 12), ParW);
+      p2 = sat(state.x[3] + ((state.x[2] * r) >>> 9), ParW);
+      e1 = sat(m1 - p1, ParW);
+      e2 = sat(m2 - p2, ParW);
+
+      for (int i = 0; i < 4; i++) begin
+        c1[i] = sat(state.p[i][1] - ((state.p[i][0] * r) >>> 12), CovW);
+        c2[i] = sat(state.p[i][3] + ((state.p[i][2] * r) >>> 9), CovW);
+      end
+
+      s11 = sat(c1[1] - ((c1[0] * r) >>> 12) + longint'(bank[active].var_phi[layer]), CovW);
+      s12 = sat(c2[1] - ((c2[0] * r) >>> 12), CovW);
+      s22 = sat(c2[3] + ((c2[2] * r) >>> 9) + longint'(bank[active].var_z[layer]), CovW);
+
+      det = s11 * s22 - s12 * s12;
+      if (det <= 0) begin
+        state.chi2_layer[layer] = Chi2LayerMax;
+        return;
+      end
+
+      n  = bitlen(det);
+      d  = shl(det, 18 - n);
+      y0 = longint'(bank[active].fit_recip[d[16:9]]);
+      t  = (d * y0) >>> 17;
+      u  = clamp((longint'(1) <<< 18) - t, 0, (longint'(1) <<< 18) - 1);
+      y1 = (y0 * u + (longint'(1) <<< 16)) >>> 17;
+      if (y1 > (longint'(1) <<< 18) - 1) y1 = (longint'(1) <<< 18) - 1;
+
+      adj[Inv11] = s22;
+      adj[Inv12] = -s12;
+      adj[Inv22] = s11;
+      for (int a = 0; a < 3; a++) begin
+        if (adj[a] == 0) begin
+          g[a] = 0;
+          f[a] = 0;
+        end else begin
+          f[a] = bitlen(mag(adj[a])) - 17;
+          g[a] = sat((shl(adj[a], -f[a]) * y1) >>> 17, ParW);
+        end
+      end
+
+      for (int j = 0; j < 4; j++) begin
+        k1[j] = comb(c1[j], c2[j], g, f, n, Inv11, Inv12, 14, 20, 18);
+        k2[j] = comb(c1[j], c2[j], g, f, n, Inv12, Inv22, 14, 20, 18);
+      end
+
+      w1 = comb(e1, e2, g, f, n, Inv11, Inv12, 21, 26, 24);
+      w2 = comb(e1, e2, g, f, n, Inv12, Inv22, 21, 26, 24);
+      state.chi2_layer[layer] = int'(clamp((e1 * w1 + e2 * w2) >>> 14, 0, Chi2LayerMax));
+
+      for (int j = 0; j < 4; j++) begin
+        state.x[j] = sat(state.x[j] + ((k1[j] * e1 + k2[j] * e2) >>> 13), ParW);
+      end
+
+      for (int i = 0; i < 4; i++) begin
+        for (int j = i; j < 4; j++) begin
+          state.p[i][j] = sat(state.p[i][j] - ((c1[i] * k1[j] + c2[i] * k2[j]) >>> 13), CovW);
+          state.p[j][i] = state.p[i][j];
+        end
+      end
+    endfunction
+
+    function longint comb(longint v1, longint v2, longint g[3], int f[3], int n, int a, int b,
+                          int offset, int unsigned term_width, int unsigned width);
+      longint first, second;
+      first  = sat_shl(v1 * g[a], f[a] - n + offset, term_width);
+      second = sat_shl(v2 * g[b], f[b] - n + offset, term_width);
+      return sat(first + second, width);
+    endfunction
+
+    function fitted_t fit(cand_t cand);
+      fitted_t track;
+      fit_state state;
+      int unsigned total;
+
+      state = fit_start(cand.cid.stype, cand.par);
+      for (int unsigned layer = 0; layer < NumLayers; layer++) begin
+        if (cand.hit[layer]) fit_update(state, layer, cand.stub[layer]);
+      end
+
+      track = '0;
+      track.valid = cand.valid;
+      track.cid = cand.cid;
+      track.par.rinv = ParW'(state.x[0]);
+      track.par.phi0 = ParW'(state.x[1]);
+      track.par.tanl = ParW'(state.x[2]);
+      track.par.z0 = ParW'(state.x[3]);
+      track.hit = cand.hit;
+      total = 0;
+      for (int unsigned layer = 0; layer < NumLayers; layer++) begin
+        track.chi2_layer[layer] = Chi2LayerW'(state.chi2_layer[layer]);
+        total += state.chi2_layer[layer];
+        if (cand.hit[layer]) track.origin[layer] = cand.stub[layer].origin;
+      end
+      track.chi2 = Chi2W'(sat_count(total, Chi2Max));
+      return track;
+    endfunction
+
+    // duplicate removal
+
+    function int unsigned shared_stubs(fitted_t a, fitted_t b);
+      int unsigned count;
+      count = 0;
+      for (int unsigned layer = 0; layer < NumLayers; layer++) begin
+        if (a.hit[layer] && b.hit[layer] && a.origin[layer] == b.origin[layer]) count++;
+      end
+      return count;
+    endfunction
+
+    function bit beats(fitted_t b, fitted_t a);
+      if (b.chi2 != a.chi2) return b.chi2 < a.chi2;
+      return b.cid < a.cid;
+    endfunction
+
+    function void remove_duplicates(slot_out out);
+      for (int unsigned region = 0; region < NumRegions; region++) begin
+        for (int unsigned slot = 0; slot < ThreadsPerLane; slot++) begin
+          fitted_t a;
+          a = out.fitted[region][slot];
+          out.removed[region][slot] = 1'b0;
+          if (!a.valid) continue;
+          for (int unsigned other_region = 0; other_region < NumRegions; other_region++) begin
+            for (int unsigned other_slot = 0; other_slot < ThreadsPerLane; other_slot++) begin
+              fitted_t b;
+              b = out.fitted[other_region][other_slot];
+              if (!b.valid || (other_region == region && other_slot == slot)) continue;
+              if (shared_stubs(a, b) >= 2 && beats(b, a)) out.removed[region][slot] = 1'b1;
+            end
+          end
+          if (out.removed[region][slot]) out.dup_removed[region]++;
+        end
+      end
+    endfunction
+
+    // ranking, caps and words
+
+    function longint rank_key(fitted_t track);
+      return (mag(longint'($signed(track.par.rinv))) <<< CidW) | longint'(track.cid);
+    endfunction
+
+    function bit [QualW-1:0] quality(fitted_t track);
+      bit [QualW-1:0] bits;
+      bits[2] = track.chi2 <= bank[active].q_chi2_tight;
+      bits[1] = track.chi2 <= bank[active].q_chi2_loose;
+      bits[0] = $countones(track.hit) >= bank[active].q_hits;
+      return bits;
+    endfunction
+
+    function void rank(slot_out out);
+      fitted_t survivors[$];
+      longint keys[$];
+      bit capped[$];
+      fitted_t kept[$];
+      longint kept_keys[$];
+
+      for (int unsigned region = 0; region < NumRegions; region++) begin
+        for (int unsigned slot = 0; slot < ThreadsPerLane; slot++) begin
+          if (out.fitted[region][slot].valid && !out.removed[region][slot]) begin
+            survivors.push_back(out.fitted[region][slot]);
+            keys.push_back(rank_key(out.fitted[region][slot]));
+          end
+        end
+      end
+
+      foreach (survivors[index]) begin
+        int unsigned region;
+        int unsigned ahead;
+        region = survivors[index].cid.region;
+        ahead  = 0;
+        foreach (survivors[other]) begin
+          if (survivors[other].cid.region == region && keys[other] < keys[index]) ahead++;
+        end
+        capped.push_back(ahead >= bank[active].region_cap[region]);
+        if (capped[index]) out.region_cap[region]++;
+      end
+
+      foreach (survivors[index]) begin
+        int unsigned ahead;
+        if (capped[index]) continue;
+        ahead = 0;
+        foreach (survivors[other]) if (!capped[other] && keys[other] < keys[index]) ahead++;
+        if (ahead >= MaxTracks) begin
+          out.overflow++;
+        end else begin
+          kept.push_back(survivors[index]);
+          kept_keys.push_back(keys[index]);
+        end
+      end
+
+      out.sent = {};
+      for (int unsigned position = 0; position < kept.size(); position++) begin
+        foreach (kept[index]) begin
+          int unsigned ahead;
+          ahead = 0;
+          foreach (kept_keys[other]) if (kept_keys[other] < kept_keys[index]) ahead++;
+          if (ahead == position) out.sent.push_back(kept[index]);
+        end
+      end
+      out.tracks = out.sent.size();
+    endfunction
+
+    function bit [TrackW-1:0] track_word(fitted_t track);
+      track_word_t word;
+      word = '0;
+      word.rinv = track.par.rinv;
+      word.phi0 = track.par.phi0;
+      word.tanl = track.par.tanl;
+      word.z0 = track.par.z0;
+      word.chi2 = track.chi2;
+      word.hit = track.hit;
+      word.quality = quality(track);
+      word.cid = track.cid;
+      return word;
+    endfunction
+
+    function bit [TrackW-1:0] header_word(slot_out out);
+      header_word_t word;
+      word = '0;
+      word.tag = out.tag;
+      word.number = out.number;
+      word.count = 7'(out.tracks);
+      word.link_err = out.link_err;
+      word.flags = out.flags;
+      return word;
+    endfunction
+
+    function void summarize(slot_out out);
+      int unsigned port, budget, pair, sbuf, match_total, guest, merge, fit_total;
+      int unsigned dup, cap;
+      readout_head_t   head;
+      readout_counts_t counts;
+
+      port = 0;
+      budget = 0;
+      pair = 0;
+      sbuf = 0;
+      match_total = 0;
+      guest = 0;
+      merge = 0;
+      fit_total = 0;
+      dup = 0;
+      cap = 0;
+      for (int unsigned m = 0; m < NumMems; m++) begin
+        port += out.port_trunc[m];
+        budget += out.budget_trunc[m];
+      end
+      for (int unsigned region = 0; region < NumRegions; region++) begin
+        for (int unsigned stype = 0; stype < TypeSlots; stype++) begin
+          pair += out.pair_trunc[region][stype];
+          sbuf += out.sbuf_trunc[region][stype];
+          match_total += out.match_trunc[region][stype];
+          fit_total += out.fit_trunc[region][stype];
+        end
+        guest += out.guests[region];
+        merge += out.merges[region];
+        dup += out.dup_removed[region];
+        cap += out.region_cap[region];
+      end
+
+      out.flags.router_port = port > 0;
+      out.flags.router_budget = budget > 0;
+      out.flags.seeding = pair + sbuf > 0;
+      out.flags.match = match_total > 0;
+      out.flags.fit = fit_total > 0;
+      out.flags.output_cap = cap + out.overflow > 0;
+
+      head = '0;
+      head.kind = ReadoutKindEvent;
+      head.tag = out.tag;
+      head.number = out.number;
+      head.link_err = out.link_err;
+      head.count = 8'(out.tracks);
+      head.flags = out.flags;
+
+      counts.router_port = CntW'(sat_count(port, CntMax));
+      counts.router_budget = CntW'(sat_count(budget, CntMax));
+      counts.pair = CntW'(sat_count(pair, CntMax));
+      counts.seed_buffer = CntW'(sat_count(sbuf, CntMax));
+      counts.match = CntW'(sat_count(match_total, CntMax));
+      counts.guest = CntW'(sat_count(guest, CntMax));
+      counts.merge = CntW'(sat_count(merge, CntMax));
+      counts.fit = CntW'(sat_count(fit_total, CntMax));
+      counts.dup_removed = CntW'(sat_count(dup, CntMax));
+      counts.region_cap = CntW'(sat_count(cap, CntMax));
+      counts.overflow = CntW'(sat_count(out.overflow, CntMax));
+      counts.unrouted = (CntW - 1)'(sat_count(out.unrouted, UnroutedMax));
+      counts.page_drop = 1'b0;
+
+      out.record[0] = head;
+      out.record[1] = counts[3*ReadoutW-1-:ReadoutW];
+      out.record[2] = counts[2*ReadoutW-1-:ReadoutW];
+      out.record[3] = counts[ReadoutW-1:0];
+
+      out.words = {};
+      out.words.push_back(header_word(out));
+      foreach (out.sent[index]) out.words.push_back(track_word(out.sent[index]));
+    endfunction
+
+    // one slot
+
+    function slot_out run_slot(slot_in in);
+      slot_out out;
+      bit [TagW-1:0] tag;
+      stub_word_t words[$];
+      origin_t origins[$];
+
+      out = new();
+      out.number = next_number;
+      out.bank = active;
+      next_number++;
+
+      if (!vote(in, tag)) begin
+        empty_run++;
+        if (empty_run >= loss) align_lost = 1'b1;
+        return out;
+      end
+      empty_run = 0;
+      out.valid = 1'b1;
+      out.tag   = tag;
+
+      for (int unsigned link = 0; link < NumLinks; link++) begin
+        bit [NumCauses-1:0] fail;
+        if (!in.enable[link]) continue;
+        check_link(in, link, tag, fail);
+        for (int unsigned cause = 0; cause < NumCauses; cause++) begin
+          out.link_fail[link][cause] = fail[cause];
+        end
+        out.link_err[link] = |fail;
+      end
+
+      for (int unsigned cycle = 0; cycle < SlotCycles; cycle++) begin
+        for (int unsigned link = 0; link < NumLinks; link++) begin
+          origin_t origin;
+          if (!in.enable[link] || out.link_err[link] || !in.stub_valid[link][cycle]) continue;
+          origin.link  = LinkW'(link);
+          origin.cycle = CycleW'(cycle);
+          words.push_back(in.stub[link][cycle]);
+          origins.push_back(origin);
+        end
+      end
+
+      route(words, origins, out);
+
+      for (int unsigned region = 0; region < NumRegions; region++) begin
+        for (int unsigned stype = 0; stype < num_types; stype++) seed_engine(region, stype, out);
+      end
+
+      match(out);
+
+      for (int unsigned region = 0; region < NumRegions; region++) begin
+        admit(region, out);
+        for (int unsigned slot = 0; slot < ThreadsPerLane; slot++) begin
+          if (out.lane[region][slot].valid) out.fitted[region][slot] = fit(out.lane[region][slot]);
+        end
+      end
+
+      remove_duplicates(out);
+      rank(out);
+      summarize(out);
+      return out;
+    endfunction
+
+  endclass
+
+endpackage
