@@ -1,0 +1,16 @@
+rtl/gct_pkg.sv
+rtl/gct_const_pkg.sv
+rtl/gct_kf_pkg.sv
+rtl/gct_ram_1r1w.sv
+rtl/gct_kf_delay.sv
+rtl/gct_kf_predict.sv
+rtl/gct_kf_recip.sv
+rtl/gct_kf_gain.sv
+rtl/gct_kf_commit.sv
+rtl/gct_kf_update.sv
+rtl/gct_kf_lane.sv
+rtl/gct_kf.sv
+dv/unit/kf/tb_kf_model_pkg.sv
+dv/unit/kf/tb_kf_stim_pkg.sv
+dv/unit/kf/tb_kf_pulse.sv
+dv/unit/kf_n2/tb_kf_n2.sv

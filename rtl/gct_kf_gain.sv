@@ -1,0 +1,168 @@
+`include "gct_assert.svh"
+
+module gct_kf_gain
+  import gct_pkg::*;
+  import gct_kf_pkg::*;
+(
+    input  logic                                clk_i,
+    input  logic        [  LenW-1:0]            n_i,
+    input  logic        [ MantW-1:0]            y1_i,
+    input  logic        [NumAdj-1:0][MantW-1:0] am_i,
+    input  logic        [NumAdj-1:0][ ExpW-1:0] f_i,
+    input  kf_col_t                             c1_i,
+    input  kf_col_t                             c2_i,
+    input  logic signed [  ResW-1:0]            e1_i,
+    input  logic signed [  ResW-1:0]            e2_i,
+    output logic        [NumPar-1:0][GainW-1:0] k1_o,
+    output logic        [NumPar-1:0][GainW-1:0] k2_o,
+    output logic signed [ WvecW-1:0]            w1_o,
+    output logic signed [ WvecW-1:0]            w2_o,
+    output kf_col_t                             c1_o,
+    output kf_col_t                             c2_o,
+    output logic signed [  ResW-1:0]            e1_o,
+    output logic signed [  ResW-1:0]            e2_o
+);
+
+  localparam int unsigned GProdW = 2 * MantW + 1;
+  localparam int unsigned KProdW = CovW + MantW;
+  localparam int unsigned WProdW = ResW + MantW;
+  localparam logic signed [ExpW-1:0] GainOffsetExp = ExpW'(GainOffset);
+  localparam logic signed [ExpW-1:0] WvecOffsetExp = ExpW'(WvecOffset);
+
+  // the four products of one gain row: c1*g11, c2*g12, c1*g12, c2*g22
+  localparam int unsigned NumTerms = 4;
+
+  // c and e ride along to the commit stages
+  kf_col_t c1_16_q, c1_17_q, c2_16_q, c2_17_q;
+  logic signed [ResW-1:0] e1_16_q, e1_17_q, e2_16_q, e2_17_q;
+
+  always_ff @(posedge clk_i) begin
+    c1_16_q <= c1_i;
+    c2_16_q <= c2_i;
+    e1_16_q <= e1_i;
+    e2_16_q <= e2_i;
+    c1_17_q <= c1_16_q;
+    c2_17_q <= c2_16_q;
+    e1_17_q <= e1_16_q;
+    e2_17_q <= e2_16_q;
+  end
+
+  gct_kf_delay #(
+      .Width(2 * NumPar * CovW + 2 * ResW),
+      .Depth(GainStages - 2)
+  ) u_pass (
+      .clk_i (clk_i),
+      .data_i({c1_17_q, c2_17_q, e1_17_q, e2_17_q}),
+      .data_o({c1_o, c2_o, e1_o, e2_o})
+  );
+
+  // entries of S^-1 and their shifts
+  logic signed [GProdW-1:0] gp_d[NumAdj], gp_q[NumAdj];
+  logic signed [ExpW-1:0] shift_k_d[NumAdj], shift_k16_q[NumAdj], shift_k17_q[NumAdj];
+  logic signed [ExpW-1:0] shift_w_d[NumAdj], shift_w16_q[NumAdj], shift_w17_q[NumAdj];
+  logic signed [ExpW-1:0] n_signed;
+
+  always_comb begin
+    n_signed = ExpW'($signed({1'b0, n_i}));
+    for (int unsigned a = 0; a < NumAdj; a++) begin
+      gp_d[a] = GProdW'($signed(am_i[a])) * GProdW'($signed({1'b0, y1_i}));
+      shift_k_d[a] = $signed(f_i[a]) - n_signed + GainOffsetExp;
+      shift_w_d[a] = $signed(f_i[a]) - n_signed + WvecOffsetExp;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    gp_q <= gp_d;
+    shift_k16_q <= shift_k_d;
+    shift_w16_q <= shift_w_d;
+  end
+
+  logic signed [MantW-1:0] g_d[NumAdj], g_q[NumAdj];
+
+  always_comb begin
+    for (int unsigned a = 0; a < NumAdj; a++) begin
+      g_d[a] = MantW'(sat_wide((wide_t'(gp_q[a]) >>> MantFrac), MantW));
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    g_q <= g_d;
+    shift_k17_q <= shift_k16_q;
+    shift_w17_q <= shift_w16_q;
+  end
+
+  // products with the columns and the residual
+  logic signed [KProdW-1:0] pk_d[NumTerms][NumPar], pk_q[NumTerms][NumPar];
+  logic signed [WProdW-1:0] pw_d[NumTerms], pw_q[NumTerms];
+  logic signed [ExpW-1:0] shift_k18_q[NumAdj], shift_w18_q[NumAdj];
+
+  always_comb begin
+    for (int unsigned j = 0; j < NumPar; j++) begin
+      pk_d[0][j] = KProdW'($signed(c1_17_q[j])) * KProdW'(g_q[Adj11]);
+      pk_d[1][j] = KProdW'($signed(c2_17_q[j])) * KProdW'(g_q[Adj12]);
+      pk_d[2][j] = KProdW'($signed(c1_17_q[j])) * KProdW'(g_q[Adj12]);
+      pk_d[3][j] = KProdW'($signed(c2_17_q[j])) * KProdW'(g_q[Adj22]);
+    end
+    pw_d[0] = WProdW'(e1_17_q) * WProdW'(g_q[Adj11]);
+    pw_d[1] = WProdW'(e2_17_q) * WProdW'(g_q[Adj12]);
+    pw_d[2] = WProdW'(e1_17_q) * WProdW'(g_q[Adj12]);
+    pw_d[3] = WProdW'(e2_17_q) * WProdW'(g_q[Adj22]);
+  end
+
+  always_ff @(posedge clk_i) begin
+    pk_q <= pk_d;
+    pw_q <= pw_d;
+    shift_k18_q <= shift_k17_q;
+    shift_w18_q <= shift_w17_q;
+  end
+
+  // scale every term to its fixed point
+  localparam int unsigned TermAdj[NumTerms] = '{Adj11, Adj12, Adj12, Adj22};
+
+  logic signed [GainTermW-1:0] tk_d[NumTerms][NumPar], tk_q[NumTerms][NumPar];
+  logic signed [WvecTermW-1:0] tw_d[NumTerms], tw_q[NumTerms];
+
+  always_comb begin
+    for (int unsigned m = 0; m < NumTerms; m++) begin
+      for (int unsigned j = 0; j < NumPar; j++) begin
+        tk_d[m][j] = GainTermW
+            '(sat_wide(shift_wide(wide_t'(pk_q[m][j]), shift_k18_q[TermAdj[m]]), GainTermW));
+      end
+      tw_d[m] =
+          WvecTermW'(sat_wide(shift_wide(wide_t'(pw_q[m]), shift_w18_q[TermAdj[m]]), WvecTermW));
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    tk_q <= tk_d;
+    tw_q <= tw_d;
+  end
+
+  // gain rows and w
+  logic [NumPar-1:0][GainW-1:0] k1_d, k1_q, k2_d, k2_q;
+  logic signed [WvecW-1:0] w1_d, w1_q, w2_d, w2_q;
+
+  always_comb begin
+    for (int unsigned j = 0; j < NumPar; j++) begin
+      k1_d[j] = GainW'(sat_wide(wide_t'(tk_q[0][j]) + wide_t'(tk_q[1][j]), GainW));
+      k2_d[j] = GainW'(sat_wide(wide_t'(tk_q[2][j]) + wide_t'(tk_q[3][j]), GainW));
+    end
+    w1_d = WvecW'(sat_wide(wide_t'(tw_q[0]) + wide_t'(tw_q[1]), WvecW));
+    w2_d = WvecW'(sat_wide(wide_t'(tw_q[2]) + wide_t'(tw_q[3]), WvecW));
+  end
+
+  always_ff @(posedge clk_i) begin
+    k1_q <= k1_d;
+    k2_q <= k2_d;
+    w1_q <= w1_d;
+    w2_q <= w2_d;
+  end
+
+  assign k1_o = k1_q;
+  assign k2_o = k2_q;
+  assign w1_o = w1_q;
+  assign w2_o = w2_q;
+
+  `GCT_ASSERT_INIT(gain_latency, GainStages == 5)
+
+endmodule
