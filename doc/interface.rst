@@ -635,7 +635,9 @@ The output buffer has eight pages, and event ``n`` uses page ``n mod 8``. The
 schedule needs six. A page is occupied from the formatter window start of its
 event until its last word is accepted. If the page of event ``n`` is still
 occupied at the formatter window start of event ``n``, event ``n`` is dropped
-whole: it sends no word and is counted as a page drop.
+whole: it sends no word and is counted as a page drop. A page whose last word is
+accepted in the cycle of that window start still counts as occupied. The report
+of a dropped event has no track, cap or overflow counts.
 
 Events leave in event order. The header of event ``n`` is presented in cycle
 1024 of the event or, if the previous event's last word has not been accepted by

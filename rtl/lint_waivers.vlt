@@ -3,3 +3,5 @@
 lint_off -rule UNUSEDPARAM -file "*/gct_const_pkg.sv"
 // the shared package declares the sizes of every build
 lint_off -rule UNUSEDPARAM -file "*/gct_pkg.sv"
+// the assertion macros disable on the asynchronous reset, which verilator reports as a synchronous use
+lint_off -rule SYNCASYNCNET

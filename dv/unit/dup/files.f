@@ -1,0 +1,5 @@
+rtl/gct_pkg.sv
+rtl/gct_const_pkg.sv
+rtl/gct_dup_row.sv
+rtl/gct_dup.sv
+dv/unit/dup/tb_dup.sv

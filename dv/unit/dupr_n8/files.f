@@ -1,0 +1,9 @@
+rtl/gct_pkg.sv
+rtl/gct_const_pkg.sv
+rtl/gct_admit_lane.sv
+rtl/gct_admit.sv
+rtl/gct_dup_row.sv
+rtl/gct_dup.sv
+rtl/gct_dupr.sv
+dv/unit/dupr_n8/tb_dupr_pulse.sv
+dv/unit/dupr_n8/tb_dupr_n8.sv

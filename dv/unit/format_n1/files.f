@@ -1,0 +1,11 @@
+rtl/gct_pkg.sv
+rtl/gct_const_pkg.sv
+rtl/gct_ram_1r1w.sv
+rtl/gct_format_load.sv
+rtl/gct_format_rank_row.sv
+rtl/gct_format_rank.sv
+rtl/gct_format_wr.sv
+rtl/gct_format_emit.sv
+rtl/gct_format.sv
+dv/unit/format_n8/tb_format_pulse.sv
+dv/unit/format_n1/tb_format_n1.sv

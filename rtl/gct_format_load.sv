@@ -1,0 +1,187 @@
+`include "gct_assert.svh"
+
+module gct_format_load
+  import gct_pkg::*;
+#(
+    // verilator lint_off VARHIDDEN
+    // the unit size is a parameter named like the package constant it defaults to
+    parameter int unsigned NumLanes = gct_pkg::NumLanes,
+    // verilator lint_on VARHIDDEN
+    localparam int unsigned NumTracks = NumLanes * ThreadsPerLane,
+    localparam int unsigned KeyW = ParW + CidW,
+    localparam int unsigned StageAddrW = 1 + ThreadW
+) (
+    input  logic                                       clk_i,
+    input  logic                                       rst_ni,
+    input  logic                                       start_i,
+    input  logic        [               1:0]           page_i,
+    input  logic        [ThreadsPerLane-1:0]           keep_i        [NumLanes],
+    input  logic        [         Chi2W-1:0]           q_chi2_tight_i,
+    input  logic        [         Chi2W-1:0]           q_chi2_loose_i,
+    input  logic        [               2:0]           q_hits_i,
+    output fit_rd_t                                    ft_rd_o       [NumLanes],
+    // verilator lint_off UNUSEDSIGNAL
+    // the per-layer chi-square and the origins are not sent
+    input  fitted_t                                    ft_rd_data_i  [NumLanes],
+    // verilator lint_on UNUSEDSIGNAL
+    output logic                                       ready_o,
+    output logic                                       stage_o,
+    output logic        [     NumTracks-1:0]           kept_o,
+    output logic        [     NumTracks-1:0][KeyW-1:0] key_o,
+    input  logic                                       st_re_i,
+    input  logic        [       RegionW-1:0]           st_lane_i,
+    input  logic        [    StageAddrW-1:0]           st_addr_i,
+    output track_word_t                                st_rdata_o
+);
+
+  localparam int unsigned NumSlots = ThreadsPerLane;
+  localparam int unsigned DataPhase = 1 + ReadLatency;
+  localparam int unsigned ReadyPhase = DataPhase + NumSlots;
+  localparam int unsigned PhaseW = $clog2(ReadyPhase + 1);
+  localparam int unsigned StageDepth = 2 ** StageAddrW;
+
+  // window sequence, with the staging page flipped per event because empty slots skip numbers
+  logic              active_q;
+  logic [PhaseW-1:0] phase_q;
+  logic [       1:0] page_q;
+  logic              stage_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= 1'b0;
+      phase_q  <= '0;
+      page_q   <= '0;
+      stage_q  <= 1'b0;
+    end else if (start_i) begin
+      active_q <= 1'b1;
+      phase_q  <= PhaseW'(1);
+      page_q   <= page_i;
+      stage_q  <= !stage_q;
+    end else if (active_q) begin
+      active_q <= 32'(phase_q) != ReadyPhase - 1;
+      phase_q  <= phase_q + 1'b1;
+    end
+  end
+
+  logic               read_phase;
+  logic [ThreadW-1:0] read_slot;
+  logic               data_phase;
+  logic [ThreadW-1:0] data_slot;
+
+  always_comb begin
+    read_phase = active_q && 32'(phase_q) >= 1 && 32'(phase_q) <= NumSlots;
+    read_slot  = ThreadW'(phase_q - 1'b1);
+    data_phase = active_q && 32'(phase_q) >= DataPhase && 32'(phase_q) < ReadyPhase;
+    data_slot  = ThreadW'(32'(phase_q) - DataPhase);
+  end
+
+  // keys, quality bits and staging of the track words
+  logic        [ NumTracks-1:0]           kept_q;
+  logic        [ NumTracks-1:0][KeyW-1:0] key_q;
+  logic                                   ready_q;
+  logic                                   st_we_q;
+  logic        [StageAddrW-1:0]           st_waddr_q;
+  track_word_t                            st_wdata_q [NumLanes];
+  track_word_t                            st_rdata   [NumLanes];
+  logic        [   RegionW-1:0]           st_lane_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      kept_q    <= '0;
+      ready_q   <= 1'b0;
+      st_we_q   <= 1'b0;
+      st_lane_q <= '0;
+    end else begin
+      if (start_i) begin
+        for (int r = 0; r < NumLanes; r++) begin
+          kept_q[r*NumSlots+:NumSlots] <= keep_i[r];
+        end
+      end
+      ready_q <= active_q && 32'(phase_q) == ReadyPhase - 1;
+      st_we_q <= data_phase;
+      if (st_re_i) begin
+        st_lane_q <= st_lane_i;
+      end
+    end
+  end
+
+  track_word_t            word     [NumLanes];
+  logic        [KeyW-1:0] track_key[NumLanes];
+
+  always_comb begin
+    for (int r = 0; r < NumLanes; r++) begin
+      logic signed [ParW-1:0] rinv;
+      logic [ParW-1:0] magnitude;
+      rinv = ft_rd_data_i[r].par.rinv;
+      magnitude = rinv[ParW-1] ? ParW'(-rinv) : ParW'(rinv);
+      track_key[r] = {magnitude, ft_rd_data_i[r].cid};
+      word[r] = '{
+          rinv: ft_rd_data_i[r].par.rinv,
+          phi0: ft_rd_data_i[r].par.phi0,
+          tanl: ft_rd_data_i[r].par.tanl,
+          z0: ft_rd_data_i[r].par.z0,
+          chi2: ft_rd_data_i[r].chi2,
+          hit: ft_rd_data_i[r].hit,
+          quality: {
+            ft_rd_data_i[r].chi2 <= q_chi2_tight_i,
+            ft_rd_data_i[r].chi2 <= q_chi2_loose_i,
+            3'($countones(ft_rd_data_i[r].hit)) >= q_hits_i
+          },
+          cid: ft_rd_data_i[r].cid,
+          d0: '0,
+          spare: '0
+      };
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    st_waddr_q <= {stage_q, data_slot};
+    st_wdata_q <= word;
+    for (int r = 0; r < NumLanes; r++) begin
+      for (int k = 0; k < NumSlots; k++) begin
+        if (data_phase && 32'(data_slot) == k) begin
+          key_q[r*NumSlots+k] <= track_key[r];
+        end
+      end
+    end
+  end
+
+  for (genvar r = 0; r < NumLanes; r++) begin : g_lane
+    assign ft_rd_o[r] = '{valid: read_phase, page: page_q, slot: read_slot};
+
+    gct_ram_1r1w #(
+        .Width($bits(track_word_t)),
+        .Depth(StageDepth)
+    ) u_stage (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .we_i   (st_we_q),
+        .waddr_i(st_waddr_q),
+        .wdata_i(st_wdata_q[r]),
+        .re_i   (st_re_i && st_lane_i == RegionW'(r)),
+        .raddr_i(st_addr_i),
+        .rdata_o(st_rdata[r])
+    );
+  end
+
+  assign ready_o = ready_q;
+  assign stage_o = stage_q;
+  assign kept_o  = kept_q;
+  assign key_o   = key_q;
+
+  always_comb begin
+    st_rdata_o = st_rdata[0];
+    for (int r = 1; r < NumLanes; r++) begin
+      if (st_lane_q == RegionW'(r)) begin
+        st_rdata_o = st_rdata[r];
+      end
+    end
+  end
+
+  // verilator lint_off SYNCASYNCNET
+  // the assertions sample the asynchronous reset through disable iff
+  `GCT_ASSERT(start_while_idle, start_i |-> !active_q)
+  `GCT_ASSERT(read_lane_in_range, st_re_i |-> 32'(st_lane_i) < NumLanes)
+  // verilator lint_on SYNCASYNCNET
+
+endmodule
