@@ -731,7 +731,7 @@ read-only register and a write to a constant bank in use complete with
    * - 0x0010
      - ``STATUS``
      - RO
-     - 0
+     - 0x00000008
      - Bit 0 aligned, bit 1 active bank, bit 2 swap pending, bit 3 shadow bank writable, bits 7:4 result of the last constants check
    * - 0x0014
      - ``LINK_EN``

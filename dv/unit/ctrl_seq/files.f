@@ -1,0 +1,9 @@
+rtl/gct_pkg.sv
+rtl/gct_const_pkg.sv
+rtl/gct_seq.sv
+rtl/gct_const_regs.sv
+rtl/gct_ctrl.sv
+dv/unit/ctrl_apb/ctrl_check_pkg.sv
+dv/unit/ctrl_apb/ctrl_apb_master.sv
+dv/unit/ctrl_seq/ctrl_model.sv
+dv/unit/ctrl_seq/tb_ctrl_seq.sv
