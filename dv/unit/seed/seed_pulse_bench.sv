@@ -1,0 +1,307 @@
+module seed_pulse_bench
+  import gct_pkg::*;
+  import gct_const_pkg::*;
+  import seed_tb_pkg::*;
+#(
+    parameter int unsigned NumRegions = 1,
+    parameter int unsigned NumTypes   = 1,
+    parameter int unsigned Seed       = 1
+) ();
+
+  localparam int unsigned NumMemories = NumRegions * MemsPerRegion;
+  localparam int unsigned NumEngines = NumRegions * NumTypes;
+  localparam int unsigned NumEvents = (NumEngines < 2) ? 3 : NumEngines + 1;
+  localparam int unsigned FirstStart = 20;
+  localparam int unsigned StreamFirst = 2;
+  localparam int unsigned ReadAt = 90;
+  localparam int unsigned WatchLast = 2 * SlotCycles;
+  localparam int unsigned LastCycle = FirstStart + (NumEvents + 2) * SlotCycles;
+
+  // design latencies: a pair issued at deadline time t is counted in cycle W + SeedLatency + t,
+  // and the report pulses in cycle W + ReportCycle
+  localparam int unsigned SeedLatency = 23;
+  localparam int unsigned ReportCycle = 71;
+
+  logic                     clk;
+  logic                     rst_n;
+  win_t                     win;
+  const_bank_t              cfg           [             2];
+  mem_stream_t              stream        [   NumMemories];
+  seed_rd_t                 rd            [GrantsPerCycle];
+  seed_t                    rd_data       [GrantsPerCycle] [SeedsPerPass];
+  logic        [SeedIdxW:0] count         [     SeedPages] [  NumRegions] [NumTypes];
+  logic                     rpt_valid;
+  logic        [  EvtW-1:0] rpt_event;
+  logic        [TruncW-1:0] rpt_pair_trunc[    NumRegions] [    NumTypes];
+  logic        [TruncW-1:0] rpt_sbuf_trunc[    NumRegions] [    NumTypes];
+
+  gct_seed #(
+      .NumRegions(NumRegions),
+      .NumTypes  (NumTypes)
+  ) dut (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .win_seed_i      (win),
+      .cfg_i           (cfg),
+      .stream_i        (stream),
+      .sb_rd_i         (rd),
+      .sb_rd_data_o    (rd_data),
+      .sb_count_o      (count),
+      .rpt_valid_o     (rpt_valid),
+      .rpt_event_o     (rpt_event),
+      .rpt_pair_trunc_o(rpt_pair_trunc),
+      .rpt_sbuf_trunc_o(rpt_sbuf_trunc)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // one event per engine, each with a single compatible pair in that engine's memories
+  int unsigned               start_at  [NumEvents];
+  int unsigned               target    [NumEvents];
+  int unsigned               inner_at  [NumEvents];
+  logic           [EvtW-1:0] number_of [NumEvents];
+  type_consts_t              consts    [NumEvents] [NumSeedTypesMax];
+  page_t                     pages     [NumEvents] [    NumMemories];
+  engine_result_t            expected  [NumEvents];
+  int                        responses;
+
+  function automatic int inner_memory(int unsigned engine);
+    return int'(engine / NumTypes) * MemsPerRegion + memory_of(int'(engine % NumTypes), 1'b0);
+  endfunction
+
+  function automatic int outer_memory(int unsigned engine);
+    return int'(engine / NumTypes) * MemsPerRegion + memory_of(int'(engine % NumTypes), 1'b1);
+  endfunction
+
+  task automatic build_event(int n);
+    int inner_address;
+    int outer_address;
+
+    target[n] = n % NumEngines;
+    inner_address = rand_range(0, MemDepth - 1);
+    outer_address = rand_range(0, MemDepth - 1);
+    inner_at[n] = inner_address;
+    number_of[n] = EvtW'(n + 3);
+    for (int s = 0; s < NumSeedTypesMax; s++) begin
+      consts[n][s] = random_consts();
+      consts[n][s].pair_dphi = 200;
+      consts[n][s].pair_dz = 200;
+      consts[n][s].rinv_max = (1 << CutW) - 1;
+      consts[n][s].z0_max = (1 << CutW) - 1;
+    end
+
+    /*verilator unroll_disable*/
+    for (int m = 0; m < NumMemories; m++) begin
+      pages[n][m].count = 0;
+      for (int a = 0; a < MemDepth; a++) begin
+        pages[n][m].entry[a] = noise();
+      end
+    end
+    pages[n][inner_memory(target[n])].count = inner_address + 1;
+    pages[n][outer_memory(target[n])].count = outer_address + 1;
+    for (int a = 0; a < MemDepth; a++) begin
+      pages[n][inner_memory(target[n])].entry[a] =
+          make_stub(-20000, rand_range(-100, 100), rand_range(0, 4095));
+      pages[n][outer_memory(target[n])].entry[a] =
+          make_stub(20000, rand_range(-100, 100), rand_range(0, 4095));
+    end
+    pages[n][inner_memory(target[n])].entry[inner_address] =
+        make_stub(1000, rand_range(-100, 100), rand_range(0, 4095));
+    pages[n][outer_memory(target[n])].entry[outer_address] =
+        make_stub(1000 + rand_range(-200, 200), rand_range(-100, 100), rand_range(0, 4095));
+
+    expected[n] = run_engine(
+        pages[n][inner_memory(
+            target[n]
+        )],
+        pages[n][outer_memory(
+            target[n]
+        )],
+        consts[n][target[n]%NumTypes]
+    );
+    if (expected[n].seeds != 1) begin
+      $display("FAIL event %0d does not hold exactly one seed", n);
+      $fatal(1, "FAIL stimulus");
+    end
+  endtask
+
+  task automatic fail(string what);
+    $display("FAIL %s", what);
+    $fatal(1, "FAIL %s", what);
+  endtask
+
+  function automatic int event_at(int c, int offset);
+    for (int n = 0; n < NumEvents; n++) begin
+      if (c - offset == int'(start_at[n])) begin
+        return n;
+      end
+    end
+    return -1;
+  endfunction
+
+  // memory streams
+  int stream_event;
+  int stream_row;
+
+  for (genvar m = 0; m < NumMemories; m++) begin : g_stream
+    always @(stream_event or stream_row) begin
+      mem_stream_t word;
+      word = noise();
+      word.valid = 1'b0;
+      if (stream_event >= 0) begin
+        word.valid = 1'b1;
+        word.row   = RowW'(stream_row);
+        word.count = CountW'(pages[stream_event][m].count);
+        for (int b = 0; b < MemBanks; b++) begin
+          word.entry[b] = pages[stream_event][m].entry[stream_row*MemBanks+b];
+        end
+      end
+      stream[m] = word;
+    end
+  end
+
+  // every cycle: only the target engine counts a seed, in the expected cycle
+  task automatic check_outputs(int c);
+    bit report_due;
+    report_due = 1'b0;
+    for (int n = 0; n < NumEvents; n++) begin
+      int page;
+      if (c == int'(start_at[n] + ReportCycle)) begin
+        report_due = 1'b1;
+        if (rpt_event !== number_of[n]) begin
+          fail($sformatf("event %0d reported as %0d", n, rpt_event));
+        end
+      end
+      if (c < int'(start_at[n]) + 1 || c > int'(start_at[n] + WatchLast)) begin
+        continue;
+      end
+      page = number_of[n][0];
+      for (int e = 0; e < NumEngines; e++) begin
+        int want;
+        want = (e == int'(target[n]) && c >= int'(start_at[n] + SeedLatency + inner_at[n] + 1))
+             ? 1 : 0;
+        if (int'(count[page][e/NumTypes][e%NumTypes]) != want) begin
+          fail($sformatf(
+               "event %0d cycle %0d engine %0d count %0d, expected %0d",
+               n,
+               c - int'(start_at[n]),
+               e,
+               count[page][e/NumTypes][e%NumTypes],
+               want
+               ));
+        end
+        if (want == 1 && c == int'(start_at[n] + SeedLatency + inner_at[n] + 1)) begin
+          responses++;
+        end
+      end
+    end
+    if (rpt_valid !== report_due) begin
+      fail($sformatf("report valid %0b in cycle %0d", rpt_valid, c));
+    end
+    if (rpt_valid) begin
+      for (int e = 0; e < NumEngines; e++) begin
+        if (rpt_pair_trunc[e/NumTypes][e%NumTypes] != '0
+            || rpt_sbuf_trunc[e/NumTypes][e%NumTypes] != '0) begin
+          fail($sformatf("truncation reported for engine %0d", e));
+        end
+      end
+    end
+
+    // seed read back two cycles after its request
+    for (int n = 0; n < NumEvents; n++) begin
+      if (c == int'(start_at[n] + ReadAt + ReadLatency)) begin
+        if (rd_data[0][0] !== expected[n].seed[0]) begin
+          fail($sformatf("event %0d seed %h, expected %h", n, rd_data[0][0], expected[n].seed[0]));
+        end
+      end
+    end
+  endtask
+
+  task automatic drive_inputs(int c);
+    win_t     next_win;
+    seed_rd_t request;
+    int       n;
+
+    next_win = noise();
+    next_win.start = 1'b0;
+    n = event_at(c, 0);
+    if (n >= 0) begin
+      next_win.start = 1'b1;
+      next_win.desc.valid = 1'b1;
+      next_win.desc.number = number_of[n];
+      next_win.desc.bank = n[0];
+    end
+    win <= next_win;
+    n = event_at(c, -1);
+    if (n >= 0) begin
+      cfg[n%2] <= to_bank(consts[n], DefaultConsts);
+    end
+
+    stream_event <= -1;
+    for (int row = 0; row < MemRows; row++) begin
+      if (event_at(c, int'(StreamFirst) + row) >= 0) begin
+        stream_event <= event_at(c, int'(StreamFirst) + row);
+        stream_row   <= row;
+      end
+    end
+
+    // port 0 reads the target, port 1 an empty neighbour
+    n = event_at(c, int'(ReadAt));
+    for (int g = 0; g < GrantsPerCycle; g++) begin
+      request = noise();
+      request.valid = 1'b0;
+      if (n >= 0) begin
+        request.valid  = 1'b1;
+        request.page   = number_of[n][0];
+        request.region = RegionW'(((target[n] + g) % NumEngines) / NumTypes);
+        request.tidx   = TypeW'(((target[n] + g) % NumEngines) % NumTypes);
+        request.index  = '0;
+      end
+      rd[g] <= request;
+    end
+  endtask
+
+  initial begin
+    void'($urandom(Seed));
+    responses = 0;
+    for (int n = 0; n < NumEvents; n++) begin
+      start_at[n] = FirstStart + n * SlotCycles;
+      build_event(n);
+    end
+
+    rst_n = 1'b0;
+    cfg[0] = DefaultConsts;
+    cfg[1] = DefaultConsts;
+    win = '0;
+    stream_event = -1;
+    stream_row = 0;
+    for (int g = 0; g < GrantsPerCycle; g++) begin
+      rd[g] = '0;
+    end
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+
+    for (int c = 0; c < int'(LastCycle); c++) begin
+      @(posedge clk);
+      check_outputs(c - 1);
+      drive_inputs(c);
+    end
+
+    if (responses != int'(NumEvents)) begin
+      fail($sformatf("%0d responses for %0d events", responses, NumEvents));
+    end
+    $display("PASS seed unit pulse %0dx%0d, %0d events", NumRegions, NumTypes, NumEvents);
+    $finish;
+  end
+
+  // watchdog
+  initial begin
+    repeat (LastCycle + 100) @(posedge clk);
+    $display("FAIL watchdog");
+    $fatal(1, "FAIL watchdog");
+  end
+
+endmodule

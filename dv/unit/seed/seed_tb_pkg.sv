@@ -1,0 +1,227 @@
+package seed_tb_pkg;
+
+  import gct_pkg::*;
+
+  localparam longint ParMax = (longint'(1) <<< (ParW - 1)) - 1;
+  localparam longint ParMin = -(longint'(1) <<< (ParW - 1));
+
+  typedef struct {
+    int    count;
+    stub_t entry[MemDepth];
+  } page_t;
+
+  // seeding constants of one seed type
+  typedef struct {
+    int pair_dphi;
+    int pair_dz;
+    int gap_base;
+    int gap_recip[GapEntries];
+    int rinv_max;
+    int z0_max;
+  } type_consts_t;
+
+  typedef struct {
+    int    pairs;
+    int    issued;
+    int    passed;
+    int    seeds;
+    seed_t seed[SeedsPerEngine];
+    int    pair_trunc;
+    int    sbuf_trunc;
+    bit    [7:0] saturated;
+  } engine_result_t;
+
+  function automatic longint sat_par(longint value);
+    if (value > ParMax) begin
+      return ParMax;
+    end
+    if (value < ParMin) begin
+      return ParMin;
+    end
+    return value;
+  endfunction
+
+  function automatic longint magnitude(longint value);
+    return (value < 0) ? -value : value;
+  endfunction
+
+  function automatic longint phi_of(stub_t stub);
+    return longint'($signed(stub.phi));
+  endfunction
+
+  function automatic longint z_of(stub_t stub);
+    return longint'($signed(stub.z));
+  endfunction
+
+  function automatic longint r_of(stub_t stub);
+    return longint'(stub.r);
+  endfunction
+
+  function automatic bit compatible(stub_t inner, stub_t outer, type_consts_t cfg);
+    return magnitude(phi_of(outer) - phi_of(inner)) <= longint'(cfg.pair_dphi) &&
+        magnitude(z_of(outer) - z_of(inner)) <= longint'(cfg.pair_dz);
+  endfunction
+
+  function automatic int gap_index(stub_t inner, stub_t outer, type_consts_t cfg);
+    longint offset;
+    offset = r_of(outer) - r_of(inner) - longint'(cfg.gap_base);
+    if (offset < 0) begin
+      return 0;
+    end
+    if (offset > GapEntries - 1) begin
+      return GapEntries - 1;
+    end
+    return int'(offset);
+  endfunction
+
+  // tracklet arithmetic of an issued pair
+  function automatic helix_t tracklet(stub_t inner, stub_t outer, type_consts_t cfg);
+    longint inv;
+    longint rinv;
+    longint tanl;
+    longint phi0;
+    longint z0;
+    helix_t par;
+
+    inv = longint'(cfg.gap_recip[gap_index(inner, outer, cfg)]);
+    rinv = sat_par((-((phi_of(outer) - phi_of(inner)) * inv)) >>> 10);
+    tanl = sat_par(((z_of(outer) - z_of(inner)) * inv) >>> 12);
+    phi0 = sat_par((phi_of(inner) * 4) + ((rinv * r_of(inner)) >>> 12));
+    z0 = sat_par((z_of(inner) * 8) - ((tanl * r_of(inner)) >>> 9));
+
+    par.rinv = ParW'(rinv);
+    par.phi0 = ParW'(phi0);
+    par.tanl = ParW'(tanl);
+    par.z0 = ParW'(z0);
+    return par;
+  endfunction
+
+  // saturation seen in a helix, bits {z0, phi0, tanl, rinv} x {max, min}
+  function automatic bit [7:0] saturation(helix_t par);
+    longint       value [4];
+    bit     [7:0] flags;
+    value[0] = longint'($signed(par.rinv));
+    value[1] = longint'($signed(par.tanl));
+    value[2] = longint'($signed(par.phi0));
+    value[3] = longint'($signed(par.z0));
+    flags = '0;
+    for (int k = 0; k < 4; k++) begin
+      flags[2*k]   = value[k] == ParMin;
+      flags[2*k+1] = value[k] == ParMax;
+    end
+    return flags;
+  endfunction
+
+  function automatic bit passes(helix_t par, type_consts_t cfg);
+    return magnitude(longint'($signed(par.rinv))) <= longint'(cfg.rinv_max) &&
+        magnitude(longint'($signed(par.z0))) <= longint'(cfg.z0_max);
+  endfunction
+
+  // one engine and one event, in closed form
+  function automatic engine_result_t run_engine(page_t inner, page_t outer, type_consts_t cfg);
+    engine_result_t result;
+    int             issue_time;
+    bit             first;
+
+    result.pairs      = 0;
+    result.issued     = 0;
+    result.passed     = 0;
+    result.seeds      = 0;
+    result.sbuf_trunc = 0;
+    result.saturated  = '0;
+    for (int k = 0; k < SeedsPerEngine; k++) begin
+      result.seed[k] = '0;
+    end
+    first = 1'b1;
+    issue_time = 0;
+
+    for (int i = 0; i < inner.count; i++) begin
+      for (int j = 0; j < outer.count; j++) begin
+        if (compatible(inner.entry[i], outer.entry[j], cfg)) begin
+          result.pairs++;
+          issue_time = first ? i + 1 : ((i + 1 > issue_time + 1) ? i + 1 : issue_time + 1);
+          first = 1'b0;
+          if (issue_time <= PairLastIssue) begin
+            helix_t par;
+            result.issued++;
+            par = tracklet(inner.entry[i], outer.entry[j], cfg);
+            result.saturated |= saturation(par);
+            if (passes(par, cfg)) begin
+              result.passed++;
+              if (result.seeds < SeedsPerEngine) begin
+                result.seed[result.seeds].par        = par;
+                result.seed[result.seeds].inner_addr = AddrW'(i);
+                result.seed[result.seeds].outer_addr = AddrW'(j);
+                result.seeds++;
+              end else begin
+                result.sbuf_trunc++;
+              end
+            end
+          end
+        end
+      end
+    end
+    result.pair_trunc = result.pairs - result.issued;
+    return result;
+  endfunction
+
+  // stimulus helpers
+  function automatic int rand_range(int low, int high);
+    return low + int'($urandom_range(32'(high - low), 0));
+  endfunction
+
+  function automatic logic [255:0] noise();
+    logic [255:0] bits;
+    for (int k = 0; k < 8; k++) begin
+      bits[k*32+:32] = $urandom();
+    end
+    return bits;
+  endfunction
+
+  function automatic stub_t make_stub(longint phi, longint z, longint r);
+    stub_t stub;
+    stub     = noise();
+    stub.phi = PhiStoredW'(phi);
+    stub.z   = ZW'(z);
+    stub.r   = RadiusW'(r);
+    return stub;
+  endfunction
+
+  function automatic type_consts_t random_consts();
+    type_consts_t value;
+    value.pair_dphi = int'($urandom_range((1 << WindowW) - 1, 0));
+    value.pair_dz   = int'($urandom_range((1 << WindowW) - 1, 0));
+    value.gap_base  = int'($urandom_range((1 << GapBaseW) - 1, 0));
+    value.rinv_max  = int'($urandom_range((1 << CutW) - 1, 0));
+    value.z0_max    = int'($urandom_range((1 << CutW) - 1, 0));
+    for (int i = 0; i < GapEntries; i++) begin
+      value.gap_recip[i] = int'($urandom_range((1 << RecipW) - 1, 0));
+    end
+    return value;
+  endfunction
+
+  // seeding fields of a bank from per-type constants, the rest from the base bank
+  function automatic const_bank_t to_bank(type_consts_t consts[NumSeedTypesMax], const_bank_t base);
+    const_bank_t bank;
+    bank = base;
+    for (int s = 0; s < NumSeedTypesMax; s++) begin
+      bank.pair_dphi[s] = WindowW'(consts[s].pair_dphi);
+      bank.pair_dz[s]   = WindowW'(consts[s].pair_dz);
+      bank.gap_base[s]  = GapBaseW'(consts[s].gap_base);
+      bank.rinv_max[s]  = CutW'(consts[s].rinv_max);
+      bank.z0_max[s]    = CutW'(consts[s].z0_max);
+      for (int i = 0; i < GapEntries; i++) begin
+        bank.gap_recip[s][i] = RecipW'(consts[s].gap_recip[i]);
+      end
+    end
+    return bank;
+  endfunction
+
+  // memory index of a seed type's inner or outer layer within its region
+  function automatic int memory_of(int stype, bit outer);
+    seed_layers_t layers;
+    layers = SeedLayers[stype];
+    return int'(mem_of_layer(outer ? layers.outer : layers.inner, layers.half == HalfPlus));
+  endfunction
+
+endpackage

@@ -1,0 +1,8 @@
+rtl/gct_pkg.sv
+rtl/gct_const_pkg.sv
+rtl/gct_seed_calc.sv
+rtl/gct_seed_engine.sv
+rtl/gct_seed.sv
+dv/unit/seed/seed_tb_pkg.sv
+dv/unit/seed/seed_pulse_bench.sv
+dv/unit/seed_pulse_1x2/tb_seed_pulse_1x2.sv

@@ -1,0 +1,10 @@
+module tb_seed_types;
+
+  seed_bench #(
+    .NumRegions(1),
+    .NumTypes  (8),
+    .NumEvents (48),
+    .Seed      (7)
+  ) u_bench ();
+
+endmodule

@@ -1,0 +1,407 @@
+`include "gct_assert.svh"
+
+module gct_seed_engine
+  import gct_pkg::*;
+#(
+    parameter int unsigned SeedType = 0
+) (
+    input  logic                       clk_i,
+    // verilator lint_off SYNCASYNCNET
+    // the assertion macros sample the reset through disable iff
+    input  logic                       rst_ni,
+    // verilator lint_on SYNCASYNCNET
+    input  logic                       start_i,
+    input  logic                       bank_i,
+    input  const_bank_t                cfg_i       [2],
+    input  mem_stream_t                inner_i,
+    input  mem_stream_t                outer_i,
+    output logic                       wr_valid_o,
+    output logic        [SeedIdxW-1:0] wr_index_o,
+    output seed_t                      wr_seed_o,
+    output logic                       done_o,
+    output logic        [  TruncW-1:0] pair_trunc_o,
+    output logic        [  TruncW-1:0] sbuf_trunc_o
+);
+
+  localparam int unsigned PhaseW = $clog2(SlotCycles);
+  localparam int unsigned BankW = $clog2(MemBanks);
+  localparam int unsigned PtrW = AddrW + 1;
+  localparam int unsigned DiffW = PhiStoredW + 2;
+
+  // cycles after the window start
+  localparam int unsigned LoadLast = MemReadLatency + MemRows - 1;
+  localparam int unsigned FetchFirst = LoadLast + 1;
+  localparam int unsigned FetchLast = FetchFirst + MemDepth - 1;
+  localparam int unsigned IssueBase = FetchFirst + 2;
+  localparam int unsigned IssueLast = IssueBase + PairLastIssue;
+  localparam int unsigned CalcLatency = 8;
+  localparam int unsigned DoneCycle = IssueLast + CalcLatency + 3;
+  localparam int unsigned ReportBy = WinMatch - WinSeed - ReadLatency;
+
+  // the match unit still reads the previous seeds of this page early in the window
+  localparam int unsigned PageHold = 16;
+
+  function automatic logic in_window(input logic signed [DiffW-1:0] diff,
+                                     input logic [WindowW-1:0] limit);
+    logic signed [DiffW-1:0] bound;
+    bound = $signed(DiffW'(limit));
+    return (diff <= bound) && (diff >= -bound);
+  endfunction
+
+  // log-depth prefix or, bit j set when any bit at or below j is set
+  function automatic logic [MemDepth-1:0] prefix_or(input logic [MemDepth-1:0] bits);
+    logic [MemDepth-1:0] acc;
+    acc = bits;
+    for (int step = 1; step < MemDepth; step = step * 2) begin
+      acc = acc | (acc << step);
+    end
+    return acc;
+  endfunction
+
+  function automatic logic [AddrW-1:0] encode(input logic [MemDepth-1:0] onehot);
+    logic [AddrW-1:0] position;
+    position = '0;
+    for (int j = 0; j < MemDepth; j++) begin
+      if (onehot[j]) begin
+        position = position | AddrW'(j);
+      end
+    end
+    return position;
+  endfunction
+
+  // adder tree, five levels deep
+  function automatic logic [AddrW:0] popcount(input logic [MemDepth-1:0] bits);
+    logic [AddrW:0] level[MemDepth];
+    for (int j = 0; j < MemDepth; j++) begin
+      level[j] = (AddrW + 1)'(bits[j]);
+    end
+    for (int width = MemDepth / 2; width > 0; width = width / 2) begin
+      for (int j = 0; j < width; j++) begin
+        level[j] = level[2*j] + level[2*j+1];
+      end
+    end
+    return level[0];
+  endfunction
+
+  // window sequencing
+  logic              active_q;
+  logic [PhaseW-1:0] cycle_q;
+  logic              bank_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= 1'b0;
+      cycle_q  <= '0;
+      bank_q   <= 1'b0;
+    end else if (start_i) begin
+      active_q <= 1'b1;
+      cycle_q  <= PhaseW'(1);
+      bank_q   <= bank_i;
+    end else if (active_q) begin
+      active_q <= cycle_q != PhaseW'(DoneCycle);
+      cycle_q  <= cycle_q + 1'b1;
+    end
+  end
+
+  // constants of this seed type
+  logic [   WindowW-1:0]             pair_dphi;
+  logic [   WindowW-1:0]             pair_dz;
+  logic [  GapBaseW-1:0]             gap_base;
+  logic [GapEntries-1:0][RecipW-1:0] gap_recip;
+  logic [      CutW-1:0]             rinv_max;
+  logic [      CutW-1:0]             z0_max;
+
+  assign pair_dphi = cfg_i[bank_q].pair_dphi[SeedType];
+  assign pair_dz   = cfg_i[bank_q].pair_dz[SeedType];
+  assign gap_base  = cfg_i[bank_q].gap_base[SeedType];
+  assign gap_recip = cfg_i[bank_q].gap_recip[SeedType];
+  assign rinv_max  = cfg_i[bank_q].rinv_max[SeedType];
+  assign z0_max    = cfg_i[bank_q].z0_max[SeedType];
+
+  // page load
+  logic                         loading;
+  logic        [    CountW-1:0] inner_count_q;
+  logic        [    CountW-1:0] outer_count_q;
+  logic signed [PhiStoredW-1:0] inner_phi_q   [MemDepth];
+  logic signed [        ZW-1:0] inner_z_q     [MemDepth];
+  logic        [   RadiusW-1:0] inner_r_q     [MemDepth];
+  logic signed [PhiStoredW-1:0] outer_phi_q   [MemDepth];
+  logic signed [        ZW-1:0] outer_z_q     [MemDepth];
+  logic        [   RadiusW-1:0] outer_r_q     [MemDepth];
+
+  assign loading = active_q && cycle_q <= PhaseW'(LoadLast);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inner_count_q <= '0;
+      outer_count_q <= '0;
+    end else if (start_i) begin
+      inner_count_q <= '0;
+      outer_count_q <= '0;
+    end else if (loading) begin
+      if (inner_i.valid) begin
+        inner_count_q <= inner_i.count;
+      end
+      if (outer_i.valid) begin
+        outer_count_q <= outer_i.count;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int b = 0; b < MemBanks; b++) begin
+      if (loading && inner_i.valid) begin
+        inner_phi_q[{inner_i.row, BankW'(b)}] <= inner_i.entry[b].phi;
+        inner_z_q[{inner_i.row, BankW'(b)}]   <= inner_i.entry[b].z;
+        inner_r_q[{inner_i.row, BankW'(b)}]   <= inner_i.entry[b].r;
+      end
+      if (loading && outer_i.valid) begin
+        outer_phi_q[{outer_i.row, BankW'(b)}] <= outer_i.entry[b].phi;
+        outer_z_q[{outer_i.row, BankW'(b)}]   <= outer_i.entry[b].z;
+        outer_r_q[{outer_i.row, BankW'(b)}]   <= outer_i.entry[b].r;
+      end
+    end
+  end
+
+  // inner stub fetch, one per cycle
+  logic                         fetching;
+  logic        [     AddrW-1:0] fetch_addr;
+  logic                         probe_valid_q;
+  logic        [     AddrW-1:0] probe_addr_q;
+  logic signed [PhiStoredW-1:0] probe_phi_q;
+  logic signed [        ZW-1:0] probe_z_q;
+
+  assign fetching   = active_q && cycle_q >= PhaseW'(FetchFirst) && cycle_q <= PhaseW'(FetchLast);
+  assign fetch_addr = AddrW'(cycle_q - PhaseW'(FetchFirst));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      probe_valid_q <= 1'b0;
+    end else begin
+      probe_valid_q <= fetching && CountW'(fetch_addr) < inner_count_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    probe_addr_q <= fetch_addr;
+    probe_phi_q  <= inner_phi_q[fetch_addr];
+    probe_z_q    <= inner_z_q[fetch_addr];
+  end
+
+  // compare against every outer entry
+  logic [MemDepth-1:0] hit;
+  logic [MemDepth-1:0] mask_q;
+  logic [AddrW-1:0]    mask_addr_q;
+
+  always_comb begin
+    for (int j = 0; j < MemDepth; j++) begin
+      hit[j] = probe_valid_q && CountW'(j) < outer_count_q &&
+          in_window(DiffW'(outer_phi_q[j]) - DiffW'(probe_phi_q), pair_dphi) &&
+          in_window(DiffW'(outer_z_q[j]) - DiffW'(probe_z_q), pair_dz);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mask_q <= '0;
+    end else begin
+      mask_q <= hit;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    mask_addr_q <= probe_addr_q;
+  end
+
+  // compatible pair total
+  logic [   AddrW:0] pop_q;
+  logic [TruncW-1:0] total_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pop_q   <= '0;
+      total_q <= '0;
+    end else begin
+      pop_q <= popcount(mask_q);
+      if (start_i) begin
+        total_q <= '0;
+      end else begin
+        total_q <= total_q + TruncW'(pop_q);
+      end
+    end
+  end
+
+  // mask queue
+  // Only non-empty masks are queued, so the head always holds an issuable pair and the
+  // issue cycles follow the deadline recurrence with no bubble between inner stubs.
+  logic [MemDepth-1:0] queue_mask_q[MemDepth];
+  logic [   AddrW-1:0] queue_addr_q[MemDepth];
+  logic [    PtrW-1:0] head_q;
+  logic [    PtrW-1:0] tail_q;
+  logic                push;
+  logic                issue;
+  logic [MemDepth-1:0] head_mask;
+  logic [MemDepth-1:0] below;
+  logic [MemDepth-1:0] pick;
+  logic [MemDepth-1:0] rest;
+
+  assign push      = |mask_q;
+  assign head_mask = queue_mask_q[head_q[AddrW-1:0]];
+  assign below     = prefix_or(head_mask) << 1;
+  assign pick      = head_mask & ~below;
+  assign rest      = head_mask & below;
+  assign issue     = active_q && head_q != tail_q && cycle_q <= PhaseW'(IssueLast);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_q <= '0;
+      tail_q <= '0;
+    end else if (start_i) begin
+      head_q <= '0;
+      tail_q <= '0;
+    end else begin
+      if (push) begin
+        tail_q <= tail_q + 1'b1;
+      end
+      if (issue && rest == '0) begin
+        head_q <= head_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (issue && rest != '0) begin
+      queue_mask_q[head_q[AddrW-1:0]] <= rest;
+    end
+    if (push) begin
+      queue_mask_q[tail_q[AddrW-1:0]] <= mask_q;
+      queue_addr_q[tail_q[AddrW-1:0]] <= mask_addr_q;
+    end
+  end
+
+  // pair issue
+  logic              pair_valid_q;
+  logic [ AddrW-1:0] pair_inner_q;
+  logic [ AddrW-1:0] pair_outer_q;
+  logic [TruncW-1:0] issued_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pair_valid_q <= 1'b0;
+      issued_q     <= '0;
+    end else begin
+      pair_valid_q <= issue;
+      if (start_i) begin
+        issued_q <= '0;
+      end else if (issue) begin
+        issued_q <= issued_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    pair_inner_q <= queue_addr_q[head_q[AddrW-1:0]];
+    pair_outer_q <= encode(pick);
+  end
+
+  // operand read
+  logic                         operand_valid_q;
+  logic        [     AddrW-1:0] operand_inner_addr_q;
+  logic        [     AddrW-1:0] operand_outer_addr_q;
+  logic signed [PhiStoredW-1:0] operand_inner_phi_q;
+  logic signed [        ZW-1:0] operand_inner_z_q;
+  logic        [   RadiusW-1:0] operand_inner_r_q;
+  logic signed [PhiStoredW-1:0] operand_outer_phi_q;
+  logic signed [        ZW-1:0] operand_outer_z_q;
+  logic        [   RadiusW-1:0] operand_outer_r_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      operand_valid_q <= 1'b0;
+    end else begin
+      operand_valid_q <= pair_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    operand_inner_addr_q <= pair_inner_q;
+    operand_outer_addr_q <= pair_outer_q;
+    operand_inner_phi_q  <= inner_phi_q[pair_inner_q];
+    operand_inner_z_q    <= inner_z_q[pair_inner_q];
+    operand_inner_r_q    <= inner_r_q[pair_inner_q];
+    operand_outer_phi_q  <= outer_phi_q[pair_outer_q];
+    operand_outer_z_q    <= outer_z_q[pair_outer_q];
+    operand_outer_r_q    <= outer_r_q[pair_outer_q];
+  end
+
+  // tracklet pipeline
+  logic  calc_valid;
+  logic  calc_pass;
+  seed_t calc_seed;
+
+  gct_seed_calc u_calc (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .valid_i     (operand_valid_q),
+      .inner_phi_i (operand_inner_phi_q),
+      .inner_z_i   (operand_inner_z_q),
+      .inner_r_i   (operand_inner_r_q),
+      .inner_addr_i(operand_inner_addr_q),
+      .outer_phi_i (operand_outer_phi_q),
+      .outer_z_i   (operand_outer_z_q),
+      .outer_r_i   (operand_outer_r_q),
+      .outer_addr_i(operand_outer_addr_q),
+      .gap_base_i  (gap_base),
+      .gap_recip_i (gap_recip),
+      .rinv_max_i  (rinv_max),
+      .z0_max_i    (z0_max),
+      .valid_o     (calc_valid),
+      .pass_o      (calc_pass),
+      .seed_o      (calc_seed)
+  );
+
+  // seed buffer admission
+  logic              keep;
+  logic              room;
+  logic [SeedIdxW:0] seed_count_q;
+  logic [TruncW-1:0] sbuf_trunc_q;
+
+  assign keep = calc_valid && calc_pass;
+  assign room = seed_count_q < (SeedIdxW + 1)'(SeedsPerEngine);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seed_count_q <= '0;
+      sbuf_trunc_q <= '0;
+    end else if (start_i) begin
+      seed_count_q <= '0;
+      sbuf_trunc_q <= '0;
+    end else if (keep && room) begin
+      seed_count_q <= seed_count_q + 1'b1;
+    end else if (keep) begin
+      sbuf_trunc_q <= sbuf_trunc_q + 1'b1;
+    end
+  end
+
+  assign wr_valid_o   = keep && room;
+  assign wr_index_o   = seed_count_q[SeedIdxW-1:0];
+  assign wr_seed_o    = calc_seed;
+  assign done_o       = active_q && cycle_q == PhaseW'(DoneCycle);
+  assign pair_trunc_o = total_q - issued_q;
+  assign sbuf_trunc_o = sbuf_trunc_q;
+
+  `GCT_ASSERT_INIT(pair_type_only, !SeedLayers[SeedType].triplet)
+  `GCT_ASSERT_INIT(done_before_report, DoneCycle + 1 < ReportBy)
+  `GCT_ASSERT_INIT(done_within_slot, DoneCycle < SlotCycles)
+
+  `GCT_ASSERT(start_when_idle, start_i |-> !active_q)
+  `GCT_ASSERT(one_pair_per_cycle, !start_i |=> issued_q - $past(issued_q) <= TruncW'(1))
+  `GCT_ASSERT(no_issue_after_deadline,
+              issue |-> cycle_q > PhaseW'(IssueBase) && cycle_q <= PhaseW'(IssueLast))
+  `GCT_ASSERT(issued_within_total, issued_q <= total_q)
+  `GCT_ASSERT(queue_no_overflow, push |-> tail_q < PtrW'(MemDepth))
+  `GCT_ASSERT(seed_count_in_range, seed_count_q <= (SeedIdxW + 1)'(SeedsPerEngine))
+  `GCT_ASSERT(seed_write_after_hold, wr_valid_o |-> cycle_q > PhaseW'(PageHold))
+  `GCT_ASSERT(calc_within_window, calc_valid |-> active_q && cycle_q < PhaseW'(DoneCycle))
+
+endmodule
