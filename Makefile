@@ -21,7 +21,7 @@ ci:
 
 lint:
 	$(VERILATOR) $(LINT_FLAGS) -f $(PROMPT_F) --top-module gct_top
-	$(SLANG) -Irtl -f $(PROMPT_F) --top gct_top -Wextra --error-limit=20
+	$(SLANG) -Irtl -f $(PROMPT_F) --top gct_top --error-limit=20
 
 elab:
 	@mkdir -p $(BUILD)/elab

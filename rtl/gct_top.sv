@@ -43,7 +43,6 @@ module gct_top
 );
 
   localparam int unsigned NumTypes = NumSeedTypes;
-  localparam int unsigned NumReq = NumRegions * NumTypes;
 
   // reset
   logic rst_n;

@@ -5,3 +5,5 @@ lint_off -rule UNUSEDPARAM -file "*/gct_const_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*/gct_pkg.sv"
 // the assertion macros disable on the asynchronous reset, which verilator reports as a synchronous use
 lint_off -rule SYNCASYNCNET
+// unit size parameters take the names of the package sizes that they default to
+lint_off -rule VARHIDDEN
