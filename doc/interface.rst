@@ -311,8 +311,8 @@ number of valid entries of each page. There are two copies, one streamed to the
 seeding engines and one to the match engines. A stream delivers one row (four
 entries) per cycle with the page count. The seeding stream delivers rows 0 to 7
 once, starting 2 cycles after the seeding window start. The match stream delivers
-rows 0, 1, ..., 7, 0, 1, ... for 80 cycles, starting 2 cycles after the match
-window start. Entries at or beyond the count are not valid.
+rows 0, 1, ..., 7, 0, 1, ... for 72 cycles, starting 2 cycles after the match
+window start, so the stream of the next event follows without a gap. Entries at or beyond the count are not valid.
 
 Seeding
 =======

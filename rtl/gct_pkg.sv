@@ -65,7 +65,7 @@ package gct_pkg;
   localparam int unsigned PassCycles = 8;
   localparam int unsigned GrantsPerCycle = 2;
   localparam int unsigned MatchPasses = 112;
-  localparam int unsigned MatchStreamCycles = 80;
+  localparam int unsigned MatchStreamCycles = 72;
   localparam int unsigned CandPages = 2;
   localparam int unsigned ThreadsPerLane = 12;
   localparam int unsigned RingDepth = 24;

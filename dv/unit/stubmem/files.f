@@ -1,0 +1,6 @@
+rtl/gct_pkg.sv
+rtl/gct_const_pkg.sv
+rtl/gct_ram_1r1w.sv
+rtl/gct_stubmem_cell.sv
+rtl/gct_stubmem.sv
+dv/unit/stubmem/tb_stubmem.sv

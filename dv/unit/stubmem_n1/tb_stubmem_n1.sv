@@ -1,0 +1,5 @@
+module tb_stubmem_n1;
+
+  tb_stubmem #(.NumMems(1)) u_bench ();
+
+endmodule
