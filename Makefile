@@ -24,8 +24,7 @@ lint:
 	$(SLANG) -Irtl -f $(PROMPT_F) --top gct_top --error-limit=20
 
 elab:
-	@mkdir -p $(BUILD)/elab
-	$(YOSYS) -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
+	$(MAKE) -j $(JOBS) -f syn/elab.mk BUILD=$(BUILD) elab-units elab-top
 
 # one unit testbench, dv/unit/NAME/files.f with top module tb_NAME
 unit-%:

@@ -1,9 +1,11 @@
 # 450 MHz, in the platform's time unit (ps)
 set clock_period 2222
 set input_max [expr {0.30 * $clock_period}]
-set input_min 20
 set output_max [expr {0.30 * $clock_period}]
-set output_min 20
+# minimum port delays stand for the clock-to-output time and clock insertion delay
+# of the neighboring unit, which sits on the same clock tree
+set input_min 100
+set output_min 100
 
 create_clock -name clk -period $clock_period [get_ports clk_i]
 set_clock_uncertainty 50 [get_clocks clk]

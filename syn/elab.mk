@@ -1,0 +1,32 @@
+# yosys elaboration checks: every unit alone, then the top level with the units as black boxes
+BUILD ?= build
+YOSYS ?= yosys
+ELAB_DIR := $(BUILD)/elab
+PROMPT_F := rtl/gct_prompt.f
+
+# generate arrays are checked at two instances, where a unit has a size parameter
+ELAB_UNITS := gct_ctrl gct_monitor gct_unpack gct_router gct_stubmem gct_format gct_dupr \
+              gct_seed gct_match gct_kf
+ELAB_PARAMS_gct_seed := -G NumRegions=2
+ELAB_PARAMS_gct_match := -G NumRegions=2
+ELAB_PARAMS_gct_kf := -G NumLanes=2
+
+ELAB_CHECK := hierarchy -check; proc; opt_clean; check -assert; \
+              select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr
+
+.PHONY: elab-units elab-top
+
+$(ELAB_DIR)/%.ok: $(wildcard rtl/*.sv rtl/*.svh) $(PROMPT_F)
+	@mkdir -p $(ELAB_DIR)
+	$(YOSYS) -q -l $(ELAB_DIR)/$*.log -p "read_slang -Irtl -f $(PROMPT_F) --top $* \
+	  -D SYNTHESIS $(ELAB_PARAMS_$*); $(ELAB_CHECK)" > /dev/null
+	@touch $@
+
+$(ELAB_DIR)/gct_top.ok: $(wildcard rtl/*.sv rtl/*.svh) $(PROMPT_F)
+	@mkdir -p $(ELAB_DIR)
+	$(YOSYS) -q -l $(ELAB_DIR)/gct_top.log -s syn/elab_top.ys > /dev/null
+	@touch $@
+
+elab-units: $(addprefix $(ELAB_DIR)/,$(addsuffix .ok,$(ELAB_UNITS)))
+
+elab-top: $(ELAB_DIR)/gct_top.ok

@@ -1,0 +1,7 @@
+read_slang -Irtl -f rtl/gct_prompt.f --top gct_top -D SYNTHESIS --keep-hierarchy
+hierarchy -check -top gct_top
+select -module gct_top
+proc
+opt_clean
+check -assert
+select -clear

@@ -1,0 +1,3 @@
+rtl/gct_pkg.sv
+rtl/gct_const_pkg.sv
+rtl/gct_seed_calc.sv

@@ -1,0 +1,76 @@
+# Glencoe-TF
+
+Glencoe-TF is a Level-1 track finder and fitter for a silicon tracker, written in
+SystemVerilog for one 450 MHz clock. It takes 24 stub links, covers 8 phi regions,
+seeds tracks in pairs of barrel layers, extends them into the other layers, fits
+them with 8 Kalman lanes and sends up to 64 helices per event on a 128-bit
+AXI4-Stream. Every event leaves at a fixed latency of 1,024 cycles. The reference
+flow is OpenROAD on ASAP7.
+
+```
+ 24 links ──> link unpacker ──> stub router ──> stub memories ──┬──> seeding engines
+                  │                                              │          │ seeds
+                  │ vote, link errors                            └──> projection and match
+                  v                                                         │ candidates
+ APB <──> constants and control ── windows, constants ──> every unit        v
+                                                             admission ──> Kalman fitter
+                                                                 ^              │
+                                                     duplicate removal <────────┘
+                                                                 │ keep mask
+                                                                 v
+                   readout stream <── monitor and readout <── output formatter ──> track stream
+```
+
+## Features
+
+- Prompt build with seed types 0 and 1 (L1 and L2, each z half) in every region.
+- Link framing with CRC-32 and event-tag checks, majority alignment, and per-link
+  failure that costs only that link's stubs of the event.
+- Router from 24 links to 64 memories with edge-band and z-band copies, four copies
+  per memory and cycle, a budget of 32 per event and counted truncation by cause.
+- Seeding engines with a pair issue deadline and a fixed-point tracklet pipeline,
+  16-seed buffers.
+- 16 match engines behind a weighted deficit round-robin arbiter counted in passes,
+  with per-requester quotas and carried state, two grants per cycle.
+- Admission with guest removal, merging and per-seed-type fit quotas.
+- Kalman fitter, 8 lanes of 24-stage update pipelines with 24 thread contexts each,
+  determinant reciprocal from a table and one Newton step.
+- Duplicate removal over all pairs, pT ranking with per-region and global caps.
+- Double-banked constant tables with swaps at event boundaries, saturating counters,
+  readout records on a second AXI4-Stream that never stalls the track path.
+
+The displaced build, spy capture and the SymbiYosys proofs are not built yet.
+
+## Layout
+
+| Folder | Contents |
+|---|---|
+| `rtl/` | RTL, one module per file, file list `gct_prompt.f` for the prompt build |
+| `dv/` | Reference model, unit and top-level testbenches, event generator, mutants |
+| `doc/` | Interface specification, architecture, design review, verification report |
+| `syn/` | Elaboration, synthesis and OpenROAD configuration |
+| `sw/` | Register header |
+
+## Running
+
+The test command that CI calls is
+
+```
+make ci
+```
+
+It runs `make lint` (Verilator `-Wall` and slang on the prompt build), `make elab`
+(Yosys reads the whole design and checks for latches, loops and driver faults),
+every unit and top-level test (`make test`) and the mutants of the units whose
+tests pass (`make mutants`), and ends with a line `N passed, M failed`. Single
+tests run as `make unit-<name>` or `make tb-<name>`. `make cases` regenerates the
+committed stub files, and `make -C syn pnr UNIT=<module>` takes one unit through
+the OpenROAD flow.
+
+The tools are Verilator 5.052, slang 11, Yosys 0.69 with its slang frontend,
+Python 3 with NumPy and, for layout, OpenROAD-flow-scripts with ASAP7.
+
+## Measured results
+
+See `doc/verification.rst` for the measured results with their conditions and the
+known issues.
