@@ -1,0 +1,427 @@
+module arb_bench
+  import gct_pkg::*;
+#(
+    parameter int unsigned NumRegions = 8,
+    parameter int unsigned NumTypes = 2,
+    parameter int unsigned NumMatchEngines = 16,
+    parameter int unsigned NumEvents = 300,
+    parameter int unsigned Seed = 1,
+    // in a saturated run every requester asks for its whole buffer and the shares are checked
+    parameter bit Saturate = 1'b0,
+    parameter logic [NumSeedTypesMax-1:0][WeightW-1:0] SatWeight = '0
+);
+
+  localparam int unsigned NumReq = NumRegions * NumTypes;
+  localparam int unsigned EngineW = (NumMatchEngines > 1) ? $clog2(NumMatchEngines) : 1;
+  localparam int unsigned MaxGrants = MatchPasses * NumMatchEngines / gct_pkg::NumMatchEngines;
+  localparam int unsigned PassesPerReq = SeedsPerEngine / SeedsPerPass;
+  localparam int unsigned GrantLead = 5;
+  localparam int unsigned DoneLead = 62;
+  localparam int unsigned MaxRoundGrants = MatchPasses;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #5 clk = ~clk;
+
+  logic                        start;
+  logic                        page;
+  logic                        bank;
+  logic     [      SeedIdxW:0] count [    NumRegions] [NumTypes];
+  logic     [     WeightW-1:0] weight[      NumTypes];
+  logic     [ MatchQuotaW-1:0] quota [    NumRegions] [NumTypes];
+  seed_rd_t                    grant [GrantsPerCycle];
+  logic     [     EngineW-1:0] engine[GrantsPerCycle];
+  logic     [SeedsPerPass-1:0] seeds [GrantsPerCycle];
+  logic                        done;
+  logic     [      SeedIdxW:0] trunc [    NumRegions] [NumTypes];
+
+  gct_match_arb #(
+      .NumRegions     (NumRegions),
+      .NumTypes       (NumTypes),
+      .NumMatchEngines(NumMatchEngines)
+  ) u_dut (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .start_i       (start),
+      .page_i        (page),
+      .bank_i        (bank),
+      .count_i       (count),
+      .weight_i      (weight),
+      .quota_i       (quota),
+      .grant_o       (grant),
+      .grant_engine_o(engine),
+      .grant_seeds_o (seeds),
+      .done_o        (done),
+      .trunc_o       (trunc)
+  );
+
+  int unsigned now = 0;
+
+  task automatic fail(input string what);
+    $display("FAIL %s (cycle %0d)", what, now);
+    $fatal(1);
+  endtask
+
+  // reference, the grant loop of the specification
+  typedef struct {
+    int unsigned cycle;
+    int unsigned port;
+    int unsigned region;
+    int unsigned stype;
+    int unsigned pass;
+    int unsigned engine;
+    int unsigned seeds;
+    int unsigned page;
+  } grant_t;
+
+  int unsigned ref_ptr = 0;
+  int unsigned ref_credit = 0;
+  int unsigned ref_credit_bank = 0;
+
+  grant_t expected[$];
+  int unsigned expected_trunc[NumReq];
+  int unsigned max_wait;
+  bit bound_reached = 1'b0;
+  int unsigned round_grants;
+  longint unsigned type_grants[NumTypes];
+  longint unsigned total_grants;
+
+  function automatic int unsigned min3(int unsigned a, int unsigned b, int unsigned c);
+    int unsigned m;
+    m = (a < b) ? a : b;
+    return (m < c) ? m : c;
+  endfunction
+
+  task automatic model_event(input int unsigned start_cycle, input int unsigned event_page,
+                             input int unsigned n[NumReq], input int unsigned w[NumTypes],
+                             input int unsigned qt[NumReq], output int unsigned granted);
+    int unsigned e[NumReq];
+    int unsigned need[NumReq];
+    int unsigned done_passes[NumReq];
+    int unsigned since[NumReq];
+    int unsigned pending;
+
+    granted = 0;
+    pending = 0;
+    round_grants = 0;
+    for (int s = 0; s < NumTypes; s++) begin
+      round_grants += NumRegions * w[s];
+    end
+    for (int q = 0; q < NumReq; q++) begin
+      e[q] = min3(n[q], qt[q], SeedsPerEngine);
+      need[q] = (e[q] + SeedsPerPass - 1) / SeedsPerPass;
+      done_passes[q] = 0;
+      since[q] = 0;
+      pending += need[q];
+    end
+
+    while (granted < MaxGrants && pending > 0) begin
+      int unsigned q;
+      grant_t g;
+      q = ref_ptr;
+      if (need[q] == 0) begin
+        ref_credit = 0;
+        ref_ptr = (q + 1) % NumReq;
+        continue;
+      end
+      if (ref_credit == 0) begin
+        ref_credit = w[q%NumTypes];
+      end
+
+      g.cycle  = start_cycle + GrantLead + granted * PassCycles / NumMatchEngines;
+      g.engine = granted % NumMatchEngines;
+      g.port   = (NumMatchEngines > 1) ? g.engine % 2 : 0;
+      g.region = q / NumTypes;
+      g.stype  = q % NumTypes;
+      g.pass   = done_passes[q];
+      g.seeds  = 0;
+      for (int k = 0; k < SeedsPerPass; k++) begin
+        if (g.pass * SeedsPerPass + k < e[q]) begin
+          g.seeds |= 1 << k;
+        end
+      end
+      g.page = event_page;
+      expected.push_back(g);
+
+      if (since[q] > max_wait) begin
+        max_wait = since[q];
+      end
+      if (since[q] >= round_grants && !Saturate) begin
+        fail($sformatf("reference wait %0d exceeds the round of %0d", since[q], round_grants));
+      end
+      if (since[q] == round_grants - 1) begin
+        bound_reached = 1'b1;
+      end
+      for (int o = 0; o < NumReq; o++) begin
+        since[o] = (o == q) ? 0 : since[o] + 1;
+      end
+      type_grants[q%NumTypes]++;
+      total_grants++;
+
+      done_passes[q]++;
+      need[q]--;
+      pending--;
+      ref_credit--;
+      granted++;
+      if (ref_credit == 0 || need[q] == 0) begin
+        ref_credit = 0;
+        ref_ptr = (q + 1) % NumReq;
+      end
+    end
+
+    for (int q = 0; q < NumReq; q++) begin
+      int unsigned got;
+      got = done_passes[q] * SeedsPerPass;
+      if (got > e[q]) begin
+        got = e[q];
+      end
+      expected_trunc[q] = n[q] - got;
+    end
+  endtask
+
+  // monitor
+  int unsigned errors = 0;
+  int unsigned seen_grants = 0;
+  int unsigned done_expected_cycle = 0;
+  bit done_pending = 1'b0;
+
+  always @(posedge clk) begin
+    now <= now + 1;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int p = 0; p < GrantsPerCycle; p++) begin
+        if (grant[p].valid) begin
+          grant_t g;
+          if (expected.size() == 0) begin
+            fail($sformatf("unexpected grant on port %0d", p));
+          end
+          g = expected.pop_front();
+          if (g.cycle != now || g.port != p || g.region != grant[p].region
+              || g.stype != grant[p].tidx || g.pass * SeedsPerPass != grant[p].index
+              || g.engine != engine[p] || g.seeds != seeds[p] || g.page != grant[p].page) begin
+            fail($sformatf(
+                 {
+                   "grant %0d: expected cycle %0d port %0d r%0d s%0d pass %0d ",
+                   "engine %0d seeds %b page %0d, seen port %0d r%0d s%0d index %0d ",
+                   "engine %0d seeds %b page %0d"
+                 },
+                 seen_grants,
+                 g.cycle,
+                 g.port,
+                 g.region,
+                 g.stype,
+                 g.pass,
+                 g.engine,
+                 g.seeds,
+                 g.page,
+                 p,
+                 grant[p].region,
+                 grant[p].tidx,
+                 grant[p].index,
+                 engine[p],
+                 seeds[p],
+                 grant[p].page
+                 ));
+          end
+          seen_grants++;
+        end
+      end
+      if (expected.size() != 0 && expected[0].cycle < now) begin
+        fail($sformatf("missing grant, expected in cycle %0d", expected[0].cycle));
+      end
+      if (done) begin
+        if (!done_pending || now != done_expected_cycle) begin
+          fail("report out of place");
+        end
+        done_pending = 1'b0;
+        for (int r = 0; r < NumRegions; r++) begin
+          for (int s = 0; s < NumTypes; s++) begin
+            if (trunc[r][s] != expected_trunc[r*NumTypes+s]) begin
+              fail($sformatf(
+                   "truncation r%0d s%0d: expected %0d, seen %0d",
+                   r,
+                   s,
+                   expected_trunc[r*NumTypes+s],
+                   trunc[r][s]
+                   ));
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // watchdog
+  initial begin
+    repeat (NumEvents * 120 + 2000) @(posedge clk);
+    $display("FAIL watchdog");
+    $fatal(1);
+  end
+
+  // stimulus
+  int unsigned weights[2][NumTypes];
+
+  function automatic void draw_weights(input int unsigned b);
+    int unsigned budget;
+    budget = MaxRoundGrants / NumRegions;
+    for (int s = 0; s < NumTypes; s++) begin
+      int unsigned room;
+      room = budget - (NumTypes - 1 - s);
+      weights[b][s] = 1 + $urandom_range(0, (room > 4 ? 4 : room) - 1);
+      budget -= weights[b][s];
+    end
+    weights[b][$urandom_range(0, NumTypes-1)] = 1;
+  endfunction
+
+  task automatic run_event(input int unsigned kind, input int unsigned event_number,
+                           input int unsigned gap);
+    int unsigned n[NumReq];
+    int unsigned qt[NumReq];
+    int unsigned w[NumTypes];
+    int unsigned b;
+    int unsigned start_cycle;
+    int unsigned granted;
+
+    // bank and weights, a bank is rewritten only when no carried credit refers to it
+    b = $urandom_range(0, 1);
+    if (!Saturate && $urandom_range(0, 7) == 0 && (ref_credit == 0 || ref_credit_bank != b)) begin
+      draw_weights(b);
+    end
+    for (int s = 0; s < NumTypes; s++) begin
+      w[s] = Saturate ? 32'(SatWeight[s]) : weights[b][s];
+    end
+
+    for (int q = 0; q < NumReq; q++) begin
+      case (kind)
+        0: begin
+          n[q]  = $urandom_range(0, SeedsPerEngine);
+          qt[q] = ($urandom_range(0, 3) == 0) ? $urandom_range(0, 31) : SeedsPerEngine;
+        end
+        1: begin
+          // quota reached exactly
+          qt[q] = $urandom_range(0, SeedsPerEngine);
+          n[q]  = qt[q] + $urandom_range(0, SeedsPerEngine - qt[q]);
+        end
+        2: begin
+          n[q]  = 0;
+          qt[q] = SeedsPerEngine;
+        end
+        3: begin
+          // one quantum each, so the last requester waits for every other one
+          n[q]  = SeedsPerPass * w[q%NumTypes];
+          qt[q] = SeedsPerEngine;
+        end
+        default: begin
+          n[q]  = SeedsPerEngine;
+          qt[q] = 31;
+        end
+      endcase
+    end
+
+    repeat (gap) @(negedge clk);
+    start_cycle = now;
+    start = 1'b1;
+    page = event_number[0];
+    bank = b[0];
+    for (int r = 0; r < NumRegions; r++) begin
+      for (int s = 0; s < NumTypes; s++) begin
+        count[r][s] = (SeedIdxW + 1)'(n[r*NumTypes+s]);
+        quota[r][s] = MatchQuotaW'(qt[r*NumTypes+s]);
+      end
+    end
+    for (int s = 0; s < NumTypes; s++) begin
+      weight[s] = WeightW'(w[s]);
+    end
+
+    model_event(start_cycle, event_number % 2, n, w, qt, granted);
+    if (granted != 0) begin
+      ref_credit_bank = b;
+    end
+    done_expected_cycle = start_cycle + DoneLead;
+    done_pending = 1'b1;
+
+    @(negedge clk);
+    start = 1'b0;
+  endtask
+
+  initial begin
+    int unsigned kinds[5];
+
+    void'($urandom(Seed));
+    start = 1'b0;
+    page  = 1'b0;
+    bank  = 1'b0;
+    for (int r = 0; r < NumRegions; r++) begin
+      for (int s = 0; s < NumTypes; s++) begin
+        count[r][s] = '0;
+        quota[r][s] = '0;
+      end
+    end
+    for (int s = 0; s < NumTypes; s++) begin
+      weight[s] = WeightW'(1);
+    end
+    draw_weights(0);
+    draw_weights(1);
+    max_wait = 0;
+    total_grants = 0;
+    for (int s = 0; s < NumTypes; s++) begin
+      type_grants[s] = 0;
+    end
+
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (4) @(negedge clk);
+
+    kinds = '{0, 0, 0, 0, 0};
+    for (int i = 0; i < NumEvents; i++) begin
+      int unsigned kind;
+      int unsigned roll;
+      if (Saturate) begin
+        kind = 4;
+      end else begin
+        roll = $urandom_range(0, 9);
+        kind = (roll < 5) ? 0 : (roll < 7) ? 1 : (roll < 8) ? 2 : 3;
+      end
+      kinds[kind]++;
+      run_event(kind, i, SlotCycles - 1 + (($urandom_range(0, 5) == 0) ? $urandom_range(0, 40
+                ) : 0));
+    end
+
+    repeat (SlotCycles + 8) @(negedge clk);
+    if (expected.size() != 0 || done_pending) begin
+      fail("grants or report left over");
+    end
+
+    // the directed events reach the bound of one round
+    if (!Saturate && !bound_reached) begin
+      fail("no event waited a whole round");
+    end
+    $display("grants %0d, longest wait %0d grants, events by kind %0d %0d %0d %0d %0d",
+             seen_grants, max_wait, kinds[0], kinds[1], kinds[2], kinds[3], kinds[4]);
+
+    if (Saturate) begin
+      int unsigned weight_sum;
+      weight_sum = 0;
+      for (int s = 0; s < NumTypes; s++) begin
+        weight_sum += 32'(SatWeight[s]);
+      end
+      for (int s = 0; s < NumTypes; s++) begin
+        real share;
+        real target;
+        share  = real'(type_grants[s]) / real'(total_grants);
+        target = real'(32'(SatWeight[s])) / real'(weight_sum);
+        $display("type %0d: weight %0d, share %0.4f, target %0.4f", s, SatWeight[s], share, target);
+        if (share < 0.95 * target || share > 1.05 * target) begin
+          fail($sformatf("share of type %0d off its weight", s));
+        end
+      end
+    end
+
+    $display("PASS arb, %0d events", NumEvents);
+    $finish;
+  end
+
+endmodule

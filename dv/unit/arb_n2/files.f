@@ -1,0 +1,5 @@
+rtl/gct_pkg.sv
+rtl/gct_const_pkg.sv
+rtl/gct_match_arb.sv
+dv/unit/arb/arb_bench.sv
+dv/unit/arb_n2/tb_arb_n2.sv

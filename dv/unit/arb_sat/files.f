@@ -1,0 +1,5 @@
+rtl/gct_pkg.sv
+rtl/gct_const_pkg.sv
+rtl/gct_match_arb.sv
+dv/unit/arb/arb_bench.sv
+dv/unit/arb_sat/tb_arb_sat.sv

@@ -1,0 +1,721 @@
+module match_bench
+  import gct_pkg::*;
+  import gct_const_pkg::*;
+  import match_ref_pkg::*;
+#(
+    parameter int unsigned NumRegions = 8,
+    parameter int unsigned NumTypes = 2,
+    parameter int unsigned NumMatchEngines = 16,
+    parameter int unsigned NumEvents = 120,
+    parameter int unsigned Seed = 1
+);
+
+  localparam int unsigned NumReq = NumRegions * NumTypes;
+  localparam int unsigned NumMems = NumRegions * MemsPerRegion;
+  localparam int unsigned Positions = NumTypes * SeedsPerEngine;
+  localparam int unsigned ReadPositions = Positions + 4;
+  localparam int unsigned MaxGrants = MatchPasses * NumMatchEngines / gct_pkg::NumMatchEngines;
+  localparam int unsigned StreamLead = 2;
+  localparam int unsigned GrantLead = 5;
+  localparam int unsigned ReportLead = 62;
+  localparam int unsigned ReadLead = WinAdmit - WinMatch;
+  localparam int StubPhiMin = -16384;
+  localparam int StubPhiMax = 32767;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #5 clk = ~clk;
+
+  // unit under test
+  win_t                     win;
+  const_bank_t              cfg       [             2];
+  mem_stream_t              stream    [       NumMems];
+  logic        [SeedIdxW:0] sb_count  [     SeedPages] [  NumRegions] [NumTypes];
+  seed_rd_t                 sb_rd     [GrantsPerCycle];
+  seed_t                    sb_rd_data[GrantsPerCycle] [SeedsPerPass];
+  cand_rd_t                 cb_rd     [    NumRegions];
+  cand_t                    cb_rd_data[    NumRegions];
+  logic                     rpt_valid;
+  logic        [  EvtW-1:0] rpt_event;
+  logic        [SeedIdxW:0] rpt_trunc [    NumRegions] [    NumTypes];
+
+  gct_match #(
+      .NumRegions     (NumRegions),
+      .NumTypes       (NumTypes),
+      .NumMatchEngines(NumMatchEngines)
+  ) u_dut (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .win_match_i (win),
+      .cfg_i       (cfg),
+      .stream_i    (stream),
+      .sb_count_i  (sb_count),
+      .sb_rd_o     (sb_rd),
+      .sb_rd_data_i(sb_rd_data),
+      .cb_rd_i     (cb_rd),
+      .cb_rd_data_o(cb_rd_data),
+      .rpt_valid_o (rpt_valid),
+      .rpt_event_o (rpt_event),
+      .rpt_trunc_o (rpt_trunc)
+  );
+
+  int unsigned now = 0;
+  ref_stats_t  stats = '{default: 0};
+
+  always @(posedge clk) begin
+    now <= now + 1;
+  end
+
+  task automatic fail(input string what);
+    $display("FAIL %s (cycle %0d)", what, now);
+    $fatal(1);
+  endtask
+
+  // one event, kept until its candidates are read back
+  typedef struct {
+    int unsigned  number;
+    int unsigned  start;
+    bit           bank;
+    seed_t        seed[NumRegions][NumTypes][SeedsPerEngine];
+    int unsigned  count[NumRegions][NumTypes];
+    region_mems_t mems[NumRegions];
+    cand_t        cand[NumRegions][Positions];
+    int unsigned  trunc[NumReq];
+  } event_t;
+
+  event_t events[4];
+  grant_model arbiter;
+
+  typedef struct {
+    int unsigned cycle;
+    int unsigned port;
+    int unsigned region;
+    int unsigned stype;
+    int unsigned pass;
+    bit          page;
+  } read_t;
+
+  read_t expected_reads[$];
+
+  // seed buffer, read data two cycles after the request
+  seed_t seed_page[SeedPages][NumRegions][NumTypes][SeedsPerEngine];
+  seed_rd_t sb_rd_q[GrantsPerCycle];
+
+  always @(posedge clk) begin
+    for (int p = 0; p < GrantsPerCycle; p++) begin
+      sb_rd_q[p] <= sb_rd[p];
+      for (int k = 0; k < SeedsPerPass; k++) begin
+        int unsigned index;
+        index = 32'(sb_rd_q[p].index) + k;
+        if (sb_rd_q[p].valid && index < SeedsPerEngine) begin
+          sb_rd_data[p][k] <= seed_page[sb_rd_q[p].page][sb_rd_q[p].region][sb_rd_q[p].tidx][index];
+        end else begin
+          sb_rd_data[p][k] <= seed_t'({$urandom, $urandom, $urandom});
+        end
+      end
+    end
+  end
+
+  // match streams, the newest event takes over the ports two cycles after its start
+  int stream_event = -1;
+
+  always @(negedge clk) begin
+    for (int e = 0; e < 4; e++) begin
+      if (events[e].start != 0 && now == events[e].start + StreamLead) begin
+        stream_event = e;
+      end
+    end
+    for (int m = 0; m < NumMems; m++) begin
+      int unsigned k;
+      stream[m] = mem_stream_t'({
+        $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
+      });
+      stream[m].valid = 1'b0;
+      if (stream_event >= 0) begin
+        k = now - events[stream_event].start - StreamLead;
+        if (k < MatchStreamCycles) begin
+          stream[m].valid = 1'b1;
+          stream[m].row = RowW'(k % MemRows);
+          stream[m].count = CountW'(events[stream_event].mems[m/MemsPerRegion].count[m%MemsPerRegion]);
+          for (int b = 0; b < MemBanks; b++) begin
+            stream[m].entry[b] =
+                events[stream_event].mems[m/MemsPerRegion].entry[m%MemsPerRegion][(k%MemRows)*MemBanks+b];
+          end
+        end
+      end
+    end
+  end
+
+  // seed reads against the grant sequence
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int p = 0; p < GrantsPerCycle; p++) begin
+        if (sb_rd[p].valid) begin
+          read_t r;
+          if (expected_reads.size() == 0) begin
+            fail("unexpected seed read");
+          end
+          r = expected_reads.pop_front();
+          if (r.cycle != now || r.port != p || r.region != sb_rd[p].region
+              || r.stype != sb_rd[p].tidx || r.pass * SeedsPerPass != sb_rd[p].index
+              || r.page != sb_rd[p].page) begin
+            fail($sformatf(
+                 "seed read: expected cycle %0d port %0d r%0d s%0d pass %0d",
+                 r.cycle,
+                 r.port,
+                 r.region,
+                 r.stype,
+                 r.pass
+                 ));
+          end
+        end
+      end
+      if (expected_reads.size() != 0 && expected_reads[0].cycle < now) begin
+        fail("missing seed read");
+      end
+    end
+  end
+
+  // report
+  int report_event = -1;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (report_event >= 0 && now == events[report_event].start + ReportLead) begin
+        if (!rpt_valid || rpt_event != EvtW'(events[report_event].number)) begin
+          fail("report missing");
+        end
+        for (int r = 0; r < NumRegions; r++) begin
+          for (int s = 0; s < NumTypes; s++) begin
+            if (rpt_trunc[r][s] != events[report_event].trunc[r*NumTypes+s]) begin
+              fail($sformatf(
+                   "truncation r%0d s%0d: expected %0d, seen %0d",
+                   r,
+                   s,
+                   events[report_event].trunc[r*NumTypes+s],
+                   rpt_trunc[r][s]
+                   ));
+            end
+          end
+        end
+      end else if (rpt_valid) begin
+        fail("report out of place");
+      end
+    end
+  end
+
+  // read back every position of every region, like admission does
+  int read_event = -1;
+  int unsigned reads_checked = 0;
+  int unsigned cands_seen = 0;
+  int unsigned read_pos_q[2];
+  int read_event_q[2] = '{-1, -1};
+
+  always @(negedge clk) begin
+    for (int e = 0; e < 4; e++) begin
+      if (events[e].start != 0 && now == events[e].start + ReadLead) begin
+        read_event = e;
+      end
+    end
+    for (int r = 0; r < NumRegions; r++) begin
+      cb_rd[r] = '0;
+    end
+    if (read_event >= 0) begin
+      int unsigned k;
+      k = now - events[read_event].start - ReadLead;
+      if (k < ReadPositions) begin
+        for (int r = 0; r < NumRegions; r++) begin
+          cb_rd[r].valid = 1'b1;
+          cb_rd[r].page  = events[read_event].number[0];
+          cb_rd[r].pos   = PosW'(k);
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    read_event_q[0] <= -1;
+    if (cb_rd[0].valid) begin
+      read_event_q[0] <= read_event;
+      read_pos_q[0]   <= 32'(cb_rd[0].pos);
+    end
+    read_event_q[1] <= read_event_q[0];
+    read_pos_q[1]   <= read_pos_q[0];
+    if (read_event_q[1] >= 0) begin
+      for (int r = 0; r < NumRegions; r++) begin
+        cand_t want;
+        want = '0;
+        if (read_pos_q[1] < Positions) begin
+          want = events[read_event_q[1]].cand[r][read_pos_q[1]];
+        end
+        if (!want.valid) begin
+          want = '0;
+        end
+        if (cb_rd_data[r] != want) begin
+          $display("expected %s", cand_text(want));
+          $display("seen     %s", cand_text(cb_rd_data[r]));
+          fail($sformatf(
+               "event %0d region %0d position %0d", events[read_event_q[1]].number, r, read_pos_q[1]
+               ));
+        end
+        reads_checked++;
+        cands_seen += 32'(want.valid);
+      end
+    end
+  end
+
+  // every candidate write of an event lands before its admission window
+  localparam int unsigned WriteDeadline = 88;
+  int unsigned late_writes = 0;
+
+  always @(posedge clk) begin
+    for (int p = 0; p < GrantsPerCycle; p++) begin
+      if (u_dut.wr_valid[p]) begin
+        int owner;
+        owner = -1;
+        for (int e = 0; e < 4; e++) begin
+          if (events[e].start != 0 && events[e].start < now && events[e].number[0] == u_dut.wr_page[p]
+              && (owner < 0 || events[e].start > events[owner].start)) begin
+            owner = e;
+          end
+        end
+        if (owner < 0 || now - events[owner].start >= WriteDeadline) begin
+          late_writes++;
+          fail("candidate write outside its window");
+        end
+      end
+    end
+  end
+
+  // watchdog
+  initial begin
+    repeat ((NumEvents + 4) * SlotCycles + 1000) @(posedge clk);
+    $display("FAIL watchdog");
+    $fatal(1);
+  end
+
+  // stimulus helpers
+  function automatic int signed_range(int lo, int hi);
+    return lo + int'($urandom_range(0, hi - lo));
+  endfunction
+
+  function automatic stub_t random_stub();
+    stub_t x;
+    x = stub_t'({$urandom, $urandom});
+    x.phi = PhiStoredW'(signed_range(int'(StubPhiMin), int'(StubPhiMax)));
+    return x;
+  endfunction
+
+  function automatic int clamp(int value, int lo, int hi);
+    return (value < lo) ? lo : (value > hi) ? hi : value;
+  endfunction
+
+  // a stub whose stored phi and z sit at the given residuals from a projection
+  function automatic stub_t stub_at(longint phi_p, longint z_p, int dphi, int dz);
+    stub_t x;
+    x = random_stub();
+    x.phi = PhiStoredW'(clamp(int'((phi_p + dphi) >>> 2), int'(StubPhiMin), int'(StubPhiMax)));
+    x.z = ZW'(clamp(int'((z_p + dz) >>> 3), -(2 ** (ZW - 1)), 2 ** (ZW - 1) - 1));
+    return x;
+  endfunction
+
+  function automatic seed_t random_seed();
+    seed_t s;
+    s.par.rinv = ParW'(signed_range(-30000, 30000));
+    s.par.phi0 = ParW'(signed_range(-8000, 74000));
+    s.par.tanl = ParW'(signed_range(-60000, 60000));
+    s.par.z0 = ParW'(signed_range(-9600, 9600));
+    s.inner_addr = AddrW'($urandom_range(0, MemDepth - 1));
+    s.outer_addr = AddrW'($urandom_range(0, MemDepth - 1));
+    return s;
+  endfunction
+
+  function automatic int unsigned mem_of(int unsigned layer, longint z_p);
+    return 32'(mem_of_layer(LayerW'(layer), z_p >= 0));
+  endfunction
+
+  // event kinds
+  typedef enum int unsigned {
+    KIND_RANDOM,
+    KIND_TIES,
+    KIND_EDGES,
+    KIND_MIN_LAYERS,
+    KIND_EMPTY,
+    KIND_SATURATED,
+    KIND_ONE_REGION,
+    KIND_FULL
+  } kind_e;
+
+  const_bank_t bank_cfg;
+
+  task automatic make_cfg(input kind_e kind);
+    bank_cfg = DefaultConsts;
+    bank_cfg.min_layers = 3'($urandom_range(1, 3));
+    if ($urandom_range(0, 5) == 0) begin
+      bank_cfg.min_layers = 3'($urandom_range(0, 1) ? 0 : 4);
+    end
+    for (int s = 0; s < NumTypes; s++) begin
+      bank_cfg.weight[s] = WeightW'($urandom_range(1, 4));
+      for (int l = 0; l < NumLayers; l++) begin
+        bank_cfg.radius[l] = RadiusW'(DefaultConsts.radius[l] + signed_range(-40, 40));
+        bank_cfg.win_phi[s][l] = WindowW'($urandom_range(20, 400));
+        bank_cfg.win_z[s][l] = WindowW'($urandom_range(200, 3000));
+        if (kind == KIND_EDGES) begin
+          bank_cfg.win_phi[s][l] = WindowW'($urandom_range(5, 100) * 4);
+          bank_cfg.win_z[s][l]   = WindowW'($urandom_range(30, 300) * 8);
+        end
+      end
+    end
+    for (int r = 0; r < NumRegions; r++) begin
+      for (int s = 0; s < NumTypes; s++) begin
+        bank_cfg.match_quota[r][s] =
+            MatchQuotaW'(($urandom_range(0, 3) == 0) ? $urandom_range(0, 31) : SeedsPerEngine);
+      end
+    end
+  endtask
+
+  task automatic make_event(inout event_t ev, input kind_e kind);
+    for (int r = 0; r < NumRegions; r++) begin
+      for (int m = 0; m < MemsPerRegion; m++) begin
+        ev.mems[r].count[m] = $urandom_range(0, MemDepth);
+        for (int a = 0; a < MemDepth; a++) begin
+          ev.mems[r].entry[m][a] = random_stub();
+        end
+      end
+      for (int s = 0; s < NumTypes; s++) begin
+        ev.count[r][s] = $urandom_range(0, SeedsPerEngine);
+        for (int i = 0; i < SeedsPerEngine; i++) begin
+          ev.seed[r][s][i] = random_seed();
+        end
+      end
+    end
+
+    case (kind)
+      KIND_RANDOM, KIND_FULL, KIND_ONE_REGION: begin
+        int unsigned hot;
+        hot = $urandom_range(0, NumRegions - 1);
+        for (int r = 0; r < NumRegions; r++) begin
+          for (int s = 0; s < NumTypes; s++) begin
+            if (kind == KIND_FULL || (kind == KIND_ONE_REGION && r == hot)) begin
+              ev.count[r][s] = SeedsPerEngine;
+            end else if (kind == KIND_ONE_REGION) begin
+              ev.count[r][s] = 0;
+            end
+          end
+          // stubs around the projections of some seeds, inside and outside the windows
+          for (int m = 0; m < MemsPerRegion; m++) begin
+            if ($urandom_range(0, 3) != 0) begin
+              ev.mems[r].count[m] = $urandom_range(MemDepth / 2, MemDepth);
+            end
+          end
+          for (int n = 0; n < 3 * MemDepth; n++) begin
+            int unsigned s;
+            int unsigned i;
+            int unsigned l;
+            int unsigned m;
+            longint phi_p;
+            longint z_p;
+            s = $urandom_range(0, NumTypes - 1);
+            i = $urandom_range(0, SeedsPerEngine - 1);
+            l = $urandom_range(0, NumLayers - 1);
+            if (!SeedLayers[s].proj[l]) begin
+              continue;
+            end
+            phi_p = proj_phi(ev.seed[r][s][i].par, 32'(bank_cfg.radius[l]));
+            z_p = proj_z(ev.seed[r][s][i].par, 32'(bank_cfg.radius[l]));
+            m = mem_of(l, z_p);
+            ev.mems[r].entry[m][$urandom_range(
+                0, MemDepth-1
+            )] = stub_at(
+                phi_p,
+                z_p,
+                signed_range(
+                    -int'(bank_cfg.win_phi[s][l]) - 8, int'(bank_cfg.win_phi[s][l]) + 8
+                ),
+                signed_range(
+                    -int'(bank_cfg.win_z[s][l]) - 16, int'(bank_cfg.win_z[s][l]) + 16)
+            );
+          end
+        end
+      end
+
+      KIND_TIES, KIND_EDGES, KIND_MIN_LAYERS: begin
+        // straight seeds project to phi0 and z0 in every layer
+        for (int r = 0; r < NumRegions; r++) begin
+          for (int m = 0; m < MemsPerRegion; m++) begin
+            ev.mems[r].count[m] = MemDepth - $urandom_range(0, 4);
+          end
+          for (int s = 0; s < NumTypes; s++) begin
+            ev.count[r][s] = $urandom_range(1, 6);
+            for (int i = 0; i < ev.count[r][s]; i++) begin
+              seed_t sd;
+              int unsigned wanted;
+              bit outside;
+              int sign;
+              sd = random_seed();
+              sd.par.rinv = '0;
+              sd.par.tanl = '0;
+              sd.par.phi0 = ParW'(signed_range(0, 60000) * 4);
+              sd.par.z0 = ParW'(signed_range(-1000, 1000) * 8);
+              outside = kind == KIND_EDGES && $urandom_range(0, 1);
+              sign = $urandom_range(0, 1) ? 1 : -1;
+              if (outside) begin
+                // a residual of window plus one needs the projection one off a stub position
+                sd.par.phi0 = sd.par.phi0 - ParW'(sign);
+                sd.par.z0   = sd.par.z0 - ParW'(sign);
+              end
+              ev.seed[r][s][i] = sd;
+              wanted = $urandom_range(0, 4);
+              for (int l = 0; l < NumLayers; l++) begin
+                int unsigned m;
+                int wp;
+                int wz;
+                int unsigned a0;
+                int unsigned a1;
+                if (!SeedLayers[s].proj[l]) begin
+                  continue;
+                end
+                m  = mem_of(l, longint'(sd.par.z0));
+                wp = int'(bank_cfg.win_phi[s][l]);
+                wz = int'(bank_cfg.win_z[s][l]);
+                a0 = $urandom_range(0, MemDepth - 1);
+                a1 = $urandom_range(0, MemDepth - 1);
+                case (kind)
+                  KIND_TIES: begin
+                    // equal residuals at two addresses, either order in the stream
+                    int d;
+                    d = 4 * $urandom_range(0, wp / 4);
+                    ev.mems[r].entry[m][a0] = stub_at(sd.par.phi0, sd.par.z0, d, 0);
+                    ev.mems[r].entry[m][a1] =
+                        stub_at(sd.par.phi0, sd.par.z0, $urandom_range(0, 1) ? d : -d, 8);
+                  end
+                  KIND_EDGES: begin
+                    if (outside) begin
+                      ev.mems[r].entry[m][a0] = stub_at(sd.par.phi0, sd.par.z0, sign * (wp + 1), 0);
+                      ev.mems[r].entry[m][a1] = stub_at(sd.par.phi0, sd.par.z0, 0, sign * (wz + 1));
+                    end else begin
+                      ev.mems[r].entry[m][a0] = stub_at(sd.par.phi0, sd.par.z0, sign * wp, 0);
+                      ev.mems[r].entry[m][a1] =
+                          stub_at(sd.par.phi0, sd.par.z0, -sign * wp, sign * wz);
+                    end
+                  end
+                  default: begin
+                    // the first wanted layers hit, the others get a near miss
+                    if (wanted > 0) begin
+                      ev.mems[r].entry[m][a0] = stub_at(sd.par.phi0, sd.par.z0, 0, 0);
+                      wanted--;
+                    end else begin
+                      ev.mems[r].entry[m][a0] = stub_at(sd.par.phi0, sd.par.z0, wp + 4, 0);
+                    end
+                  end
+                endcase
+              end
+            end
+          end
+        end
+      end
+
+      KIND_EMPTY: begin
+        for (int r = 0; r < NumRegions; r++) begin
+          for (int m = 0; m < MemsPerRegion; m++) begin
+            ev.mems[r].count[m] = ($urandom_range(0, 3) == 0) ? $urandom_range(0, MemDepth) : 0;
+          end
+        end
+      end
+
+      KIND_SATURATED: begin
+        // projections pinned at the ends of the 18-bit range, stubs at the ends of theirs
+        for (int r = 0; r < NumRegions; r++) begin
+          for (int m = 0; m < MemsPerRegion; m++) begin
+            ev.mems[r].count[m] = MemDepth;
+          end
+          for (int s = 0; s < NumTypes; s++) begin
+            ev.count[r][s] = SeedsPerEngine;
+            for (int i = 0; i < SeedsPerEngine; i++) begin
+              seed_t sd;
+              bit high;
+              sd = random_seed();
+              high = i[0];
+              sd.par.phi0 = high ? ParW'(2 ** (ParW - 1) - 1 - $urandom_range(0, 100)) :
+                  ParW'(-(2 ** (ParW - 1)) + $urandom_range(0, 100));
+              sd.par.rinv = high ? ParW'(-(2 ** (ParW - 1))) : ParW'(2 ** (ParW - 1) - 1);
+              sd.par.z0 = i[1] ? ParW'(2 ** (ParW - 1) - 1) : ParW'(-(2 ** (ParW - 1)));
+              sd.par.tanl = i[1] ? ParW'(2 ** (ParW - 1) - 1) : ParW'(-(2 ** (ParW - 1)));
+              ev.seed[r][s][i] = sd;
+            end
+            for (int l = 0; l < NumLayers; l++) begin
+              if (!SeedLayers[s].proj[l]) begin
+                continue;
+              end
+              for (int corner = 0; corner < 4; corner++) begin
+                stub_t x;
+                int unsigned m;
+                x = random_stub();
+                x.phi = corner[0] ? PhiStoredW'(2 ** (PhiStoredW - 1) - 1)
+                                  : PhiStoredW'(-(2 ** (PhiStoredW - 1)));
+                x.z = corner[1] ? ZW'(2 ** (ZW - 1) - 1) : ZW'(-(2 ** (ZW - 1)));
+                m = mem_of(l, corner[1] ? 1 : -1);
+                ev.mems[r].entry[m][$urandom_range(0, MemDepth-1)] = x;
+              end
+            end
+          end
+        end
+      end
+
+      default: begin
+      end
+    endcase
+  endtask
+
+  task automatic run_event(input int unsigned number, input kind_e kind);
+    int unsigned slot;
+    int unsigned counts[];
+    int unsigned weights[];
+    int unsigned quotas[];
+    int unsigned req[$];
+    int unsigned pass[$];
+    int unsigned eligible[];
+    int unsigned trunc[];
+    bit page;
+
+    slot = number % 4;
+    page = number[0];
+    make_cfg(kind);
+    events[slot].start = 0;
+    make_event(events[slot], kind);
+    events[slot].number = number;
+    events[slot].bank = $urandom_range(0, 1);
+
+    // expected grants and candidates
+    counts = new[NumReq];
+    quotas = new[NumReq];
+    weights = new[NumTypes];
+    for (int r = 0; r < NumRegions; r++) begin
+      for (int s = 0; s < NumTypes; s++) begin
+        counts[r*NumTypes+s] = events[slot].count[r][s];
+        quotas[r*NumTypes+s] = 32'(bank_cfg.match_quota[r][s]);
+      end
+    end
+    for (int s = 0; s < NumTypes; s++) begin
+      weights[s] = 32'(bank_cfg.weight[s]);
+    end
+    arbiter.run(counts, weights, quotas, req, pass, eligible, trunc);
+    for (int q = 0; q < NumReq; q++) begin
+      events[slot].trunc[q] = trunc[q];
+    end
+    for (int r = 0; r < NumRegions; r++) begin
+      for (int p = 0; p < Positions; p++) begin
+        events[slot].cand[r][p] = '0;
+      end
+    end
+
+    @(negedge clk);
+    events[slot].start = now;
+    for (int g = 0; g < req.size(); g++) begin
+      read_t rd;
+      int unsigned r;
+      int unsigned s;
+      r = req[g] / NumTypes;
+      s = req[g] % NumTypes;
+      rd.cycle = now + GrantLead + g * PassCycles / NumMatchEngines;
+      rd.port = (NumMatchEngines > 1) ? (g % NumMatchEngines) % 2 : 0;
+      rd.region = r;
+      rd.stype = s;
+      rd.pass = pass[g];
+      rd.page = page;
+      expected_reads.push_back(rd);
+      for (int k = 0; k < SeedsPerPass; k++) begin
+        int unsigned index;
+        index = pass[g] * SeedsPerPass + k;
+        if (index < eligible[req[g]]) begin
+          events[slot].cand[r][s*SeedsPerEngine+index] = expect_cand(
+              r, s, index, events[slot].seed[r][s][index], bank_cfg, events[slot].mems[r], stats);
+        end
+      end
+    end
+
+    // the seed page and the bank are in place at the window start
+    cfg[events[slot].bank] = bank_cfg;
+    for (int r = 0; r < NumRegions; r++) begin
+      for (int s = 0; s < NumTypes; s++) begin
+        sb_count[page][r][s] = (SeedIdxW + 1)'(events[slot].count[r][s]);
+        for (int i = 0; i < SeedsPerEngine; i++) begin
+          seed_page[page][r][s][i] = events[slot].seed[r][s][i];
+        end
+      end
+    end
+    win = '0;
+    win.start = 1'b1;
+    win.desc.valid = 1'b1;
+    win.desc.number = EvtW'(number);
+    win.desc.bank = events[slot].bank;
+    win.desc.tag = TagW'($urandom);
+    report_event = slot;
+
+    @(negedge clk);
+    win.start = 1'b0;
+    repeat (SlotCycles - 2) @(negedge clk);
+  endtask
+
+  initial begin
+    int unsigned kinds[8];
+
+    void'($urandom(Seed));
+    arbiter = new(NumRegions, NumTypes, MaxGrants);
+    win = '0;
+    cfg[0] = DefaultConsts;
+    cfg[1] = DefaultConsts;
+    for (int p = 0; p < SeedPages; p++) begin
+      for (int r = 0; r < NumRegions; r++) begin
+        for (int s = 0; s < NumTypes; s++) begin
+          sb_count[p][r][s] = '0;
+        end
+      end
+    end
+    for (int e = 0; e < 4; e++) begin
+      events[e].start = 0;
+    end
+    kinds = '{default: 0};
+
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (4) @(negedge clk);
+
+    for (int n = 0; n < NumEvents; n++) begin
+      kind_e kind;
+      kind = (n < 8) ? kind_e'(n) : kind_e'($urandom_range(0, 7));
+      if (n >= 8 && $urandom_range(0, 2) == 0) begin
+        kind = KIND_RANDOM;
+      end
+      kinds[kind]++;
+      run_event(n, kind);
+    end
+    repeat (3 * SlotCycles) @(negedge clk);
+
+    if (expected_reads.size() != 0) begin
+      fail("seed reads left over");
+    end
+    $display("events %0d, positions read %0d, candidates %0d", NumEvents, reads_checked,
+             cands_seen);
+    $display("events by kind: random %0d ties %0d edges %0d min_layers %0d empty %0d",
+             kinds[KIND_RANDOM], kinds[KIND_TIES], kinds[KIND_EDGES], kinds[KIND_MIN_LAYERS],
+             kinds[KIND_EMPTY]);
+    $display("  saturated %0d one region %0d full %0d", kinds[KIND_SATURATED],
+             kinds[KIND_ONE_REGION], kinds[KIND_FULL]);
+    $display(
+        "reference: ties %0d, window edge hits phi %0d z %0d, min_layers met %0d missed by one %0d",
+        stats.ties, stats.phi_edge_hits, stats.z_edge_hits, stats.min_layers_met,
+        stats.min_layers_missed);
+    $display("  saturated projections matched %0d, empty layers %0d, late candidate writes %0d",
+             stats.saturated_hits, stats.empty_layers, late_writes);
+    if (stats.ties == 0 || stats.phi_edge_hits == 0 || stats.z_edge_hits == 0
+        || stats.min_layers_met == 0 || stats.min_layers_missed == 0 || stats.saturated_hits == 0
+        || stats.empty_layers == 0) begin
+      fail("a corner case was not reached");
+    end
+    $display("PASS match");
+    $finish;
+  end
+
+endmodule

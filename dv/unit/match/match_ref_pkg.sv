@@ -1,0 +1,247 @@
+package match_ref_pkg;
+
+  import gct_pkg::*;
+
+  localparam int unsigned PassesPerReq = SeedsPerEngine / SeedsPerPass;
+
+  function automatic longint sat(longint value, int unsigned width);
+    longint hi;
+    longint lo;
+    hi = (longint'(1) <<< (width - 1)) - 1;
+    lo = -(longint'(1) <<< (width - 1));
+    return (value > hi) ? hi : (value < lo) ? lo : value;
+  endfunction
+
+  function automatic longint proj_phi(helix_t par, int unsigned radius);
+    return sat(longint'(par.phi0) - ((longint'(par.rinv) * longint'(radius)) >>> 12), ParW);
+  endfunction
+
+  function automatic longint proj_z(helix_t par, int unsigned radius);
+    return sat(longint'(par.z0) + ((longint'(par.tanl) * longint'(radius)) >>> 9), ParW);
+  endfunction
+
+  function automatic longint magnitude(longint value);
+    return (value < 0) ? -value : value;
+  endfunction
+
+  // grant loop of the specification, with the pointer and credit carried between events
+  class grant_model;
+    int unsigned num_regions;
+    int unsigned num_types;
+    int unsigned max_grants;
+    int unsigned ptr;
+    int unsigned credit;
+
+    function new(int unsigned regions, int unsigned types, int unsigned limit);
+      num_regions = regions;
+      num_types = types;
+      max_grants = limit;
+      ptr = 0;
+      credit = 0;
+    endfunction
+
+    // fills the granted requesters and pass numbers in grant order, the eligible seeds and
+    // the match truncation of every requester
+    function void run(input int unsigned count[], input int unsigned weight[],
+                      input int unsigned quota[], ref int unsigned req[$], ref int unsigned pass[$],
+                      ref int unsigned eligible[], ref int unsigned trunc[]);
+      int unsigned num_req;
+      int unsigned need[];
+      int unsigned done_passes[];
+      int unsigned pending;
+
+      num_req = num_regions * num_types;
+      need = new[num_req];
+      done_passes = new[num_req];
+      eligible = new[num_req];
+      trunc = new[num_req];
+      req.delete();
+      pass.delete();
+      pending = 0;
+      for (int q = 0; q < num_req; q++) begin
+        eligible[q] = count[q];
+        if (quota[q] < eligible[q]) begin
+          eligible[q] = quota[q];
+        end
+        if (SeedsPerEngine < eligible[q]) begin
+          eligible[q] = SeedsPerEngine;
+        end
+        need[q] = (eligible[q] + SeedsPerPass - 1) / SeedsPerPass;
+        done_passes[q] = 0;
+        pending += need[q];
+      end
+
+      while (req.size() < max_grants && pending > 0) begin
+        int unsigned q;
+        q = ptr;
+        if (need[q] == 0) begin
+          credit = 0;
+          ptr = (q + 1) % num_req;
+          continue;
+        end
+        if (credit == 0) begin
+          credit = weight[q%num_types];
+        end
+        req.push_back(q);
+        pass.push_back(done_passes[q]);
+        done_passes[q]++;
+        need[q]--;
+        pending--;
+        credit--;
+        if (credit == 0 || need[q] == 0) begin
+          credit = 0;
+          ptr = (q + 1) % num_req;
+        end
+      end
+
+      for (int q = 0; q < num_req; q++) begin
+        int unsigned granted_seeds;
+        granted_seeds = done_passes[q] * SeedsPerPass;
+        if (granted_seeds > eligible[q]) begin
+          granted_seeds = eligible[q];
+        end
+        trunc[q] = count[q] - granted_seeds;
+      end
+    endfunction
+  endclass
+
+  // stored contents of the eight memories of a region
+  typedef struct {
+    stub_t entry[MemsPerRegion][MemDepth];
+    int unsigned count[MemsPerRegion];
+  } region_mems_t;
+
+  function automatic int unsigned seed_mem(int unsigned stype, bit outer);
+    seed_layers_t layers;
+    layers = SeedLayers[stype];
+    return 32'(mem_of_layer(outer ? layers.outer : layers.inner, layers.half == HalfPlus));
+  endfunction
+
+  // corner cases met by the reference, so a test can show that it reached them
+  typedef struct {
+    int unsigned ties;
+    int unsigned phi_edge_hits;
+    int unsigned z_edge_hits;
+    int unsigned min_layers_met;
+    int unsigned min_layers_missed;
+    int unsigned saturated_hits;
+    int unsigned empty_layers;
+  } ref_stats_t;
+
+  // the candidate of one granted seed, valid clear when it misses min_layers
+  function automatic cand_t expect_cand(int unsigned region, int unsigned stype, int unsigned index,
+                                        seed_t seed, const_bank_t cfg, const ref region_mems_t mems,
+                                        ref ref_stats_t stats);
+    cand_t cand;
+    seed_layers_t layers;
+    int unsigned matched;
+    ref_stats_t seen;
+
+    cand = '0;
+    layers = SeedLayers[stype];
+    matched = 0;
+    seen = '{default: 0};
+    for (int l = 0; l < NumLayers; l++) begin
+      longint phi_p;
+      longint z_p;
+      int unsigned mem;
+      int best;
+      longint best_dphi;
+
+      if (!layers.proj[l]) begin
+        continue;
+      end
+      phi_p = proj_phi(seed.par, 32'(cfg.radius[l]));
+      z_p = proj_z(seed.par, 32'(cfg.radius[l]));
+      mem = 32'(mem_of_layer(LayerW'(l), z_p >= 0));
+      best = -1;
+      best_dphi = 0;
+      if (mems.count[mem] == 0) begin
+        seen.empty_layers++;
+      end
+      for (int a = 0; a < mems.count[mem]; a++) begin
+        longint dphi;
+        longint dz;
+        dphi = magnitude(longint'(mems.entry[mem][a].phi) * 4 - phi_p);
+        dz   = magnitude(longint'(mems.entry[mem][a].z) * 8 - z_p);
+        if (dphi <= longint'(cfg.win_phi[stype][l]) && dz <= longint'(cfg.win_z[stype][l])) begin
+          if (dphi == longint'(cfg.win_phi[stype][l])) begin
+            seen.phi_edge_hits++;
+          end
+          if (dz == longint'(cfg.win_z[stype][l])) begin
+            seen.z_edge_hits++;
+          end
+          if (best >= 0 && dphi == best_dphi) begin
+            seen.ties++;
+          end
+          if (best < 0 || dphi < best_dphi) begin
+            best = a;
+            best_dphi = dphi;
+          end
+        end
+      end
+      if (best >= 0) begin
+        matched++;
+        cand.hit[l]  = 1'b1;
+        cand.stub[l] = mems.entry[mem][best];
+        if (magnitude(
+                phi_p
+            ) >= (longint'(1) <<< (ParW - 1)) - 1 || magnitude(
+                z_p
+            ) >= (longint'(1) <<< (ParW - 1)) - 1) begin
+          seen.saturated_hits++;
+        end
+      end
+    end
+
+    cand.valid = matched >= cfg.min_layers;
+    seen.min_layers_met = (matched == cfg.min_layers);
+    seen.min_layers_missed = (matched + 1 == cfg.min_layers);
+    stats.ties += seen.ties;
+    stats.phi_edge_hits += seen.phi_edge_hits;
+    stats.z_edge_hits += seen.z_edge_hits;
+    stats.min_layers_met += seen.min_layers_met;
+    stats.min_layers_missed += seen.min_layers_missed;
+    stats.saturated_hits += seen.saturated_hits;
+    stats.empty_layers += seen.empty_layers;
+    cand.cid.region = RegionW'(region);
+    cand.cid.stype = TypeW'(stype);
+    cand.cid.index = SeedIdxW'(index);
+    cand.par = seed.par;
+    cand.hit[layers.inner] = 1'b1;
+    cand.hit[layers.outer] = 1'b1;
+    cand.stub[layers.inner] = mems.entry[seed_mem(stype, 1'b0)][seed.inner_addr];
+    cand.stub[layers.outer] = mems.entry[seed_mem(stype, 1'b1)][seed.outer_addr];
+    return cand;
+  endfunction
+
+  function automatic string cand_text(cand_t cand);
+    string text;
+    text = $sformatf(
+        "valid %0d cid %0d/%0d/%0d rinv %0d phi0 %0d tanl %0d z0 %0d hit %b",
+        cand.valid,
+        cand.cid.region,
+        cand.cid.stype,
+        cand.cid.index,
+        int'(cand.par.rinv),
+        int'(cand.par.phi0),
+        int'(cand.par.tanl),
+        int'(cand.par.z0),
+        cand.hit
+    );
+    for (int l = 0; l < NumLayers; l++) begin
+      text = {
+        text,
+        $sformatf(
+            " L%0d(phi %0d z %0d origin %h)",
+            l + 1,
+            int'(cand.stub[l].phi),
+            int'(cand.stub[l].z),
+            cand.stub[l].origin
+        )
+      };
+    end
+    return text;
+  endfunction
+
+endpackage

@@ -1,0 +1,9 @@
+module tb_match_n1;
+
+  match_pulse_bench #(
+      .NumMatchEngines(1),
+      .TrialsPerEngine(24),
+      .Seed           (1)
+  ) u_bench ();
+
+endmodule

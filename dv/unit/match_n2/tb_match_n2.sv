@@ -1,0 +1,9 @@
+module tb_match_n2;
+
+  match_pulse_bench #(
+      .NumMatchEngines(2),
+      .TrialsPerEngine(24),
+      .Seed           (2)
+  ) u_bench ();
+
+endmodule

@@ -1,0 +1,175 @@
+`include "gct_assert.svh"
+
+module gct_cand_buf
+  import gct_pkg::*;
+#(
+    parameter int unsigned NumTypes = 2,
+    parameter int unsigned Region = 0,
+    localparam int unsigned PassW = $clog2(SeedsPerEngine / SeedsPerPass)
+) (
+    input logic clk_i,
+    // verilator lint_off SYNCASYNCNET
+    // the assertion macros sample the reset through disable iff
+    input logic rst_ni,
+    // verilator lint_on SYNCASYNCNET
+
+    input logic clear_i,
+    input logic clear_page_i,
+
+    // pass writes, already filtered for this region
+    input logic                     wr_valid_i[GrantsPerCycle],
+    input logic                     wr_page_i [GrantsPerCycle],
+    input logic  [       TypeW-1:0] wr_stype_i[GrantsPerCycle],
+    input logic  [       PassW-1:0] wr_pass_i [GrantsPerCycle],
+    input logic  [SeedsPerPass-1:0] wr_seeds_i[GrantsPerCycle],
+    input cand_t [SeedsPerPass-1:0] wr_cand_i [GrantsPerCycle],
+
+    input  cand_rd_t rd_i,
+    output cand_t    rd_data_o
+);
+
+  localparam int unsigned PassBitW = $clog2(SeedsPerPass);
+  localparam int unsigned Positions = NumTypes * SeedsPerEngine;
+  localparam int unsigned PosIdxW = $clog2(Positions);
+  localparam int unsigned PassesPerType = SeedsPerEngine / SeedsPerPass;
+  localparam int unsigned Rows = CandPages * NumTypes * PassesPerType;
+  localparam int unsigned RowAddrW = $clog2(Rows);
+
+  typedef struct packed {
+    helix_t                par;
+    logic [NumLayers-1:0]  hit;
+    stub_t [NumLayers-1:0] stub;
+  } cand_data_t;
+
+  typedef cand_data_t [SeedsPerPass-1:0] cand_row_t;
+  localparam int unsigned DataW = $bits(cand_row_t);
+
+  function automatic logic [RowAddrW-1:0] row_of(logic page, logic [TypeW-1:0] stype,
+                                                 logic [PassW-1:0] pass);
+    return RowAddrW'((32'(page) * NumTypes + 32'(stype)) * PassesPerType + 32'(pass));
+  endfunction
+
+  // two passes of a region can finish in one cycle, so each write port has a copy of its own and
+  // a bit per row names the copy that holds the row
+  logic [     Rows-1:0]                copy_q;
+  logic [CandPages-1:0][Positions-1:0] valid_q;
+  logic [    DataW-1:0]                rd_row      [GrantsPerCycle];
+
+  logic                                rd_in_range;
+  logic [ RowAddrW-1:0]                rd_row_addr;
+  logic [    TypeW-1:0]                rd_stype;
+  logic [    PassW-1:0]                rd_pass;
+
+  assign rd_stype    = rd_i.pos[PassBitW+PassW+:TypeW];
+  assign rd_pass     = rd_i.pos[PassBitW+:PassW];
+  assign rd_in_range = 32'(rd_i.pos) < Positions;
+  assign rd_row_addr = row_of(rd_i.page, rd_stype, rd_pass);
+
+  for (genvar p = 0; p < GrantsPerCycle; p++) begin : g_copy
+    cand_row_t wr_row;
+
+    for (genvar k = 0; k < SeedsPerPass; k++) begin : g_seed
+      assign wr_row[k].par  = wr_cand_i[p][k].par;
+      assign wr_row[k].hit  = wr_cand_i[p][k].hit;
+      assign wr_row[k].stub = wr_cand_i[p][k].stub;
+    end
+
+    gct_ram_1r1w #(
+        .Width(DataW),
+        .Depth(Rows)
+    ) u_ram (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .we_i   (wr_valid_i[p]),
+        .waddr_i(row_of(wr_page_i[p], wr_stype_i[p], wr_pass_i[p])),
+        .wdata_i(wr_row),
+        .re_i   (rd_i.valid && rd_in_range),
+        .raddr_i(rd_row_addr),
+        .rdata_o(rd_row[p])
+    );
+  end
+
+  // valid bits, cleared for the page at the window start
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      copy_q  <= '0;
+      valid_q <= '0;
+    end else begin
+      if (clear_i) begin
+        valid_q[clear_page_i] <= '0;
+      end
+      for (int p = 0; p < GrantsPerCycle; p++) begin
+        if (wr_valid_i[p]) begin
+          copy_q[row_of(wr_page_i[p], wr_stype_i[p], wr_pass_i[p])] <= p[0];
+          for (int k = 0; k < SeedsPerPass; k++) begin
+            if (wr_seeds_i[p][k]) begin
+              valid_q[wr_page_i[p]][PosIdxW'({
+                wr_stype_i[p], wr_pass_i[p], PassBitW'(k)
+              })] <= wr_cand_i[p][k].valid;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // read, two cycles
+  logic                rd_valid_q;
+  logic                rd_copy_q;
+  logic [PassBitW-1:0] rd_seed_q;
+  logic [    PosW-1:0] rd_pos_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_valid_q <= 1'b0;
+    end else begin
+      rd_valid_q <= rd_i.valid && rd_in_range && valid_q[rd_i.page][rd_i.pos[PosIdxW-1:0]];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    rd_copy_q <= copy_q[rd_row_addr];
+    rd_seed_q <= rd_i.pos[PassBitW-1:0];
+    rd_pos_q  <= rd_i.pos;
+  end
+
+  cand_row_t  row_sel;
+  cand_data_t data_sel;
+  cand_t      rd_data_q;
+
+  assign row_sel  = rd_row[rd_copy_q];
+  assign data_sel = row_sel[rd_seed_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_data_q <= '0;
+    end else if (rd_valid_q) begin
+      rd_data_q.valid      <= 1'b1;
+      rd_data_q.cid.region <= RegionW'(Region);
+      rd_data_q.cid.stype  <= rd_pos_q[PassBitW+PassW+:TypeW];
+      rd_data_q.cid.index  <= rd_pos_q[SeedIdxW-1:0];
+      rd_data_q.par        <= data_sel.par;
+      rd_data_q.hit        <= data_sel.hit;
+      rd_data_q.stub       <= data_sel.stub;
+    end else begin
+      rd_data_q <= '0;
+    end
+  end
+
+  assign rd_data_o = rd_data_q;
+
+  // a page is written by one event and read by admission of an earlier one
+  for (genvar p = 0; p < GrantsPerCycle; p++) begin : g_check
+    `GCT_ASSERT(no_write_to_read_page, wr_valid_i[p] && rd_i.valid |-> wr_page_i[p] != rd_i.page)
+    `GCT_ASSERT(no_write_to_cleared_page, wr_valid_i[p] && clear_i |-> wr_page_i[p] != clear_page_i)
+    `GCT_ASSERT(write_known_type, wr_valid_i[p] |-> 32'(wr_stype_i[p]) < NumTypes)
+  end
+
+  `GCT_ASSERT(no_clear_of_read_page, clear_i && rd_i.valid |-> clear_page_i != rd_i.page)
+  `GCT_ASSERT(writes_on_two_rows, wr_valid_i[0] && wr_valid_i[GrantsPerCycle-1] |-> row_of(
+                                  wr_page_i[0], wr_stype_i[0], wr_pass_i[0]) != row_of(
+                                  wr_page_i[GrantsPerCycle-1], wr_stype_i[GrantsPerCycle-1],
+                                  wr_pass_i[GrantsPerCycle-1]))
+  `GCT_ASSERT_INIT(types_fit_position, NumTypes * SeedsPerEngine <= 2 ** PosW)
+
+endmodule
