@@ -9,7 +9,8 @@ JOBS ?= $(shell nproc)
 PROMPT_F := rtl/gct_prompt.f
 LINT_FLAGS := --lint-only -Wall -Irtl rtl/lint_waivers.vlt
 SIM_FLAGS := --binary --timing --assert -j $(JOBS) -Wno-lint -Wno-style -Wno-fatal \
-             --x-assign unique --x-initial unique -Irtl -Idv
+             --x-assign unique --x-initial unique -Irtl -Idv \
+             -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
 UNIT_TESTS := $(sort $(notdir $(wildcard dv/unit/*)))

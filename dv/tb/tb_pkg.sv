@@ -1,0 +1,770 @@
+package tb_pkg;
+
+  import gct_pkg::*;
+  import gct_const_pkg::*;
+
+  // register map
+  localparam logic [ApbAddrW-1:0] RegId = 16'h0000;
+  localparam logic [ApbAddrW-1:0] RegBuild = 16'h0004;
+  localparam logic [ApbAddrW-1:0] RegCtrl = 16'h0008;
+  localparam logic [ApbAddrW-1:0] RegSwap = 16'h000C;
+  localparam logic [ApbAddrW-1:0] RegStatus = 16'h0010;
+  localparam logic [ApbAddrW-1:0] RegLinkEn = 16'h0014;
+  localparam logic [ApbAddrW-1:0] RegAlignCfg = 16'h0018;
+  localparam logic [ApbAddrW-1:0] RegIrqStatus = 16'h001C;
+  localparam logic [ApbAddrW-1:0] RegIrqEnable = 16'h0020;
+  localparam logic [ApbAddrW-1:0] RegEventCount = 16'h0024;
+  localparam logic [ApbAddrW-1:0] RegCounterClear = 16'h0F00;
+
+  localparam logic [ApbDataW-1:0] IdValue = 32'h4743_5446;
+  localparam logic [ApbDataW-1:0] BuildValue = 32'h0001_0200;
+  localparam logic [ApbDataW-1:0] LinkEnReset = 32'h00FF_FFFF;
+  localparam logic [ApbDataW-1:0] AlignCfgReset = 32'h0000_040D;
+
+  localparam logic [ApbAddrW-1:0] CntLinkBase = 16'h0100;
+  localparam logic [ApbAddrW-1:0] CntPortBase = 16'h0400;
+  localparam logic [ApbAddrW-1:0] CntBudgetBase = 16'h0500;
+  localparam logic [ApbAddrW-1:0] CntPairBase = 16'h0600;
+  localparam logic [ApbAddrW-1:0] CntSeedBufBase = 16'h0800;
+  localparam logic [ApbAddrW-1:0] CntMatchBase = 16'h0A00;
+  localparam logic [ApbAddrW-1:0] CntFitBase = 16'h0C00;
+  localparam logic [ApbAddrW-1:0] CntGuestBase = 16'h0E00;
+  localparam logic [ApbAddrW-1:0] CntMergeBase = 16'h0E20;
+  localparam logic [ApbAddrW-1:0] CntDupBase = 16'h0E40;
+  localparam logic [ApbAddrW-1:0] CntCapBase = 16'h0E60;
+  localparam logic [ApbAddrW-1:0] CntOverflow = 16'h0E80;
+  localparam logic [ApbAddrW-1:0] CntPageDrop = 16'h0E84;
+  localparam logic [ApbAddrW-1:0] CntReadoutDrop = 16'h0E88;
+  localparam logic [ApbAddrW-1:0] CntUnrouted = 16'h0E8C;
+  localparam logic [ApbAddrW-1:0] CntReadoutWritten = 16'h0E90;
+  localparam logic [ApbAddrW-1:0] CounterFirst = 16'h0100;
+  localparam logic [ApbAddrW-1:0] CounterLast = 16'h0EFC;
+  localparam int unsigned LinkCauses = 3;
+  localparam int unsigned RegionCounterStride = 64;
+
+  localparam logic [ApbAddrW-1:0] BankBase = 16'h4000;
+  localparam int unsigned BankOffsetW = 13;
+
+  localparam int unsigned IrqAlignLost = 0;
+  localparam int unsigned IrqSwapDone = 1;
+  localparam int unsigned IrqSwapRefused = 2;
+  localparam int unsigned IrqReadoutDrop = 3;
+  localparam int unsigned IrqBits = 4;
+
+  localparam logic [31:0] CrcPolynomial = 32'h04C1_1DB7;
+  localparam logic [31:0] CrcInitial = 32'hFFFF_FFFF;
+  localparam int unsigned HeaderBits = 32;
+  localparam int unsigned StubBits = 64;
+  localparam int unsigned RegionSpan = 1 << PhiLocalW;
+  localparam int unsigned LastCycle = SlotCycles - 1;
+
+  typedef enum int unsigned {
+    SINK_HIGH,
+    SINK_RANDOM,
+    SINK_STRETCH,
+    SINK_LOW,
+    SINK_WINDOWS
+  } sink_mode_e;
+
+  // link faults, one bit each
+  typedef enum int unsigned {
+    FAULT_BAD_CRC,
+    FAULT_CORRUPT_LAST,
+    FAULT_WRONG_TAG,
+    FAULT_NO_HEADER,
+    FAULT_NO_TRAILER,
+    FAULT_SPURIOUS_HEADER,
+    FAULT_SPURIOUS_TRAILER,
+    FAULT_STUB_AFTER_TRAILER
+  } fault_e;
+  localparam int unsigned NumFaults = 8;
+
+  typedef struct packed {
+    logic        stub_valid;
+    stub_word_t  stub;
+    logic        frame_valid;
+    logic        frame_kind;
+    logic [31:0] frame;
+  } link_cycle_t;
+
+  typedef struct {
+    int unsigned link;
+    int unsigned cycle;
+    stub_word_t  word;
+  } placed_stub_t;
+
+  typedef struct {
+    int unsigned cycle;
+    stub_word_t  word;
+  } timed_stub_t;
+
+  function automatic void fail(string what);
+    $display("FAIL %s", what);
+    $fatal(1, what);
+  endfunction
+
+  function automatic int unsigned urange(int unsigned low, int unsigned high);
+    return $urandom_range(high, low);
+  endfunction
+
+  // an in-range value, a sized cast of $urandom handed to a constructor keeps its upper bits
+  function automatic logic [TagW-1:0] random_tag();
+    return TagW'($urandom_range((1 << TagW) - 1, 0));
+  endfunction
+
+  function automatic int srange(int low, int high);
+    return low + int'($urandom_range($unsigned(high - low), 0));
+  endfunction
+
+  // crc-32, msb first, no reflection, no final inversion
+  function automatic logic [31:0] crc_update(logic [31:0] crc, logic [63:0] data,
+                                             int unsigned bits);
+    /* verilator no_inline_task */
+    for (int index = int'(bits) - 1; index >= 0; index--) begin
+      logic feedback;
+      feedback = crc[31] ^ data[index];
+      crc = {crc[30:0], 1'b0};
+      if (feedback) crc ^= CrcPolynomial;
+    end
+    return crc;
+  endfunction
+
+  // wait states of an access, -1 where the specification gives none
+  function automatic int expected_waits(logic [ApbAddrW-1:0] address);
+    /* verilator no_inline_task */
+    if (address >= CounterFirst && address <= CntReadoutWritten) return 1;
+    if (address <= RegEventCount || address >= BankBase) return 0;
+    return -1;
+  endfunction
+
+  // tag vote of one cycle
+  function automatic logic vote(link_cycle_t line[NumLinks], logic [NumLinks-1:0] enable,
+                                int unsigned threshold, output logic [TagW-1:0] tag);
+    /* verilator no_inline_task */
+    tag = '0;
+    for (int unsigned link = 0; link < NumLinks; link++) begin
+      int unsigned shared;
+      if (!is_header(line[link]) || !enable[link]) continue;
+      shared = 0;
+      for (int unsigned other = 0; other < NumLinks; other++) begin
+        if (enable[other] && is_header(
+                line[other]
+            ) && line[other].frame[TagW-1:0] == line[link].frame[TagW-1:0])
+          shared++;
+      end
+      if (shared >= threshold) begin
+        tag = line[link].frame[TagW-1:0];
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // data lines carry noise while their valid is low
+  function automatic link_cycle_t idle_cycle();
+    /* verilator no_inline_task */
+    link_cycle_t value;
+    value.stub_valid = 1'b0;
+    value.stub = stub_word_t'({$urandom, $urandom});
+    value.frame_valid = 1'b0;
+    value.frame_kind = 1'($urandom);
+    value.frame = $urandom;
+    return value;
+  endfunction
+
+  function automatic logic is_header(link_cycle_t value);
+    /* verilator no_inline_task */
+    return value.frame_valid && value.frame_kind == FRAME_HEADER;
+  endfunction
+
+  // constant tables, by byte offset within a bank
+  function automatic logic const_access(ref const_bank_t bank, input logic [BankOffsetW-1:0] offset,
+                                        input logic write, input logic [31:0] wdata,
+                                        output logic [31:0] rdata);
+    /* verilator no_inline_task */
+    int unsigned word;
+    int unsigned index;
+    int unsigned field;
+    word  = int'(offset) / 4;
+    rdata = '0;
+    if (offset[1:0] != 2'b00) return 1'b0;
+
+    if (offset < 'h18) begin
+      if (write) bank.radius[word] = wdata[RadiusW-1:0];
+      rdata = 32'(bank.radius[word]);
+    end else if (offset == 'h18) begin
+      if (write) bank.edge_band = wdata[PhiLocalW-2:0];
+      rdata = 32'(bank.edge_band);
+    end else if (offset == 'h1C) begin
+      if (write) bank.z_band = wdata[ZW-2:0];
+      rdata = 32'(bank.z_band);
+    end else if (offset == 'h20) begin
+      if (write) bank.min_layers = wdata[2:0];
+      rdata = 32'(bank.min_layers);
+    end else if (offset == 'h24) begin
+      if (write) bank.q_chi2_tight = wdata[Chi2W-1:0];
+      rdata = 32'(bank.q_chi2_tight);
+    end else if (offset == 'h28) begin
+      if (write) bank.q_chi2_loose = wdata[Chi2W-1:0];
+      rdata = 32'(bank.q_chi2_loose);
+    end else if (offset == 'h2C) begin
+      if (write) bank.q_hits = wdata[2:0];
+      rdata = 32'(bank.q_hits);
+    end else if (offset >= 'h40 && offset < 'h40 + 4 * NumSeedTypesMax) begin
+      index = (int'(offset) - 'h40) / 4;
+      if (write) bank.weight[index] = wdata[WeightW-1:0];
+      rdata = 32'(bank.weight[index]);
+    end else if (offset >= 'h80 && offset < 'h80 + 32 * NumSeedTypesMax) begin
+      index = (int'(offset) - 'h80) / 32;
+      field = ((int'(offset) - 'h80) % 32) / 4;
+      case (field)
+        0: begin
+          if (write) bank.pair_dphi[index] = wdata[WindowW-1:0];
+          rdata = 32'(bank.pair_dphi[index]);
+        end
+        1: begin
+          if (write) bank.pair_dz[index] = wdata[WindowW-1:0];
+          rdata = 32'(bank.pair_dz[index]);
+        end
+        2: begin
+          if (write) bank.gap_base[index] = wdata[GapBaseW-1:0];
+          rdata = 32'(bank.gap_base[index]);
+        end
+        3: begin
+          if (write) bank.rinv_max[index] = wdata[CutW-1:0];
+          rdata = 32'(bank.rinv_max[index]);
+        end
+        4: begin
+          if (write) bank.z0_max[index] = wdata[CutW-1:0];
+          rdata = 32'(bank.z0_max[index]);
+        end
+        default: return 1'b0;
+      endcase
+    end else if (offset >= 'h200 && offset < 'h200 + 128 * NumSeedTypesMax) begin
+      index = (int'(offset) - 'h200) / 128;
+      field = ((int'(offset) - 'h200) % 128) / 4;
+      if (write) bank.gap_recip[index][field] = wdata[RecipW-1:0];
+      rdata = 32'(bank.gap_recip[index][field]);
+    end else if (offset >= 'h800 && offset < 'h800 + 32 * NumSeedTypesMax) begin
+      index = (int'(offset) - 'h800) / 32;
+      field = ((int'(offset) - 'h800) % 32) / 4;
+      if (field >= NumLayers) return 1'b0;
+      if (write) bank.win_phi[index][field] = wdata[WindowW-1:0];
+      rdata = 32'(bank.win_phi[index][field]);
+    end else if (offset >= 'hA00 && offset < 'hA00 + 32 * NumSeedTypesMax) begin
+      index = (int'(offset) - 'hA00) / 32;
+      field = ((int'(offset) - 'hA00) % 32) / 4;
+      if (field >= NumLayers) return 1'b0;
+      if (write) bank.win_z[index][field] = wdata[WindowW-1:0];
+      rdata = 32'(bank.win_z[index][field]);
+    end else if (offset >= 'hC00 && offset < 'hC00 + 64 * NumRegions) begin
+      index = (int'(offset) - 'hC00) / 64;
+      field = ((int'(offset) - 'hC00) % 64) / 4;
+      if (field >= NumSeedTypesMax) return 1'b0;
+      if (write) bank.match_quota[index][field] = wdata[MatchQuotaW-1:0];
+      rdata = 32'(bank.match_quota[index][field]);
+    end else if (offset >= 'hE00 && offset < 'hE00 + 64 * NumRegions) begin
+      index = (int'(offset) - 'hE00) / 64;
+      field = ((int'(offset) - 'hE00) % 64) / 4;
+      if (field >= NumSeedTypesMax) return 1'b0;
+      if (write) bank.fit_quota[index][field] = wdata[FitQuotaW-1:0];
+      rdata = 32'(bank.fit_quota[index][field]);
+    end else if (offset >= 'h1000 && offset < 'h1000 + 4 * NumLayers) begin
+      index = (int'(offset) - 'h1000) / 4;
+      if (write) bank.var_phi[index] = wdata[CovW-1:0];
+      rdata = 32'(bank.var_phi[index]);
+    end else if (offset >= 'h1020 && offset < 'h1020 + 4 * NumLayers) begin
+      index = (int'(offset) - 'h1020) / 4;
+      if (write) bank.var_z[index] = wdata[CovW-1:0];
+      rdata = 32'(bank.var_z[index]);
+    end else if (offset >= 'h1040 && offset < 'h1040 + 32 * NumSeedTypesMax) begin
+      index = (int'(offset) - 'h1040) / 32;
+      field = ((int'(offset) - 'h1040) % 32) / 4;
+      if (field >= 4) return 1'b0;
+      if (write) bank.cov_init[index][field] = wdata[CovW-1:0];
+      rdata = 32'(bank.cov_init[index][field]);
+    end else if (offset >= 'h1200 && offset < 'h1200 + 4 * NumRegions) begin
+      index = (int'(offset) - 'h1200) / 4;
+      if (write) bank.region_cap[index] = wdata[RegionCapW-1:0];
+      rdata = 32'(bank.region_cap[index]);
+    end else if (offset >= 'h1400 && offset < 'h1400 + 4 * FitRecipEntries) begin
+      index = (int'(offset) - 'h1400) / 4;
+      if (write) bank.fit_recip[index] = wdata[RecipW-1:0];
+      rdata = 32'(bank.fit_recip[index]);
+    end else begin
+      return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic logic [ApbAddrW-1:0] bank_address(logic bank, int unsigned offset);
+    return ApbAddrW'(int'(BankBase) + (int'(bank) << BankOffsetW) + int'(offset));
+  endfunction
+
+  // constants check run on a swap request, 0 when it passes
+  function automatic int unsigned const_check(const_bank_t bank);
+    /* verilator no_inline_task */
+    int unsigned weights;
+    int unsigned caps;
+    for (int unsigned region = 0; region < NumRegions; region++) begin
+      int unsigned quotas;
+      quotas = 0;
+      for (int unsigned stype = 0; stype < NumSeedTypes; stype++) begin
+        quotas += bank.fit_quota[region][stype];
+      end
+      if (quotas > ThreadsPerLane) return 1;
+    end
+    weights = 0;
+    for (int unsigned stype = 0; stype < NumSeedTypes; stype++) begin
+      if (bank.weight[stype] == 0) return 2;
+      weights += bank.weight[stype];
+    end
+    if (NumRegions * weights > MatchPasses) return 2;
+    caps = 0;
+    for (int unsigned region = 0; region < NumRegions; region++) caps += bank.region_cap[region];
+    if (caps > MaxTracks) return 3;
+    return 0;
+  endfunction
+
+  // what one link carries in one span of cycles
+  class tb_link_frame;
+    int unsigned span = SlotCycles;
+    bit header;
+    int unsigned header_cycle;
+    logic [31:0] header_word;
+    bit trailer;
+    int unsigned trailer_cycle;
+    bit bad_crc;
+    bit corrupt_last;
+    int extra_header_cycle = -1;
+    int extra_trailer_cycle = -1;
+    timed_stub_t stubs[$];
+    int late_stub_cycle = -1;
+    stub_word_t late_stub;
+
+    function new(int unsigned span = SlotCycles);
+      this.span = span;
+    endfunction
+
+    // cycle by cycle, with the crc taken over the cycle 0 header and the stubs up to the trailer
+    function void expand(ref link_cycle_t line[$]);
+      logic [31:0] crc;
+      int last;
+      int unsigned first;
+
+      first = line.size();
+      for (int unsigned cycle = 0; cycle < span; cycle++) line.push_back(idle_cycle());
+      crc = CrcInitial;
+
+      if (header) begin
+        line[first+header_cycle].frame_valid = 1'b1;
+        line[first+header_cycle].frame_kind = FRAME_HEADER;
+        line[first+header_cycle].frame = header_word;
+        if (header_cycle == 0) crc = crc_update(crc, 64'(header_word), HeaderBits);
+      end
+
+      last = -1;
+      foreach (stubs[index]) begin
+        int unsigned cycle;
+        cycle = stubs[index].cycle;
+        line[first+cycle].stub_valid = 1'b1;
+        line[first+cycle].stub = stubs[index].word;
+        if (cycle <= trailer_cycle) begin
+          crc  = crc_update(crc, stubs[index].word, StubBits);
+          last = int'(cycle);
+        end
+      end
+
+      // the flip lands after the crc is taken, so the trailer no longer matches
+      if (corrupt_last && last >= 0)
+        line[first+last].stub.module_id[0] = ~line[first+last].stub.module_id[0];
+      if (bad_crc) crc[0] = ~crc[0];
+
+      if (trailer) begin
+        line[first+trailer_cycle].frame_valid = 1'b1;
+        line[first+trailer_cycle].frame_kind = FRAME_TRAILER;
+        line[first+trailer_cycle].frame = crc;
+      end
+      if (extra_header_cycle >= 0) begin
+        line[first+extra_header_cycle].frame_valid = 1'b1;
+        line[first+extra_header_cycle].frame_kind = FRAME_HEADER;
+        line[first+extra_header_cycle].frame = header_word;
+      end
+      if (extra_trailer_cycle >= 0) begin
+        line[first+extra_trailer_cycle].frame_valid = 1'b1;
+        line[first+extra_trailer_cycle].frame_kind = FRAME_TRAILER;
+        line[first+extra_trailer_cycle].frame = crc;
+      end
+      if (late_stub_cycle >= 0) begin
+        line[first+late_stub_cycle].stub_valid = 1'b1;
+        line[first+late_stub_cycle].stub = late_stub;
+      end
+    endfunction
+  endclass
+
+  // one apb transfer, filled in by the master
+  class tb_apb_request;
+    logic write;
+    logic [ApbAddrW-1:0] address;
+    logic [ApbDataW-1:0] wdata;
+    logic [ApbDataW-1:0] rdata;
+    logic error;
+    int unsigned waits;
+    longint unsigned done_cycle;
+    event finished;
+  endclass
+
+  // one event as the links will carry it
+  class tb_event;
+    bit empty;
+    logic [TagW-1:0] tag;
+    placed_stub_t stubs[$];
+    bit used[NumLinks][SlotCycles];
+    int unsigned load[NumLinks];
+    bit [NumFaults-1:0] faults[NumLinks];
+    int unsigned trailer_delay[NumLinks];
+    logic [31:TagW] header_upper[NumLinks];
+    logic [TagW-1:0] link_tag[NumLinks];
+    bit [NumLinks-1:0] tag_override;
+    bit [NumLinks-1:0] silent;
+    string name;
+
+    function new(logic [TagW-1:0] tag = '0, bit empty = 1'b0);
+      this.tag   = tag;
+      this.empty = empty;
+      foreach (header_upper[link]) header_upper[link] = '0;
+    endfunction
+
+    function bit add_stub(int unsigned link, int unsigned cycle, stub_word_t word);
+      placed_stub_t item;
+      if (link >= NumLinks || cycle >= SlotCycles || used[link][cycle]) return 1'b0;
+      item.link  = link;
+      item.cycle = cycle;
+      item.word  = word;
+      stubs.push_back(item);
+      used[link][cycle] = 1'b1;
+      load[link]++;
+      return 1'b1;
+    endfunction
+
+    // place on a random free link and cycle
+    function bit place(stub_word_t word);
+      int unsigned free;
+      int unsigned pick;
+      free = 0;
+      foreach (load[link]) free += SlotCycles - load[link];
+      if (free == 0) return 1'b0;
+      pick = urange(0, free - 1);
+      for (int unsigned link = 0; link < NumLinks; link++) begin
+        for (int unsigned cycle = 0; cycle < SlotCycles; cycle++) begin
+          if (used[link][cycle]) continue;
+          if (pick == 0) return add_stub(link, cycle, word);
+          pick--;
+        end
+      end
+      return 1'b0;
+    endfunction
+
+    // push the stubs of a link from a cycle on later by a number of idle cycles
+    function void insert_idle(int unsigned link, int unsigned at_cycle, int unsigned count);
+      int unsigned last;
+      last = 0;
+      foreach (stubs[index]) begin
+        if (stubs[index].link == link && stubs[index].cycle > last) last = stubs[index].cycle;
+      end
+      if (last + count > LastCycle) count = LastCycle - last;
+      if (count == 0) return;
+      for (int unsigned cycle = 0; cycle < SlotCycles; cycle++) used[link][cycle] = 1'b0;
+      foreach (stubs[index]) begin
+        if (stubs[index].link != link) continue;
+        if (stubs[index].cycle >= at_cycle) stubs[index].cycle += count;
+        used[link][stubs[index].cycle] = 1'b1;
+      end
+    endfunction
+
+    function void set_fault(int unsigned link, fault_e fault);
+      faults[link][fault] = 1'b1;
+    endfunction
+
+    function tb_link_frame frame_of(int unsigned link);
+      tb_link_frame frame;
+      logic [TagW-1:0] link_tag_value;
+      int last;
+      int unsigned count;
+
+      frame = new(SlotCycles);
+      if (empty || silent[link]) return frame;
+
+      for (int unsigned cycle = 0; cycle < SlotCycles; cycle++) begin
+        foreach (stubs[index]) begin
+          timed_stub_t item;
+          if (stubs[index].link != link || stubs[index].cycle != cycle) continue;
+          item.cycle = cycle;
+          item.word  = stubs[index].word;
+          frame.stubs.push_back(item);
+        end
+      end
+      count = frame.stubs.size();
+      last = count > 0 ? int'(frame.stubs[count-1].cycle) : 0;
+
+      link_tag_value = tag_override[link] ? this.link_tag[link] : tag;
+      if (faults[link][FAULT_WRONG_TAG]) link_tag_value = link_tag_value ^ TagW'(1);
+      frame.header = !faults[link][FAULT_NO_HEADER];
+      frame.header_cycle = 0;
+      frame.header_word = {header_upper[link], link_tag_value};
+
+      frame.trailer = !faults[link][FAULT_NO_TRAILER];
+      frame.trailer_cycle = (last < 1 ? 1 : last) + trailer_delay[link];
+      if (frame.trailer_cycle > LastCycle) frame.trailer_cycle = LastCycle;
+      if (faults[link][FAULT_STUB_AFTER_TRAILER]) begin
+        if (last >= 2) begin
+          frame.trailer_cycle = last - 1;
+        end else begin
+          frame.trailer_cycle = 1;
+          frame.late_stub_cycle = LastCycle;
+          frame.late_stub = stub_word_t'({$urandom, $urandom});
+        end
+      end
+      frame.bad_crc = faults[link][FAULT_BAD_CRC];
+      frame.corrupt_last = faults[link][FAULT_CORRUPT_LAST];
+      if (faults[link][FAULT_SPURIOUS_HEADER])
+        frame.extra_header_cycle = frame.trailer_cycle == 1 ? 2 : 1;
+      if (faults[link][FAULT_SPURIOUS_TRAILER])
+        frame.extra_trailer_cycle = frame.trailer_cycle == LastCycle ? 1 : LastCycle;
+      return frame;
+    endfunction
+  endclass
+
+  // helix-like chains and noise
+  class tb_gen;
+    // spread of projected stubs, about one resolution in phi and pixel z, half a strip in strip z
+    localparam int PhiJitter = 1;
+    localparam int PixelZJitter = 4;
+    localparam int StripZJitter = 100;
+    localparam int unsigned FirstStripLayer = 3;
+    const_bank_t consts = DefaultConsts;
+    int unsigned noise_layer_max = NumLayers - 1;
+    int unsigned tracks_made;
+
+    function real radius(int unsigned layer);
+      return real'(consts.radius[layer]);
+    endfunction
+
+    function stub_word_t stub_word(int unsigned layer, int r, longint phi, int z);
+      stub_word_t word;
+      word.module_id = ModuleW'($urandom);
+      word.layer = LayerW'(layer);
+      word.r = RadiusW'(r);
+      word.phi = PhiW'(phi);
+      word.z = ZW'(z);
+      word.bend = BendW'(srange(-16, 15));
+      word.spare = 4'($urandom);
+      return word;
+    endfunction
+
+    // side 0 keeps the chain inside the region, -1 and +1 keep it in the lower or upper edge band
+    function bit add_track(tb_event event_item, int unsigned stype, int region = -1, int side = 0,
+                           real slope_limit = 2.5, bit drop_layer = 1'b0);
+      real slope;
+      real local_phi;
+      real low;
+      real high;
+      real z_center;
+      real z_slope;
+      real z_inner;
+      int unsigned band;
+      int unsigned skip;
+      bit ok;
+
+      band = consts.edge_band;
+      if (region < 0) region = int'(urange(0, NumRegions - 1));
+      case (side)
+        -1: begin
+          low  = 16.0;
+          high = real'(band) - 16.0;
+        end
+        1: begin
+          low  = real'(RegionSpan - band) + 16.0;
+          high = real'(RegionSpan) - 16.0;
+        end
+        default: begin
+          low  = real'(band) + 64.0;
+          high = real'(RegionSpan - band) - 64.0;
+        end
+      endcase
+      if (side != 0 && slope_limit > 0.4) slope_limit = 0.4;
+
+      ok = 1'b0;
+      for (int attempt = 0; attempt < 1000 && !ok; attempt++) begin
+        slope = (real'(urange(0, 20000)) / 10000.0 - 1.0) * slope_limit;
+        local_phi = low + real'(urange(0, 100000)) / 100000.0 * (high - low);
+        ok = 1'b1;
+        for (int unsigned layer = 0; layer < NumLayers; layer++) begin
+          real value;
+          value = local_phi + slope * (radius(layer) - radius(0));
+          if (value < low || value > high) ok = 1'b0;
+        end
+      end
+      if (!ok) return 1'b0;
+
+      // z side follows the half of the seed type
+      ok = 1'b0;
+      for (int attempt = 0; attempt < 1000 && !ok; attempt++) begin
+        z_center = real'(srange(-600, 600));
+        z_inner  = real'(urange(consts.z_band + 24, consts.z_band + 1600));
+        if (SeedLayers[stype].half == HalfMinus) z_inner = -z_inner;
+        z_slope = (z_inner - z_center) / radius(0);
+        ok = z_slope < 6.0 && z_slope > -6.0;
+        for (int unsigned layer = 0; layer < 2; layer++) begin
+          real value;
+          value = z_center + z_slope * radius(layer);
+          if (SeedLayers[stype].half == HalfMinus && value > -real'(consts.z_band) - 16.0)
+            ok = 1'b0;
+          if (SeedLayers[stype].half == HalfPlus && value < real'(consts.z_band) + 16.0) ok = 1'b0;
+        end
+      end
+      if (!ok) return 1'b0;
+
+      skip = drop_layer ? urange(2, NumLayers - 1) : NumLayers;
+      for (int unsigned layer = 0; layer < NumLayers; layer++) begin
+        longint phi;
+        int z;
+        int phi_jitter;
+        int z_jitter;
+        if (layer == skip) continue;
+        phi_jitter = 0;
+        z_jitter   = 0;
+        if (layer >= 2) begin
+          phi_jitter = srange(-PhiJitter, PhiJitter);
+          z_jitter = layer < FirstStripLayer ? srange(-PixelZJitter, PixelZJitter) :
+              srange(-StripZJitter, StripZJitter);
+        end
+        phi = longint'(region) * RegionSpan + longint
+            '($rtoi($floor(local_phi + slope * (radius(layer) - radius(0)) + 0.5))) + phi_jitter;
+        if (phi < 0) phi += NumRegions * RegionSpan;
+        phi = phi % (NumRegions * RegionSpan);
+        z   = $rtoi($floor(z_center + z_slope * radius(layer) + 0.5)) + z_jitter;
+        if (!event_item.place(stub_word(layer, int'(consts.radius[layer]), phi, z))) return 1'b0;
+      end
+      tracks_made++;
+      return 1'b1;
+    endfunction
+
+    function stub_word_t noise_word();
+      int unsigned layer;
+      int r;
+      layer = urange(0, noise_layer_max);
+      r = layer < NumLayers ? int'(consts.radius[layer]) + srange(-8, 8) : int'(urange(0, 4095));
+      return stub_word(
+          layer, r, longint'($urandom_range(NumRegions * RegionSpan - 1, 0)), srange(-6000, 6000)
+      );
+    endfunction
+
+    function void add_noise(tb_event event_item, int unsigned count);
+      repeat (count) void'(event_item.place(noise_word()));
+    endfunction
+
+    // every link carries 72 stubs
+    function void fill_links(tb_event event_item);
+      for (int unsigned link = 0; link < NumLinks; link++) begin
+        for (int unsigned cycle = 0; cycle < SlotCycles; cycle++) begin
+          if (!event_item.used[link][cycle]) void'(event_item.add_stub(link, cycle, noise_word()));
+        end
+      end
+    endfunction
+
+    function tb_event track_event(int unsigned tracks, int unsigned noise);
+      tb_event event_item;
+      event_item = new(random_tag());
+      repeat (tracks) void'(add_track(event_item, urange(0, NumSeedTypes - 1)));
+      add_noise(event_item, noise);
+      return event_item;
+    endfunction
+  endclass
+
+  // stub files: "event <tag>", "stub <link> <cycle> <word>", "end", "empty"
+  function automatic void read_cases(string path, ref tb_event events[$]);
+    int file;
+    int line_number;
+    string line;
+    tb_event current;
+
+    file = $fopen(path, "r");
+    if (file == 0) fail($sformatf("cannot open %s", path));
+    line_number = 0;
+    current = null;
+    while ($fgets(
+        line, file
+    ) > 0) begin
+      string keyword;
+      int link;
+      int cycle;
+      logic [63:0] word;
+      logic [31:0] tag;
+      line_number++;
+      keyword = "";
+      void'($sscanf(line, "%s", keyword));
+      if (keyword == "" || keyword.getc(0) == "#") continue;
+      if (keyword == "event") begin
+        if (current != null || $sscanf(line, "event %h", tag) != 1)
+          fail($sformatf("%s:%0d: bad event line", path, line_number));
+        current = new(tag[TagW-1:0]);
+      end else if (keyword == "stub") begin
+        bit ok;
+        ok = current != null && $sscanf(line, "stub %d %d %h", link, cycle, word) == 3;
+        ok = ok && link >= 0 && cycle >= 0 && current.add_stub(link, cycle, word);
+        if (!ok) fail($sformatf("%s:%0d: bad stub line", path, line_number));
+      end else if (keyword == "end") begin
+        if (current == null) fail($sformatf("%s:%0d: end without event", path, line_number));
+        events.push_back(current);
+        current = null;
+      end else if (keyword == "empty") begin
+        if (current != null) fail($sformatf("%s:%0d: empty inside an event", path, line_number));
+        current = new('0, 1'b1);
+        events.push_back(current);
+        current = null;
+      end else begin
+        fail($sformatf("%s:%0d: unknown line", path, line_number));
+      end
+    end
+    if (current != null) fail($sformatf("%s: event without end", path));
+    $fclose(file);
+  endfunction
+
+  function automatic void write_cases(string path, tb_event events[$]);
+    int file;
+    file = $fopen(path, "w");
+    if (file == 0) fail($sformatf("cannot open %s", path));
+    foreach (events[index]) begin
+      if (events[index].empty) begin
+        $fdisplay(file, "empty");
+        continue;
+      end
+      $fdisplay(file, "event %03h", events[index].tag);
+      for (int unsigned cycle = 0; cycle < SlotCycles; cycle++) begin
+        foreach (events[index].stubs[item]) begin
+          if (events[index].stubs[item].cycle != cycle) continue;
+          $fdisplay(file, "stub %0d %0d %016h", events[index].stubs[item].link, cycle,
+                    events[index].stubs[item].word);
+        end
+      end
+      $fdisplay(file, "end");
+    end
+    $fclose(file);
+  endfunction
+
+  // frames waiting for each link driver
+  tb_link_frame link_queue[NumLinks][$];
+  int unsigned link_epoch;
+
+  function automatic bit links_idle();
+    foreach (link_queue[link]) if (link_queue[link].size() > 0) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function automatic void flush_links();
+    foreach (link_queue[link]) link_queue[link].delete();
+    link_epoch++;
+  endfunction
+
+endpackage

@@ -1,0 +1,842 @@
+`include "gct_assert.svh"
+
+module tb_top;
+
+  import gct_pkg::*;
+  import gct_const_pkg::*;
+  import tb_pkg::*;
+
+
+  localparam realtime HalfPeriod = 1.111;
+  localparam longint unsigned DefaultWatchdog = 400_000;
+  localparam int unsigned ResetCycles = 2;
+  localparam int unsigned ResetHold = 8;
+  localparam int unsigned DrainMargin = 300;
+
+  logic                                   clk_i;
+  logic                                   rst_ni;
+  stub_word_t      [  NumLinks-1:0]       link_stub;
+  logic            [  NumLinks-1:0]       link_stub_valid;
+  logic            [  NumLinks-1:0][31:0] link_frame;
+  logic            [  NumLinks-1:0]       link_frame_valid;
+  logic            [  NumLinks-1:0]       link_frame_kind;
+  logic            [  NumLinks-1:0]       driver_busy;
+  logic                                   trk_tvalid;
+  logic                                   trk_tready;
+  logic            [    TrackW-1:0]       trk_tdata;
+  logic                                   trk_tlast;
+  logic                                   ro_tvalid;
+  logic                                   ro_tready;
+  logic            [  ReadoutW-1:0]       ro_tdata;
+  logic                                   ro_tlast;
+  logic                                   psel;
+  logic                                   penable;
+  logic                                   pwrite;
+  logic            [  ApbAddrW-1:0]       paddr;
+  logic            [  ApbDataW-1:0]       pwdata;
+  logic            [ApbDataW/8-1:0]       pstrb;
+  logic            [           2:0]       pprot;
+  logic            [  ApbDataW-1:0]       prdata;
+  logic                                   pready;
+  logic                                   pslverr;
+  logic                                   irq;
+
+  longint unsigned                        cycle;
+  longint unsigned                        watchdog = DefaultWatchdog;
+  string                                  test_name;
+  string                                  dump_path;
+  int unsigned                            seed;
+  int unsigned                            max_tracks;
+  tb_gen                                  gen;
+
+  initial begin
+    clk_i = 1'b0;
+    forever #HalfPeriod clk_i = ~clk_i;
+  end
+
+  // a falling edge before the first clock edge, so asynchronous resets act from time 0
+  initial begin
+    rst_ni = 1'b1;
+    #(HalfPeriod / 2) rst_ni = 1'b0;
+  end
+
+  always @(posedge clk_i) cycle <= cycle + 1;
+
+  always @(posedge clk_i) begin
+    if (cycle >= watchdog)
+      fail($sformatf("watchdog expired at cycle %0d in test %s", cycle, test_name));
+  end
+
+  // design under test
+
+  gct_top #(
+      .Build(BUILD_PROMPT)
+  ) dut (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .link_stub_i(link_stub),
+      .link_stub_valid_i(link_stub_valid),
+      .link_frame_i(link_frame),
+      .link_frame_valid_i(link_frame_valid),
+      .link_frame_kind_i(link_frame_kind),
+      .trk_tvalid_o(trk_tvalid),
+      .trk_tready_i(trk_tready),
+      .trk_tdata_o(trk_tdata),
+      .trk_tlast_o(trk_tlast),
+      .ro_tvalid_o(ro_tvalid),
+      .ro_tready_i(ro_tready),
+      .ro_tdata_o(ro_tdata),
+      .ro_tlast_o(ro_tlast),
+      .psel_i(psel),
+      .penable_i(penable),
+      .pwrite_i(pwrite),
+      .paddr_i(paddr),
+      .pwdata_i(pwdata),
+      .pstrb_i(pstrb),
+      .pprot_i(pprot),
+      .prdata_o(prdata),
+      .pready_o(pready),
+      .pslverr_o(pslverr),
+      .irq_o(irq)
+  );
+
+  // bus-functional models
+
+  for (genvar link = 0; link < NumLinks; link++) begin : g_link
+    tb_link_driver #(
+        .Link(link)
+    ) driver (
+        .clk_i(clk_i),
+        .rst_ni(rst_ni),
+        .stub_o(link_stub[link]),
+        .stub_valid_o(link_stub_valid[link]),
+        .frame_o(link_frame[link]),
+        .frame_valid_o(link_frame_valid[link]),
+        .frame_kind_o(link_frame_kind[link])
+    );
+    assign driver_busy[link] = driver.busy;
+  end
+
+  tb_apb_master apb (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .psel_o(psel),
+      .penable_o(penable),
+      .pwrite_o(pwrite),
+      .paddr_o(paddr),
+      .pwdata_o(pwdata),
+      .pstrb_o(pstrb),
+      .pprot_o(pprot),
+      .prdata_i(prdata),
+      .pready_i(pready),
+      .pslverr_i(pslverr)
+  );
+
+  tb_stream_sink #(
+      .Width(TrackW)
+  ) trk_sink (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .tvalid_i(trk_tvalid),
+      .tdata_i(trk_tdata),
+      .tlast_i(trk_tlast),
+      .tready_o(trk_tready)
+  );
+
+  tb_stream_sink #(
+      .Width(ReadoutW)
+  ) ro_sink (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .tvalid_i(ro_tvalid),
+      .tdata_i(ro_tdata),
+      .tlast_i(ro_tlast),
+      .tready_o(ro_tready)
+  );
+
+  tb_scoreboard sb (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .link_stub_i(link_stub),
+      .link_stub_valid_i(link_stub_valid),
+      .link_frame_i(link_frame),
+      .link_frame_valid_i(link_frame_valid),
+      .link_frame_kind_i(link_frame_kind),
+      .trk_tvalid_i(trk_tvalid),
+      .trk_tready_i(trk_tready),
+      .trk_tdata_i(trk_tdata),
+      .trk_tlast_i(trk_tlast),
+      .ro_tvalid_i(ro_tvalid),
+      .ro_tready_i(ro_tready),
+      .ro_tdata_i(ro_tdata),
+      .ro_tlast_i(ro_tlast),
+      .psel_i(psel),
+      .penable_i(penable),
+      .pwrite_i(pwrite),
+      .paddr_i(paddr),
+      .pwdata_i(pwdata),
+      .prdata_i(prdata),
+      .pready_i(pready),
+      .pslverr_i(pslverr),
+      .irq_i(irq)
+  );
+
+  // register access
+
+  task automatic wait_cycles(int unsigned count);
+    repeat (count) @(posedge clk_i);
+  endtask
+
+  task automatic reg_access(input logic write, input logic [ApbAddrW-1:0] address,
+                            input logic [ApbDataW-1:0] wdata, output logic [ApbDataW-1:0] rdata,
+                            input logic expect_error, input bit check_waits);
+    tb_apb_request item;
+    item = new();
+    item.write = write;
+    item.address = address;
+    item.wdata = wdata;
+    apb.transfer(item);
+    rdata = item.rdata;
+    if (item.error !== expect_error)
+      fail($sformatf(
+           "apb %s %04h: pslverr %0d, expected %0d",
+           write ? "write" : "read",
+           address,
+           item.error,
+           expect_error
+           ));
+    if (check_waits && expected_waits(address) >= 0 && item.waits != expected_waits(address))
+      fail($sformatf(
+           "apb access to %04h took %0d wait states, expected %0d",
+           address,
+           item.waits,
+           expected_waits(
+               address
+           )
+           ));
+  endtask
+
+  task automatic reg_write(input logic [ApbAddrW-1:0] address, input logic [ApbDataW-1:0] wdata,
+                           input logic expect_error = 1'b0);
+    logic [ApbDataW-1:0] unused;
+    reg_access(1'b1, address, wdata, unused, expect_error, 1'b1);
+  endtask
+
+  task automatic reg_read(input logic [ApbAddrW-1:0] address, output logic [ApbDataW-1:0] rdata,
+                          input logic expect_error = 1'b0);
+    reg_access(1'b0, address, '0, rdata, expect_error, 1'b1);
+  endtask
+
+  task automatic reg_check(input logic [ApbAddrW-1:0] address, input logic [ApbDataW-1:0] expected,
+                           input string name);
+    logic [ApbDataW-1:0] value;
+    reg_read(address, value);
+    if (value !== expected)
+      fail($sformatf("%s at %04h reads %08h, expected %08h", name, address, value, expected));
+  endtask
+
+  // stimulus
+
+  task automatic apply_reset();
+    rst_ni <= 1'b0;
+    wait_cycles(ResetHold);
+    rst_ni <= 1'b1;
+    wait_cycles(ResetCycles);
+  endtask
+
+  task automatic start_run();
+    reg_write(RegCtrl, 32'h1);
+    wait_cycles(8);
+  endtask
+
+  // the edge after which the next cycle has the given slot position
+  task automatic wait_slot_cycle(int unsigned position);
+    do
+      @(posedge clk_i);
+    while (!sb.aligned || (cycle + 1 - sb.align_cycle) % SlotCycles != position);
+  endtask
+
+  task automatic send_all(tb_event events[$]);
+    if (links_idle() && driver_busy == '0 && sb.aligned) wait_slot_cycle(LastCycle);
+    @(negedge clk_i);
+    foreach (events[index]) begin
+      for (int unsigned link = 0; link < NumLinks; link++) begin
+        link_queue[link].push_back(events[index].frame_of(link));
+      end
+    end
+    if (dump_path != "") write_cases(dump_path, events);
+  endtask
+
+  // headers on a set of links at one cycle of a span, outside any slot
+  task automatic send_headers(int unsigned span, int unsigned at_cycle, logic [NumLinks-1:0] links,
+                              logic [TagW-1:0] tag);
+    @(negedge clk_i);
+    for (int unsigned link = 0; link < NumLinks; link++) begin
+      tb_link_frame frame;
+      frame = new(span);
+      frame.header = links[link];
+      frame.header_cycle = at_cycle;
+      frame.header_word = {20'($urandom), tag};
+      link_queue[link].push_back(frame);
+    end
+  endtask
+
+  task automatic wait_links();
+    do @(posedge clk_i); while (!links_idle() || driver_busy != '0);
+    wait_cycles(2);
+  endtask
+
+  task automatic wait_events(int unsigned count);
+    int unsigned target;
+    target = sb.events_seen + count;
+    do @(posedge clk_i); while (sb.events_seen < target);
+  endtask
+
+  // final checks
+
+  task automatic check_counters();
+    logic [ApbDataW-1:0] value;
+    logic [ApbAddrW-1:0] addresses[$];
+    for (int unsigned link = 0; link < NumLinks; link++) begin
+      for (int unsigned cause = 0; cause < LinkCauses; cause++) begin
+        addresses.push_back(CntLinkBase + 16 * link + 4 * cause);
+      end
+    end
+    for (int unsigned mem = 0; mem < NumMems; mem++) begin
+      addresses.push_back(CntPortBase + 4 * mem);
+      addresses.push_back(CntBudgetBase + 4 * mem);
+    end
+    for (int unsigned region = 0; region < NumRegions; region++) begin
+      for (int unsigned stype = 0; stype < NumSeedTypes; stype++) begin
+        addresses.push_back(CntPairBase + RegionCounterStride * region + 4 * stype);
+        addresses.push_back(CntSeedBufBase + RegionCounterStride * region + 4 * stype);
+        addresses.push_back(CntMatchBase + RegionCounterStride * region + 4 * stype);
+        addresses.push_back(CntFitBase + RegionCounterStride * region + 4 * stype);
+      end
+      addresses.push_back(CntGuestBase + 4 * region);
+      addresses.push_back(CntMergeBase + 4 * region);
+      addresses.push_back(CntDupBase + 4 * region);
+      addresses.push_back(CntCapBase + 4 * region);
+    end
+    addresses.push_back(CntOverflow);
+    addresses.push_back(CntPageDrop);
+    addresses.push_back(CntReadoutDrop);
+    addresses.push_back(CntUnrouted);
+    addresses.push_back(CntReadoutWritten);
+    foreach (addresses[index]) begin
+      reg_read(addresses[index], value);
+      if (value !== 32'(sb.expected_counter(addresses[index])))
+        fail($sformatf(
+             "counter %04h reads %0d, expected %0d",
+             addresses[index],
+             value,
+             sb.expected_counter(
+                 addresses[index]
+             )
+             ));
+    end
+  endtask
+
+  task automatic check_status();
+    reg_check(RegStatus, sb.expected_status(), "STATUS");
+    reg_check(RegIrqStatus, 32'(sb.irq_status), "IRQ_STATUS");
+    reg_check(RegEventCount, sb.event_count, "EVENT_COUNT");
+    if (irq !== |(sb.irq_status & sb.irq_enable)) fail($sformatf("irq_o is %0d", irq));
+  endtask
+
+  task automatic drain();
+    wait_links();
+    trk_sink.set_mode(SINK_HIGH);
+    ro_sink.set_mode(SINK_HIGH);
+    do
+      @(posedge clk_i);
+    while (sb.outputs_pending() || cycle < sb.last_event_start + LatencyCycles + DrainMargin ||
+           cycle < sb.last_readout + DrainMargin);
+    sb.close_records();
+  endtask
+
+  task automatic finish_test();
+    drain();
+    check_counters();
+    check_status();
+    $display("PASS %s: %0d events since reset, %0d records, %0d page drops, %0d record drops",
+             test_name, sb.event_count, sb.records_written, sb.expected_counter(CntPageDrop),
+             sb.expected_counter(CntReadoutDrop));
+    $finish;
+  endtask
+
+  // event lists
+
+  function automatic tb_event track_event(int unsigned tracks, int unsigned noise);
+    if (tracks > max_tracks) tracks = max_tracks;
+    return gen.track_event(tracks, noise);
+  endfunction
+
+  function automatic tb_event full_event(int unsigned tracks);
+    tb_event event_item;
+    event_item = track_event(tracks, 0);
+    gen.fill_links(event_item);
+    return event_item;
+  endfunction
+
+  function automatic void randomize_framing(tb_event event_item);
+    for (int unsigned link = 0; link < NumLinks; link++) begin
+      event_item.header_upper[link] = (32 - TagW)'(urange(0, (1 << (32 - TagW)) - 1));
+      if (urange(0, 3) == 0) event_item.trailer_delay[link] = urange(1, 20);
+      if (urange(0, 5) == 0) event_item.insert_idle(link, urange(0, 40), urange(1, 8));
+    end
+  endfunction
+
+  // tests
+
+  task automatic test_smoke();
+    logic [ApbDataW-1:0] value;
+    tb_event events[$];
+    apply_reset();
+    reg_check(RegId, IdValue, "ID");
+    reg_check(RegBuild, BuildValue, "BUILD");
+    reg_check(RegCtrl, '0, "CTRL");
+    reg_check(RegLinkEn, LinkEnReset, "LINK_EN");
+    reg_check(RegAlignCfg, AlignCfgReset, "ALIGN_CFG");
+    reg_check(RegStatus, sb.expected_status(), "STATUS");
+    reg_write(RegId, 32'h1234_5678, 1'b1);
+    reg_check(RegId, IdValue, "ID");
+    reg_read(16'h0030, value, 1'b1);
+    if (value !== '0) fail("unmapped read returns data");
+    reg_check(bank_address(1'b0, 'h2C), 32'(DefaultConsts.q_hits), "q_hits");
+    start_run();
+    for (int unsigned index = 0; index < 4; index++) begin
+      tb_event event_item;
+      event_item = new(TagW'(16'h100 + index));
+      void'(gen.add_track(event_item, index % NumSeedTypes));
+      events.push_back(event_item);
+    end
+    send_all(events);
+    drain();
+    check_counters();
+    check_status();
+    reg_write(RegCounterClear, 32'h1);
+  endtask
+
+  task automatic test_random();
+    tb_event events[$];
+    apply_reset();
+    start_run();
+    repeat (20) begin
+      tb_event event_item;
+      event_item = track_event(urange(1, 6), urange(10, 80));
+      randomize_framing(event_item);
+      events.push_back(event_item);
+    end
+    send_all(events);
+  endtask
+
+  task automatic test_empty_between_full();
+    tb_event events[$];
+    tb_event empty_slot;
+    apply_reset();
+    start_run();
+    empty_slot = new('0, 1'b1);
+    events.push_back(full_event(48));
+    events.push_back(empty_slot);
+    events.push_back(full_event(48));
+    events.push_back(empty_slot);
+    events.push_back(full_event(48));
+    send_all(events);
+  endtask
+
+  task automatic test_crc_last_word();
+    tb_event events[$];
+    int unsigned links[3] = '{0, 11, NumLinks - 1};
+    apply_reset();
+    start_run();
+    foreach (links[index]) begin
+      tb_event event_item;
+      event_item = full_event(12);
+      event_item.set_fault(links[index], FAULT_CORRUPT_LAST);
+      events.push_back(event_item);
+    end
+    events.push_back(full_event(12));
+    send_all(events);
+  endtask
+
+  task automatic test_full_links();
+    tb_event events[$];
+    apply_reset();
+    start_run();
+    repeat (3) events.push_back(full_event(16));
+    send_all(events);
+  endtask
+
+  task automatic test_boundary();
+    tb_event events[$];
+    int regions[4] = '{0, NumRegions - 1, 3, 4};
+    int sides[4] = '{-1, 1, -1, 1};
+    apply_reset();
+    start_run();
+    foreach (regions[index]) begin
+      for (int unsigned stype = 0; stype < NumSeedTypes; stype++) begin
+        tb_event event_item;
+        event_item = new(random_tag());
+        if (!gen.add_track(event_item, stype, regions[index], sides[index]))
+          fail("no boundary track could be placed");
+        events.push_back(event_item);
+      end
+    end
+    send_all(events);
+  endtask
+
+  task automatic test_range_edges();
+    tb_event events[$];
+    tb_event event_item;
+    longint unsigned phis[$];
+    int zs[$];
+    int unsigned band;
+    int unsigned zband;
+    int rs[2] = '{0, (1 << RadiusW) - 1};
+
+    apply_reset();
+    start_run();
+    band = DefaultConsts.edge_band;
+    zband = DefaultConsts.z_band;
+    phis = '{
+        0,
+        1,
+        band - 1,
+        band,
+        RegionSpan - band - 1,
+        RegionSpan - band,
+        RegionSpan - 1,
+        RegionSpan,
+        NumRegions * RegionSpan - 1,
+        (NumRegions - 1) * RegionSpan + band - 1
+    };
+    zs = '{
+        -(1 << (ZW - 1)),
+        (1 << (ZW - 1)) - 1,
+        -int'(zband) - 1,
+        -int'(zband),
+        int'(zband) - 1,
+        int'(zband),
+        0,
+        -1
+    };
+
+    // every field at its edges
+    event_item = new('0);
+    for (int unsigned layer = 0; layer < (1 << LayerW); layer++) begin
+      foreach (phis[index]) begin
+        stub_word_t word;
+        word = gen.stub_word(
+            layer,
+            layer < NumLayers ? DefaultConsts.radius[layer] : rs[index%2],
+            phis[index],
+            zs[(index+layer)%zs.size()]
+        );
+        word.bend = index % 2 ? BendW'(-16) : BendW'(15);
+        word.module_id = index % 2 ? '0 : '1;
+        word.spare = index % 2 ? '0 : '1;
+        void'(event_item.place(word));
+      end
+    end
+    foreach (rs[index]) void'(event_item.place(gen.stub_word(2, rs[index], 1000, 0)));
+    for (int unsigned link = 0; link < NumLinks; link++) event_item.header_upper[link] = '1;
+    events.push_back(event_item);
+
+    // steep and curved tracks against the cuts
+    event_item = new('1);
+    for (int unsigned count = 0; count < 8; count++) begin
+      void'(gen.add_track(event_item, count % NumSeedTypes, -1, 0, 2.95));
+    end
+    events.push_back(event_item);
+
+    // band edges in one event with tracks
+    event_item = track_event(4, 0);
+    foreach (zs[index]) begin
+      void'(event_item.place(
+          gen.stub_word(0, DefaultConsts.radius[0], band - 1 + index, zs[index])
+      ));
+      void'(event_item.place(
+          gen.stub_word(1, DefaultConsts.radius[1], RegionSpan - band + index, zs[index])
+      ));
+    end
+    events.push_back(event_item);
+    send_all(events);
+  endtask
+
+  task automatic test_spurious_header();
+    tb_event events[$];
+    tb_event event_item;
+    logic [NumLinks-1:0] below;
+    apply_reset();
+    start_run();
+
+    // a header on one link short of the threshold, then a lone header, neither aligns
+    below = '0;
+    for (int unsigned link = 0; link < AlignCfgReset[4:0] - 1; link++) below[link] = 1'b1;
+    send_headers(40, 10, below, 12'h5A5);
+    send_headers(40, 25, 24'h100000, 12'h5A5);
+    wait_links();
+    if (sb.aligned) fail("aligned on headers below the threshold");
+
+    event_item = track_event(3, 20);
+    event_item.set_fault(0, FAULT_WRONG_TAG);
+    events.push_back(event_item);
+
+    // lowest link alone, the next thirteen agree, the rest carry a third tag
+    event_item = track_event(3, 20);
+    for (int unsigned link = 0; link < NumLinks; link++) begin
+      event_item.tag_override[link] = 1'b1;
+      event_item.link_tag[link] = link == 0 ? 12'h00C : link <= 13 ? 12'h00B : 12'h00A;
+    end
+    events.push_back(event_item);
+
+    event_item = track_event(3, 20);
+    event_item.set_fault(0, FAULT_WRONG_TAG);
+    event_item.set_fault(5, FAULT_SPURIOUS_HEADER);
+    events.push_back(event_item);
+
+    events.push_back(track_event(3, 20));
+    send_all(events);
+  endtask
+
+  task automatic test_link_errors();
+    tb_event events[$];
+    tb_event event_item;
+    int unsigned faults;
+    apply_reset();
+    reg_write(RegLinkEn, LinkEnReset & ~32'h1000);
+    start_run();
+
+    event_item = track_event(6, 40);
+    event_item.set_fault(1, FAULT_BAD_CRC);
+    event_item.set_fault(2, FAULT_NO_HEADER);
+    event_item.set_fault(3, FAULT_NO_TRAILER);
+    event_item.set_fault(4, FAULT_SPURIOUS_HEADER);
+    event_item.set_fault(5, FAULT_SPURIOUS_TRAILER);
+    event_item.set_fault(6, FAULT_STUB_AFTER_TRAILER);
+    event_item.set_fault(7, FAULT_WRONG_TAG);
+    event_item.insert_idle(8, 10, 12);
+    event_item.trailer_delay[9] = 30;
+    event_item.silent[10] = 1'b1;
+    event_item.set_fault(11, FAULT_BAD_CRC);
+    event_item.set_fault(11, FAULT_STUB_AFTER_TRAILER);
+    event_item.set_fault(12, FAULT_BAD_CRC);
+    events.push_back(event_item);
+
+    repeat (8) begin
+      event_item = track_event(urange(2, 6), urange(20, 60));
+      randomize_framing(event_item);
+      faults = urange(1, 4);
+      repeat (faults) begin
+        event_item.set_fault(urange(0, NumLinks - 1), fault_e'(urange(0, NumFaults - 1)));
+      end
+      events.push_back(event_item);
+    end
+    send_all(events);
+  endtask
+
+  task automatic test_swap_last_cycle();
+    tb_event events[$];
+    longint unsigned swap_done;
+    apply_reset();
+    start_run();
+    repeat (40) events.push_back(track_event(urange(2, 5), urange(10, 40)));
+    send_all(events);
+    wait_events(3);
+
+    // shadow writes during traffic, unused bits read back as zero
+    if (sb.bank_in_use(1'b1)) fail("shadow bank in use before any swap");
+    reg_write(bank_address(1'b1, 'h2C), 32'hFFFF_FFFF);
+    reg_check(bank_address(1'b1, 'h2C), 32'h7, "shadow q_hits");
+    reg_write(bank_address(1'b1, 'h1200), 32'h2);
+    reg_write(bank_address(1'b1, 'h24), 32'h64);
+    reg_check(bank_address(1'b1, 'h1200), 32'h2, "shadow region_cap");
+    reg_write(bank_address(1'b0, 'h2C), 32'h3, 1'b1);
+    reg_check(bank_address(1'b0, 'h2C), 32'(DefaultConsts.q_hits), "active q_hits");
+
+    // request completing in cycle 71 takes effect one slot later than the next
+    wait_slot_cycle(SlotCycles - 2);
+    reg_write(RegSwap, 32'h1);
+    swap_done = apb.last_done;
+    if ((swap_done - sb.align_cycle) % SlotCycles != LastCycle)
+      fail("swap request missed cycle 71");
+    reg_check(RegSwap, 32'h1, "SWAP pending");
+    reg_write(RegSwap, 32'h1);
+    reg_write(bank_address(1'b1, 'h2C), 32'h5, 1'b1);
+    do @(posedge clk_i); while (sb.pending);
+    if (cycle < swap_done + 1 + SlotCycles || cycle > swap_done + 2 + SlotCycles)
+      fail("swap taken at the wrong slot by the bench");
+    wait_cycles(4);
+    reg_check(RegStatus, sb.expected_status(), "STATUS after swap");
+    if (!sb.bank_in_use(1'b0)) fail("old bank free while its events are in flight");
+    reg_write(bank_address(1'b0, 'h2C), 32'h4, 1'b1);
+
+    // the old bank frees at the release of its last event
+    do @(posedge clk_i); while (sb.bank_in_use(1'b0));
+    wait_cycles(8);
+    reg_check(RegStatus, sb.expected_status(), "STATUS after release");
+    reg_write(bank_address(1'b0, 'hE00), 32'd12);
+    reg_write(RegSwap, 32'h1);
+    wait_cycles(8);
+    reg_check(RegStatus, sb.expected_status(), "STATUS after refused swap");
+    reg_check(RegSwap, 32'h0, "SWAP after refusal");
+    reg_write(bank_address(1'b0, 'hE00), 32'd6);
+
+    // interrupts follow the enables
+    reg_write(RegIrqEnable, 32'h6);
+    wait_cycles(2);
+    if (irq !== 1'b1) fail("irq_o low with swap status bits enabled");
+    reg_write(RegIrqStatus, 32'h6);
+    wait_cycles(2);
+    if (irq !== 1'b0) fail("irq_o high after clearing the swap status bits");
+  endtask
+
+  task automatic test_backpressure();
+    tb_event events[$];
+    longint unsigned page_check;
+    int unsigned words[2];
+    apply_reset();
+    start_run();
+    sb.on_time_check = 1'b0;
+    trk_sink.set_mode(SINK_LOW);
+    repeat (48) events.push_back(track_event(urange(2, 8), urange(10, 40)));
+    send_all(events);
+
+    // event 0 ends in cycle 720 of event 8, which is dropped, event 1 ends one cycle before that of event 9
+    wait_events(2);
+    words[0]   = sb.track_queue[0].out.words.size();
+    words[1]   = sb.track_queue[1].out.words.size();
+    page_check = sb.track_queue[0].start + (OutPages * SlotCycles) + WinFormat;
+    trk_sink.add_window(page_check - words[0] + 1, page_check);
+    trk_sink.add_window(page_check + SlotCycles - words[1], page_check + SlotCycles - 1);
+    trk_sink.set_mode(SINK_WINDOWS);
+    do @(posedge clk_i); while (cycle < page_check + SlotCycles + 2);
+    if (sb.expected_counter(CntPageDrop) != 1) fail("page boundary events not dropped as planned");
+
+    trk_sink.percent = 40;
+    trk_sink.set_mode(SINK_RANDOM);
+    wait_events(16);
+    trk_sink.set_stretch(1500, 3500, 40, 400);
+    trk_sink.set_mode(SINK_STRETCH);
+  endtask
+
+  task automatic test_readout_backpressure();
+    tb_event events[$];
+    apply_reset();
+    reg_write(RegIrqEnable, 32'h8);
+    start_run();
+    ro_sink.set_stretch(1500, 4000, 30, 150);
+    ro_sink.set_mode(SINK_STRETCH);
+    repeat (60) events.push_back(track_event(urange(1, 4), urange(5, 30)));
+    send_all(events);
+  endtask
+
+  // reset pulse in mid-traffic, frames restart in the first cycle after it
+  task automatic reset_pulse(tb_event events[$], bit access_in_reset);
+    longint unsigned first_live;
+    tb_apb_request   item;
+    rst_ni <= 1'b0;
+    wait_cycles(3);
+    item = new();
+    item.write = 1'b0;
+    item.address = RegId;
+    fork
+      if (access_in_reset) apb.transfer(item);
+      begin
+        wait_cycles(ResetHold);
+        rst_ni <= 1'b1;
+        first_live = cycle + 1 + ResetCycles;
+        @(posedge clk_i);
+        flush_links();
+        @(negedge clk_i);
+        foreach (events[index]) begin
+          for (int unsigned link = 0; link < NumLinks; link++) begin
+            link_queue[link].push_back(events[index].frame_of(link));
+          end
+        end
+      end
+    join
+    if (access_in_reset) begin
+      if (item.rdata !== IdValue || item.error) fail("apb read started in reset returns bad data");
+      if (item.done_cycle != first_live)
+        fail($sformatf(
+             "apb read started in reset completes at cycle %0d, reset ends at %0d",
+             item.done_cycle,
+             first_live
+             ));
+      reg_write(RegCtrl, 32'h1);
+    end else begin
+      @(posedge clk_i);
+      reg_write(RegCtrl, 32'h1);
+      if (apb.last_done != first_live + 1)
+        fail("apb access not set up in the first cycle after reset");
+    end
+  endtask
+
+  task automatic test_reset_mid_traffic();
+    tb_event events[$];
+    apply_reset();
+    start_run();
+    repeat (24) events.push_back(track_event(urange(1, 5), urange(10, 40)));
+    send_all(events);
+    wait_events(16);
+    wait_cycles(urange(0, SlotCycles - 1));
+
+    events.delete();
+    repeat (8) events.push_back(track_event(urange(1, 5), urange(10, 40)));
+    reset_pulse(events, 1'b1);
+    wait_events(4);
+    wait_cycles(urange(300, 600));
+
+    events.delete();
+    repeat (8) events.push_back(track_event(urange(1, 5), urange(10, 40)));
+    reset_pulse(events, 1'b0);
+  endtask
+
+  task automatic test_case();
+    tb_event events[$];
+    string   path;
+    if (!$value$plusargs("CASE=%s", path)) fail("test case needs +CASE=<file>");
+    read_cases(path, events);
+    apply_reset();
+    start_run();
+    send_all(events);
+  endtask
+
+  // test selector
+
+  initial begin
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    if (!$value$plusargs("DUMP=%s", dump_path)) dump_path = "";
+    if (!$value$plusargs("MAX_TRACKS=%d", max_tracks)) max_tracks = MaxTracks;
+    if ($value$plusargs("WATCHDOG=%d", watchdog)) $display("watchdog at cycle %0d", watchdog);
+    process::self().srandom(seed);
+    void'($urandom(seed));
+    gen = new();
+    sb.on_time_check = 1'b1;
+    $display("test %s seed %0d", test_name, seed);
+    case (test_name)
+      "smoke": test_smoke();
+      "random": test_random();
+      "empty_between_full": test_empty_between_full();
+      "crc_last_word": test_crc_last_word();
+      "full_links": test_full_links();
+      "boundary": test_boundary();
+      "range_edges": test_range_edges();
+      "spurious_header": test_spurious_header();
+      "link_errors": test_link_errors();
+      "swap_last_cycle": test_swap_last_cycle();
+      "backpressure": test_backpressure();
+      "readout_backpressure": test_readout_backpressure();
+      "reset_mid_traffic": test_reset_mid_traffic();
+      "case": test_case();
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+    finish_test();
+  end
+
+  `GCT_ASSERT(LinkValidKnown, !$isunknown(link_stub_valid) && !$isunknown(link_frame_valid))
+
+endmodule
