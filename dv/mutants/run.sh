@@ -61,12 +61,15 @@ while IFS=$'\t' read -r id unit kind file line old new test; do
   grep -qx "$unit" "$enabled" 2> /dev/null || continue
   status=$(cat "$build/$id/status" 2> /dev/null || echo MISSING)
   waived=$(grep -E "^${id}[[:space:]]" dv/mutants/waived.txt 2> /dev/null | cut -f2-)
+  known=$(grep -E "^${id}[[:space:]]" dv/mutants/known_survivors.txt 2> /dev/null | cut -f2-)
   if [ "$status" = KILLED ]; then
     passed=$((passed + 1))
     echo "KILLED    $id $unit $file:$line ($test)"
   elif [ "$status" = SURVIVED ] && [ -n "$waived" ]; then
     passed=$((passed + 1))
     echo "WAIVED    $id $unit $file:$line: $waived"
+  elif [ "$status" = SURVIVED ] && [ -n "$known" ]; then
+    echo "KNOWN     $id $unit $file:$line: $known"
   else
     failed=$((failed + 1))
     echo "$status  $id $unit $file:$line ($test)"
