@@ -5,7 +5,7 @@ cd "$(dirname "$0")/../.."
 root=$PWD
 build=${BUILD:-build}/mutants
 table=dv/mutants/mutants.tsv
-enabled=dv/mutants/enabled_units.txt
+enabled=${MUTANT_UNITS:-dv/mutants/enabled_units.txt}
 parallel=${PARALLEL:-4}
 mkdir -p "$build"
 
