@@ -182,11 +182,33 @@ module tb_stubmem #(
     end
   endtask
 
+  // page counts are control state, so a page that nothing has written since reset streams
+  // a count of zero
+  task automatic check_counts_after_reset();
+    for (int p = 0; p < num_pages; p++) begin
+      @(negedge clk);
+      idle_inputs();
+      win_seed.start = 1'b1;
+      win_seed.desc.number = {6'(rnd()), 2'(p)};
+      for (int k = 0; k < StreamLead + MemRows; k++) begin
+        @(negedge clk);
+        idle_inputs();
+        for (int m = 0; m < num_mems; m++) begin
+          if (seed_stream[m].valid && seed_stream[m].count != '0) begin
+            fail($sformatf(
+                 "page %0d of memory %0d counts %0d after reset", p, m, seed_stream[m].count));
+          end
+        end
+      end
+    end
+  endtask
+
   initial begin
     int pulses;
     idle_inputs();
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
+    check_counts_after_reset();
     clear_all();
 
     pulses = 0;
