@@ -245,9 +245,7 @@ Test plan
 =========
 
 Every test ends with the counter, status and interrupt checks of the scoreboard.
-The status gives the result with seed 1 on the stand-in and on the design as it
-stands, where every test still stops at a track word or readout record that
-differs from the reference model.
+The status gives the result on the design with seed 1, as run by ``make test``.
 
 .. list-table::
    :header-rows: 1
@@ -257,43 +255,43 @@ differs from the reference model.
      - Status
    * - ``smoke``
      - Register reset values, ``PSLVERR`` on an unmapped read and on a write to ``ID``, four single-track events, then ``COUNTER_CLEAR``
-     - Passes on the stand-in. The design differs in the fitted fields and passes with ``+NO_FIT_CHECK``
+     - Passes
    * - ``random``
      - 20 events of one to six chains and up to 80 noise stubs, with random header bits 31:12, trailer delays and idle insertion
-     - Passes on the stand-in. The design differs in the fitted fields and in the tracks sent
+     - Passes
    * - ``empty_between_full``
      - Full events with 48 chains each, separated by empty slots
-     - Passes on the stand-in. The design differs in the tracks sent and passes with ``+NO_FIT_CHECK +MAX_TRACKS=1``
+     - Passes
    * - ``crc_last_word``
      - Full events in which the last stub of link 0, 11 or 23 is corrupted, so the link fails on its CRC while the other full links pass
-     - Passes on the stand-in. The design passes with ``+NO_FIT_CHECK +MAX_TRACKS=1``
+     - Passes
    * - ``full_links``
      - Three events with 72 stubs on every link, 1728 per event
-     - Passes on the stand-in. The design passes with ``+NO_FIT_CHECK +MAX_TRACKS=1``
+     - Passes
    * - ``boundary``
      - Chains inside the edge band on either side of regions 0, 7, 3 and 4, for both seed types, found in two regions and sent once
-     - Passes on the stand-in. The design passes with ``+NO_FIT_CHECK``
+     - Passes
    * - ``range_edges``
      - Every stub field at the edges of its range, layers 6 and 7, tags 000 and FFF, header bits 31:12 set, chains at the ``rinv_max`` cut and stubs on the edge and z bands
-     - Passes on the stand-in. The design counts 7 guests and 3 merges in the first event, where the model counts 5 and 4
+     - Passes
    * - ``spurious_header``
      - Headers on twelve links and on one link before alignment, neither aligning, then a wrong tag on link 0, a tag shared by links 1 to 13 only, and a second header on link 5
-     - Passes on the stand-in. The design sends no track where the model sends one
+     - Passes
    * - ``link_errors``
      - Every link fault and a disabled link carrying a bad frame, then random faults
-     - Passes on the stand-in. The design passes with ``+NO_FIT_CHECK +MAX_TRACKS=1``
+     - Passes
    * - ``swap_last_cycle``
      - Shadow writes and read-back during traffic, a swap request completing in cycle 71, a second request while pending, writes to banks in use, the old bank freed after its last release, a refused swap and the swap interrupts
-     - Passes on the stand-in. The design passes with ``+NO_FIT_CHECK``
+     - Passes
    * - ``backpressure``
      - A last word accepted in cycle 720 of the event eight slots later (dropped) and one cycle earlier (kept), then random and long track stream stalls against the drop rule
-     - Passes on the stand-in. The design sends no track where the model sends one
+     - Passes
    * - ``readout_backpressure``
      - Readout stream held low for long stretches while the track stream stays on time, records dropped and counted, and the readout drop interrupt
-     - Passes on the stand-in. The design passes with ``+NO_FIT_CHECK``
+     - Passes
    * - ``reset_mid_traffic``
      - Reset while events are in flight, an APB read started in reset, then frames and an APB write in the first cycle after reset, and a new alignment
-     - Passes on the stand-in. The design sends no track where the model sends one, before the first reset
+     - Fails, listed in the known issues
 
 Unit tests
 ==========
@@ -468,4 +466,4 @@ and does not fail ``make test``.
    * - Layout of one unit only
      - Only ``gct_seed_calc`` has been laid out. It keeps 16 hold violations of a few picoseconds at the fast corner on paths from its ports after one attempt. No other unit and no full-design synthesis (``make synth``) has been run
    * - CI time above ten minutes
-     - The top-level testbench alone takes several minutes to compile, and the elaboration checks about seven
+     - One run of ``.ci/run`` on a fresh clone took 26 minutes on an eight-core machine that was also running other builds. The top-level testbench takes several minutes to compile, and the elaboration checks about seven
