@@ -183,8 +183,9 @@ Alignment and slots
 
 After reset the block waits for the run bit. While running and not aligned, it
 looks at every cycle for a majority: at least ``ALIGN_CFG.threshold`` enabled
-links presenting a header with the same tag in that cycle. A threshold of 0
-behaves as 1. The first such cycle is
+links presenting a header with the same tag in that cycle. Only headers that
+arrive after the cycle in which the write setting the run bit completes count.
+A threshold of 0 behaves as 1. The first such cycle is
 cycle 0 of slot 0 of event 0, and from then on a slot starts every 72 cycles.
 
 In cycle 0 of every slot the event tag is the tag of the lowest-numbered enabled

@@ -291,7 +291,7 @@ The status gives the result on the design with seed 1, as run by ``make test``.
      - Passes
    * - ``reset_mid_traffic``
      - Reset while events are in flight, an APB read started in reset, then frames and an APB write in the first cycle after reset, and a new alignment
-     - Fails, listed in the known issues
+     - Passes
 
 Unit tests
 ==========
@@ -449,8 +449,6 @@ and does not fail ``make test``.
 
    * - Issue
      - Reason or status
-   * - Top-level test ``reset_mid_traffic`` fails
-     - After a reset in mid-traffic and a new alignment, the block writes a readout record for event 0 (tag 29E, three tracks) 56 cycles before the formatter window of the new event 0, whose tag is B10 and which has one track. The tag matches no event sent, so state that survives the reset is suspected in the readout path. The cause has not been found, and a reset in mid-traffic may leave a wrong readout record
    * - The displaced build, spy capture and the SymbiYosys proofs are not built
      - Not yet built. The top level rejects ``BUILD_DISPLACED`` at elaboration
    * - Efficiency, fit accuracy, isolation and fairness targets not measured

@@ -75,13 +75,11 @@ Python 3 with NumPy and, for layout, OpenROAD-flow-scripts with ASAP7.
 | Result | Value | Measured by |
 |---|---|---|
 | Latency of the first word of every event, TREADY high | 1,024 cycles | `make tb-random` and the other top-level tests |
-| Top-level tests equal to the reference model, word for word | 12 of 13 | `make test` |
+| Top-level tests equal to the reference model, word for word | 13 of 13 | `make test` |
 | Unit tests passing | 39 of 39 | `make test` |
 | Mutants killed | 18 of 30, 2 waived, 10 listed as known issues | `make mutants` |
 | Layout of the tracklet pipeline (`gct_seed_calc`) | fmax 594 MHz at the slow corner, 16 hold violations at the fast corner | `make -C syn pnr UNIT=gct_seed_calc` |
 
-The failing top-level test is `reset_mid_traffic`: after a reset in mid-traffic
-the block can write a wrong readout record, and the cause has not been found. The
-efficiency, fit accuracy, isolation and fairness targets have not been measured
+The efficiency, fit accuracy, isolation and fairness targets have not been measured
 yet. `doc/verification.rst` gives every figure with its conditions, and
 its known-issues list says what is missing or failing.
