@@ -463,5 +463,7 @@ and does not fail ``make test``.
      - Most change a reset value or a loop bound and look equivalent, but none has a new test or an eqy proof yet. Reasons in ``known_survivors.txt``. Eighteen of the 30 are killed and two are waived
    * - Layout of one unit only
      - Only ``gct_seed_calc`` has been laid out. It keeps 16 hold violations of a few picoseconds at the fast corner on paths from its ports after one attempt. No other unit and no full-design synthesis (``make synth``) has been run
+   * - Kalman fitter timing margin
+     - Synthesis of one lane with ideal wires at the slow corner gives a worst arrival of 2,129 ps against the 2,222 ps clock, which leaves too little for wires. Splitting the gain and commit products into half products is the planned fix and is not in this tree
    * - CI time above ten minutes
      - One run of ``.ci/run`` on a fresh clone took 26 minutes on an eight-core machine that was also running other builds. The top-level testbench takes several minutes to compile, and the elaboration checks about seven
