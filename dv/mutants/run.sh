@@ -13,6 +13,7 @@ run_one() {
   local id=$1 unit=$2 file=$3 line=$4 old=$5 new=$6 test=$7
   local root=$8 build=$9
   local copy=$build/$id
+  [ -n "$id" ] && [ -n "$build" ] || return 1
   rm -rf "$copy"
   mkdir -p "$copy"
   cp -r "$root/rtl" "$root/dv" "$root/Makefile" "$copy/"
@@ -43,15 +44,13 @@ if [ ! -f "$table" ]; then
   exit 1
 fi
 
-rows=()
 while IFS=$'\t' read -r id unit kind file line old new test; do
   [[ $id =~ ^# ]] && continue
   [ -z "$id" ] && continue
   grep -qx "$unit" "$enabled" 2> /dev/null || continue
-  rows+=("$id")
   printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$unit" "$file" "$line" "$old" "$new" \
     "$test" "$root" "$build"
-done < "$table" | xargs -0 -n 9 -P "$parallel" bash -c 'run_one "$@"' _
+done < "$table" | xargs -0 -r -n 9 -P "$parallel" bash -c 'run_one "$@"' _
 
 passed=0
 failed=0
