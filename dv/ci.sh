@@ -23,25 +23,23 @@ check() {
 check lint make -s lint BUILD="$build"
 check elab make -s elab BUILD="$build"
 
-dv/run_tests.sh | tee "$build/tests.log"
-line=$(tail -1 "$build/tests.log")
-if [[ $line =~ ^([0-9]+)\ passed,\ ([0-9]+)\ failed$ ]]; then
-  passed=$((passed + BASH_REMATCH[1]))
-  failed=$((failed + BASH_REMATCH[2]))
-else
-  failed=$((failed + 1))
-  echo "FAIL  tests: no total line"
-fi
+# runs a script that ends with its own total line and adds that line to the totals
+totals() {
+  local name=$1 script=$2
+  local line
+  "$script" | tee "$build/$name.log"
+  line=$(tail -1 "$build/$name.log")
+  if [[ $line =~ ^([0-9]+)\ passed,\ ([0-9]+)\ failed$ ]]; then
+    passed=$((passed + BASH_REMATCH[1]))
+    failed=$((failed + BASH_REMATCH[2]))
+  else
+    failed=$((failed + 1))
+    echo "FAIL  $name: no total line"
+  fi
+}
 
-dv/mutants/run.sh | tee "$build/mutants.log"
-line=$(tail -1 "$build/mutants.log")
-if [[ $line =~ ^([0-9]+)\ passed,\ ([0-9]+)\ failed$ ]]; then
-  passed=$((passed + BASH_REMATCH[1]))
-  failed=$((failed + BASH_REMATCH[2]))
-else
-  failed=$((failed + 1))
-  echo "FAIL  mutants: no total line"
-fi
+totals tests dv/run_tests.sh
+totals mutants dv/mutants/run.sh
 
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]

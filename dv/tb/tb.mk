@@ -1,8 +1,3 @@
-BUILD ?= build
-SEED ?= 1
-VERILATOR ?= verilator
-JOBS ?= $(shell nproc)
-
 # TB_STANDIN=1 builds the bench against its own stand-in for gct_top
 TB_STANDIN ?= 0
 TB_DIR := $(BUILD)/tb
@@ -14,10 +9,9 @@ endif
 
 TB_SIM := $(TB_DIR)/sim
 TB_TESTS := $(shell grep -v '^\#' dv/tb/tests.txt)
-TB_FLAGS := --binary --timing --timescale 1ns/1ps --assert -j $(JOBS) -Wno-lint -Wno-style -Wno-fatal \
-            --x-assign unique --x-initial unique -Irtl -Idv \
-            -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
-TB_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED) +SEED=$(SEED)
+# included from the Makefile, whose simulation and run flags it shares
+TB_FLAGS := $(SIM_FLAGS) --timescale 1ns/1ps
+TB_RUN_FLAGS := $(RUN_FLAGS) +SEED=$(SEED)
 TB_DEPS := $(wildcard rtl/*.sv rtl/*.svh rtl/*.f dv/model/*.sv dv/tb/*.sv dv/tb/*.f)
 
 .PHONY: tb-build tb-tests
