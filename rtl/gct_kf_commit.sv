@@ -29,6 +29,18 @@ module gct_kf_commit
   localparam int unsigned QW = QProdW + 1 - Chi2Shift;
   localparam logic signed [QW-1:0] QMax = QW'(Chi2LayerMax);
 
+  // every product is taken as two half products, and the halves are summed with the pair
+  // in the next stage, so no stage holds a full multiply and a wide add
+  localparam int unsigned ResLoW = ResW / 2;
+  localparam int unsigned CovLoW = CovW / 2;
+  localparam int unsigned WvecLoW = WvecW / 2;
+  localparam int unsigned XHiW = GainW + ResW - ResLoW;
+  localparam int unsigned XLoW = GainW + ResLoW + 1;
+  localparam int unsigned PHiW = GainW + CovW - CovLoW;
+  localparam int unsigned PLoW = GainW + CovLoW + 1;
+  localparam int unsigned QHiW = ResW + WvecW - WvecLoW;
+  localparam int unsigned QLoW = ResW + WvecLoW + 1;
+
   typedef struct packed {
     kf_ctx_t          ctx;
     logic [PassW-1:0] pass;
@@ -36,35 +48,68 @@ module gct_kf_commit
     logic             det_ok;
   } carry_t;
 
-  // products of the gain with the residual, the columns and w
-  logic signed [XProdW-1:0] px_d[2][NumPar], px_q[2][NumPar];
-  logic signed [PProdW-1:0] pp_d[2][NumCov], pp_q[2][NumCov];
-  logic signed [QProdW-1:0] pq_d[2], pq_q[2];
+  // half products of the gain with the residual, the columns and w
+  logic signed [XHiW-1:0] px_hi_d[2][NumPar], px_hi_q[2][NumPar];
+  logic signed [XLoW-1:0] px_lo_d[2][NumPar], px_lo_q[2][NumPar];
+  logic signed [PHiW-1:0] pp_hi_d[2][NumCov], pp_hi_q[2][NumCov];
+  logic signed [PLoW-1:0] pp_lo_d[2][NumCov], pp_lo_q[2][NumCov];
+  logic signed [QHiW-1:0] pq_hi_d[2], pq_hi_q[2];
+  logic signed [QLoW-1:0] pq_lo_d[2], pq_lo_q[2];
   carry_t carry21_q;
 
+  logic signed [ResW-ResLoW-1:0] e_hi[2];
+  logic signed [ResLoW:0] e_lo[2];
+  logic signed [CovW-CovLoW-1:0] c_hi[2][NumPar];
+  logic signed [CovLoW:0] c_lo[2][NumPar];
+  logic signed [WvecW-WvecLoW-1:0] w_hi[2];
+  logic signed [WvecLoW:0] w_lo[2];
+
   always_comb begin
+    e_hi[0] = e1_i[ResW-1:ResLoW];
+    e_lo[0] = {1'b0, e1_i[ResLoW-1:0]};
+    e_hi[1] = e2_i[ResW-1:ResLoW];
+    e_lo[1] = {1'b0, e2_i[ResLoW-1:0]};
+    w_hi[0] = w1_i[WvecW-1:WvecLoW];
+    w_lo[0] = {1'b0, w1_i[WvecLoW-1:0]};
+    w_hi[1] = w2_i[WvecW-1:WvecLoW];
+    w_lo[1] = {1'b0, w2_i[WvecLoW-1:0]};
+    for (int unsigned i = 0; i < NumPar; i++) begin
+      c_hi[0][i] = c1_i[i][CovW-1:CovLoW];
+      c_lo[0][i] = {1'b0, c1_i[i][CovLoW-1:0]};
+      c_hi[1][i] = c2_i[i][CovW-1:CovLoW];
+      c_lo[1][i] = {1'b0, c2_i[i][CovLoW-1:0]};
+    end
     for (int unsigned j = 0; j < NumPar; j++) begin
-      px_d[0][j] = XProdW'($signed(k1_i[j])) * XProdW'(e1_i);
-      px_d[1][j] = XProdW'($signed(k2_i[j])) * XProdW'(e2_i);
+      px_hi_d[0][j] = XHiW'($signed(k1_i[j])) * XHiW'(e_hi[0]);
+      px_lo_d[0][j] = XLoW'($signed(k1_i[j])) * XLoW'(e_lo[0]);
+      px_hi_d[1][j] = XHiW'($signed(k2_i[j])) * XHiW'(e_hi[1]);
+      px_lo_d[1][j] = XLoW'($signed(k2_i[j])) * XLoW'(e_lo[1]);
     end
     for (int unsigned i = 0; i < NumPar; i++) begin
       for (int unsigned j = i; j < NumPar; j++) begin
-        pp_d[0][cov_index(i, j)] = PProdW'($signed(c1_i[i])) * PProdW'($signed(k1_i[j]));
-        pp_d[1][cov_index(i, j)] = PProdW'($signed(c2_i[i])) * PProdW'($signed(k2_i[j]));
+        pp_hi_d[0][cov_index(i, j)] = PHiW'(c_hi[0][i]) * PHiW'($signed(k1_i[j]));
+        pp_lo_d[0][cov_index(i, j)] = PLoW'(c_lo[0][i]) * PLoW'($signed(k1_i[j]));
+        pp_hi_d[1][cov_index(i, j)] = PHiW'(c_hi[1][i]) * PHiW'($signed(k2_i[j]));
+        pp_lo_d[1][cov_index(i, j)] = PLoW'(c_lo[1][i]) * PLoW'($signed(k2_i[j]));
       end
     end
-    pq_d[0] = QProdW'(e1_i) * QProdW'(w1_i);
-    pq_d[1] = QProdW'(e2_i) * QProdW'(w2_i);
+    pq_hi_d[0] = QHiW'(e1_i) * QHiW'(w_hi[0]);
+    pq_lo_d[0] = QLoW'(e1_i) * QLoW'(w_lo[0]);
+    pq_hi_d[1] = QHiW'(e2_i) * QHiW'(w_hi[1]);
+    pq_lo_d[1] = QLoW'(e2_i) * QLoW'(w_lo[1]);
   end
 
   always_ff @(posedge clk_i) begin
-    px_q <= px_d;
-    pp_q <= pp_d;
-    pq_q <= pq_d;
+    px_hi_q   <= px_hi_d;
+    px_lo_q   <= px_lo_d;
+    pp_hi_q   <= pp_hi_d;
+    pp_lo_q   <= pp_lo_d;
+    pq_hi_q   <= pq_hi_d;
+    pq_lo_q   <= pq_lo_d;
     carry21_q <= '{ctx: ctx_i, pass: pass_i, hit: hit_i, det_ok: det_ok_i};
   end
 
-  // corrections and the quadratic form
+  // corrections and the quadratic form, four terms per sum
   logic signed [DxW-1:0] dx_d[NumPar], dx_q[NumPar];
   logic signed [DpW-1:0] dp_d[NumCov], dp_q[NumCov];
   logic signed [QW-1:0] q_d, q_q;
@@ -72,12 +117,18 @@ module gct_kf_commit
 
   always_comb begin
     for (int unsigned j = 0; j < NumPar; j++) begin
-      dx_d[j] = DxW'(((XProdW + 1)'(px_q[0][j]) + (XProdW + 1)'(px_q[1][j])) >>> GainFrac);
+      dx_d[j] = DxW'(((XProdW + 1)'(px_hi_q[0][j]) <<< ResLoW) + (XProdW + 1)'(px_lo_q[0][j])
+                     + ((XProdW + 1)'(px_hi_q[1][j]) <<< ResLoW) + (XProdW + 1)'(px_lo_q[1][j])
+                     >>> GainFrac);
     end
     for (int unsigned m = 0; m < NumCov; m++) begin
-      dp_d[m] = DpW'(((PProdW + 1)'(pp_q[0][m]) + (PProdW + 1)'(pp_q[1][m])) >>> GainFrac);
+      dp_d[m] = DpW'(((PProdW + 1)'(pp_hi_q[0][m]) <<< CovLoW) + (PProdW + 1)'(pp_lo_q[0][m])
+                     + ((PProdW + 1)'(pp_hi_q[1][m]) <<< CovLoW) + (PProdW + 1)'(pp_lo_q[1][m])
+                     >>> GainFrac);
     end
-    q_d = QW'(((QProdW + 1)'(pq_q[0]) + (QProdW + 1)'(pq_q[1])) >>> Chi2Shift);
+    q_d = QW'(((QProdW + 1)'(pq_hi_q[0]) <<< WvecLoW) + (QProdW + 1)'(pq_lo_q[0])
+              + ((QProdW + 1)'(pq_hi_q[1]) <<< WvecLoW) + (QProdW + 1)'(pq_lo_q[1])
+              >>> Chi2Shift);
   end
 
   always_ff @(posedge clk_i) begin

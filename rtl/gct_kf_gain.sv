@@ -32,19 +32,27 @@ module gct_kf_gain
   // the four products of one gain row: c1*g11, c2*g12, c1*g12, c2*g22
   localparam int unsigned NumTerms = 4;
 
-  // c and e ride along to the commit stages
-  kf_col_t c1_16_q, c1_17_q, c2_16_q, c2_17_q;
-  logic signed [ResW-1:0] e1_16_q, e1_17_q, e2_16_q, e2_17_q;
+  // every product is taken as two half products and summed in the stage after
+  localparam int unsigned CovLoW = CovW / 2;
+  localparam int unsigned ResLoW = ResW / 2;
+  localparam int unsigned KHiW = CovW - CovLoW + MantW;
+  localparam int unsigned KLoW = CovLoW + 1 + MantW;
+  localparam int unsigned WHiW = ResW - ResLoW + MantW;
+  localparam int unsigned WLoW = ResLoW + 1 + MantW;
+
+  // c and e ride along to the products
+  kf_col_t c1_15_q, c1_16_q, c2_15_q, c2_16_q;
+  logic signed [ResW-1:0] e1_15_q, e1_16_q, e2_15_q, e2_16_q;
 
   always_ff @(posedge clk_i) begin
-    c1_16_q <= c1_i;
-    c2_16_q <= c2_i;
-    e1_16_q <= e1_i;
-    e2_16_q <= e2_i;
-    c1_17_q <= c1_16_q;
-    c2_17_q <= c2_16_q;
-    e1_17_q <= e1_16_q;
-    e2_17_q <= e2_16_q;
+    c1_15_q <= c1_i;
+    c2_15_q <= c2_i;
+    e1_15_q <= e1_i;
+    e2_15_q <= e2_i;
+    c1_16_q <= c1_15_q;
+    c2_16_q <= c2_15_q;
+    e1_16_q <= e1_15_q;
+    e2_16_q <= e2_15_q;
   end
 
   gct_kf_delay #(
@@ -52,14 +60,14 @@ module gct_kf_gain
       .Depth(GainStages - 2)
   ) u_pass (
       .clk_i (clk_i),
-      .data_i({c1_17_q, c2_17_q, e1_17_q, e2_17_q}),
+      .data_i({c1_16_q, c2_16_q, e1_16_q, e2_16_q}),
       .data_o({c1_o, c2_o, e1_o, e2_o})
   );
 
   // entries of S^-1 and their shifts
   logic signed [GProdW-1:0] gp_d[NumAdj], gp_q[NumAdj];
-  logic signed [ExpW-1:0] shift_k_d[NumAdj], shift_k16_q[NumAdj], shift_k17_q[NumAdj];
-  logic signed [ExpW-1:0] shift_w_d[NumAdj], shift_w16_q[NumAdj], shift_w17_q[NumAdj];
+  logic signed [ExpW-1:0] shift_k_d[NumAdj], shift_k15_q[NumAdj], shift_k16_q[NumAdj];
+  logic signed [ExpW-1:0] shift_w_d[NumAdj], shift_w15_q[NumAdj], shift_w16_q[NumAdj];
   logic signed [ExpW-1:0] n_signed;
 
   always_comb begin
@@ -73,8 +81,8 @@ module gct_kf_gain
 
   always_ff @(posedge clk_i) begin
     gp_q <= gp_d;
-    shift_k16_q <= shift_k_d;
-    shift_w16_q <= shift_w_d;
+    shift_k15_q <= shift_k_d;
+    shift_w15_q <= shift_w_d;
   end
 
   logic signed [MantW-1:0] g_d[NumAdj], g_q[NumAdj];
@@ -87,26 +95,73 @@ module gct_kf_gain
 
   always_ff @(posedge clk_i) begin
     g_q <= g_d;
+    shift_k16_q <= shift_k15_q;
+    shift_w16_q <= shift_w15_q;
+  end
+
+  // half products with the columns and the residual
+  logic signed [CovW-CovLoW-1:0] c_hi[2][NumPar];
+  logic signed [CovLoW:0] c_lo[2][NumPar];
+  logic signed [ResW-ResLoW-1:0] e_hi[2];
+  logic signed [ResLoW:0] e_lo[2];
+  logic signed [KHiW-1:0] pk_hi_d[NumTerms][NumPar], pk_hi_q[NumTerms][NumPar];
+  logic signed [KLoW-1:0] pk_lo_d[NumTerms][NumPar], pk_lo_q[NumTerms][NumPar];
+  logic signed [WHiW-1:0] pw_hi_d[NumTerms], pw_hi_q[NumTerms];
+  logic signed [WLoW-1:0] pw_lo_d[NumTerms], pw_lo_q[NumTerms];
+  logic signed [ExpW-1:0] shift_k17_q[NumAdj], shift_w17_q[NumAdj];
+
+  always_comb begin
+    for (int unsigned j = 0; j < NumPar; j++) begin
+      c_hi[0][j] = c1_16_q[j][CovW-1:CovLoW];
+      c_lo[0][j] = {1'b0, c1_16_q[j][CovLoW-1:0]};
+      c_hi[1][j] = c2_16_q[j][CovW-1:CovLoW];
+      c_lo[1][j] = {1'b0, c2_16_q[j][CovLoW-1:0]};
+    end
+    e_hi[0] = e1_16_q[ResW-1:ResLoW];
+    e_lo[0] = {1'b0, e1_16_q[ResLoW-1:0]};
+    e_hi[1] = e2_16_q[ResW-1:ResLoW];
+    e_lo[1] = {1'b0, e2_16_q[ResLoW-1:0]};
+    for (int unsigned j = 0; j < NumPar; j++) begin
+      pk_hi_d[0][j] = KHiW'(c_hi[0][j]) * KHiW'(g_q[Adj11]);
+      pk_lo_d[0][j] = KLoW'(c_lo[0][j]) * KLoW'(g_q[Adj11]);
+      pk_hi_d[1][j] = KHiW'(c_hi[1][j]) * KHiW'(g_q[Adj12]);
+      pk_lo_d[1][j] = KLoW'(c_lo[1][j]) * KLoW'(g_q[Adj12]);
+      pk_hi_d[2][j] = KHiW'(c_hi[0][j]) * KHiW'(g_q[Adj12]);
+      pk_lo_d[2][j] = KLoW'(c_lo[0][j]) * KLoW'(g_q[Adj12]);
+      pk_hi_d[3][j] = KHiW'(c_hi[1][j]) * KHiW'(g_q[Adj22]);
+      pk_lo_d[3][j] = KLoW'(c_lo[1][j]) * KLoW'(g_q[Adj22]);
+    end
+    pw_hi_d[0] = WHiW'(e_hi[0]) * WHiW'(g_q[Adj11]);
+    pw_lo_d[0] = WLoW'(e_lo[0]) * WLoW'(g_q[Adj11]);
+    pw_hi_d[1] = WHiW'(e_hi[1]) * WHiW'(g_q[Adj12]);
+    pw_lo_d[1] = WLoW'(e_lo[1]) * WLoW'(g_q[Adj12]);
+    pw_hi_d[2] = WHiW'(e_hi[0]) * WHiW'(g_q[Adj12]);
+    pw_lo_d[2] = WLoW'(e_lo[0]) * WLoW'(g_q[Adj12]);
+    pw_hi_d[3] = WHiW'(e_hi[1]) * WHiW'(g_q[Adj22]);
+    pw_lo_d[3] = WLoW'(e_lo[1]) * WLoW'(g_q[Adj22]);
+  end
+
+  always_ff @(posedge clk_i) begin
+    pk_hi_q <= pk_hi_d;
+    pk_lo_q <= pk_lo_d;
+    pw_hi_q <= pw_hi_d;
+    pw_lo_q <= pw_lo_d;
     shift_k17_q <= shift_k16_q;
     shift_w17_q <= shift_w16_q;
   end
 
-  // products with the columns and the residual
+  // full products
   logic signed [KProdW-1:0] pk_d[NumTerms][NumPar], pk_q[NumTerms][NumPar];
   logic signed [WProdW-1:0] pw_d[NumTerms], pw_q[NumTerms];
   logic signed [ExpW-1:0] shift_k18_q[NumAdj], shift_w18_q[NumAdj];
 
   always_comb begin
-    for (int unsigned j = 0; j < NumPar; j++) begin
-      pk_d[0][j] = KProdW'($signed(c1_17_q[j])) * KProdW'(g_q[Adj11]);
-      pk_d[1][j] = KProdW'($signed(c2_17_q[j])) * KProdW'(g_q[Adj12]);
-      pk_d[2][j] = KProdW'($signed(c1_17_q[j])) * KProdW'(g_q[Adj12]);
-      pk_d[3][j] = KProdW'($signed(c2_17_q[j])) * KProdW'(g_q[Adj22]);
+    for (int unsigned m = 0; m < NumTerms; m++) begin
+      for (int unsigned j = 0; j < NumPar; j++) begin
+        pk_d[m][j] = (KProdW'(pk_hi_q[m][j]) <<< CovLoW) + KProdW'(pk_lo_q[m][j]);
+      end
+      pw_d[m] = (WProdW'(pw_hi_q[m]) <<< ResLoW) + WProdW'(pw_lo_q[m]);
     end
-    pw_d[0] = WProdW'(e1_17_q) * WProdW'(g_q[Adj11]);
-    pw_d[1] = WProdW'(e2_17_q) * WProdW'(g_q[Adj12]);
-    pw_d[2] = WProdW'(e1_17_q) * WProdW'(g_q[Adj12]);
-    pw_d[3] = WProdW'(e2_17_q) * WProdW'(g_q[Adj22]);
   end
 
   always_ff @(posedge clk_i) begin
@@ -163,6 +218,6 @@ module gct_kf_gain
   assign w1_o = w1_q;
   assign w2_o = w2_q;
 
-  `GCT_ASSERT_INIT(gain_latency, GainStages == 5)
+  `GCT_ASSERT_INIT(gain_latency, GainStages == 6)
 
 endmodule

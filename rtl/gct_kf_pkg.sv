@@ -43,8 +43,8 @@ package gct_kf_pkg;
   // stages of the update pipeline, the entry stage included
   localparam int unsigned EntryStages = 1;
   localparam int unsigned PredictStages = 4;
-  localparam int unsigned RecipStages = 10;
-  localparam int unsigned GainStages = 5;
+  localparam int unsigned RecipStages = 9;
+  localparam int unsigned GainStages = 6;
   localparam int unsigned CommitStages = 4;
   localparam int unsigned UpdateStages = EntryStages + PredictStages + RecipStages + GainStages
                                          + CommitStages;

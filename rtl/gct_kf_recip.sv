@@ -114,61 +114,50 @@ module gct_kf_recip
   );
 
   // determinant
-  logic signed [DetW-1:0] det_d, det8_q, det9_q;
+  logic signed [DetW-1:0] det_d, det8_q;
 
   assign det_d = prod_a_q - prod_b_q;
 
   always_ff @(posedge clk_i) begin
     det8_q <= det_d;
-    det9_q <= det8_q;
   end
 
-  // leading one
-  logic det_ok_d, det_ok9_q, det_ok10_q;
-  logic [LenW-1:0] n_d, n9_q, n10_q;
+  // leading one and normalized mantissa
+  logic det_ok_d, det_ok9_q;
+  logic [LenW-1:0] n_d, n9_q;
+  logic [MantW-1:0] d_d, d9_q, d10_q;
+  logic signed [ExpW-1:0] norm_shift;
 
   always_comb begin
     det_ok_d = !det8_q[DetW-1] && (det8_q != '0);
     n_d = bit_length(det8_q);
+    norm_shift = MantExp - ExpW'($signed({1'b0, n_d}));
+    d_d = MantW'(shift_wide(wide_t'(det8_q), norm_shift));
   end
 
   always_ff @(posedge clk_i) begin
     det_ok9_q <= det_ok_d;
     n9_q <= n_d;
-  end
-
-  // normalized mantissa
-  logic [MantW-1:0] d_d, d10_q, d11_q;
-  logic signed [ExpW-1:0] norm_shift;
-
-  always_comb begin
-    norm_shift = MantExp - ExpW'($signed({1'b0, n9_q}));
-    d_d = MantW'(shift_wide(wide_t'(det9_q), norm_shift));
-  end
-
-  always_ff @(posedge clk_i) begin
-    d10_q <= d_d;
-    det_ok10_q <= det_ok9_q;
-    n10_q <= n9_q;
+    d9_q <= d_d;
   end
 
   gct_kf_delay #(
       .Width(LenW + 1),
-      .Depth(RecipStages - 5)
+      .Depth(RecipStages - 4)
   ) u_det_delay (
       .clk_i (clk_i),
-      .data_i({n10_q, det_ok10_q}),
+      .data_i({n9_q, det_ok9_q}),
       .data_o({n_o, det_ok_o})
   );
 
   // table seed
-  logic [RecipW-1:0] y0_d, y0_11_q, y0_12_q, y0_13_q;
+  logic [RecipW-1:0] y0_d, y0_10_q, y0_11_q, y0_12_q;
 
-  assign y0_d = cfg_i[bank_q[TableDepth-1]].fit_recip[d10_q[MantFrac-1:IdxLsb]];
+  assign y0_d = cfg_i[bank_q[TableDepth-1]].fit_recip[d9_q[MantFrac-1:IdxLsb]];
 
   always_ff @(posedge clk_i) begin
-    y0_11_q <= y0_d;
-    d11_q   <= d10_q;
+    y0_10_q <= y0_d;
+    d10_q   <= d9_q;
   end
 
   // newton step
@@ -180,7 +169,7 @@ module gct_kf_recip
   logic [MantW-1:0] y1_d, y1_q;
 
   always_comb begin
-    t_prod_d = ProdW'(d11_q) * ProdW'(y0_11_q);
+    t_prod_d = ProdW'(d10_q) * ProdW'(y0_10_q);
     t = TW'(t_prod_q >> MantFrac);
     if (t == '0) begin
       u_d = MantMax;
@@ -189,7 +178,7 @@ module gct_kf_recip
     end else begin
       u_d = MantW'(UOne - t);
     end
-    yu_d = ProdW'(y0_13_q) * ProdW'(u_q);
+    yu_d = ProdW'(y0_12_q) * ProdW'(u_q);
     y1_round = (ProdW + 1)'(yu_q) + ((ProdW + 1)'(1) << (MantFrac - 1));
     if ((y1_round >> MantFrac) > (ProdW + 1)'(MantMax)) begin
       y1_d = MantMax;
@@ -200,16 +189,16 @@ module gct_kf_recip
 
   always_ff @(posedge clk_i) begin
     t_prod_q <= t_prod_d;
-    y0_12_q <= y0_11_q;
+    y0_11_q <= y0_10_q;
     u_q <= u_d;
-    y0_13_q <= y0_12_q;
+    y0_12_q <= y0_11_q;
     yu_q <= yu_d;
     y1_q <= y1_d;
   end
 
   assign y1_o = y1_q;
 
-  `GCT_ASSERT(mantissa_normalized, valid_q[TableDepth-1] && det_ok10_q |-> d10_q[MantW-1])
+  `GCT_ASSERT(mantissa_normalized, valid_q[TableDepth-1] && det_ok9_q |-> d9_q[MantW-1])
   `GCT_ASSERT_INIT(recip_table_width, RecipW == MantW)
 
 endmodule

@@ -65,11 +65,11 @@ module gct_kf_update
   );
 
   // determinant and its reciprocal
-  logic det_ok_15;
-  logic [LenW-1:0] n_15;
-  logic [MantW-1:0] y1_15;
-  logic [NumAdj-1:0][MantW-1:0] am_15;
-  logic [NumAdj-1:0][ExpW-1:0] f_15;
+  logic det_ok_14;
+  logic [LenW-1:0] n_14;
+  logic [MantW-1:0] y1_14;
+  logic [NumAdj-1:0][MantW-1:0] am_14;
+  logic [NumAdj-1:0][ExpW-1:0] f_14;
 
   gct_kf_recip u_recip (
       .clk_i   (clk_i),
@@ -80,15 +80,15 @@ module gct_kf_update
       .s11_i   (s11_5),
       .s12_i   (s12_5),
       .s22_i   (s22_5),
-      .det_ok_o(det_ok_15),
-      .n_o     (n_15),
-      .y1_o    (y1_15),
-      .am_o    (am_15),
-      .f_o     (f_15)
+      .det_ok_o(det_ok_14),
+      .n_o     (n_14),
+      .y1_o    (y1_14),
+      .am_o    (am_14),
+      .f_o     (f_14)
   );
 
-  kf_col_t c1_15, c2_15;
-  logic signed [ResW-1:0] e1_15, e2_15;
+  kf_col_t c1_14, c2_14;
+  logic signed [ResW-1:0] e1_14, e2_14;
 
   gct_kf_delay #(
       .Width(2 * NumPar * CovW + 2 * ResW),
@@ -96,7 +96,7 @@ module gct_kf_update
   ) u_col_delay (
       .clk_i (clk_i),
       .data_i({c1_5, c2_5, e1_5, e2_5}),
-      .data_o({c1_15, c2_15, e1_15, e2_15})
+      .data_o({c1_14, c2_14, e1_14, e2_14})
   );
 
   // gain and w
@@ -107,14 +107,14 @@ module gct_kf_update
 
   gct_kf_gain u_gain (
       .clk_i(clk_i),
-      .n_i  (n_15),
-      .y1_i (y1_15),
-      .am_i (am_15),
-      .f_i  (f_15),
-      .c1_i (c1_15),
-      .c2_i (c2_15),
-      .e1_i (e1_15),
-      .e2_i (e2_15),
+      .n_i  (n_14),
+      .y1_i (y1_14),
+      .am_i (am_14),
+      .f_i  (f_14),
+      .c1_i (c1_14),
+      .c2_i (c2_14),
+      .e1_i (e1_14),
+      .e2_i (e2_14),
       .k1_o (k1_20),
       .k2_o (k2_20),
       .w1_o (w1_20),
@@ -144,7 +144,7 @@ module gct_kf_update
       .Depth(GainStages)
   ) u_det_ok_delay (
       .clk_i (clk_i),
-      .data_i(det_ok_15),
+      .data_i(det_ok_14),
       .data_o(det_ok_20)
   );
 
