@@ -477,8 +477,14 @@ positive integer ``v``, ``shl(v, k)`` is ``v * 2^k`` for ``k >= 0`` and
        m1      = h.phi << 2
        m2      = h.z << 3
 
-    2  p1      = sat(phi0 - ((rinv * r) >>> 12), 18)
-       p2      = sat(z0 + ((tanl * r) >>> 9), 18)
+    2  a       = (rinv * r) >>> 12
+       b       = (tanl * r) >>> 9
+       q       = (a * a + 2^17) >>> 18
+       h2      = (175797 * q + 2^15) >>> 16
+       h1      = ((119696 + h2) * q + 2^15) >>> 16
+       w       = ((107802 + h1) * q + 2^15) >>> 16
+       p1      = sat(phi0 - a - ((a * w + 2^17) >>> 18), 18)
+       p2      = sat(z0 + b + ((b * w + 2^17) >>> 18), 18)
        e1      = sat(m1 - p1, 18)
        e2      = sat(m2 - p2, 18)
 
@@ -550,9 +556,21 @@ The fitted helix is ``x`` after the last layer. The track's chi-square is
    * - ``chi2``
      - Unsigned, 16 bits, LSB 1/16, saturating sum of ``chi2_layer``
 
-The measurement model is the linear helix of seeding and matching, without the
-arcsine term of the exact circle. Its accuracy is therefore limited for tracks of
-low transverse momentum.
+Step 2 predicts the stub on the circle through the beam line. With ``a`` in
+radians (``a * 2π / 2^19``), the azimuth is ``phi0 - asin(a)`` and the path
+length in the transverse plane is ``r * asin(a) / a``. Both use the series
+``asin(a) / a = 1 + w / 2^18``, which is evaluated up to the term in ``a^6``.
+The three constants are ``(π²/4)/6``, ``3(π²/4)²/40`` and ``5(π²/4)³/112`` in
+units of 2\ :sup:`-18`, because ``q / 2^16`` is ``a²`` in units of ``π²/4``. The
+prediction is within one LSB of ``phi0`` of the exact circle for
+``|a| <= 0.31``, which is the turning angle at the pT cut in L6. Values of
+``rinv`` outside the cut give a meaningless but bounded ``w``, and ``p1`` and
+``p2`` saturate.
+
+Steps 3 and 4 keep the slopes of the linear helix, which are the terms in ``r``,
+and neglect the slope of ``z`` in ``rinv``. The exact slopes are larger
+by at most 5 % at the pT cut in L6. The slopes set only the gain and the
+chi-square, so the fitted helix still follows the exact prediction.
 
 Duplicate removal
 =================

@@ -329,7 +329,7 @@ the cycle the specification gives.
      - Guests, merges, quotas, ties and chains of removals
    * - Kalman fitter
      - ``kf``, ``kf_n1``, ``kf_n2``, ``kf_n8``
-     - 480 slots against a sequential implementation of the fit arithmetic, with saturation, table edges and interleaved banks
+     - 576 slots against a sequential implementation of the fit arithmetic, with saturation, table edges and interleaved banks. Directed slots take one update in L6 at the pT cut, the largest ``rinv`` and ``tanl`` (``p1`` and ``p2`` saturate) and six-stub fits of low-pT helices with stubs on the exact circle
    * - Output formatter
      - ``format``, ``format_n1``, ``format_n2``, ``format_n8``
      - Ranking, caps, emission at E + 8 and the drop rule under long backpressure
@@ -341,7 +341,7 @@ the cycle the specification gives.
      - Counters, saturation, clear, readout records under long backpressure
    * - Reference model
      - ``model``
-     - 139 hand-worked checks
+     - 173 checks against hand-worked values, and the prediction of fit step 2 against the exact circle for ``|a| <= 0.31``
 
 Measured results
 ================
@@ -453,8 +453,6 @@ and does not fail ``make test``.
      - Not yet built. The top level rejects ``BUILD_DISPLACED`` at elaboration
    * - Efficiency, fit accuracy, isolation and fairness targets not measured
      - No run compares the output with the generator's truth yet
-   * - The fit uses the linear helix without the arcsine term
-     - Its accuracy at low pT is limited, so the fit accuracy target may be missed
    * - Admission reads one candidate position per cycle
      - Enough for the 32 positions of two seed types. Eight seed types need two positions per cycle and the displaced build four
    * - Coverage and formal targets are not in CI

@@ -34,6 +34,14 @@ package gct_kf_pkg;
   localparam int unsigned Chi2LayerMax = (1 << Chi2LayerW) - 1;
   localparam int unsigned Chi2Max = (1 << Chi2W) - 1;
 
+  // arcsine series
+  localparam int unsigned SqShift = 18;
+  localparam int unsigned SeriesShift = 16;
+  localparam int unsigned RatioShift = 18;
+  localparam int unsigned AsinCoef2 = 107802;
+  localparam int unsigned AsinCoef4 = 119696;
+  localparam int unsigned AsinCoef6 = 175797;
+
   // the three entries of adj(S), in the order S22, -S12, S11
   localparam int unsigned NumAdj = 3;
   localparam int unsigned Adj11 = 0;
@@ -48,6 +56,9 @@ package gct_kf_pkg;
   localparam int unsigned CommitStages = 4;
   localparam int unsigned UpdateStages = EntryStages + PredictStages + RecipStages + GainStages
                                          + CommitStages;
+
+  // the residual is formed beside P H^T, S and the reciprocal
+  localparam int unsigned ResidualStages = 8;
 
   // buffers, addressed by {page, slot}
   localparam int unsigned BufAddrW = 2 + ThreadW;

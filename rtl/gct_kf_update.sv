@@ -22,6 +22,7 @@ module gct_kf_update
 );
 
   localparam int unsigned PredictOut = EntryStages + PredictStages;
+  localparam int unsigned ResidualOut = EntryStages + ResidualStages;
   localparam int unsigned RecipOut = PredictOut + RecipStages;
   localparam int unsigned GainOut = RecipOut + GainStages;
 
@@ -41,13 +42,15 @@ module gct_kf_update
     end
   end
 
-  // prediction, P H^T and S
-  logic signed [ResW-1:0] e1_5, e2_5;
+  // residual, P H^T and S
+  logic signed [ResW-1:0] e1_9, e2_9;
   kf_col_t c1_5, c2_5;
   logic signed [CovW-1:0] s11_5, s12_5, s22_5;
 
   gct_kf_predict u_predict (
       .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .valid_i  (ctl_i.valid),
       .x_i      (ctx_i.x),
       .cov_i    (ctx_i.cov),
       .r_i      (r_i),
@@ -55,8 +58,8 @@ module gct_kf_update
       .m2_i     (m2_i),
       .var_phi_i(var_phi_i),
       .var_z_i  (var_z_i),
-      .e1_o     (e1_5),
-      .e2_o     (e2_5),
+      .e1_o     (e1_9),
+      .e2_o     (e2_9),
       .c1_o     (c1_5),
       .c2_o     (c2_5),
       .s11_o    (s11_5),
@@ -91,12 +94,21 @@ module gct_kf_update
   logic signed [ResW-1:0] e1_14, e2_14;
 
   gct_kf_delay #(
-      .Width(2 * NumPar * CovW + 2 * ResW),
+      .Width(2 * NumPar * CovW),
       .Depth(RecipStages)
   ) u_col_delay (
       .clk_i (clk_i),
-      .data_i({c1_5, c2_5, e1_5, e2_5}),
-      .data_o({c1_14, c2_14, e1_14, e2_14})
+      .data_i({c1_5, c2_5}),
+      .data_o({c1_14, c2_14})
+  );
+
+  gct_kf_delay #(
+      .Width(2 * ResW),
+      .Depth(RecipOut - ResidualOut)
+  ) u_residual_delay (
+      .clk_i (clk_i),
+      .data_i({e1_9, e2_9}),
+      .data_o({e1_14, e2_14})
   );
 
   // gain and w
@@ -171,6 +183,7 @@ module gct_kf_update
   assign ctl_o = ctl_q[UpdateStages];
 
   `GCT_ASSERT_INIT(ring_matches_pipeline, UpdateStages == RingDepth)
+  `GCT_ASSERT_INIT(residual_before_gain, ResidualOut < RecipOut)
   `GCT_ASSERT(hit_needs_live_thread, ctl_i.valid && hit_i |-> ctl_i.live)
 
 endmodule

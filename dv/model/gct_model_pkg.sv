@@ -19,6 +19,9 @@ package gct_model_pkg;
   localparam int Inv11 = 0;
   localparam int Inv12 = 1;
   localparam int Inv22 = 2;
+  localparam longint AsinA2 = 107802;
+  localparam longint AsinA4 = 119696;
+  localparam longint AsinA6 = 175797;
 
   function automatic longint sat(longint value, int unsigned width);
     longint high;
@@ -66,6 +69,26 @@ package gct_model_pkg;
       return value < 0 ? -(longint'(1) <<< (width - 1)) : (longint'(1) <<< (width - 1)) - 1;
     end
     return sat(shl(value, shift), width);
+  endfunction
+
+  // (asin(a) / a - 1) * 2^18, with a in units of pi / 2^18
+  function automatic longint arc_series(longint a);
+    longint q, h2, h1;
+    q  = (a * a + (longint'(1) <<< 17)) >>> 18;
+    h2 = (AsinA6 * q + (longint'(1) <<< 15)) >>> 16;
+    h1 = ((AsinA4 + h2) * q + (longint'(1) <<< 15)) >>> 16;
+    return ((AsinA2 + h1) * q + (longint'(1) <<< 15)) >>> 16;
+  endfunction
+
+  // stub predicted on the exact circle, fit step 2
+  function automatic void fit_predict(longint rinv, longint phi0, longint tanl, longint z0,
+                                      longint r, output longint p1, output longint p2);
+    longint a, b, w;
+    a  = (rinv * r) >>> 12;
+    b  = (tanl * r) >>> 9;
+    w  = arc_series(a);
+    p1 = sat(phi0 - a - ((a * w + (longint'(1) <<< 17)) >>> 18), ParW);
+    p2 = sat(z0 + b + ((b * w + (longint'(1) <<< 17)) >>> 18), ParW);
   endfunction
 
   class fit_state;
@@ -729,8 +752,7 @@ package gct_model_pkg;
       m1 = longint'($signed(h.phi)) <<< 2;
       m2 = longint'($signed(h.z)) <<< 3;
 
-      p1 = sat(state.x[1] - ((state.x[0] * r) >>> 12), ParW);
-      p2 = sat(state.x[3] + ((state.x[2] * r) >>> 9), ParW);
+      fit_predict(state.x[0], state.x[1], state.x[2], state.x[3], r, p1, p2);
       e1 = sat(m1 - p1, ParW);
       e2 = sat(m2 - p2, ParW);
 

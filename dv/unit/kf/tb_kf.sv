@@ -7,7 +7,7 @@ module tb_kf;
 
   localparam int Lanes = 2;
   localparam int Slots = ThreadsPerLane;
-  localparam int NumEvents = 10;
+  localparam int NumEvents = 12;
   localparam int NumSets = 5;
   localparam int FirstWindow = 200;
   localparam int AdmitLead = 40;
@@ -36,9 +36,9 @@ module tb_kf;
   );
 
   // event plan
-  int ev_slot[NumEvents] = '{0, 1, 2, 4, 5, 6, 9, 10, 11, 12};
-  int ev_bank[NumEvents] = '{0, 1, 0, 0, 1, 0, 0, 1, 0, 1};
-  int ev_set[NumEvents] = '{0, 1, 0, 0, 2, 0, 3, 4, 3, 4};
+  int ev_slot[NumEvents] = '{0, 1, 2, 4, 5, 6, 9, 10, 11, 12, 14, 15};
+  int ev_bank[NumEvents] = '{0, 1, 0, 0, 1, 0, 0, 1, 0, 1, 0, 1};
+  int ev_set[NumEvents] = '{0, 1, 0, 0, 2, 0, 3, 4, 3, 4, 0, 1};
   stim_e ev_stim[NumEvents][Lanes] = '{
       '{STIM_REAL, STIM_MISS},
       '{STIM_MISS, STIM_REAL},
@@ -49,7 +49,9 @@ module tb_kf;
       '{STIM_SAT, STIM_RAND},
       '{STIM_RAND, STIM_SAT},
       '{STIM_REAL, STIM_MISS},
-      '{STIM_EDGE, STIM_SAT}
+      '{STIM_EDGE, STIM_SAT},
+      '{STIM_CIRCLE, STIM_CIRCLE},
+      '{STIM_CIRCLE, STIM_CIRCLE}
   };
 
   const_bank_t sets[NumSets];
@@ -134,9 +136,10 @@ module tb_kf;
   function automatic void show(string name, fitted_t ft);
     $display(
         "  %-8s valid %0d cid %0d/%0d/%0d par %0d %0d %0d %0d chi2 %0d layers %0d %0d %0d %0d %0d %0d hit %b",
-        name, ft.valid, ft.cid.region, ft.cid.stype, ft.cid.index, ft.par.rinv, ft.par.phi0,
-        ft.par.tanl, ft.par.z0, ft.chi2, ft.chi2_layer[0], ft.chi2_layer[1], ft.chi2_layer[2],
-        ft.chi2_layer[3], ft.chi2_layer[4], ft.chi2_layer[5], ft.hit);
+        name, ft.valid, ft.cid.region, ft.cid.stype, ft.cid.index, int'(ft.par.rinv),
+        int'(ft.par.phi0), int'(ft.par.tanl), int'(ft.par.z0), ft.chi2, ft.chi2_layer[0],
+        ft.chi2_layer[1], ft.chi2_layer[2], ft.chi2_layer[3], ft.chi2_layer[4], ft.chi2_layer[5],
+        ft.hit);
   endfunction
 
   task automatic compare(input int port, input int e, input int lane, input int slot);
@@ -223,9 +226,11 @@ module tb_kf;
       $display("bitlen 1 %0d, bitlen 46+ %0d, gain sat %0d, chi2 sat %0d, par sat %0d, cov sat %0d",
                seen_bitlen_one, seen_bitlen_max, seen_gain_sat, seen_chi2_sat, seen_par_sat,
                seen_cov_sat);
+      $display("turning angle at the cut %0d, prediction sat %0d", seen_arc_cut, seen_pred_sat);
       if (seen_det_zero == 0 || seen_det_negative == 0 || seen_index_low == 0
           || seen_index_high == 0 || seen_bitlen_one == 0 || seen_bitlen_max == 0
-          || seen_gain_sat == 0 || seen_chi2_sat == 0 || seen_par_sat == 0) begin
+          || seen_gain_sat == 0 || seen_chi2_sat == 0 || seen_par_sat == 0
+          || seen_arc_cut == 0 || seen_pred_sat == 0) begin
         $display("FAIL corner cases not reached");
         $fatal(1);
       end

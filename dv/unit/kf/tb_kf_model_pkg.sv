@@ -22,6 +22,8 @@ package tb_kf_model_pkg;
   int unsigned seen_chi2_sat;
   int unsigned seen_par_sat;
   int unsigned seen_cov_sat;
+  int unsigned seen_arc_cut;
+  int unsigned seen_pred_sat;
 
   function automatic num_t sat(num_t v, int w);
     num_t hi;
@@ -66,13 +68,23 @@ package tb_kf_model_pkg;
     m2 = num_t'(h.z) <<< 3;
   endfunction
 
-  // step 2
+  // step 2, w is asin(a) / a - 1 in units of 2^-18
   function automatic void residual(input fit_state_t st, input num_t r, input num_t m1,
                                    input num_t m2, output num_t e1, output num_t e2);
-    num_t p1;
-    num_t p2;
-    p1 = sat(st.x[1] - ((st.x[0] * r) >>> 12), 18);
-    p2 = sat(st.x[3] + ((st.x[2] * r) >>> 9), 18);
+    num_t a, b, q, h2, h1, w;
+    num_t phi, z, p1, p2;
+    a   = (st.x[0] * r) >>> 12;
+    b   = (st.x[2] * r) >>> 9;
+    q   = (a * a + (num_t'(1) <<< 17)) >>> 18;
+    h2  = (num_t'(175797) * q + (num_t'(1) <<< 15)) >>> 16;
+    h1  = ((num_t'(119696) + h2) * q + (num_t'(1) <<< 15)) >>> 16;
+    w   = ((num_t'(107802) + h1) * q + (num_t'(1) <<< 15)) >>> 16;
+    phi = st.x[1] - a - ((a * w + (num_t'(1) <<< 17)) >>> 18);
+    z   = st.x[3] + b + ((b * w + (num_t'(1) <<< 17)) >>> 18);
+    p1  = sat(phi, 18);
+    p2  = sat(z, 18);
+    if (a >= 25000 || a <= -25000) seen_arc_cut++;
+    if (p1 != phi || p2 != z) seen_pred_sat++;
     e1 = sat(m1 - p1, 18);
     e2 = sat(m2 - p2, 18);
   endfunction

@@ -9,7 +9,8 @@ package tb_kf_stim_pkg;
     STIM_SAT,
     STIM_EDGE,
     STIM_RAND,
-    STIM_EMPTY
+    STIM_EMPTY,
+    STIM_CIRCLE
   } stim_e;
 
   typedef enum int {
@@ -109,10 +110,23 @@ package tb_kf_stim_pkg;
     return int'(v);
   endfunction
 
+  // stored phi and z of a stub on the exact circle of the helix
+  function automatic void on_circle(longint rinv, longint phi0, longint tanl, longint z0,
+                                    longint radius, output int signed phi, output int signed z);
+    real angle, turn, path;
+    angle = real'(rinv * radius) / 4096.0 * $acos(-1.0) / 262144.0;
+    turn  = $asin(angle) * 262144.0 / $acos(-1.0);
+    path  = real'(tanl * radius) / 512.0;
+    if (angle != 0.0) path = path * $asin(angle) / angle;
+    phi = clip(longint'((real'(phi0) - turn) / 4.0), PhiStoredW);
+    z   = clip(longint'((real'(z0) + path) / 8.0), ZW);
+  endfunction
+
   // one candidate of the given kind
   function automatic cand_t make_cand(stim_e kind, const_bank_t c, int region, int slot);
     cand_t cand;
     longint rinv, phi0, tanl, z0, radius;
+    int signed phi, z, sign;
     int stype;
 
     cand = '0;
@@ -140,16 +154,56 @@ package tb_kf_stim_pkg;
         for (int l = 0; l < NumLayers; l++) begin
           radius = longint'(c.radius[l]);
           if (cand.hit[l]) begin
-            cand.stub[l] = make_stub(
-                clip(
-                    (phi0 - ((rinv * radius) >>> 12)) / 4 + urange(-2, 2), PhiStoredW
-                ),
-                clip(
-                    (z0 + ((tanl * radius) >>> 9)) / 8 + urange(-60, 60), ZW
-                ),
-                int'(radius) + urange(
-                    -4, 4)
-            );
+            on_circle(rinv, phi0, tanl, z0, radius, phi, z);
+            phi = clip(phi + urange(-2, 2), PhiStoredW);
+            z = clip(z + urange(-60, 60), ZW);
+            cand.stub[l] = make_stub(phi, z, int'(radius) + urange(-4, 4));
+          end
+        end
+      end
+      STIM_CIRCLE: begin
+        sign = (slot % 2 == 0) ? 1 : -1;
+        phi0 = urange(0, 65535);
+        tanl = urange(-25000, 25000);
+        z0   = urange(-9000, 9000);
+        case (slot / 4)
+          // one update in L6 at the pT cut
+          0: begin
+            rinv = sign * longint'(c.rinv_max[stype]);
+            cand.hit = NumLayers'(1 << (NumLayers - 1));
+          end
+          // largest rinv and tanl, the prediction saturates
+          1: begin
+            rinv = (slot % 2 == 0) ? (1 << (ParW - 1)) - 1 : -(1 << (ParW - 1));
+            tanl = (slot % 4 < 2) ? rinv : -rinv - 1;
+            cand.hit = (slot % 4 == 0) ? NumLayers'(1 << (NumLayers - 1)) :
+                (slot % 4 == 2) ? NumLayers'(1) : '1;
+          end
+          // six stubs of a low-pT helix
+          default: begin
+            rinv = sign * (longint'(c.rinv_max[stype]) - urange(0, 4000));
+            cand.hit = '1;
+          end
+        endcase
+        cand.par.rinv = ParW'(rinv);
+        cand.par.phi0 = ParW'(phi0);
+        cand.par.tanl = ParW'(tanl);
+        cand.par.z0   = ParW'(z0);
+        for (int l = 0; l < NumLayers; l++) begin
+          if (cand.hit[l]) begin
+            if (slot / 4 == 1) begin
+              radius = (slot % 4 == 1) ? longint'(c.radius[l]) : (1 << RadiusW) - 1;
+              phi = urange(-32768, 32767);
+              z = urange(-16384, 16383);
+            end else begin
+              radius = longint'(c.radius[l]);
+              on_circle(rinv, phi0, tanl, z0, radius, phi, z);
+              if (slot % 4 != 3) begin
+                phi = clip(phi + urange(-1, 1), PhiStoredW);
+                z   = clip(z + urange(-10, 10), ZW);
+              end
+            end
+            cand.stub[l] = make_stub(phi, z, int'(radius));
           end
         end
       end

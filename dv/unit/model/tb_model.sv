@@ -424,6 +424,121 @@ module tb_model;
           "covariances after one update");
   endtask
 
+  // series and prediction of fit step 2 against values worked out by hand
+  task automatic test_arc();
+    longint series[15][2] = '{
+        '{0, 0},
+        '{362, 0},
+        '{363, 2},
+        '{-363, 2},
+        '{-364, 2},
+        '{20116, 2609},
+        '{-20116, 2609},
+        '{25542, 4277},
+        '{25683, 4325},
+        '{-25684, 4325},
+        '{131039, 402854},
+        '{-131040, 402868},
+        '{131071, 403281},
+        '{131072, 403295},
+        '{-131072, 403295}
+    };
+    longint helix[15][5] = '{
+        '{0, 1000, 0, -50, 2160},
+        '{10, 5000, 3, 7, 460},
+        '{-3233, 0, 0, 0, 460},
+        '{3229, 0, 0, 0, 460},
+        '{48704, 30000, 25000, -9000, 2160},
+        '{-48704, 30000, -25000, 9000, 2160},
+        '{48704, 30000, -24991, 9000, 2160},
+        '{48704, 0, 131071, 0, 460},
+        '{-48704, 0, -131072, 0, 460},
+        '{1000, -2000, -131072, 100, 1},
+        '{131071, 0, 131071, 0, 4095},
+        '{-131072, 0, -131072, 0, 4095},
+        '{131071, 131071, 131071, 131071, 4095},
+        '{-131072, -131072, -131072, -131072, 4095},
+        '{-131072, 131071, -131072, 131071, 4095}
+    };
+    longint predicted[15][2] = '{
+        '{1000, -50},
+        '{4999, 9},
+        '{364, 0},
+        '{-362, 0},
+        '{3893, 98208},
+        '{56108, -98209},
+        '{3893, -98170},
+        '{-5473, 117843},
+        '{5474, -117844},
+        '{-2000, -156},
+        '{-131072, 131071},
+        '{131071, -131072},
+        '{-131072, 131071},
+        '{131071, -131072},
+        '{131071, -131072}
+    };
+    longint p1, p2, w, w_max;
+    real angle, turn, path, miss, worst_phi, worst_z;
+    gct_model model;
+    fit_state state;
+    helix_t par;
+    stub_t hit;
+
+    foreach (series[index]) begin
+      w = arc_series(series[index][0]);
+      check(w == series[index][1], $sformatf("series at a %0d is %0d", series[index][0], w));
+    end
+
+    foreach (helix[index]) begin
+      fit_predict(helix[index][0], helix[index][1], helix[index][2], helix[index][3],
+                  helix[index][4], p1, p2);
+      check(p1 == predicted[index][0] && p2 == predicted[index][1], $sformatf(
+            "prediction %0d is %0d %0d", index, p1, p2));
+    end
+
+    // the series stays bounded over the whole range of a
+    w_max = 0;
+    for (longint a = -(longint'(1) <<< 17); a <= (longint'(1) <<< 17); a++) begin
+      w = arc_series(a);
+      if (w > w_max) w_max = w;
+      if (w < 0) w_max = -1;
+    end
+    check(w_max == 403295, $sformatf("largest series value %0d", w_max));
+
+    // within one phi0 LSB of the exact circle up to 0.31 rad, and two z0 LSB on the path.
+    // r is 4096, past the stub range, so that a equals rinv and b is 8 * tanl.
+    worst_phi = 0.0;
+    worst_z   = 0.0;
+    for (longint a = -25867; a <= 25867; a++) begin
+      angle = real'(a) * $acos(-1.0) / 262144.0;
+      turn  = $asin(angle) * 262144.0 / $acos(-1.0);
+      path  = (a == 0) ? 100000.0 : 100000.0 * $asin(angle) / angle;
+      fit_predict(a, 0, 12500, 0, 4096, p1, p2);
+      miss = real'(p1) + turn;
+      if (miss < 0.0) miss = -miss;
+      if (miss > worst_phi) worst_phi = miss;
+      miss = real'(p2) - path;
+      if (miss < 0.0) miss = -miss;
+      if (miss > worst_z) worst_z = miss;
+    end
+    check(worst_phi <= 1.0 && worst_z <= 2.0, $sformatf(
+          "exact circle within %f phi0 and %f z0 LSB", worst_phi, worst_z));
+
+    // a stub on the prediction leaves the helix and gives a chi-square of 0
+    model = new();
+    model.set_const(1'b0, test_consts());
+    par = '{rinv: 18'sd48704, phi0: 18'sd30003, tanl: 18'sd25000, z0: -18'sd9000};
+    state = model.fit_start(0, par);
+    hit = '0;
+    hit.phi = 16'sd974;
+    hit.z = 15'sd12276;
+    hit.r = 12'd2160;
+    model.fit_update(state, 5, hit);
+    check(state.chi2_layer[5] == 0, "chi-square of a stub on the circle");
+    check(state.x[0] == 48704 && state.x[1] == 30003 && state.x[2] == 25000 && state.x[3] == -9000,
+          "helix kept by a stub on the circle");
+  endtask
+
   initial begin
     #(WatchdogTime);
     $display("FAIL watchdog");
@@ -440,6 +555,7 @@ module tb_model;
     test_grant();
     test_duplicates();
     test_fit();
+    test_arc();
     $display("PASS model unit test, %0d checks", checks);
     $finish;
   end
