@@ -2,6 +2,7 @@ package tb_pkg;
 
   import gct_pkg::*;
   import gct_const_pkg::*;
+  import gct_model_pkg::*;
 
   // register map
   localparam logic [ApbAddrW-1:0] RegId = 16'h0000;
@@ -57,6 +58,7 @@ package tb_pkg;
   localparam int unsigned StubBits = 64;
   localparam int unsigned RegionSpan = 1 << PhiLocalW;
   localparam int unsigned LastCycle = SlotCycles - 1;
+  localparam int unsigned SwapDelay = 3;
 
   typedef enum int unsigned {
     SINK_HIGH,
@@ -158,6 +160,20 @@ package tb_pkg;
       end
     end
     return 1'b0;
+  endfunction
+
+  // the link ports of one cycle
+  function automatic void sample_links(
+      input stub_word_t [NumLinks-1:0] stub, input logic [NumLinks-1:0] stub_valid,
+      input logic [NumLinks-1:0][31:0] frame, input logic [NumLinks-1:0] frame_valid,
+      input logic [NumLinks-1:0] frame_kind, output link_cycle_t line[NumLinks]);
+    for (int unsigned link = 0; link < NumLinks; link++) begin
+      line[link].stub_valid = stub_valid[link];
+      line[link].stub = stub[link];
+      line[link].frame_valid = frame_valid[link];
+      line[link].frame_kind = frame_kind[link];
+      line[link].frame = frame[link];
+    end
   endfunction
 
   // data lines carry noise while their valid is low
@@ -326,6 +342,336 @@ package tb_pkg;
     return 0;
   endfunction
 
+  // one event on its way to the output streams
+  class tb_expect;
+    slot_out out;
+    longint unsigned start;
+    bit decided;
+    bit dropped;
+    bit done;
+    int unsigned next_word;
+    longint unsigned due;
+    longint unsigned last_accept;
+  endclass
+
+  typedef struct {
+    longint unsigned start;
+    logic bank;
+  } flight_t;
+
+  // readout record of an event, with the page drop applied
+  function automatic void expected_record(tb_expect item,
+                                          output logic [ReadoutW-1:0] words[ReadoutRecordWords]);
+    readout_head_t head;
+    foreach (words[index]) words[index] = item.out.record[index];
+    if (!item.dropped) return;
+    head = words[0];
+    head.count = '0;
+    words[0] = head;
+    words[ReadoutRecordWords-1][0] = 1'b1;
+  endfunction
+
+  // registers, counters, banks and slot timing of the block around the reference model
+  class tb_block_state;
+    gct_model model;
+    int unsigned swap_delay = SwapDelay;
+    bit verbose;
+    longint unsigned now;
+
+    // register view
+    logic run;
+    logic [NumLinks-1:0] enable;
+    int unsigned threshold;
+    int unsigned loss;
+    logic [IrqBits-1:0] irq_status;
+    logic [IrqBits-1:0] irq_enable;
+    logic [31:0] event_count;
+    const_bank_t banks[2];
+    logic active;
+    logic pending;
+    longint unsigned swap_cycle;
+    longint unsigned swap_taken;
+    int unsigned check_code;
+    int unsigned counts[int unsigned];
+
+    // slot timing
+    bit aligned;
+    longint unsigned align_cycle;
+    int unsigned slot_pos;
+    longint unsigned slot_start;
+    bit capturing;
+    slot_in capture;
+    logic slot_valid;
+    logic [TagW-1:0] slot_tag;
+    int unsigned empty_run;
+    flight_t flights[$];
+    longint unsigned last_event_start;
+    int unsigned events_seen;
+    int unsigned slots_seen;
+    tb_expect page_owner[OutPages];
+    slot_out history[$];
+
+    function new();
+      model = new();
+      reset();
+    endfunction
+
+    function void reset();
+      model.reset();
+      banks[0] = DefaultConsts;
+      banks[1] = DefaultConsts;
+      run = 1'b0;
+      enable = LinkEnReset[NumLinks-1:0];
+      threshold = AlignCfgReset[4:0];
+      loss = AlignCfgReset[11:8];
+      irq_status = '0;
+      irq_enable = '0;
+      event_count = '0;
+      active = 1'b0;
+      pending = 1'b0;
+      check_code = 0;
+      counts.delete();
+      aligned   = 1'b0;
+      capturing = 1'b0;
+      empty_run = 0;
+      flights.delete();
+      foreach (page_owner[page]) page_owner[page] = null;
+    endfunction
+
+    function void add(int unsigned address, int unsigned value);
+      if (value == 0) return;
+      if (!counts.exists(address)) counts[address] = 0;
+      counts[address] += value;
+    endfunction
+
+    function int unsigned counter(int unsigned address);
+      if (!counts.exists(address)) return 0;
+      return counts[address] > CntMax ? CntMax : counts[address];
+    endfunction
+
+    function bit bank_in_use(logic bank);
+      if (bank == active || pending) return 1'b1;
+      foreach (flights[index]) begin
+        if (flights[index].bank == bank && now < flights[index].start + WinRelease) return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+    function logic [31:0] status();
+      logic [31:0] value;
+      value = '0;
+      value[0] = aligned;
+      value[1] = active;
+      value[2] = pending;
+      value[3] = !bank_in_use(!active);
+      value[7:4] = 4'(check_code);
+      return value;
+    endfunction
+
+    // swap
+
+    function void request_swap();
+      int unsigned code;
+      if (pending) return;
+      code = const_check(banks[!active]);
+      if (code != 0) begin
+        check_code = code;
+        irq_status[IrqSwapRefused] = 1'b1;
+        return;
+      end
+      pending = 1'b1;
+      swap_cycle = now;
+    endfunction
+
+    function void take_swap();
+      active = !active;
+      model.swap();
+      pending = 1'b0;
+      check_code = 0;
+      irq_status[IrqSwapDone] = 1'b1;
+      swap_taken = now;
+      if (verbose) $display("%0d: constants bank %0d active", now, active);
+    endfunction
+
+    // a write completing without pslverr, it takes effect from the next cycle
+    function void write(logic [ApbAddrW-1:0] address, logic [ApbDataW-1:0] wdata);
+      logic [31:0] unused;
+      if (address >= BankBase) begin
+        logic bank;
+        bank = address[BankOffsetW];
+        void'(const_access(banks[bank], address[BankOffsetW-1:0], 1'b1, wdata, unused));
+        model.set_const(bank, banks[bank]);
+        return;
+      end
+      case (address)
+        RegCtrl: run = wdata[0];
+        RegSwap: if (wdata[0]) request_swap();
+        RegLinkEn: enable = wdata[NumLinks-1:0];
+        RegAlignCfg: begin
+          threshold = wdata[4:0];
+          loss = wdata[11:8];
+        end
+        RegIrqStatus: irq_status &= ~wdata[IrqBits-1:0];
+        RegIrqEnable: irq_enable = wdata[IrqBits-1:0];
+        RegCounterClear: if (wdata[0]) counts.delete();
+        default: ;
+      endcase
+    endfunction
+
+    // slots
+
+    function void start_slot(link_cycle_t line[NumLinks]);
+      flight_t flight;
+      if (pending && now >= swap_cycle + swap_delay) take_swap();
+      capture = new();
+      capture.enable = enable;
+      capture.threshold = threshold;
+      slot_start = now;
+      capturing = 1'b1;
+      slot_valid = vote(line, enable, threshold, slot_tag);
+      if (slot_valid) begin
+        flight.start = now;
+        flight.bank  = active;
+        flights.push_back(flight);
+      end
+    endfunction
+
+    function void capture_cycle(link_cycle_t line[NumLinks]);
+      for (int unsigned link = 0; link < NumLinks; link++) begin
+        capture.stub_valid[link][slot_pos] = line[link].stub_valid;
+        capture.stub[link][slot_pos] = line[link].stub;
+        capture.frame_valid[link][slot_pos] = line[link].frame_valid;
+        capture.frame_kind[link][slot_pos] = line[link].frame_kind;
+        capture.frame[link][slot_pos] = line[link].frame;
+      end
+    endfunction
+
+    function void add_increments(slot_out out);
+      for (int unsigned link = 0; link < NumLinks; link++) begin
+        for (int unsigned cause = 0; cause < LinkCauses; cause++) begin
+          add(CntLinkBase + 16 * link + 4 * cause, out.link_fail[link][cause]);
+        end
+      end
+      for (int unsigned mem = 0; mem < NumMems; mem++) begin
+        add(CntPortBase + 4 * mem, out.port_trunc[mem]);
+        add(CntBudgetBase + 4 * mem, out.budget_trunc[mem]);
+      end
+      for (int unsigned region = 0; region < NumRegions; region++) begin
+        for (int unsigned stype = 0; stype < TypeSlots; stype++) begin
+          add(CntPairBase + RegionCounterStride * region + 4 * stype,
+              out.pair_trunc[region][stype]);
+          add(CntSeedBufBase + RegionCounterStride * region + 4 * stype,
+              out.sbuf_trunc[region][stype]);
+          add(CntMatchBase + RegionCounterStride * region + 4 * stype,
+              out.match_trunc[region][stype]);
+          add(CntFitBase + RegionCounterStride * region + 4 * stype, out.fit_trunc[region][stype]);
+        end
+        add(CntGuestBase + 4 * region, out.guests[region]);
+        add(CntMergeBase + 4 * region, out.merges[region]);
+        add(CntDupBase + 4 * region, out.dup_removed[region]);
+        add(CntCapBase + 4 * region, out.region_cap[region]);
+      end
+      add(CntOverflow, out.overflow);
+      add(CntUnrouted, out.unrouted);
+    endfunction
+
+    function tb_expect finish_slot();
+      slot_out  out;
+      tb_expect item;
+      capturing = 1'b0;
+      slots_seen++;
+      out = model.run_slot(capture);
+      if (out.valid != slot_valid || (slot_valid && out.tag != slot_tag))
+        fail($sformatf(
+             "slot at cycle %0d: model vote %0d tag %03h, bench vote %0d tag %03h",
+             slot_start,
+             out.valid,
+             out.tag,
+             slot_valid,
+             slot_tag
+             ));
+      if (!out.valid) begin
+        empty_run++;
+        if (empty_run >= loss) irq_status[IrqAlignLost] = 1'b1;
+        return null;
+      end
+      empty_run = 0;
+      event_count++;
+      events_seen++;
+      last_event_start = slot_start;
+      add_increments(out);
+      history.push_back(out);
+      item = new();
+      item.out = out;
+      item.start = slot_start;
+      if (verbose)
+        $display(
+            "%0d: event %0d tag %03h from cycle %0d, %0d tracks, link errors %06h, guests %0d",
+            now,
+            out.number,
+            out.tag,
+            slot_start,
+            out.words.size() - 1,
+            out.link_err,
+            out.guests.sum()
+        );
+      return item;
+    endfunction
+
+    // one live cycle of the link ports, returns the event whose slot ends in it
+    function tb_expect step(link_cycle_t line[NumLinks]);
+      while (flights.size() > 0 && now >= flights[0].start + WinRelease) void'(flights.pop_front());
+      if (pending && !aligned && now >= swap_cycle + swap_delay) take_swap();
+
+      if (aligned) begin
+        slot_pos = (slot_pos + 1) % SlotCycles;
+        if (slot_pos == 0) begin
+          if (run) start_slot(line);
+          else aligned = 1'b0;
+        end
+      end else if (run && flights.size() == 0) begin
+        logic [TagW-1:0] tag;
+        if (vote(line, enable, threshold, tag)) begin
+          aligned = 1'b1;
+          align_cycle = now;
+          slot_pos = 0;
+          empty_run = 0;
+          model.align();
+          if (verbose) $display("%0d: aligned on tag %03h", now, tag);
+          start_slot(line);
+        end
+      end
+      if (!capturing) return null;
+      capture_cycle(line);
+      if (slot_pos != LastCycle) return null;
+      return finish_slot();
+    endfunction
+
+    // output pages at the formatter window start, a dropped event leaves the queue
+    function void decide_pages(ref tb_expect waiting[$], input tb_expect freed = null);
+      for (int index = 0; index < waiting.size(); index++) begin
+        tb_expect item;
+        tb_expect owner;
+        int unsigned page;
+        item = waiting[index];
+        if (item.decided || now < item.start + WinFormat) continue;
+        page = item.out.number % OutPages;
+        owner = page_owner[page];
+        item.decided = 1'b1;
+        if (owner != null && !owner.done && owner != freed) begin
+          item.dropped = 1'b1;
+          add(CntPageDrop, 1);
+          if (verbose)
+            $display("%0d: event %0d dropped, page %0d busy", now, item.out.number, page);
+          waiting.delete(index);
+          index--;
+        end else begin
+          page_owner[page] = item;
+        end
+      end
+    endfunction
+  endclass
+
   // what one link carries in one span of cycles
   class tb_link_frame;
     int unsigned span = SlotCycles;
@@ -427,6 +773,7 @@ package tb_pkg;
     logic [TagW-1:0] link_tag[NumLinks];
     bit [NumLinks-1:0] tag_override;
     bit [NumLinks-1:0] silent;
+    int place_cycle = -1;
     string name;
 
     function new(logic [TagW-1:0] tag = '0, bit empty = 1'b0);
@@ -447,17 +794,21 @@ package tb_pkg;
       return 1'b1;
     endfunction
 
-    // place on a random free link and cycle
+    // place on a random free link and cycle, only in place_cycle when that is set
     function bit place(stub_word_t word);
       int unsigned free;
       int unsigned pick;
       free = 0;
-      foreach (load[link]) free += SlotCycles - load[link];
+      for (int unsigned link = 0; link < NumLinks; link++) begin
+        for (int unsigned cycle = 0; cycle < SlotCycles; cycle++) begin
+          if (!used[link][cycle] && (place_cycle < 0 || cycle == place_cycle)) free++;
+        end
+      end
       if (free == 0) return 1'b0;
       pick = urange(0, free - 1);
       for (int unsigned link = 0; link < NumLinks; link++) begin
         for (int unsigned cycle = 0; cycle < SlotCycles; cycle++) begin
-          if (used[link][cycle]) continue;
+          if (used[link][cycle] || (place_cycle >= 0 && cycle != place_cycle)) continue;
           if (pick == 0) return add_stub(link, cycle, word);
           pick--;
         end
@@ -562,9 +913,10 @@ package tb_pkg;
       return word;
     endfunction
 
-    // side 0 keeps the chain inside the region, -1 and +1 keep it in the lower or upper edge band
+    // side 0 keeps the chain inside the region, -1 and +1 keep it in the lower or upper edge band,
+    // a central chain has its L1 and L2 stubs inside the z band, so both halves seed it
     function bit add_track(tb_event event_item, int unsigned stype, int region = -1, int side = 0,
-                           real slope_limit = 2.5, bit drop_layer = 1'b0);
+                           real slope_limit = 2.5, bit drop_layer = 1'b0, bit central = 1'b0);
       real slope;
       real local_phi;
       real low;
@@ -609,6 +961,16 @@ package tb_pkg;
 
       // z side follows the half of the seed type
       ok = 1'b0;
+      if (central) begin
+        int  z_limit;
+        real z_outer;
+        z_limit = int'(consts.z_band) - 24;
+        z_inner = real'(srange(-z_limit, z_limit));
+        z_outer = real'(srange(-z_limit, z_limit));
+        z_slope = (z_outer - z_inner) / (radius(1) - radius(0));
+        z_center = z_inner - z_slope * radius(0);
+        ok = 1'b1;
+      end
       for (int attempt = 0; attempt < 1000 && !ok; attempt++) begin
         z_center = real'(srange(-600, 600));
         z_inner  = real'(urange(consts.z_band + 24, consts.z_band + 1600));
@@ -648,6 +1010,10 @@ package tb_pkg;
       end
       tracks_made++;
       return 1'b1;
+    endfunction
+
+    function bit add_central_track(tb_event event_item, int region = -1);
+      return add_track(event_item, 0, region, 0, 2.5, 1'b0, 1'b1);
     endfunction
 
     function stub_word_t noise_word();

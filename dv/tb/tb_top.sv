@@ -154,6 +154,15 @@ module tb_top;
       .tready_o(ro_tready)
   );
 
+  tb_track_log trk_log (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .tvalid_i(trk_tvalid),
+      .tready_i(trk_tready),
+      .tdata_i(trk_tdata),
+      .tlast_i(trk_tlast)
+  );
+
   tb_scoreboard sb (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
@@ -253,17 +262,21 @@ module tb_top;
   task automatic wait_slot_cycle(int unsigned position);
     do
       @(posedge clk_i);
-    while (!sb.aligned || (cycle + 1 - sb.align_cycle) % SlotCycles != position);
+    while (!sb.state.aligned || (cycle + 1 - sb.state.align_cycle) % SlotCycles != position);
   endtask
 
-  task automatic send_all(tb_event events[$]);
-    if (links_idle() && driver_busy == '0 && sb.aligned) wait_slot_cycle(LastCycle);
-    @(negedge clk_i);
+  function automatic void queue_frames(tb_event events[$]);
     foreach (events[index]) begin
       for (int unsigned link = 0; link < NumLinks; link++) begin
         link_queue[link].push_back(events[index].frame_of(link));
       end
     end
+  endfunction
+
+  task automatic send_all(tb_event events[$]);
+    if (links_idle() && driver_busy == '0 && sb.state.aligned) wait_slot_cycle(LastCycle);
+    @(negedge clk_i);
+    queue_frames(events);
     if (dump_path != "") write_cases(dump_path, events);
   endtask
 
@@ -288,8 +301,8 @@ module tb_top;
 
   task automatic wait_events(int unsigned count);
     int unsigned target;
-    target = sb.events_seen + count;
-    do @(posedge clk_i); while (sb.events_seen < target);
+    target = sb.state.events_seen + count;
+    do @(posedge clk_i); while (sb.state.events_seen < target);
   endtask
 
   // final checks
@@ -339,9 +352,9 @@ module tb_top;
 
   task automatic check_status();
     reg_check(RegStatus, sb.expected_status(), "STATUS");
-    reg_check(RegIrqStatus, 32'(sb.irq_status), "IRQ_STATUS");
-    reg_check(RegEventCount, sb.event_count, "EVENT_COUNT");
-    if (irq !== |(sb.irq_status & sb.irq_enable)) fail($sformatf("irq_o is %0d", irq));
+    reg_check(RegIrqStatus, 32'(sb.state.irq_status), "IRQ_STATUS");
+    reg_check(RegEventCount, sb.state.event_count, "EVENT_COUNT");
+    if (irq !== |(sb.state.irq_status & sb.state.irq_enable)) fail($sformatf("irq_o is %0d", irq));
   endtask
 
   task automatic drain();
@@ -350,8 +363,8 @@ module tb_top;
     ro_sink.set_mode(SINK_HIGH);
     do
       @(posedge clk_i);
-    while (sb.outputs_pending() || cycle < sb.last_event_start + LatencyCycles + DrainMargin ||
-           cycle < sb.last_readout + DrainMargin);
+    while (sb.outputs_pending() || cycle < sb.state.last_event_start + LatencyCycles +
+           DrainMargin || cycle < sb.last_readout + DrainMargin);
     sb.close_records();
   endtask
 
@@ -360,7 +373,7 @@ module tb_top;
     check_counters();
     check_status();
     $display("PASS %s: %0d events since reset, %0d records, %0d page drops, %0d record drops",
-             test_name, sb.event_count, sb.records_written, sb.expected_counter(CntPageDrop),
+             test_name, sb.state.event_count, sb.records_written, sb.expected_counter(CntPageDrop),
              sb.expected_counter(CntReadoutDrop));
     $finish;
   endtask
@@ -577,7 +590,7 @@ module tb_top;
     send_headers(40, 10, below, 12'h5A5);
     send_headers(40, 25, 24'h100000, 12'h5A5);
     wait_links();
-    if (sb.aligned) fail("aligned on headers below the threshold");
+    if (sb.state.aligned) fail("aligned on headers below the threshold");
 
     event_item = track_event(3, 20);
     event_item.set_fault(0, FAULT_WRONG_TAG);
@@ -659,12 +672,12 @@ module tb_top;
     wait_slot_cycle(SlotCycles - 2);
     reg_write(RegSwap, 32'h1);
     swap_done = apb.last_done;
-    if ((swap_done - sb.align_cycle) % SlotCycles != LastCycle)
+    if ((swap_done - sb.state.align_cycle) % SlotCycles != LastCycle)
       fail("swap request missed cycle 71");
     reg_check(RegSwap, 32'h1, "SWAP pending");
     reg_write(RegSwap, 32'h1);
     reg_write(bank_address(1'b1, 'h2C), 32'h5, 1'b1);
-    do @(posedge clk_i); while (sb.pending);
+    do @(posedge clk_i); while (sb.state.pending);
     if (cycle < swap_done + 1 + SlotCycles || cycle > swap_done + 2 + SlotCycles)
       fail("swap taken at the wrong slot by the bench");
     wait_cycles(4);
@@ -732,6 +745,17 @@ module tb_top;
     send_all(events);
   endtask
 
+  // reset rises after the hold, and the frames start in the first cycle after reset ends
+  task automatic release_reset(tb_event events[$], output longint unsigned first_live);
+    wait_cycles(ResetHold);
+    rst_ni <= 1'b1;
+    first_live = cycle + 1 + ResetCycles;
+    @(posedge clk_i);
+    flush_links();
+    @(negedge clk_i);
+    queue_frames(events);
+  endtask
+
   // reset pulse in mid-traffic, frames restart in the first cycle after it
   task automatic reset_pulse(tb_event events[$], bit access_in_reset);
     longint unsigned first_live;
@@ -743,19 +767,7 @@ module tb_top;
     item.address = RegId;
     fork
       if (access_in_reset) apb.transfer(item);
-      begin
-        wait_cycles(ResetHold);
-        rst_ni <= 1'b1;
-        first_live = cycle + 1 + ResetCycles;
-        @(posedge clk_i);
-        flush_links();
-        @(negedge clk_i);
-        foreach (events[index]) begin
-          for (int unsigned link = 0; link < NumLinks; link++) begin
-            link_queue[link].push_back(events[index].frame_of(link));
-          end
-        end
-      end
+      release_reset(events, first_live);
     join
     if (access_in_reset) begin
       if (item.rdata !== IdValue || item.error) fail("apb read started in reset returns bad data");
@@ -792,6 +804,298 @@ module tb_top;
     events.delete();
     repeat (8) events.push_back(track_event(urange(1, 5), urange(10, 40)));
     reset_pulse(events, 1'b0);
+  endtask
+
+  function automatic int unsigned slot_position(longint unsigned at_cycle);
+    return int'((at_cycle - sb.state.align_cycle) % SlotCycles);
+  endfunction
+
+  function automatic int unsigned track_count(gct_model_pkg::slot_out out);
+    return out.words.size() - 1;
+  endfunction
+
+  // sends the events and returns the model's result for each once its slot has ended
+  task automatic send_and_wait(tb_event events[$], output gct_model_pkg::slot_out results[$]);
+    int unsigned first;
+    first = sb.state.events_seen;
+    send_all(events);
+    wait_events(events.size());
+    results = sb.state.history[first:first+events.size()-1];
+  endtask
+
+  task automatic test_swap_first_cycle();
+    tb_event events[$];
+    longint unsigned first_done;
+    longint unsigned done;
+    apply_reset();
+    start_run();
+    repeat (30) events.push_back(track_event(urange(2, 4), urange(10, 30)));
+    send_all(events);
+    wait_events(2);
+
+    // shadow values that change the quality bits of every track
+    reg_write(bank_address(1'b1, 'h2C), 32'h7);
+    reg_write(bank_address(1'b1, 'h24), 32'h0);
+    reg_check(bank_address(1'b1, 'h2C), 32'h7, "shadow q_hits");
+    reg_write(bank_address(1'b0, 'h2C), 32'h1, 1'b1);
+    reg_write(bank_address(1'b0, 'h120C), 32'h0, 1'b1);
+    reg_check(bank_address(1'b0, 'h2C), 32'(DefaultConsts.q_hits), "active q_hits");
+    reg_check(bank_address(1'b0, 'h120C), 32'(DefaultConsts.region_cap[3]), "active region_cap");
+
+    // a request completing in cycle 0 takes effect at the next slot start
+    wait_slot_cycle(LastCycle);
+    reg_write(RegSwap, 32'h1);
+    first_done = apb.last_done;
+    if (slot_position(first_done) != 0) fail("swap request missed cycle 0");
+    reg_check(RegSwap, 32'h1, "SWAP pending");
+    reg_write(bank_address(1'b1, 'h2C), 32'h3, 1'b1);
+    reg_check(bank_address(1'b1, 'h2C), 32'h7, "pending q_hits");
+
+    // a second request in cycle 70 is ignored, a restart would take the swap one slot later
+    wait_slot_cycle(SlotCycles - 3);
+    reg_write(RegSwap, 32'h1);
+    if (apb.last_done != first_done + SlotCycles - 2) fail("second swap request missed cycle 70");
+    do @(posedge clk_i); while (sb.state.pending);
+    if (sb.state.swap_taken != first_done + SlotCycles)
+      fail("swap taken at the wrong slot by the bench");
+    wait_cycles(4);
+    reg_check(RegStatus, sb.expected_status(), "STATUS after swap");
+    reg_check(RegSwap, 32'h0, "SWAP after swap");
+
+    // the old bank refuses writes until its last event is released
+    reg_write(bank_address(1'b0, 'h2C), 32'h3, 1'b1);
+    reg_check(bank_address(1'b0, 'h2C), 32'(DefaultConsts.q_hits), "old q_hits");
+    do @(posedge clk_i); while (sb.bank_in_use(1'b0));
+    wait_cycles(8);
+    reg_write(bank_address(1'b0, 'h2C), 32'h3);
+    reg_write(bank_address(1'b0, 'h28), 32'd800);
+
+    // a request completing in cycle 69 still meets the next slot start
+    wait_slot_cycle(SlotCycles - 4);
+    reg_write(RegSwap, 32'h1);
+    done = apb.last_done;
+    if (slot_position(done) != SlotCycles - 3) fail("swap request missed cycle 69");
+    do @(posedge clk_i); while (sb.state.pending);
+    if (sb.state.swap_taken != done + SwapDelay) fail("swap taken at the wrong slot by the bench");
+  endtask
+
+  task automatic test_single_tracks();
+    tb_event events[$];
+    gct_model_pkg::slot_out results[$];
+    apply_reset();
+    start_run();
+    for (int unsigned region = 0; region < NumRegions; region++) begin
+      for (int unsigned stype = 0; stype < NumSeedTypes; stype++) begin
+        tb_event event_item;
+        event_item = new(random_tag());
+        if (!gen.add_track(event_item, stype, region)) fail("no track could be placed");
+        events.push_back(event_item);
+      end
+    end
+    send_and_wait(events, results);
+
+    // the stimulus is void unless each event gives one track of its region and seed type
+    foreach (results[index]) begin
+      int unsigned tracks;
+      cid_t cid;
+      tracks = track_count(results[index]);
+      cid = results[index].words[tracks][30:20];
+      if (tracks != 1 || cid.region != index / NumSeedTypes || cid.stype != index % NumSeedTypes)
+        fail($sformatf(
+             "single track event %0d gives %0d tracks, the last of region %0d type %0d",
+             index,
+             tracks,
+             cid.region,
+             cid.stype
+             ));
+    end
+  endtask
+
+  task automatic test_central_track();
+    tb_event events[$];
+    gct_model_pkg::slot_out results[$];
+    int unsigned regions[4] = '{0, 2, 5, NumRegions - 1};
+    apply_reset();
+    start_run();
+    foreach (regions[index]) begin
+      tb_event event_item;
+      event_item = new(random_tag());
+      if (!gen.add_central_track(event_item, regions[index]))
+        fail("no central track could be placed");
+      events.push_back(event_item);
+    end
+    send_and_wait(events, results);
+
+    // both halves seed the track, and the type 1 candidate merges into the type 0 one
+    foreach (results[index]) begin
+      int unsigned tracks;
+      int unsigned merges;
+      tracks = track_count(results[index]);
+      merges = results[index].merges[regions[index]];
+      if (tracks != 1 || results[index].words[1][27:24] != 0 || merges != 1)
+        fail($sformatf(
+             "central track in region %0d gives %0d tracks and %0d merges",
+             regions[index],
+             tracks,
+             merges
+             ));
+    end
+  endtask
+
+  task automatic test_last_cycle_stub();
+    tb_event events[$];
+    tb_event event_item;
+    gct_model_pkg::slot_out results[$];
+    int unsigned refused;
+    apply_reset();
+    start_run();
+
+    // every stub of two chains in cycle 71, so each of those links sends one stub and its trailer there
+    event_item = new(random_tag());
+    event_item.place_cycle = LastCycle;
+    for (int unsigned stype = 0; stype < NumSeedTypes; stype++) begin
+      if (!gen.add_track(event_item, stype, 2 * stype + 1)) fail("no track could be placed");
+    end
+    events.push_back(event_item);
+
+    // six L3 copies for one memory in cycle 71, the two on the highest links are refused
+    event_item = new(random_tag());
+    for (int unsigned link = 0; link < PortLimit + 2; link++) begin
+      void'(event_item.add_stub(
+          link,
+          LastCycle,
+          gen.stub_word(
+              2, DefaultConsts.radius[2], 4 * RegionSpan + RegionSpan / 2 + 7 * link, 100 * link)
+      ));
+    end
+    void'(gen.add_track(event_item, 0, 1));
+    void'(gen.add_track(event_item, 1, 6));
+    events.push_back(event_item);
+    send_and_wait(events, results);
+
+    if (track_count(results[0]) != 2)
+      fail($sformatf("cycle 71 chains give %0d tracks", track_count(results[0])));
+    refused = results[1].port_trunc.sum();
+    if (refused != 2) fail($sformatf("%0d copies refused in cycle 71, expected 2", refused));
+  endtask
+
+  // reset while both streams wait, then every port is used in the first cycle after it
+  task automatic test_reset_ports();
+    tb_event events[$];
+    tb_apb_request item;
+    longint unsigned planned_live;
+    longint unsigned first_live;
+    apply_reset();
+    start_run();
+    sb.on_time_check = 1'b0;
+    trk_sink.set_mode(SINK_LOW);
+    ro_sink.set_mode(SINK_LOW);
+    repeat (20) events.push_back(track_event(urange(1, 4), urange(10, 30)));
+    send_all(events);
+    wait_events(17);
+    if (trk_tvalid !== 1'b1 || ro_tvalid !== 1'b1) fail("streams not stalled before the reset");
+
+    events.delete();
+    repeat (6) events.push_back(track_event(urange(1, 4), urange(10, 30)));
+    rst_ni <= 1'b0;
+    trk_sink.set_mode(SINK_WINDOWS);
+    ro_sink.set_mode(SINK_WINDOWS);
+    wait_cycles(3);
+    item = new();
+    item.write = 1'b1;
+    item.address = RegCtrl;
+    item.wdata = 32'h1;
+    planned_live = cycle + ResetHold + 1 + ResetCycles;
+    trk_sink.add_window(planned_live, '1);
+    ro_sink.add_window(planned_live, '1);
+    fork
+      apb.transfer(item);
+      release_reset(events, first_live);
+    join
+    if (first_live != planned_live) fail("sinks opened at the wrong cycle by the bench");
+    if (item.error || item.done_cycle != first_live)
+      fail($sformatf(
+           "run bit write started in reset completes at cycle %0d with pslverr %0d, reset ends at %0d",
+           item.done_cycle,
+           item.error,
+           first_live
+           ));
+
+    // the run bit counts from the cycle after its write, so the first slot's headers are ignored
+    wait_cycles(4);
+    if (sb.state.aligned) fail("aligned on headers of the cycle the run bit was written");
+  endtask
+
+  // a probe event gives the same words after a region flood and after a quiet event
+  task automatic test_isolation();
+    tb_event events[$];
+    tb_event event_item;
+    tb_event probe;
+    gct_model_pkg::slot_out results[$];
+    gct_model_pkg::slot_out after_flood;
+    gct_model_pkg::slot_out after_quiet;
+    apply_reset();
+    start_run();
+
+    event_item = new(random_tag());
+    repeat (24) void'(gen.add_track(event_item, urange(0, NumSeedTypes - 1), 2));
+    events.push_back(event_item);
+    probe = new(random_tag());
+    for (int unsigned region = 0; region < NumRegions; region++) begin
+      void'(gen.add_track(probe, region % NumSeedTypes, region));
+      void'(gen.add_central_track(probe, region));
+    end
+    gen.add_noise(probe, 40);
+    events.push_back(probe);
+    event_item = new(random_tag());
+    void'(gen.add_track(event_item, 0, 6));
+    events.push_back(event_item);
+    events.push_back(probe);
+    send_and_wait(events, results);
+
+    after_flood = results[1];
+    after_quiet = results[3];
+    if (after_flood.grants[0] == after_quiet.grants[0])
+      fail("the probe starts at the same requester after the flood and after the quiet event");
+    if (after_flood.words[0][107:71] !== after_quiet.words[0][107:71])
+      fail("probe headers differ after the flood and after the quiet event");
+    if (after_flood.words.size() != after_quiet.words.size())
+      fail("probe track counts differ after the flood and after the quiet event");
+    for (int index = 1; index < after_flood.words.size(); index++) begin
+      if (after_flood.words[index] !== after_quiet.words[index])
+        fail($sformatf("probe track %0d differs after the flood and after the quiet event", index));
+    end
+  endtask
+
+  // central chains seed in both halves, merged before the fit so that every chain gives one track
+  task automatic test_merges();
+    tb_event events[$];
+    gct_model_pkg::slot_out results[$];
+    int unsigned chains[$];
+    apply_reset();
+    start_run();
+    repeat (2) begin
+      tb_event event_item;
+      int unsigned placed;
+      event_item = new(random_tag());
+      placed = 0;
+      for (int unsigned region = 0; region < NumRegions; region++) begin
+        repeat (5) placed += gen.add_central_track(event_item, region);
+      end
+      events.push_back(event_item);
+      chains.push_back(placed);
+    end
+    send_and_wait(events, results);
+
+    foreach (results[index]) begin
+      int unsigned tracks;
+      int unsigned merges;
+      tracks = track_count(results[index]);
+      merges = results[index].merges.sum();
+      if (tracks < chains[index] || merges < chains[index])
+        fail($sformatf(
+             "%0d central chains give %0d tracks and %0d merges", chains[index], tracks, merges));
+    end
   endtask
 
   task automatic test_case();
@@ -831,6 +1135,13 @@ module tb_top;
       "backpressure": test_backpressure();
       "readout_backpressure": test_readout_backpressure();
       "reset_mid_traffic": test_reset_mid_traffic();
+      "swap_first_cycle": test_swap_first_cycle();
+      "single_tracks": test_single_tracks();
+      "central_track": test_central_track();
+      "last_cycle_stub": test_last_cycle_stub();
+      "reset_ports": test_reset_ports();
+      "isolation": test_isolation();
+      "merges": test_merges();
       "case": test_case();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
