@@ -7,10 +7,16 @@ import pathlib
 
 import numpy as np
 
-from gen_consts import B_TESLA, PHI_UNIT, R_LSB_MM, RADIUS_MM, Z_LSB_MM
+from gen_consts import B_TESLA, PHI_UNIT, R_LSB_MM, RADIUS_MM, Z_LSB_MM, build
+
+CONSTS = build()
 
 NUM_LINKS = 24
 NUM_REGIONS = 8
+MEMS_PER_REGION = 8
+MEM_DEPTH = 32
+LOCAL_SPAN = 1 << 14
+FLOOD_FACTOR = 4
 SLOT_CYCLES = 72
 HALF_LENGTH_MM = 1200.0
 STRIP_PITCH_MM = 0.09
@@ -47,6 +53,69 @@ def stub_word(layer, radius_mm, phi, z_mm, rinv, module_id):
     word |= (z_units & 0x7FFF) << 9
     word |= (bend & 0x1F) << 4
     return word
+
+
+def memories(word):
+    """Memories (8 * region + index) that the router gives a copy of this stub word."""
+    layer = (word >> 53) & 0x7
+    if layer >= len(RADIUS_MM):
+        return []
+    phi = (word >> 24) & 0x1FFFF
+    z_units = (word >> 9) & 0x7FFF
+    z_units -= (z_units & 0x4000) << 1
+    home, local = phi >> 14, phi & (LOCAL_SPAN - 1)
+    regions = [home]
+    if local < CONSTS["edge_band"]:
+        regions.append((home - 1) % NUM_REGIONS)
+    if local >= LOCAL_SPAN - CONSTS["edge_band"]:
+        regions.append((home + 1) % NUM_REGIONS)
+    if layer < 2:
+        halves = [half for half, taken in ((0, z_units < CONSTS["z_band"]),
+                                           (1, z_units >= -CONSTS["z_band"])) if taken]
+        indices = [2 * layer + half for half in halves]
+    else:
+        indices = [layer + 2]
+    return [MEMS_PER_REGION * region + index for region in regions for index in indices]
+
+
+def stub_memories(stub):
+    return memories(stub_word(stub["layer"], RADIUS_MM[stub["layer"]], stub["phi"], stub["z"],
+                              stub["rinv"], 0))
+
+
+def fill_memories(rng, stubs, target, track_source, allowed=None, label=-1):
+    """Add stubs of generated tracks until every allowed memory holds target copies.
+
+    A stub is left out when any memory it is copied to is full or not allowed, so the
+    memories fill evenly whatever the layer and half."""
+    count = np.zeros(NUM_REGIONS * MEMS_PER_REGION, dtype=int)
+    for stub in stubs:
+        count[stub_memories(stub)] += 1
+    allowed = set(range(len(count))) if allowed is None else set(allowed)
+    added = []
+    fruitless = 0
+    while fruitless < 500 and min(count[sorted(allowed)]) < target:
+        track = track_source()
+        kept = 0
+        for layer, phi, z_mm in track_stubs(rng, track, 0.95):
+            stub = {"layer": layer, "phi": phi, "z": z_mm, "rinv": track["rinv"], "track": label}
+            mems = stub_memories(stub)
+            if mems and allowed.issuperset(mems) and all(count[m] < target for m in mems):
+                count[mems] += 1
+                added.append(stub)
+                kept += 1
+        fruitless = 0 if kept else fruitless + 1
+    return added
+
+
+def place_in_free(placed, stubs):
+    """The earliest link cycles the event leaves free, in the order of the extra stubs.
+
+    Early stubs are stored first, so the memories keep whole tracks of the first stubs."""
+    used = {(link, cycle) for link, cycle, _ in placed}
+    free = [(link, cycle) for cycle in range(SLOT_CYCLES) for link in range(NUM_LINKS)
+            if (link, cycle) not in used]
+    return [(link, cycle, stub) for (link, cycle), stub in zip(free, stubs)]
 
 
 def measure(rng, layer, phi, z_mm):
@@ -108,7 +177,7 @@ def place_on_links(rng, stubs, idle_fraction):
     return placed, dropped
 
 
-def make_event(rng, args, tag):
+def make_event(rng, args, tag, number):
     tracks = [random_track(rng, (args.pt_min, args.pt_max), args.eta_max, args.z0_sigma)
               for _ in range(args.tracks)]
     if args.edge:
@@ -128,16 +197,37 @@ def make_event(rng, args, tag):
         for layer, phi, z_mm in track_stubs(rng, track, 0.95):
             stubs.append({"layer": layer, "phi": phi, "z": z_mm, "rinv": track["rinv"],
                           "track": -1})
+    if args.fill:
+        stubs += fill_memories(rng, stubs, math.ceil(args.fill * MEM_DEPTH),
+                               lambda: random_track(rng, (0.5, 3.0), 1.6, 60.0))
     placed, dropped = place_on_links(rng, stubs, args.idle)
+    if args.flood is not None:
+        # own random stream, so the event without the flood is the same event
+        flood_rng = np.random.default_rng([args.seed, number])
+        first = MEMS_PER_REGION * args.flood
+        if args.flood_type is None:
+            targets = range(first, first + MEMS_PER_REGION)
+        else:
+            targets = [first + args.flood_type, first + 2 + args.flood_type]
+        # tracks start an edge band inside the region, and a stub with a copy outside it is left out
+        margin = (CONSTS["edge_band"] + 256) * PHI_UNIT
+        phi_range = (args.flood * REGION_WIDTH + margin, (args.flood + 1) * REGION_WIDTH - margin)
+        flood = fill_memories(flood_rng, [], FLOOD_FACTOR * MEM_DEPTH,
+                              lambda: random_track(flood_rng, (20.0, 50.0), 1.2, 50.0, phi_range),
+                              targets, label=-2)
+        extra = place_in_free(placed, flood)
+        dropped += len(flood) - len(extra)
+        placed += extra
     lines = [f"event {tag:03x}"]
     for link, cycle, stub in sorted(placed, key=lambda item: (item[1], item[0])):
-        word = stub_word(stub["layer"], RADIUS_MM[stub["layer"]], stub["phi"], stub["z"],
-                         stub["rinv"], link)
-        lines.append(f"stub {link} {cycle} {word:016x}")
+        stub["word"] = stub_word(stub["layer"], RADIUS_MM[stub["layer"]], stub["phi"], stub["z"],
+                                 stub["rinv"], link)
+        lines.append(f"stub {link} {cycle} {stub['word']:016x}")
     lines.append("end")
     truth = {"tag": tag, "tracks": tracks, "dropped_on_links": dropped,
              "stubs": [{"link": link, "cycle": cycle, "track": stub["track"],
-                        "layer": stub["layer"]} for link, cycle, stub in placed]}
+                        "layer": stub["layer"], "word": stub["word"]}
+                       for link, cycle, stub in placed]}
     return lines, truth
 
 
@@ -178,6 +268,13 @@ def main():
     parser.add_argument("--z0-sigma", type=float, default=50.0)
     parser.add_argument("--occupancy", type=float, default=0.0,
                         help="pile-up as a fraction of the memory budgets")
+    parser.add_argument("--fill", type=float,
+                        help="pile-up until every memory holds this fraction of its budget")
+    parser.add_argument("--flood", type=int, metavar="REGION",
+                        help="add stubs of stiff tracks inside one region, four times the "
+                             "budget of each of its memories")
+    parser.add_argument("--flood-type", type=int, choices=(0, 1),
+                        help="flood only the L1 and L2 memories of this seed type's half")
     parser.add_argument("--stub-efficiency", type=float, default=1.0)
     parser.add_argument("--idle", type=float, default=0.3,
                         help="fraction of free cycles left idle before the stubs")
@@ -189,7 +286,8 @@ def main():
     args = parser.parse_args()
 
     rng = np.random.default_rng(args.seed)
-    options = {key: value for key, value in vars(args).items() if key not in ("output", "truth")}
+    options = {key: value for key, value in vars(args).items()
+               if key not in ("output", "truth") and value is not None}
     lines = [f"# generated by dv/gen/gen_events.py {json.dumps(options, sort_keys=True)}"]
     truths = []
     for number in range(args.events):
@@ -198,7 +296,7 @@ def main():
             lines += [f"event {tag:03x}", "end"]
             truths.append({"tag": tag, "tracks": [], "stubs": []})
             continue
-        event_lines, truth = make_event(rng, args, tag)
+        event_lines, truth = make_event(rng, args, tag, number)
         lines += event_lines
         if args.truth:
             for index, track in enumerate(truth["tracks"]):

@@ -29,3 +29,72 @@ tb-%: | $(TB_SIM)
 	  tail -5 $(TB_DIR)/$*.log; [ $$rc -eq 0 ] && grep -q '^PASS' $(TB_DIR)/$*.log
 
 tb-tests: $(addprefix tb-,$(TB_TESTS))
+
+# efficiency, fit accuracy and isolation from the logged track words of generated events
+MEAS_SIZE ?= quick
+MEAS_DIR = $(BUILD)/meas/$(MEAS_SIZE)
+ifeq ($(MEAS_SIZE),full)
+MEAS_EFF_EVENTS := 1000
+MEAS_FIT_EVENTS := 500
+MEAS_ISO_EVENTS := 200
+else
+MEAS_EFF_EVENTS := 4
+MEAS_FIT_EVENTS := 4
+MEAS_ISO_EVENTS := 4
+endif
+MEAS_GEN := python3 dv/gen/gen_events.py --tracks 8 --pt-min 2
+MEAS_PY := python3 dv/gen/measure.py
+MEAS_FLOOD_REGION := 2
+MEAS_FLOOD_TYPE_REGION := 5
+
+# one stub file of MEAS_DIR through the bench, logging its track words
+define meas_run
+nice $(TB_SIM) $(TB_RUN_FLAGS) +TEST=case +CASE=$(MEAS_DIR)/$(1).stubs \
+  +TRACKS=$(MEAS_DIR)/$(1).trk > $(MEAS_DIR)/$(1).log 2>&1 && grep -q '^PASS' $(MEAS_DIR)/$(1).log \
+  || { tail -3 $(MEAS_DIR)/$(1).log; echo "FAIL bench run $(1)"; exit 1; }
+endef
+
+.PHONY: measure meas-efficiency meas-fit meas-isolation
+
+meas-efficiency: | $(TB_SIM)
+	@mkdir -p $(MEAS_DIR) && rm -f $(MEAS_DIR)/eff.*
+	$(MEAS_GEN) $(MEAS_DIR)/eff.stubs --truth $(MEAS_DIR)/eff.json --events $(MEAS_EFF_EVENTS) \
+	  --fill 0.6 --seed 21
+	$(call meas_run,eff)
+	$(MEAS_PY) efficiency $(MEAS_DIR)/eff.json $(MEAS_DIR)/eff.trk | tee $(MEAS_DIR)/eff.rows; \
+	  exit $${PIPESTATUS[0]}
+
+meas-fit: | $(TB_SIM)
+	@mkdir -p $(MEAS_DIR) && rm -f $(MEAS_DIR)/fit.*
+	$(MEAS_GEN) $(MEAS_DIR)/fit.stubs --truth $(MEAS_DIR)/fit.json --events $(MEAS_FIT_EVENTS) \
+	  --seed 22
+	$(call meas_run,fit)
+	$(MEAS_PY) fit $(MEAS_DIR)/fit.json $(MEAS_DIR)/fit.trk | tee $(MEAS_DIR)/fit.rows; \
+	  exit $${PIPESTATUS[0]}
+
+# the region flood takes 1,024 stubs, so the events are filled to 30 % to leave room on the links
+meas-isolation: | $(TB_SIM)
+	@mkdir -p $(MEAS_DIR) && rm -f $(MEAS_DIR)/{base,region,type,iso}.*
+	$(MEAS_GEN) $(MEAS_DIR)/base.stubs --events $(MEAS_ISO_EVENTS) --fill 0.3 --seed 23
+	$(MEAS_GEN) $(MEAS_DIR)/region.stubs --truth $(MEAS_DIR)/region.json \
+	  --events $(MEAS_ISO_EVENTS) --fill 0.3 --seed 23 --flood $(MEAS_FLOOD_REGION)
+	$(MEAS_GEN) $(MEAS_DIR)/type.stubs --truth $(MEAS_DIR)/type.json \
+	  --events $(MEAS_ISO_EVENTS) --fill 0.3 --seed 23 --flood $(MEAS_FLOOD_TYPE_REGION) --flood-type 0
+	$(call meas_run,base)
+	$(call meas_run,region)
+	$(call meas_run,type)
+	{ $(MEAS_PY) isolation $(MEAS_DIR)/region.json $(MEAS_DIR)/base.trk $(MEAS_DIR)/region.trk \
+	    --region $(MEAS_FLOOD_REGION); first=$$?; \
+	  $(MEAS_PY) isolation $(MEAS_DIR)/type.json $(MEAS_DIR)/base.trk $(MEAS_DIR)/type.trk \
+	    --region $(MEAS_FLOOD_TYPE_REGION) --type 0; second=$$?; \
+	  exit $$((first | second)); } | tee $(MEAS_DIR)/iso.rows; exit $${PIPESTATUS[0]}
+
+# all three at full size, about 50 minutes, then one table
+measure: | $(TB_SIM)
+	@mkdir -p $(BUILD)/meas/full
+	@$(MAKE) -s -k -j 3 meas-efficiency meas-fit meas-isolation MEAS_SIZE=full \
+	  > $(BUILD)/meas/full/make.log 2>&1; status=$$?; \
+	  printf '%-34s %-30s %-22s %s\n' Item Value Target Result; \
+	  cat $(BUILD)/meas/full/{eff,fit,iso}.rows 2>/dev/null; \
+	  [ $$status -eq 0 ] || echo "FAIL missed target or failed run, log $(BUILD)/meas/full/make.log"; \
+	  exit $$status

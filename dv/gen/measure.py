@@ -1,0 +1,247 @@
+#!/usr/bin/env python3
+"""Efficiency, fit accuracy and isolation of the block from its logged track words."""
+import argparse
+import json
+import math
+import sys
+
+import numpy as np
+
+from gen_consts import B_TESLA, PHI_UNIT, PT_MIN_GEV, Z0_MAX_MM, Z_LSB_MM
+from gen_events import CONSTS, FLOOD_FACTOR, MEM_DEPTH, MEMS_PER_REGION, REGION_WIDTH, \
+    helix_fit, memories
+
+EFFICIENCY_TARGET = 0.98
+LOW_PT_GEV = 5.0
+RESOLUTION_MARGIN = 1.05
+ETA_MAX = 1.2
+PARAMS = ("rinv", "phi0", "tanl", "z0")
+UNITS = {"rinv": "1/m", "phi0": "mrad", "tanl": "1e-3", "z0": "mm"}
+SCALE = {"rinv": 1e3, "phi0": 1e3, "tanl": 1e3, "z0": 1.0}
+# truth and fitted track are the same track when every parameter is this close
+MATCH_WINDOW = {"rinv": 4e-5, "phi0": 5e-3, "tanl": 2e-2, "z0": 5.0}
+
+
+def field(word, low, width, signed=False):
+    value = (word >> low) & ((1 << width) - 1)
+    if signed and value >> (width - 1):
+        value -= 1 << width
+    return value
+
+
+def read_log(path):
+    events = []
+    with open(path) as log:
+        for number, line in enumerate(log, 1):
+            parts = line.split()
+            kind = parts[0] if len(parts) == 2 else None
+            word = int(parts[1], 16) if kind else 0
+            if kind == "header":
+                events.append({"tag": field(word, 116, 12), "count": field(word, 101, 7),
+                               "flags": field(word, 71, 6), "words": []})
+            elif kind == "track" and events:
+                events[-1]["words"].append(word)
+            else:
+                sys.exit(f"FAIL {path}:{number}: unparsed line")
+    for event in events:
+        if event["count"] != len(event["words"]):
+            sys.exit(f"FAIL {path}: event {event['tag']:03x} header counts {event['count']} "
+                     f"tracks, {len(event['words'])} sent")
+    return events
+
+
+def paired(truth_path, log_path):
+    with open(truth_path) as text:
+        truth = json.load(text)
+    events = read_log(log_path)
+    if [event["tag"] for event in truth] != [event["tag"] for event in events]:
+        sys.exit(f"FAIL {log_path}: event tags differ from {truth_path}")
+    return zip(truth, events)
+
+
+def decode(word):
+    region = field(word, 28, 3)
+    return {"rinv": field(word, 110, 18, True) * PHI_UNIT / 2**12,
+            "phi0": region * REGION_WIDTH + field(word, 92, 18, True) * PHI_UNIT / 4,
+            "tanl": field(word, 74, 18, True) / 2**14,
+            "z0": field(word, 56, 18, True) / 64,
+            "mask": field(word, 34, 6), "region": region}
+
+
+def difference(name, a, b):
+    delta = a - b
+    return (delta + math.pi) % (2 * math.pi) - math.pi if name == "phi0" else delta
+
+
+def own_stubs(event, index):
+    """Azimuth, z, memories and home region of each stub of one track, by layer."""
+    stubs = {}
+    for stub in event["stubs"]:
+        if stub["track"] == index:
+            word = stub["word"]
+            stubs[stub["layer"]] = (field(word, 24, 17) * PHI_UNIT,
+                                    field(word, 9, 15, True) * Z_LSB_MM, memories(word),
+                                    field(word, 38, 3))
+    return stubs
+
+
+def accepted(track, stubs):
+    pt = 0.3 * B_TESLA / (abs(track["rinv"]) * 1000.0)
+    if pt < PT_MIN_GEV or abs(math.asinh(track["tanl"])) > ETA_MAX:
+        return False
+    if abs(track["z0"]) > Z0_MAX_MM or 0 not in stubs or 1 not in stubs:
+        return False
+    # seeded in the home region of its L1 stub, by the seed type of one z half
+    first = MEMS_PER_REGION * stubs[0][3]
+    if not any(first + half in stubs[0][2] and first + 2 + half in stubs[1][2]
+               for half in (0, 1)):
+        return False
+    projected = sum(1 for layer in range(2, 6)
+                    if layer in stubs and first + layer + 2 in stubs[layer][2])
+    return projected >= CONSTS["min_layers"]
+
+
+def match(truth_event, log_event):
+    """Pairs of (truth index, fitted track), nearest first, each used once."""
+    fitted = [decode(word) for word in log_event["words"]]
+    candidates = []
+    for index, track in enumerate(truth_event["tracks"]):
+        for number, fit in enumerate(fitted):
+            scaled = [abs(difference(name, fit[name], track[name])) / MATCH_WINDOW[name]
+                      for name in PARAMS]
+            if max(scaled) < 1.0:
+                candidates.append((sum(value**2 for value in scaled), index, number))
+    taken_truth, taken_fit, pairs = set(), set(), []
+    for _, index, number in sorted(candidates):
+        if index not in taken_truth and number not in taken_fit:
+            taken_truth.add(index)
+            taken_fit.add(number)
+            pairs.append((index, fitted[number]))
+    return pairs, len(fitted)
+
+
+def row(item, value, target, met):
+    print(f"{item:<34} {value:<30} {target:<22} {'met' if met else 'MISSED'}")
+    return met
+
+
+def efficiency(args):
+    total = found = sent = tracks = events = 0
+    for truth_event, log_event in paired(args.truth, args.log):
+        events += 1
+        pairs, count = match(truth_event, log_event)
+        sent += count
+        matched = {index for index, _ in pairs}
+        for index, track in enumerate(truth_event["tracks"]):
+            tracks += 1
+            if accepted(track, own_stubs(truth_event, index)):
+                total += 1
+                found += index in matched
+    if total == 0:
+        sys.exit("FAIL no track in acceptance")
+    value = found / total
+    error = math.sqrt(value * (1 - value) / total)
+    print(f"# {events} events, {tracks} tracks generated, {total} in acceptance, "
+          f"{sent} tracks sent")
+    return row("efficiency", f"{found}/{total} = {100 * value:.2f} +- {100 * error:.2f} %",
+               f">= {100 * EFFICIENCY_TARGET:.0f} %", value >= EFFICIENCY_TARGET)
+
+
+def fit_accuracy(args):
+    residuals = {key: {name: [] for name in PARAMS} for key in ("chip", "fit", "chip_fit")}
+    low_pt = []
+    skipped = 0
+    for truth_event, log_event in paired(args.truth, args.log):
+        pairs, _ = match(truth_event, log_event)
+        for index, fitted in pairs:
+            track = truth_event["tracks"][index]
+            stubs = own_stubs(truth_event, index)
+            layers = [layer for layer in range(6) if fitted["mask"] >> layer & 1]
+            # a hit layer without a stub of this track means another stub was matched
+            if not all(layer in stubs for layer in layers):
+                skipped += 1
+                continue
+            reference = helix_fit([(layer, stubs[layer][0], stubs[layer][1]) for layer in layers])
+            low_pt.append(track["pt"] < LOW_PT_GEV)
+            for name in PARAMS:
+                residuals["chip"][name].append(difference(name, fitted[name], track[name]))
+                residuals["fit"][name].append(difference(name, reference[name], track[name]))
+                residuals["chip_fit"][name].append(difference(name, fitted[name], reference[name]))
+    tracks = len(residuals["chip"]["rinv"])
+    if tracks == 0:
+        sys.exit("FAIL no matched track to compare")
+    print(f"# {tracks} matched tracks, {skipped} left out for a stub of another track")
+    low_pt = np.array(low_pt)
+    print(f"# {np.count_nonzero(low_pt)} of them below {LOW_PT_GEV:g} GeV")
+
+    def rms(values, name, subset=slice(None)):
+        return SCALE[name] * math.sqrt(np.mean(np.square(np.array(values)[subset])))
+
+    met = True
+    for name in PARAMS:
+        chip, fit = rms(residuals["chip"][name], name), rms(residuals["fit"][name], name)
+        ratio = chip / fit
+        met &= row(f"{name} RMS ({UNITS[name]}), chip : fit",
+                   f"{chip:.4g} : {fit:.4g} = {ratio:.3f}", f"<= {RESOLUTION_MARGIN:.2f}",
+                   ratio <= RESOLUTION_MARGIN)
+        ratios = [rms(residuals["chip"][name], name, subset)
+                  / rms(residuals["fit"][name], name, subset) if np.any(subset) else math.nan
+                  for subset in (low_pt, ~low_pt)]
+        print(f"#   chip against the fit {rms(residuals['chip_fit'][name], name):.4g}, "
+              f"chip : fit below and above {LOW_PT_GEV:g} GeV {ratios[0]:.3f} and {ratios[1]:.3f}")
+    return met
+
+
+def isolation(args):
+    with open(args.truth) as text:
+        truth = json.load(text)
+    base, flooded = read_log(args.base), read_log(args.flooded)
+    if [event["tag"] for event in base] != [event["tag"] for event in flooded]:
+        sys.exit("FAIL the two runs carry different events")
+    first = MEMS_PER_REGION * args.region
+    targets = [first + index for index in range(MEMS_PER_REGION)
+               if args.type is None or index in (args.type, 2 + args.type)]
+    least = min(sum(memories(stub["word"]).count(memory) for stub in event["stubs"]
+                    if stub["track"] == -2) for event in truth for memory in targets)
+    compared = changed = own_changed = flags = 0
+    for plain, busy in zip(base, flooded):
+        others = [[word for word in event["words"] if field(word, 28, 3) != args.region]
+                  for event in (plain, busy)]
+        own = [[word for word in event["words"] if field(word, 28, 3) == args.region]
+               for event in (plain, busy)]
+        compared += len(others[0])
+        changed += others[0] != others[1]
+        own_changed += own[0] != own[1]
+        flags |= busy["flags"]
+    what = f"region {args.region}" + ("" if args.type is None else f" type {args.type}")
+    print(f"# {len(base)} events, flood of {what} with at least {least} copies per memory, "
+          f"{compared} tracks of other regions, events with changed tracks of region "
+          f"{args.region}: {own_changed}, truncation flags {flags:06b}")
+    if least < FLOOD_FACTOR * MEM_DEPTH:
+        sys.exit(f"FAIL flood reached only {least} copies of a memory")
+    if compared == 0:
+        sys.exit("FAIL no track of another region to compare")
+    return row(f"isolation, flood of {what}", f"{changed} events changed",
+               "0 events changed", changed == 0)
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    commands = parser.add_subparsers(dest="command", required=True)
+    for name in ("efficiency", "fit"):
+        command = commands.add_parser(name)
+        command.add_argument("truth")
+        command.add_argument("log")
+    command = commands.add_parser("isolation")
+    command.add_argument("truth", help="truth of the flooded run")
+    command.add_argument("base")
+    command.add_argument("flooded")
+    command.add_argument("--region", type=int, required=True)
+    command.add_argument("--type", type=int)
+    args = parser.parse_args()
+    check = {"efficiency": efficiency, "fit": fit_accuracy, "isolation": isolation}[args.command]
+    sys.exit(0 if check(args) else 1)
+
+
+if __name__ == "__main__":
+    main()
