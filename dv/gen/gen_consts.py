@@ -19,6 +19,9 @@ TANL_MAX = 2.2
 Z0_MAX_MM = 150.0
 Z_HALF_STRIP_MM = [1.0, 1.0, 1.0, 25.0, 25.0, 25.0]
 PHI_RES_UNITS = 0.6
+STRIP_PITCH_MM = 0.09
+Z_PITCH_MM = [1.5, 1.5, 1.5, 50.0, 50.0, 50.0]
+COV_MAX = 2**23 - 1
 
 SEED_LAYERS = [(0, 1), (0, 1), (1, 2), (1, 2), (2, 3), (3, 4), (4, 5), (3, 5),
                (2, 3), (3, 4), (2, 4)]
@@ -33,6 +36,42 @@ def radius_units():
 
 def rinv_max_phys():
     return 0.3 * B_TESLA / (PT_MIN_GEV * 1000.0)
+
+
+def meas_var(layer):
+    """Variance of a stub in rad^2 and mm^2, strip or pixel plus the stub word LSB."""
+    var_phi = ((STRIP_PITCH_MM / RADIUS_MM[layer])**2 + PHI_UNIT**2) / 12.0
+    var_z = (Z_PITCH_MM[layer]**2 + Z_LSB_MM**2) / 12.0
+    return var_phi, var_z
+
+
+def cov_init(seed_type):
+    inner, outer = SEED_LAYERS[seed_type]
+    dr_mm = RADIUS_MM[outer] - RADIUS_MM[inner]
+    lever = RADIUS_MM[inner] / dr_mm
+    phi_in, z_in = meas_var(inner)
+    phi_out, z_out = meas_var(outer)
+
+    # seed resolution in state LSBs
+    sigma = [
+        math.sqrt(4.0 * (phi_in + phi_out)) / dr_mm / (PHI_UNIT / 2**12),
+        math.sqrt((1.0 + lever)**2 * phi_in + lever**2 * phi_out) / (PHI_UNIT / 4.0),
+        math.sqrt(z_in + z_out) / dr_mm * 2**14,
+        math.sqrt((1.0 + lever)**2 * z_in + lever**2 * z_out) * 64.0,
+    ]
+
+    # eight times the seed resolution, so the prior carries about 1/64 of the seed weight
+    cov = [min(COV_MAX, 4.0 * (8.0 * s)**2) for s in sigma]
+
+    # shrink the (tanl, z0) block so that S22 of the first update stays within half
+    # its 24-bit range, because a saturated S22 gives a wrong gain
+    first = min(SEED_LAYERS[seed_type] + SEED_PROJ[seed_type])
+    r_units = round(RADIUS_MM[first] / R_LSB_MM)
+    s22 = cov[3] + (r_units / 2**9)**2 * cov[2]
+    scale = min(1.0, (COV_MAX + 1) / 2 / s22)
+    cov[2] *= scale
+    cov[3] *= scale
+    return [round(v) for v in cov]
 
 
 def build():
@@ -78,9 +117,10 @@ def build():
     c["match_quota"] = [[16] * NUM_TYPES for _ in range(NUM_REGIONS)]
     c["fit_quota"] = [[(12 // PROMPT_TYPES if s < PROMPT_TYPES else 0) for s in range(NUM_TYPES)]
                       for _ in range(NUM_REGIONS)]
-    c["var_phi"] = [4 * 4**2 for _ in range(NUM_LAYERS)]
-    c["var_z"] = [round(64 * 64 * (h * 2) ** 2 / 12.0 * 4) for h in Z_HALF_STRIP_MM]
-    c["cov_init"] = [[4 * 512**2, 4 * 64**2, 4 * 512**2, 4 * 640**2] for _ in range(NUM_TYPES)]
+    c["var_phi"] = [round(4.0 * meas_var(layer)[0] / (PHI_UNIT / 4.0)**2)
+                    for layer in range(NUM_LAYERS)]
+    c["var_z"] = [round(4.0 * meas_var(layer)[1] * 64.0**2) for layer in range(NUM_LAYERS)]
+    c["cov_init"] = [cov_init(s) for s in range(NUM_TYPES)]
     c["region_cap"] = [8] * NUM_REGIONS
     c["fit_recip"] = [min(2**18 - 1, round(2**25 / (256 + i))) for i in range(256)]
     return c
