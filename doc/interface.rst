@@ -979,3 +979,51 @@ Capacities
    * - Tracks per event
      - 64
      - Output overflow
+
+Formal assumptions
+==================
+
+The proofs of the stub router and of the match arbiter drive the unit inputs
+freely, except for the assumptions below. Each one follows from the schedule, the
+reset or the constants check, and each has a cover that the proof run must reach,
+so no assumption removes the case it describes. Cycle counts are taken at the
+rising edge that samples the input.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Assumption
+     - Why it holds at the ports
+     - Cover
+   * - Both
+     - ``rst_ni`` is low in the first cycle
+     - The block has no defined state before its first reset
+     - ``reset_released``: reset is released
+   * - Router
+     - ``win_route_i.start`` comes at least 72 cycles after the previous one
+     - Window starts are fixed offsets from cycle 0 of an event, and an event
+       starts at most once per 72-cycle slot
+     - ``start_back_to_back``: a start exactly 72 cycles after the previous one
+   * - Router
+     - ``replay_valid_i`` is high only in the 72 cycles that begin 2 cycles after a
+       window start
+     - The link unpacker replays each page once, starting ``ReplayLatency`` cycles
+       after the router window start
+     - ``replay_last_cycle``: a stub on the last link in replay cycle 71
+   * - Router
+     - In those 72 cycles, ``replay_cycle_i`` counts 0 to 71
+     - The unpacker presents the arrival cycle of the row it replays
+     - ``replay_last_cycle``
+   * - Arbiter
+     - ``start_i`` comes at least 72 cycles after the previous one
+     - The match window of an event opens once per slot
+     - ``start_back_to_back``: a start exactly 72 cycles after the previous one
+   * - Arbiter
+     - Every ``weight_i`` is at least 1 at ``start_i``
+     - The weights come from the active bank, and the constants check refuses a
+       bank with a zero weight (code 2)
+     - ``weight_one``: a start with the weight of seed type 0 equal to 1
+
+The constants, the stub words, the seed counts and quotas, the event numbers and
+the bank bits are unconstrained. Reset may be asserted again at any cycle.

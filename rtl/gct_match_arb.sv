@@ -63,7 +63,7 @@ module gct_match_arb
   localparam int unsigned PhaseCommit = PhaseIssue + IssueCycles + 2;
 
   function automatic logic [TypeIdxW-1:0] type_of(logic [ReqW-1:0] req);
-    return TypeIdxW'(req % ReqW'(NumTypes));
+    return TypeIdxW'(32'(req) % NumTypes);
   endfunction
 
   // quotient and remainder of a pass number by a weight, weights of four and more never wrap
@@ -86,19 +86,19 @@ module gct_match_arb
   endfunction
 
   // event state
-  logic                   busy_q;
-  logic [     PhaseW-1:0] phase_q;
-  logic                   page_q;
-  logic                   bank_q;
-  logic [     SeedIdxW:0] count_q   [  NumReq];
-  logic [     SeedIdxW:0] eligible_q[  NumReq];
-  logic [   PassCntW-1:0] passes_q  [  NumReq];
-  logic [    WeightW-1:0] weight_q  [NumTypes];
-  logic [MatchQuotaW-1:0] quota_q   [  NumReq];
+  logic                                 busy_q;
+  logic [     PhaseW-1:0]               phase_q;
+  logic                                 page_q;
+  logic                                 bank_q;
+  logic [     NumReq-1:0][  SeedIdxW:0] count_q;
+  logic [     NumReq-1:0][  SeedIdxW:0] eligible_q;
+  logic [     NumReq-1:0][PassCntW-1:0] passes_q;
+  logic [   NumTypes-1:0][ WeightW-1:0] weight_q;
+  logic [MatchQuotaW-1:0]               quota_q    [NumReq];
 
   // carried between events
-  logic [       ReqW-1:0] ptr_q;
-  logic [    WeightW-1:0] credit_q;
+  logic [       ReqW-1:0]               ptr_q;
+  logic [    WeightW-1:0]               credit_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -340,8 +340,8 @@ module gct_match_arb
       for (int g = 0; g < GrantsPerStep; g++) begin
         if (a_valid_q[g] && 32'(a_port_q[g]) == p) begin
           grant_q[p].page   <= page_q;
-          grant_q[p].region <= RegionW'(a_req_q[g] / ReqW'(NumTypes));
-          grant_q[p].tidx   <= TypeW'(a_req_q[g] % ReqW'(NumTypes));
+          grant_q[p].region <= RegionW'(32'(a_req_q[g]) / NumTypes);
+          grant_q[p].tidx   <= TypeW'(32'(a_req_q[g]) % NumTypes);
           grant_q[p].index  <= {a_pass_q[g], PassBitW'(0)};
           grant_engine_q[p] <= a_engine_q[g];
           for (int k = 0; k < SeedsPerPass; k++) begin
@@ -364,11 +364,11 @@ module gct_match_arb
   assign grant_seeds_o  = grant_seeds_q;
 
   // passes granted per requester, and the state after the last grant
-  logic [PassCntW-1:0] granted_q      [NumReq];
-  logic                last_valid_q;
-  logic [    ReqW-1:0] last_req_q;
-  logic                last_advance_q;
-  logic [ WeightW-1:0] last_credit_q;
+  logic [ NumReq-1:0][PassCntW-1:0] granted_q;
+  logic                             last_valid_q;
+  logic [   ReqW-1:0]               last_req_q;
+  logic                             last_advance_q;
+  logic [WeightW-1:0]               last_credit_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

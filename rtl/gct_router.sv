@@ -4,13 +4,14 @@ module gct_router
   import gct_pkg::*;
 #(
     // verilator lint_off VARHIDDEN
-    // reduced sizes for unit tests override the package values
-    parameter  int unsigned NumLinks    = gct_pkg::NumLinks,
-    parameter  int unsigned NumRegions  = gct_pkg::NumRegions,
+    // reduced sizes for unit tests and proofs override the package values
+    parameter  int unsigned NumLinks      = gct_pkg::NumLinks,
+    parameter  int unsigned NumRegions    = gct_pkg::NumRegions,
+    parameter  int unsigned MemsPerRegion = gct_pkg::MemsPerRegion,
     // verilator lint_on VARHIDDEN
-    localparam int unsigned NumMemories = NumRegions * MemsPerRegion,
-    localparam int unsigned ConstBanks  = 2,
-    localparam int unsigned PageW       = $clog2(MemPages)
+    localparam int unsigned NumMemories   = NumRegions * MemsPerRegion,
+    localparam int unsigned ConstBanks    = 2,
+    localparam int unsigned PageW         = $clog2(MemPages)
 ) (
     input logic clk_i,
     // verilator lint_off SYNCASYNCNET
@@ -153,7 +154,7 @@ module gct_router
 
   // decode: destination regions and memories of every stub
   logic [NumLinks-1:0][NumRegionsMax-1:0] region_mask_d, region_mask_q;
-  logic [NumLinks-1:0][MemsPerRegion-1:0] mem_mask_d, mem_mask_q;
+  logic [NumLinks-1:0][gct_pkg::MemsPerRegion-1:0] mem_mask_d, mem_mask_q;
   logic [NumLinks-1:0] unrouted_d, unrouted_q;
   stub_t                             copy_d [NumLinks];
   logic  [NumLinks-1:0][RegionW-1:0] home_d;
@@ -243,6 +244,8 @@ module gct_router
   assign write_home = home_q[StageWrite];
 
   // memories
+  // A reduced build keeps the first memories of each region. Copies to the others are dropped
+  // without a count, so only the full size meets the specification.
   for (genvar m = 0; m < NumMemories; m++) begin : gen_mem
     localparam int unsigned Region = m / MemsPerRegion;
     localparam int unsigned Index = m % MemsPerRegion;

@@ -1,0 +1,269 @@
+`include "gct_formal.svh"
+
+module gct_match_arb_formal
+  import gct_pkg::*;
+#(
+    parameter  int unsigned NumRegions      = 1,
+    parameter  int unsigned NumTypes        = 2,
+    parameter  int unsigned NumMatchEngines = 16,
+    localparam int unsigned EngineW         = (NumMatchEngines > 1) ? $clog2(NumMatchEngines) : 1
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic                   start_i,
+    input logic                   page_i,
+    input logic                   bank_i,
+    input logic [     SeedIdxW:0] count_i [NumRegions][NumTypes],
+    input logic [    WeightW-1:0] weight_i[  NumTypes],
+    input logic [MatchQuotaW-1:0] quota_i [NumRegions][NumTypes]
+);
+
+  seed_rd_t                    grant       [GrantsPerCycle];
+  logic     [     EngineW-1:0] grant_engine[GrantsPerCycle];
+  logic     [SeedsPerPass-1:0] grant_seeds [GrantsPerCycle];
+  logic                        done;
+  logic     [      SeedIdxW:0] trunc       [    NumRegions] [NumTypes];
+
+  gct_match_arb #(
+      .NumRegions     (NumRegions),
+      .NumTypes       (NumTypes),
+      .NumMatchEngines(NumMatchEngines)
+  ) u_arb (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .start_i       (start_i),
+      .page_i        (page_i),
+      .bank_i        (bank_i),
+      .count_i       (count_i),
+      .weight_i      (weight_i),
+      .quota_i       (quota_i),
+      .grant_o       (grant),
+      .grant_engine_o(grant_engine),
+      .grant_seeds_o (grant_seeds),
+      .done_o        (done),
+      .trunc_o       (trunc)
+  );
+
+  gct_match_arb_check #(
+      .NumRegions     (NumRegions),
+      .NumTypes       (NumTypes),
+      .NumMatchEngines(NumMatchEngines)
+  ) u_check (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .start_i       (start_i),
+      .page_i        (page_i),
+      .bank_i        (bank_i),
+      .count_i       (count_i),
+      .weight_i      (weight_i),
+      .quota_i       (quota_i),
+      .grant_o       (grant),
+      .grant_engine_o(grant_engine),
+      .grant_seeds_o (grant_seeds),
+      .done_o        (done),
+      .trunc_o       (trunc)
+  );
+
+  gct_formal_reset u_reset (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni)
+  );
+
+  // Induction needs the token vector and the counters that outlive a few cycles tied to the
+  // checker, so these lemmas name internal signals. They are proved, never assumed, and hold for
+  // builds that issue at least one grant per cycle, where the grant limit is never reached.
+  localparam int unsigned NumReq = NumRegions * NumTypes;
+  localparam int unsigned PassesPerReq = SeedsPerEngine / SeedsPerPass;
+  localparam int unsigned Halves = 2;
+  localparam int unsigned VecW = PassesPerReq * Halves * NumReq * PassesPerReq;
+  localparam int unsigned GrantsPerStep = NumMatchEngines / PassCycles;
+  localparam int unsigned PhaseIssue = 3;
+  localparam int unsigned PhaseCommit = PhaseIssue + MatchPasses / GrantsPerCycle + 2;
+  localparam int unsigned LastGrant = PhaseCommit - 1;
+  localparam int unsigned CountW = $clog2(VecW + GrantsPerStep + 1);
+  localparam int unsigned EngineAgeW = $clog2(PassCycles + 1);
+
+  function automatic logic [VecW-1:0] own_mask(int unsigned q);
+    for (int i = 0; i < VecW; i++) begin
+      own_mask[i] = (i / PassesPerReq) % NumReq == q;
+    end
+  endfunction
+
+  logic issuing;
+
+  assign issuing = u_arb.busy_q && 32'(u_arb.phase_q) >= PhaseIssue;
+
+  logic phase_holds;
+
+  assign phase_holds = u_arb.busy_q == (32'(u_check.age_q) <= PhaseCommit)
+                       && u_check.active_q == (32'(u_check.age_q) <= PhaseCommit + 1)
+                       && (!u_arb.busy_q || 32'(u_arb.phase_q) == 32'(u_check.age_q));
+
+  `GCT_FORMAL_ASSERT(lemma_phase, 1'b1, phase_holds)
+  `GCT_FORMAL_ASSERT(lemma_credit, 1'b1, u_arb.credit_q == '0)
+  `GCT_FORMAL_ASSERT(lemma_page, u_arb.busy_q, u_arb.page_q == u_check.page_q)
+
+  logic round_holds;
+
+  always_comb begin
+    logic [31:0] round;
+
+    round = 0;
+    for (int s = 0; s < NumTypes; s++) begin
+      round += NumRegions * 32'(u_arb.weight_q[s]);
+    end
+    round_holds = round == 32'(u_check.round_q);
+    for (int s = 0; s < NumTypes; s++) begin
+      if (u_arb.weight_q[s] == '0) begin
+        round_holds = 1'b0;
+      end
+    end
+  end
+
+  `GCT_FORMAL_ASSERT(lemma_round, u_arb.busy_q, round_holds)
+
+  // the checker's own event totals agree with each other
+  logic needed_holds;
+
+  always_comb begin
+    logic [31:0] needed;
+    logic [31:0] granted;
+
+    needed = 0;
+    needed_holds = 1'b1;
+    for (int q = 0; q < NumReq; q++) begin
+      needed += 32'(u_check.passes_q[q]);
+      if (32'(u_check.eligible_q[q]) > SeedsPerEngine
+          || u_check.eligible_q[q] > u_check.count_q[q]
+          || 32'(u_check.passes_q[q])
+          != (32'(u_check.eligible_q[q]) + SeedsPerPass - 1) / SeedsPerPass) begin
+        needed_holds = 1'b0;
+      end
+    end
+    granted = 0;
+    for (int q = 0; q < NumReq; q++) begin
+      granted += 32'(u_check.granted_q[q]);
+      if (u_check.granted_q[q] > u_check.passes_q[q]) begin
+        needed_holds = 1'b0;
+      end
+    end
+    if (granted != 32'(u_check.total_q)) begin
+      needed_holds = 1'b0;
+    end
+    if (needed > MatchPasses * NumMatchEngines / gct_pkg::NumMatchEngines
+        || needed != 32'(u_check.needed_q)) begin
+      needed_holds = 1'b0;
+    end
+  end
+
+  `GCT_FORMAL_ASSERT(lemma_needed, 1'b1, needed_holds)
+
+  // nothing is counted before the first grant of an event reaches the ports
+  logic fresh_holds;
+
+  always_comb begin
+    fresh_holds = u_check.total_q == '0;
+    for (int q = 0; q < NumReq; q++) begin
+      if (u_check.granted_q[q] != '0 || u_check.wait_q[q] != '0) begin
+        fresh_holds = 1'b0;
+      end
+    end
+  end
+
+  `GCT_FORMAL_ASSERT(lemma_fresh, u_check.active_q && 32'(u_check.age_q) <= PhaseIssue + 2,
+                     fresh_holds)
+
+  // grants issued but not yet on the ports
+  logic [CountW-1:0] in_flight;
+
+  always_comb begin
+    in_flight = '0;
+    for (int g = 0; g < GrantsPerStep; g++) begin
+      in_flight += CountW'(u_arb.a_valid_q[g]);
+    end
+  end
+
+  logic issued_holds;
+  logic progress_holds;
+
+  assign issued_holds = 32'(u_arb.issued_q) == 32'(u_check.total_d) + 32'(in_flight)
+                        && 32'(u_arb.issued_q) <= 32'(u_check.needed_q);
+  assign progress_holds = 32'(u_arb.issued_q) == 32'(u_check.needed_q)
+                          || 32'(u_arb.issued_q)
+                          == GrantsPerStep * (32'(u_arb.phase_q) - PhaseIssue);
+
+  `GCT_FORMAL_ASSERT(lemma_issued, issuing, issued_holds)
+  `GCT_FORMAL_ASSERT(lemma_progress, issuing, progress_holds)
+  `GCT_FORMAL_ASSERT(lemma_last_advance,
+                     issuing && u_arb.a_valid_q == '0 && u_arb.issued_q == u_check.needed_q,
+                     !u_arb.last_valid_q || u_arb.last_advance_q)
+
+  for (genvar e = 0; e < NumMatchEngines; e++) begin : g_engine_lemma
+    logic [EngineW-1:0] ahead;
+
+    assign ahead = EngineW'(e) - EngineW'(u_check.total_d);
+
+    `GCT_FORMAL_ASSERT(lemma_engine_age, 1'b1, 32'(u_check.engine_age_q[e]) <= PassCycles)
+    `GCT_FORMAL_ASSERT(lemma_engine_rest, 32'(u_check.age_q) > LastGrant,
+                       32'(u_check.engine_age_q[e]) == PassCycles
+                       || 32'(u_check.engine_age_q[e]) + LastGrant + 1 >= 32'(u_check.age_q))
+    `GCT_FORMAL_ASSERT(lemma_engine, 1'b1,
+                       32'(u_check.engine_age_d[e]) >= PassCycles
+                       || 32'(u_check.engine_age_d[e]) + 1 + 32'(ahead) / GrantsPerStep
+                          >= PassCycles)
+  end
+
+  for (genvar q = 0; q < NumReq; q++) begin : g_requester_lemma
+    logic [  VecW-1:0] own;
+    logic [  VecW-1:0] before_own;
+    logic [CountW-1:0] issued;
+    logic [CountW-1:0] ahead;
+    logic              flying;
+    logic [  VecW-1:0] expected_rem;
+    logic              wait_holds;
+
+    always_comb begin
+      for (int i = 0; i < VecW; i++) begin
+        own[i] = u_arb.rem_q[i] && (i / PassesPerReq) % NumReq == q;
+      end
+      before_own = (own - 1'b1) & ~own;
+
+      issued = CountW'(u_arb.granted_q[q]);
+      flying = 1'b0;
+      ahead = '0;
+      for (int g = 0; g < GrantsPerStep; g++) begin
+        if (u_arb.a_valid_q[g]) begin
+          if (32'(u_arb.a_req_q[g]) == q) begin
+            issued += 1'b1;
+            flying = 1'b1;
+          end else if (!flying) begin
+            ahead += 1'b1;
+          end
+        end
+      end
+      if (!flying) begin
+        ahead += CountW'($countones(u_arb.rem_q & ~own & before_own));
+      end
+
+      for (int i = 0; i < VecW; i++) begin
+        expected_rem[i] = u_arb.tokens[i] && (i / PassesPerReq) % NumReq == q
+                          && i % PassesPerReq >= 32'(issued);
+      end
+    end
+
+    `GCT_FORMAL_ASSERT(lemma_inputs, u_arb.busy_q,
+                       u_arb.count_q[q] == u_check.count_q[q]
+                       && (32'(u_arb.phase_q) < PhaseIssue
+                       || (u_arb.eligible_q[q] == u_check.eligible_q[q]
+                       && 32'(u_arb.passes_q[q]) == 32'(u_check.passes_q[q]))))
+    `GCT_FORMAL_ASSERT(lemma_granted, issuing, 32'(u_arb.granted_q[q]) == 32'(u_check.granted_d[q]))
+    `GCT_FORMAL_ASSERT(lemma_tokens, issuing, (u_arb.rem_q & own_mask(q)) == expected_rem)
+    assign wait_holds = (flying || own != '0)
+                        && 32'(u_check.wait_d[q]) + 32'(ahead) < 32'(u_check.round_q);
+
+    `GCT_FORMAL_ASSERT(lemma_wait, issuing && u_check.granted_d[q] < u_check.passes_q[q],
+                       wait_holds)
+  end
+
+endmodule
