@@ -22,42 +22,6 @@ module seed_pulse_bench
   localparam int unsigned SeedLatency = 23;
   localparam int unsigned ReportCycle = 71;
 
-  logic                     clk;
-  logic                     rst_n;
-  win_t                     win;
-  const_bank_t              cfg           [             2];
-  mem_stream_t              stream        [   NumMemories];
-  seed_rd_t                 rd            [GrantsPerCycle];
-  seed_t                    rd_data       [GrantsPerCycle] [SeedsPerPass];
-  logic        [SeedIdxW:0] count         [     SeedPages] [  NumRegions] [NumTypes];
-  logic                     rpt_valid;
-  logic        [  EvtW-1:0] rpt_event;
-  logic        [TruncW-1:0] rpt_pair_trunc[    NumRegions] [    NumTypes];
-  logic        [TruncW-1:0] rpt_sbuf_trunc[    NumRegions] [    NumTypes];
-
-  gct_seed #(
-      .NumRegions(NumRegions),
-      .NumTypes  (NumTypes)
-  ) dut (
-      .clk_i           (clk),
-      .rst_ni          (rst_n),
-      .win_seed_i      (win),
-      .cfg_i           (cfg),
-      .stream_i        (stream),
-      .sb_rd_i         (rd),
-      .sb_rd_data_o    (rd_data),
-      .sb_count_o      (count),
-      .rpt_valid_o     (rpt_valid),
-      .rpt_event_o     (rpt_event),
-      .rpt_pair_trunc_o(rpt_pair_trunc),
-      .rpt_sbuf_trunc_o(rpt_sbuf_trunc)
-  );
-
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
-
   // one event per engine, each with a single compatible pair in that engine's memories
   int unsigned               start_at  [NumEvents];
   int unsigned               target    [NumEvents];
@@ -68,13 +32,7 @@ module seed_pulse_bench
   engine_result_t            expected  [NumEvents];
   int                        responses;
 
-  function automatic int inner_memory(int unsigned engine);
-    return int'(engine / NumTypes) * MemsPerRegion + memory_of(int'(engine % NumTypes), 1'b0);
-  endfunction
-
-  function automatic int outer_memory(int unsigned engine);
-    return int'(engine / NumTypes) * MemsPerRegion + memory_of(int'(engine % NumTypes), 1'b1);
-  endfunction
+  `include "unit/seed/seed_dut.svh"
 
   task automatic build_event(int n);
     int inner_address;
@@ -127,41 +85,6 @@ module seed_pulse_bench
       $fatal(1, "FAIL stimulus");
     end
   endtask
-
-  task automatic fail(string what);
-    $display("FAIL %s", what);
-    $fatal(1, "FAIL %s", what);
-  endtask
-
-  function automatic int event_at(int c, int offset);
-    for (int n = 0; n < NumEvents; n++) begin
-      if (c - offset == int'(start_at[n])) begin
-        return n;
-      end
-    end
-    return -1;
-  endfunction
-
-  // memory streams
-  int stream_event;
-  int stream_row;
-
-  for (genvar m = 0; m < NumMemories; m++) begin : g_stream
-    always @(stream_event or stream_row) begin
-      mem_stream_t word;
-      word = noise();
-      word.valid = 1'b0;
-      if (stream_event >= 0) begin
-        word.valid = 1'b1;
-        word.row   = RowW'(stream_row);
-        word.count = CountW'(pages[stream_event][m].count);
-        for (int b = 0; b < MemBanks; b++) begin
-          word.entry[b] = pages[stream_event][m].entry[stream_row*MemBanks+b];
-        end
-      end
-      stream[m] = word;
-    end
-  end
 
   // every cycle: only the target engine counts a seed, in the expected cycle
   task automatic check_outputs(int c);
@@ -272,17 +195,7 @@ module seed_pulse_bench
       build_event(n);
     end
 
-    rst_n = 1'b0;
-    cfg[0] = DefaultConsts;
-    cfg[1] = DefaultConsts;
-    win = '0;
-    stream_event = -1;
-    stream_row = 0;
-    for (int g = 0; g < GrantsPerCycle; g++) begin
-      rd[g] = '0;
-    end
-    repeat (3) @(posedge clk);
-    rst_n <= 1'b1;
+    reset_dut();
 
     for (int c = 0; c < int'(LastCycle); c++) begin
       @(posedge clk);

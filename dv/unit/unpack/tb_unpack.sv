@@ -6,64 +6,9 @@ module tb_unpack;
   localparam int FirstT0 = 12;
   localparam int LastCycle = FirstT0 + NumSlots * SlotCycles + WinRoute + SlotCycles + 16;
   localparam int ReportDeadline = 84;
-  localparam int FrameW = 32;
-  localparam logic [FrameW-1:0] Poly = 32'h04C1_1DB7;
+  localparam int unsigned RandomSeed = 32'h2545_F491;
 
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
-
-  always #1 clk = ~clk;
-
-  // dut
-  stub_word_t [    NL-1:0]             link_stub;
-  logic       [    NL-1:0]             link_stub_valid;
-  logic       [    NL-1:0][FrameW-1:0] link_frame;
-  logic       [    NL-1:0]             link_frame_valid;
-  logic       [    NL-1:0]             link_frame_kind;
-  logic       [    NL-1:0]             link_enable;
-  logic       [ LinkW-1:0]             align_threshold;
-  win_t                                win_unpack;
-  win_t                                win_route;
-  vote_t                               vote;
-  logic                                rpt_valid;
-  logic       [  EvtW-1:0]             rpt_event;
-  link_err_t                           rpt_err          [NL];
-  logic       [    NL-1:0]             replay_valid;
-  stub_word_t                          replay_stub      [NL];
-  logic       [CycleW-1:0]             replay_cycle;
-
-  gct_unpack #(
-      .NumLinks(NL)
-  ) u_dut (
-      .clk_i             (clk),
-      .rst_ni            (rst_n),
-      .link_stub_i       (link_stub),
-      .link_stub_valid_i (link_stub_valid),
-      .link_frame_i      (link_frame),
-      .link_frame_valid_i(link_frame_valid),
-      .link_frame_kind_i (link_frame_kind),
-      .link_enable_i     (link_enable),
-      .align_threshold_i (align_threshold),
-      .win_unpack_i      (win_unpack),
-      .win_route_i       (win_route),
-      .vote_o            (vote),
-      .rpt_valid_o       (rpt_valid),
-      .rpt_event_o       (rpt_event),
-      .rpt_err_o         (rpt_err),
-      .replay_valid_o    (replay_valid),
-      .replay_stub_o     (replay_stub),
-      .replay_cycle_o    (replay_cycle)
-  );
-
-  // random numbers
-  int unsigned rng_state = 32'h2545_F491;
-
-  function automatic int unsigned rnd();
-    rng_state ^= rng_state << 13;
-    rng_state ^= rng_state >> 17;
-    rng_state ^= rng_state << 5;
-    return rng_state;
-  endfunction
+  `include "unit/unpack/unpack_bench.svh"
 
   function automatic int rnd_range(int lo, int hi);
     return lo + int'(rnd() % (hi - lo + 1));
@@ -71,17 +16,6 @@ module tb_unpack;
 
   function automatic stub_word_t rnd_stub();
     return {rnd(), rnd()};
-  endfunction
-
-  // crc, bit serial
-  function automatic logic [31:0] crc_word(logic [31:0] crc, logic [63:0] word, int bits);
-    for (int i = bits - 1; i >= 0; i--) begin
-      logic msb;
-      msb = crc[31];
-      crc = crc << 1;
-      if (msb ^ word[i]) crc ^= Poly;
-    end
-    return crc;
   endfunction
 
   // stimulus, one set of words per slot, link and slot cycle
@@ -650,14 +584,7 @@ module tb_unpack;
       fail("slot plan does not give the intended empty slots");
     end
 
-    drive(-1);
-    repeat (4) @(negedge clk);
-    rst_n = 1'b1;
-    for (int k = 0; k <= LastCycle; k++) begin
-      @(negedge clk);
-      check(k);
-      drive(k);
-    end
+    run(4);
     while (report_slot < NumSlots && !slot_valid[report_slot]) report_slot++;
     if (report_slot != NumSlots) fail("missing link reports");
     if (errors != 0) $fatal(1, "FAIL %0d mismatches", errors);

@@ -3,75 +3,16 @@ module tb_unpack_pulse #(
 );
   import gct_pkg::*;
 
-  localparam int FrameW = 32;
   localparam int PulsesPerLink = (NumLinks <= 2) ? 6 : 3;
   localparam int NumSlots = NumLinks * PulsesPerLink;
   localparam int FirstT0 = 8;
   localparam int LastCycle = FirstT0 + NumSlots * SlotCycles + WinRoute + SlotCycles + 8;
-  localparam logic [FrameW-1:0] Poly = 32'h04C1_1DB7;
+  localparam int unsigned RandomSeed = 32'h7F4A_7C15;
 
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  `include "unit/unpack/unpack_bench.svh"
 
-  always #1 clk = ~clk;
-
-  // dut
-  stub_word_t [NumLinks-1:0]             link_stub;
-  logic       [NumLinks-1:0]             link_stub_valid;
-  logic       [NumLinks-1:0][FrameW-1:0] link_frame;
-  logic       [NumLinks-1:0]             link_frame_valid;
-  logic       [NumLinks-1:0]             link_frame_kind;
-  win_t                                  win_unpack;
-  win_t                                  win_route;
-  vote_t                                 vote;
-  logic                                  rpt_valid;
-  logic       [    EvtW-1:0]             rpt_event;
-  link_err_t                             rpt_err          [NumLinks];
-  logic       [NumLinks-1:0]             replay_valid;
-  stub_word_t                            replay_stub      [NumLinks];
-  logic       [  CycleW-1:0]             replay_cycle;
-
-  gct_unpack #(
-      .NumLinks(NumLinks)
-  ) u_dut (
-      .clk_i             (clk),
-      .rst_ni            (rst_n),
-      .link_stub_i       (link_stub),
-      .link_stub_valid_i (link_stub_valid),
-      .link_frame_i      (link_frame),
-      .link_frame_valid_i(link_frame_valid),
-      .link_frame_kind_i (link_frame_kind),
-      .link_enable_i     ('1),
-      .align_threshold_i (LinkW'(1)),
-      .win_unpack_i      (win_unpack),
-      .win_route_i       (win_route),
-      .vote_o            (vote),
-      .rpt_valid_o       (rpt_valid),
-      .rpt_event_o       (rpt_event),
-      .rpt_err_o         (rpt_err),
-      .replay_valid_o    (replay_valid),
-      .replay_stub_o     (replay_stub),
-      .replay_cycle_o    (replay_cycle)
-  );
-
-  int unsigned rng_state = 32'h7F4A_7C15;
-
-  function automatic int unsigned rnd();
-    rng_state ^= rng_state << 13;
-    rng_state ^= rng_state >> 17;
-    rng_state ^= rng_state << 5;
-    return rng_state;
-  endfunction
-
-  function automatic logic [31:0] crc_word(logic [31:0] crc, logic [63:0] word, int bits);
-    for (int i = bits - 1; i >= 0; i--) begin
-      logic msb;
-      msb = crc[31];
-      crc = crc << 1;
-      if (msb ^ word[i]) crc ^= Poly;
-    end
-    return crc;
-  endfunction
+  assign link_enable = '1;
+  assign align_threshold = LinkW'(1);
 
   // one stub per slot, on link s mod NumLinks
   int                    pulse_link [NumSlots];
@@ -185,14 +126,7 @@ module tb_unpack_pulse #(
       header_crc[s] = crc_word(32'hFFFF_FFFF, {44'h0, slot_tag[s]}, 32);
       pulse_crc[s] = crc_word(header_crc[s], pulse_stub[s], 64);
     end
-    drive(-1);
-    repeat (3) @(negedge clk);
-    rst_n = 1'b1;
-    for (int k = 0; k <= LastCycle; k++) begin
-      @(negedge clk);
-      check(k);
-      drive(k);
-    end
+    run(3);
     if (hits != NumSlots) fail($sformatf("%0d of %0d pulses replayed", hits, NumSlots));
     if (errors != 0) $fatal(1, "FAIL %0d mismatches", errors);
     $display("PASS unpack pulses at %0d links: %0d pulses", NumLinks, hits);
