@@ -6,6 +6,12 @@ SLANG ?= slang
 YOSYS ?= yosys
 JOBS ?= $(shell nproc)
 
+# ccache, where installed, keeps the Verilator runtime and unchanged classes between builds
+ifndef OBJCACHE
+OBJCACHE := $(if $(shell command -v ccache 2> /dev/null),ccache)
+endif
+export OBJCACHE
+
 PROMPT_F := rtl/gct_prompt.f
 LINT_FLAGS := --lint-only -Wall -Irtl rtl/lint_waivers.vlt
 SIM_FLAGS := --binary --timing --assert -j $(JOBS) -Wno-lint -Wno-style -Wno-fatal \
@@ -13,9 +19,17 @@ SIM_FLAGS := --binary --timing --assert -j $(JOBS) -Wno-lint -Wno-style -Wno-fat
              -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
+# COVERAGE=1 instruments every build and keeps one data file a test in $(BUILD)/coverage
+COVERAGE ?= 0
+COV_DIR := $(abspath $(BUILD))/coverage
+ifeq ($(COVERAGE),1)
+SIM_FLAGS += --coverage-line --coverage-user dv/coverage/coverage.vlt
+$(shell mkdir -p $(COV_DIR))
+endif
+
 UNIT_TESTS := $(sort $(notdir $(wildcard dv/unit/*)))
 
-.PHONY: ci lint elab test unit-tests mutants synth pnr clean cases
+.PHONY: ci lint elab test coverage unit-tests mutants synth pnr clean cases
 
 ci:
 	dv/ci.sh
@@ -39,9 +53,27 @@ unit-%:
 unit-tests: $(addprefix unit-,$(UNIT_TESTS))
 
 -include dv/tb/tb.mk
+-include dv/formal/formal.mk
+
+ifeq ($(COVERAGE),1)
+unit-%: private RUN_FLAGS += +verilator+coverage+file+$(COV_DIR)/unit-$*.dat
+tb-%: private TB_RUN_FLAGS += +verilator+coverage+file+$(COV_DIR)/tb-$*.dat
+endif
+
+# the bench is rebuilt when COVERAGE changes
+ifdef TB_SIM
+COV_STAMP := $(BUILD)/coverage_flag.txt
+ifneq ($(shell cat $(COV_STAMP) 2> /dev/null),$(COVERAGE))
+$(shell mkdir -p $(BUILD) && echo $(COVERAGE) > $(COV_STAMP))
+endif
+$(TB_SIM): $(COV_STAMP)
+endif
 
 test:
-	dv/run_tests.sh
+	BUILD=$(BUILD) COVERAGE=$(COVERAGE) dv/run_tests.sh
+
+coverage:
+	BUILD=$(BUILD) dv/coverage/report.sh
 
 mutants:
 	dv/mutants/run.sh

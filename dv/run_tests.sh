@@ -4,8 +4,10 @@ set -u
 cd "$(dirname "$0")/.."
 build=${BUILD:-build}
 parallel=${PARALLEL:-4}
-mkdir -p "$build/results"
+coverage=${COVERAGE:-0}
+mkdir -p "$build/results" "$build/coverage"
 rm -f "$build/results"/*
+[ "$coverage" = 1 ] && rm -f "$build/coverage"/*.dat
 
 tests=()
 for dir in dv/unit/*/; do
@@ -15,23 +17,37 @@ if [ -f dv/tb/tests.txt ]; then
   while read -r name; do
     [ -n "$name" ] && tests+=("tb-$name")
   done < <(grep -v '^#' dv/tb/tests.txt)
+  tests+=(meas-efficiency meas-fit meas-isolation)
 fi
 
 run_one() {
-  local target=$1 build=$2
-  if make -s "$target" BUILD="$build" JOBS=2 > "$build/results/$target.log" 2>&1; then
+  local target=$1 build=$2 coverage=$3
+  local keep=()
+  # a test of the bench waits for its build and never rebuilds it, to avoid parallel builds in one folder
+  if [[ ($target == tb-* || $target == meas-*) && $target != tb-build ]]; then
+    while [ ! -f "$build/results/tb-build.done" ]; do
+      sleep 5
+    done
+    keep=(-o "$build/tb/sim")
+  fi
+  if make -s "${keep[@]}" "$target" BUILD="$build" JOBS=2 COVERAGE="$coverage" \
+    > "$build/results/$target.log" 2>&1; then
     echo pass > "$build/results/$target.status"
   else
     echo fail > "$build/results/$target.status"
   fi
+  [ "$target" = tb-build ] && touch "$build/results/tb-build.done"
 }
 export -f run_one
 
-# the top-level bench is built once before its tests run
+# the top-level bench builds beside the unit tests, and its tests queue behind them
+queue=("${tests[@]}")
 if [ -f dv/tb/tb.mk ]; then
-  make -s tb-build BUILD="$build" > "$build/results/tb-build.log" 2>&1 || true
+  queue=(tb-build "${tests[@]}")
+else
+  touch "$build/results/tb-build.done"
 fi
-printf '%s\n' "${tests[@]}" | xargs -P "$parallel" -I{} bash -c 'run_one {} '"$build"
+printf '%s\n' "${queue[@]}" | xargs -P "$parallel" -I{} bash -c "run_one {} $build $coverage"
 
 passed=0
 failed=0

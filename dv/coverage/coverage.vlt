@@ -1,0 +1,4 @@
+`verilator_config
+
+// testbenches, models and checkers are not measured
+coverage_off -file "dv/*"
