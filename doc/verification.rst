@@ -35,7 +35,7 @@ cycle in which the block sees or presents it. Every test runs with
    * - File
      - Contents
    * - ``dv/tb/tb_pkg.sv``
-     - Register map, CRC, tag vote, constant table map and check, event and frame classes, stub generator, stub file reader and writer
+     - Register map, CRC, tag vote, constant table map and check, event and frame classes, stub generator, stub file reader and writer, and the block state that the scoreboard and the stand-in share
    * - ``dv/tb/tb_link_driver.sv``
      - Link driver, one instance per link
    * - ``dv/tb/tb_apb_master.sv``
@@ -48,6 +48,8 @@ cycle in which the block sees or presents it. Every test runs with
      - Design instance, clock, reset, watchdog, tests and test selector
    * - ``dv/tb/tb_standin_gct_top.sv``
      - Behavioural stand-in with the ports of ``gct_top``, used only to bring up the testbench
+   * - ``dv/tb/tb_track_log.sv``
+     - Writer of every accepted header and track word to the file given by ``+TRACKS=<file>``
 
 Link drivers
 ------------
@@ -292,6 +294,27 @@ The status gives the result on the design with seed 1, as run by ``make test``.
    * - ``reset_mid_traffic``
      - Reset while events are in flight, an APB read started in reset, then frames and an APB write in the first cycle after reset, and a new alignment
      - Passes
+   * - ``swap_first_cycle``
+     - Shadow writes during traffic that change every track word, a swap request completing in cycle 0 and a second one in cycle 70 while it is pending, both taken at the next slot start, a request in cycle 69 taken at the next slot start, and writes to the active, pending and old bank refused with their values read back
+     - Passes
+   * - ``single_tracks``
+     - One track per event in every region for both seed types, so in both z halves, each sent once with its own region and type
+     - Passes
+   * - ``central_track``
+     - A track whose L1 and L2 stubs lie inside the z band, seeded in both halves and sent once as a type 0 track after one merge, in four regions
+     - Passes
+   * - ``last_cycle_stub``
+     - Two chains with every stub in cycle 71, where each link sends its only stub and its trailer, and six copies for one memory in cycle 71, of which the two on the highest links are refused
+     - Passes
+   * - ``reset_ports``
+     - Reset while words wait on both streams, then in the first cycle after reset an APB write of the run bit started in reset completes, both TREADY rise and every link sends a header, which does not align because the run bit counts from the next cycle
+     - Passes
+   * - ``isolation``
+     - One event sent after a flood of region 2 and again after a quiet event, starting the grants at different requesters, with equal headers and track words
+     - Passes
+   * - ``merges``
+     - Two events of 40 chains near z = 0, five per region, where every chain is seeded in both halves and gives a track after the merge
+     - Passes
 
 Unit tests
 ==========
@@ -381,11 +404,75 @@ not depend on the machine.
      - Routed, fmax 594 MHz at the slow corner, 0 setup violations, 16 hold violations at the fast corner on port paths
      - ``gct_seed_calc`` alone, ASAP7, both corners
      - ``make -C syn pnr UNIT=gct_seed_calc``
+   * - Efficiency
+     - 95.3 % ± 0.2 % (7,542 of 7,914 tracks in acceptance). Target at least 98 %, missed
+     - 1,000 events of 8 prompt tracks each, pile-up filling every memory to 20 of its 32 entries, seed 21
+     - ``make measure`` (``meas-efficiency``)
+   * - Fit accuracy of ``rinv``
+     - RMS 0.187 against 0.177 for the double-precision fit (10\ :sup:`-3` m\ :sup:`-1`), ratio 1.056. Target at most 1.05, missed
+     - 500 events of 8 prompt tracks each without pile-up, 3,957 matched tracks, seed 22
+     - ``make measure`` (``meas-fit``)
+   * - Fit accuracy of ``phi0``
+     - RMS 0.0778 against 0.0679 mrad, ratio 1.146. Target at most 1.05, missed
+     - The same 3,957 tracks
+     - ``make measure`` (``meas-fit``)
+   * - Fit accuracy of ``tanl``
+     - RMS 2.225 against 2.223 (10\ :sup:`-3`), ratio 1.001. Target at most 1.05, met
+     - The same 3,957 tracks
+     - ``make measure`` (``meas-fit``)
+   * - Fit accuracy of ``z0``
+     - RMS 0.848 against 0.846 mm, ratio 1.003. Target at most 1.05, met
+     - The same 3,957 tracks
+     - ``make measure`` (``meas-fit``)
+   * - Isolation from a flooded region
+     - No bit of the 5,276 tracks of the other regions changed. Target met
+     - 200 events of 8 prompt tracks each, pile-up filling every memory to 10 of its 32 entries, region 2 flooded with 128 copies in each of its memories, seed 23
+     - ``make measure`` (``meas-isolation``)
+   * - Isolation from a flooded seed type
+     - No bit of the 5,311 tracks of the other regions changed. Target met
+     - The same events, with 128 copies in each of the minus-half L1 and L2 memories of region 5 (seed type 0)
+     - ``make measure`` (``meas-isolation``)
 
-The efficiency, fit accuracy, isolation and fairness targets of the requirements
-have not been measured. The event generator writes the stubs and the
-double-precision fits for them, but no run compares the block's output with the
-truth yet.
+The bench writes every header and track word it accepts to a file when it is
+given ``+TRACKS=<file>``, and ``dv/gen/measure.py`` compares these words with the
+truth written by the event generator. The prompt tracks are generated with pT
+between 2 and 50 GeV, η between -1.2 and 1.2 and z0 drawn with a standard
+deviation of 50 mm. Pile-up is added until every memory is offered the given number of copies,
+prompt tracks included, and no memory is offered more.
+
+A generated track is in acceptance when its pT is at least 2 GeV, η lies between
+-1.2 and 1.2 and z0 between -150 and 150 mm. Its L1 and L2 stubs must have copies in the same
+half of its L1 home region, because seed types 0 and 1 pair L1 and L2 in one half
+only, and at least two of its L3 to L6 stubs must have a copy in that region. A
+fitted track is matched to a generated one when ``rinv``, ``phi0``, ``tanl`` and
+``z0`` differ by less than 0.04 m\ :sup:`-1`, 5 mrad, 0.02 and 5 mm.
+
+Fit accuracy compares the RMS of each parameter against the generated value with
+that of a double-precision fit of the same stubs, which takes the layers of the
+track's hit mask and the exact helix. The RMS of the chip's parameters against
+that fit itself is 0.058 (10\ :sup:`-3` m\ :sup:`-1`), 0.0375 mrad, 0.107
+(10\ :sup:`-3`) and 0.049 mm. The ratios below and above 5 GeV are 1.037 and
+1.058 for ``rinv`` and 1.122 and 1.149 for ``phi0``, so the miss does not depend
+on pT. The default measurement variances follow the strip resolution of each
+layer, and the initial covariance is eight times the seed resolution. The chip's
+parameters are offset from the double-precision fit by a few LSBs with a spread
+of about one LSB on a 4-event run, which points at the truncating shifts of the
+fit arithmetic (step 11 has no rounding term). This cause has not been tested.
+
+The region flood adds 1,024 stubs to every event, so the isolation events are
+filled to 10 of 32 entries to leave room for it on the links. The flooded
+tracks start at least one edge band inside the region, and a stub with a copy
+in another region is left out. Each flood sets both router truncation flags and
+the seeding flag in every event, and the region flood also sets the fit and output
+flags in 193 of the 200 events. Isolation compares the track words of the other
+regions with those of the same events run without the flood.
+
+The quick forms of these checks run 4 events each with ``make meas-efficiency``,
+``make meas-fit`` and ``make meas-isolation``. ``make measure`` runs the sizes
+above and takes about 50 minutes. The efficiency and isolation figures were
+measured with the earlier default constant set, in which every layer had the same
+azimuth variance, and the fit figures with the current one. Fairness is measured
+at the arbiter alone (``unit-arb_sat``).
 
 Parameter ranges
 ================
@@ -436,7 +523,311 @@ Each row gives the old line, the new line and the unit test that is expected to
 catch it. A mutant is killed when that test fails, its assertions or its cycle
 watchdog included. A build error or a wall-clock time-out is not a kill. Two
 survivors are waived as equivalent by a written argument (``waived.txt``), and the
-other survivors are listed as known issues (``known_survivors.txt``).
+other survivors are listed as known issues (``known_survivors.txt``) unless eqy
+proves them equivalent.
+
+A survivor with a file ``dv/mutants/eqy/<id>.eqy`` is proved in the same run. The
+unmutated RTL of its copy is read as gold and the mutated RTL as gate, and the row
+counts as equivalent only when eqy ends with PASS. An eqy failure, an error or the
+15-minute time-out is a failed row. Each proof covers the registers written by the
+changed statement or, where the reset value changes, the registers and outputs that
+read the changed register. The rest of the module is the same text on both sides,
+so these decide the equivalence of the whole module. The logic outside their input
+cone is deleted before partitioning, and the units below the mutated module are
+black boxes. To keep each proof within a few minutes, some unchanged registers
+that feed the cone are cut to free inputs, which can only add behaviour. A register
+whose reset value differs stays out of the match points, and the gold control logic
+it depends on is amended into its partition so that abc pdr can find the invariant
+that holds from reset.
+
+Every proof uses the sby strategy of eqy, with k-induction to depth 3 or with
+abc pdr. The sat strategy is not used. With the installed Yosys its constraints on
+the initial state of gate flip-flops cannot be met, so it passed a deliberately
+non-equivalent ``gct_seq`` without checking it. Each proof below was also run once
+against a gate with a real change in the same cone, and eqy rejected every one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Module and cone
+     - Engine
+     - Time (s)
+   * - M12
+     - ``gct_seq``, alignment loss output, slot timing amended
+     - abc pdr
+     - 104
+   * - M15
+     - ``gct_monitor_totals``, outputs of the ten sum trees
+     - k-induction
+     - 30
+   * - M16
+     - ``gct_monitor_totals``, the twelve totals rings
+     - abc pdr
+     - 346
+   * - M18
+     - ``gct_match``, registers of the event constants
+     - k-induction
+     - 68
+   * - M21
+     - ``gct_kf_recip``, registers of the Newton step
+     - k-induction
+     - 35
+   * - M22
+     - ``gct_kf_lane``, registers loaded from the ring entry
+     - k-induction
+     - 174
+   * - M23
+     - ``gct_kf_gain``, gain and w registers
+     - k-induction
+     - 28
+   * - M26
+     - ``gct_dup_row`` at 96 tracks, whole module
+     - k-induction
+     - 55
+
+The times are from one run of ``make mutants`` (``dv/mutants/run.sh`` with
+``MUTANT_UNITS`` set to the units of these rows, four rows at a time) on a shared
+eight-core machine under load, and they cover eqy only. M05 and M27 change a reset
+value that is never observed and are still listed. M05 is hidden only by the stub
+memory, which ignores write data while the enable is low, and no proof at that
+boundary exists. For M27 an eqy run with abc pdr on ``gct_dup`` gave no result
+within 15 minutes.
+
+Formal proofs
+=============
+
+SymbiYosys proves the stub router and the match arbiter at small sizes. For each
+unit a checker (``dv/formal/gct_router_check.sv``, ``dv/formal/gct_match_arb_check.sv``)
+keeps reference counts written from the interface specification and states every
+property twice: as a clocked assertion of a single expression, which is the only
+form Yosys proves, and as its concurrent twin, which Verilator runs. The unit
+tests ``router``, ``arb``, ``arb_n2``, ``arb_sat`` and ``arb_t11`` bind the checker
+to the unit at their own sizes, so the twins run in every simulation of those
+units. The assumptions and their covers are listed in the interface
+specification, section "Formal assumptions".
+
+Both proofs are by k-induction and hold for traces of any length. Induction needs
+the counters that outlive the pipeline tied to the checker, so each formal top
+(``gct_router_formal.sv``, ``gct_match_arb_formal.sv``) adds lemmas on internal
+signals. The lemmas are proved together with the properties and are never
+assumed.
+
+The router proof follows one copy per event, picked freely by the solver by link,
+arrival cycle and memory. The copy must be written at the address given by its
+rank, with the stored fields of the routing rules, or be refused. Per memory and
+event, the written copies plus the port and budget truncation counts must equal
+the copies the rules select, and each count must match its closed form. The
+addresses of an event must be written once each, in order from 0. Writes and
+counts must carry the page of their own event, and the counts must be out before
+the seeding window of the event opens.
+
+The arbiter proof checks that each grant carries the next pending pass of its
+requester with the right seed mask, that grant ``g`` goes to engine
+``g mod 16`` on port ``g mod 2``, and that no engine receives a second grant within
+8 cycles. A requester with a pending pass must be granted within
+``NumRegions * sum(weight)`` grants. At the report every pass must have been
+granted and each truncation count must equal the seeds not granted.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Size
+     - Depth
+     - Result
+     - Make target
+   * - Router properties
+     - 2 links, 1 region, memories L1 minus and L1 plus
+     - Unbounded (induction length 8)
+     - Pass
+     - ``make formal`` (``router_prove``)
+   * - Router covers
+     - As above
+     - 86 cycles
+     - 6 of 6 reached
+     - ``make formal`` (``router_cover``)
+   * - Arbiter properties
+     - 1 region, seed types 0 and 1 (2 requesters), 16 match engines
+     - Unbounded (induction length 6)
+     - Pass
+     - ``make formal`` (``arb_prove``)
+   * - Arbiter covers
+     - As above
+     - 76 cycles
+     - 5 of 5 reached
+     - ``make formal`` (``arb_cover``)
+
+``make formal`` runs the four jobs two at a time and ends with the line
+``N passed, M failed``. A job that fails, stays undecided, times out or does not
+build counts as failed. The rules are in ``dv/formal/formal.mk``.
+
+Some behaviour is outside these proofs:
+
+* Two links never offer more than four copies to one memory in a cycle, so port
+  truncation is zero in the router proof. ``unit-router`` covers it.
+* A reduced router builds only the first memories of each region and drops copies
+  to the others without a count. The routing of L2 to L6 is covered by
+  ``unit-router`` only.
+* At the proof size the arbiter never reaches its grant limit, so no credit is
+  carried between events. After a bank swap that lowers the weight of the
+  requester holding carried credit, the grant rule lets that requester use its
+  carried credit (up to four passes) before the others, so the round bound of the
+  specification does not follow in the first round after the swap. Neither the
+  proof nor the unit tests cover that case.
+* A run with two regions (four requesters) did not finish its induction step in
+  seven minutes and is not part of ``make formal``.
+
+Coverage
+========
+
+Line and branch coverage come from the builds that run the tests. With
+``COVERAGE=1`` every unit and top-level build adds ``--coverage-line
+--coverage-user`` and the configuration file ``dv/coverage/coverage.vlt``, and
+each test writes its own data file to ``build/coverage``. ``make coverage`` merges
+the files with ``verilator_coverage`` and checks the files of ``rtl/`` against the
+targets. ``make ci`` builds its tests without coverage, so the figures come from
+these two commands.
+
+.. code-block:: text
+
+   make test COVERAGE=1
+   make coverage
+
+The figures use the coverage points as Verilator defines them. A line point stands
+for one block of statements, and a branch point for one arm of an ``if``, of a
+``case`` item or of a conditional operator, so line coverage counts blocks rather
+than source lines. Continuous assignments have no points, so a file that only
+instantiates and connects units has none. A point is identified by its source
+position and is hit when any instance in any test reaches it. The configuration
+file turns coverage off for everything under ``dv/``.
+
+The targets are 90 % of the line points and 90 % of the branch points in every file
+of ``rtl/`` and in total, and a hit on every cover point written with ``GCT_COVER``
+in the RTL. A missed target fails ``make coverage`` unless
+``dv/coverage/known_misses.txt`` lists it with its reason. A test without a data
+file, a line that cannot be parsed, a stale exclusion and a failure of
+``verilator_coverage`` also fail it. The report lists every file, every group of
+``dv/coverage/groups.txt`` and every cover point, and ends with a line
+``N passed, M failed``. It leaves the annotated sources in
+``build/coverage/annotate`` and an lcov file in ``build/coverage/merged.info``.
+
+Results
+-------
+
+The figures below were measured by ``make test COVERAGE=1`` and ``make coverage``,
+from the 39 unit tests and 18 of the 20 top-level tests. ``tb-empty_between_full``
+and ``tb-merges`` failed in the instrumented build and wrote no data, so
+``make coverage`` fails on their missing files. Both pass without coverage, so at
+least one more file is built differently with line coverage, and it has not been
+found.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit group
+     - Line points hit
+     - Branch points hit
+   * - Link unpacker
+     - 100 % (35 of 35)
+     - 100 % (62 of 62)
+   * - Stub router
+     - 100 % (40 of 40)
+     - 100 % (54 of 54)
+   * - Stub memories
+     - 100 % (6 of 6)
+     - 100 % (16 of 16)
+   * - Seeding engines
+     - 100 % (75 of 75)
+     - 98.4 % (61 of 62)
+   * - Projection and match
+     - 93.7 % (119 of 127)
+     - 96.8 % (122 of 126)
+   * - Admission and duplicate removal
+     - 100 % (57 of 57)
+     - 100 % (60 of 60)
+   * - Kalman fitter
+     - 100 % (107 of 107)
+     - 100 % (40 of 40)
+   * - Output formatter
+     - 100 % (74 of 74)
+     - 100 % (98 of 98)
+   * - Constants and control
+     - 99.3 % (133 of 134)
+     - 100 % (62 of 62)
+   * - Monitor and readout
+     - 100 % (63 of 63)
+     - 98.4 % (61 of 62)
+   * - Top level and shared
+     - 100 % (2 of 2)
+     - 100 % (6 of 6)
+   * - Total
+     - 98.8 % (711 of 720)
+     - 99.1 % (642 of 648)
+
+Three files miss the per-file target.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Figure
+     - Points not hit
+   * - ``rtl/gct_match_arb.sv``
+     - Lines 87.9 % (58 of 66)
+     - Arms of the quotient and remainder functions for weights below 4 and their defaults (lines 72 to 75 and 81 to 84), and the full-engine limit of the eligible count (line 151)
+   * - ``rtl/gct_match_proj.sv``
+     - Branches 80.0 % (8 of 10)
+     - Both saturation arms of ``sat_par`` (lines 54 and 57), because no projected parameter leaves its range
+   * - ``rtl/gct_seed_calc.sv``
+     - Branches 83.3 % (5 of 6)
+     - The in-range return of ``sat_par`` (line 53), although its condition is counted true 114,603 times. This looks like a counting fault of Verilator and was not examined further
+
+.. list-table:: Cover points
+   :header-rows: 1
+
+   * - Cover point
+     - File
+     - Hits
+   * - ``round_bound_reached``
+     - ``rtl/gct_match_arb.sv``
+     - 6,618
+   * - ``page_reused_during_replay``
+     - ``rtl/gct_unpack.sv``
+     - 4,810
+
+Exclusions
+----------
+
+Code that never runs in the product is excluded by line range in
+``dv/coverage/exclusions.txt``, with its reason. The first line of every range is
+compared with the source, so an edit that moves the code fails the report until
+the range is updated. The cover point inside an excluded range is still reported.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Lines
+     - Reason
+   * - ``rtl/gct_match_arb.sv``
+     - 492 to 555
+     - Checker state of the round-bound assertion, inside ``ifndef SYNTHESIS``
+   * - ``rtl/gct_match_array.sv``
+     - 47 to 54, 59 to 71
+     - Constant functions of localparams, evaluated at elaboration and never at run time
+   * - ``rtl/gct_match_engine.sv``
+     - 52 to 63
+     - Constant function of a generate condition, evaluated at elaboration
+
+``rtl/gct_cand_buf.sv`` is left out whole by ``coverage.vlt``. With line coverage
+on that file, the Verilator build loses candidates. ``unit-match`` then fails at
+cycle 123 (event 0, region 0, position 16) and every top-level test fails on its
+first track word, while the builds without coverage pass.
+
+The macro branch of ``gct_ram_1r1w`` needs no exclusion, because it is not
+elaborated in simulation and so has no points. ``gct_ram_1rw`` is not instantiated
+and has no points either.
 
 Known issues
 ============
@@ -449,19 +840,25 @@ and does not fail ``make test``.
 
    * - Issue
      - Reason or status
-   * - The displaced build, spy capture and the SymbiYosys proofs are not built
+   * - The displaced build and spy capture are not built
      - Not yet built. The top level rejects ``BUILD_DISPLACED`` at elaboration
-   * - Efficiency, fit accuracy, isolation and fairness targets not measured
-     - No run compares the output with the generator's truth yet
+   * - Efficiency of 95.3 % against the 98 % target (``meas-efficiency`` fails)
+     - With seed types 0 and 1 only, a track is found only through its L1 and L2 pair. In the run of ``make measure``, tracks were lost to the pair issue deadline, to full 16-seed buffers and after seeding, in that order of frequency by an estimate outside the tree. Not yet improved
+   * - Fit accuracy of ``rinv`` (ratio 1.056) and ``phi0`` (ratio 1.146) against the 1.05 target (``meas-fit`` fails)
+     - Two attempts were made, the arcsine term of the prediction and measurement variances that follow the strip resolution, which brought the ratios down from 1.38 and 1.40. The rest is likely the bias of the truncating shifts in the fit arithmetic, which is not tested. The RMS of the chip against the double-precision fit is below that fit's own resolution for every parameter
+   * - Fairness measured at the arbiter alone
+     - ``unit-arb_sat`` measures the grant shares over 1,000 saturated events. No top-level run measures them
    * - Admission reads one candidate position per cycle
      - Enough for the 32 positions of two seed types. Eight seed types need two positions per cycle and the displaced build four
-   * - Coverage and formal targets are not in CI
-     - Every unit now runs at the top level, so both are due. Neither flow exists yet
-   * - Ten surviving mutants (M05, M12, M15, M16, M18, M21, M22, M23, M26, M27)
-     - Most change a reset value or a loop bound and look equivalent, but none has a new test or an eqy proof yet. Reasons in ``known_survivors.txt``. Eighteen of the 30 are killed and two are waived
+   * - Coverage is not part of CI, and three files miss the 90 % target
+     - The instrumented tests take about 40 minutes on two cores, more than CI can hold. In total 98.8 % of line points and 99.1 % of branch points are hit, but ``gct_match_arb.sv`` (lines), ``gct_match_proj.sv`` and ``gct_seed_calc.sv`` (branches) stay below 90 %. ``tb-empty_between_full`` and ``tb-merges`` fail only in the instrumented build, and ``gct_cand_buf.sv`` is left out of coverage because its instrumented build loses candidates. The cause of both Verilator faults has not been found
+   * - Formal proofs at two requesters only
+     - The arbiter proof at four requesters did not finish its induction step in 7 minutes. At two links the router never meets the limit of four copies per cycle, so port truncation is covered by ``unit-router`` only
+   * - Bound of the grant sequence after a swap that lowers a weight
+     - By the grant rule as written, a requester whose carried credit exceeds its new weight after a bank swap can wait longer than the stated bound in the first round after the swap. Found by reasoning, no test reaches it
+   * - Two surviving mutants (M05, M27)
+     - Both change a reset value that is never observed, but neither has an eqy proof. Reasons in ``known_survivors.txt``. Of the 30, eighteen are killed, eight are proved equivalent by eqy and two are waived
    * - Layout of one unit only
-     - Only ``gct_seed_calc`` has been laid out. It keeps 16 hold violations of a few picoseconds at the fast corner on paths from its ports after one attempt. No other unit and no full-design synthesis (``make synth``) has been run
-   * - Kalman fitter timing margin
-     - Synthesis of one lane with ideal wires at the slow corner gives a worst arrival of 2,129 ps against the 2,222 ps clock, which leaves too little for wires. Splitting the gain and commit products into half products is the planned fix and is not in this tree
-   * - CI time above ten minutes
-     - One run of ``.ci/run`` on a fresh clone took 26 minutes on an eight-core machine that was also running other builds. The top-level testbench takes several minutes to compile, and the elaboration checks about seven
+     - Only ``gct_seed_calc`` has been laid out. It keeps 16 hold violations of a few picoseconds at the fast corner on paths from its ports after one attempt. No other unit has been laid out, and no full-design synthesis (``make synth``) has been run. The fitter lane, whose products left too little margin at the slow corner, now forms them as half products. It was checked by a synthesis flow that is not in this tree, so no figure is given here
+   * - CI time above half an hour
+     - A run of ``.ci/run`` on a fresh clone of the final tree took about an hour on an eight-core machine that was also running other builds (elaboration 746 s, tests 1,609 s). The top-level testbench takes several minutes to compile, and the elaboration checks about twelve

@@ -34,12 +34,13 @@ flow is OpenROAD on ASAP7.
   with per-requester quotas and carried state, two grants per cycle.
 - Admission with guest removal, merging and per-seed-type fit quotas.
 - Kalman fitter, 8 lanes of 24-stage update pipelines with 24 thread contexts each,
-  determinant reciprocal from a table and one Newton step.
+  residuals predicted on the exact circle through an arcsine series, determinant
+  reciprocal from a table and one Newton step.
 - Duplicate removal over all pairs, pT ranking with per-region and global caps.
 - Double-banked constant tables with swaps at event boundaries, saturating counters,
   readout records on a second AXI4-Stream that never stalls the track path.
 
-The displaced build, spy capture and the SymbiYosys proofs are not built yet.
+The displaced build and spy capture are not built yet.
 
 ## Layout
 
@@ -61,25 +62,35 @@ make ci
 
 It runs `make lint` (Verilator `-Wall` and slang on the prompt build), `make elab`
 (Yosys reads the whole design and checks for latches, loops and driver faults),
-every unit and top-level test (`make test`) and the mutants of the units whose
-tests pass (`make mutants`), and ends with a line `N passed, M failed`. Single
-tests run as `make unit-<name>` or `make tb-<name>`. `make cases` regenerates the
-committed stub files, and `make -C syn pnr UNIT=<module>` takes one unit through
-the OpenROAD flow.
+every unit and top-level test with quick measurement runs (`make test`), the
+SymbiYosys proofs (`make formal`) and the mutants of the units whose tests pass
+(`make mutants`), and ends with a line `N passed, M failed`. Tests that fail for a
+listed known issue are named in `dv/known_failures.txt` and do not fail the run.
+Single tests run as `make unit-<name>` or `make tb-<name>`. `make measure` runs the
+efficiency, fit-accuracy and isolation measurements at full size (about an hour),
+`make test COVERAGE=1` followed by `make coverage` measures coverage, `make cases`
+regenerates the committed stub files, and `make -C syn pnr UNIT=<module>` takes one
+unit through the OpenROAD flow. Layout runs unit by unit.
 
 The tools are Verilator 5.052, slang 11, Yosys 0.69 with its slang frontend,
-Python 3 with NumPy and, for layout, OpenROAD-flow-scripts with ASAP7.
+SymbiYosys with Boolector, Python 3 with NumPy and, for layout,
+OpenROAD-flow-scripts with ASAP7.
 
 ## Measured results
 
 | Result | Value | Measured by |
 |---|---|---|
 | Latency of the first word of every event, TREADY high | 1,024 cycles | `make tb-random` and the other top-level tests |
-| Top-level tests equal to the reference model, word for word | 13 of 13 | `make test` |
+| Top-level tests equal to the reference model, word for word | 20 of 20 | `make test` |
 | Unit tests passing | 39 of 39 | `make test` |
+| Formal proofs (router at 2 links, arbiter at 2 requesters, unbounded) | 2 of 2 proved, 11 covers reached | `make formal` |
+| Efficiency, 60 % pile-up (target 98 %) | 95.3 %, missed | `make measure` |
+| Fit accuracy, RMS against truth of the chip over that of a double-precision fit (target 1.05) | rinv 1.056 and phi0 1.146 missed, tanl 1.001 and z0 1.003 met | `make measure` |
+| Isolation, one region or seed type flooded at four times its budget | no bit of another region changed | `make measure` |
+| Arbiter shares under saturation, 1,000 events | equal to the weights | `make unit-arb_sat` |
 | Mutants killed | 18 of 30, 2 waived, 10 listed as known issues | `make mutants` |
-| Layout of the tracklet pipeline (`gct_seed_calc`) | fmax 594 MHz at the slow corner, 16 hold violations at the fast corner | `make -C syn pnr UNIT=gct_seed_calc` |
+| Layout of the tracklet pipeline (`gct_seed_calc`), the only unit laid out | fmax 594 MHz at the slow corner, 16 hold violations at the fast corner | `make -C syn pnr UNIT=gct_seed_calc` |
+| Line and branch coverage of `rtl/`, total (target 90 % per file) | 98.8 % and 99.1 %, three files below 90 % | `make test COVERAGE=1` and `make coverage` |
 
-The efficiency, fit accuracy, isolation and fairness targets have not been measured
-yet. `doc/verification.rst` gives every figure with its conditions, and
-its known-issues list says what is missing or failing.
+`doc/verification.rst` gives every figure with its conditions, and its
+known-issues list says what is missing or failing.
