@@ -66,7 +66,7 @@ COV_STAMP := $(BUILD)/coverage_flag.txt
 ifneq ($(shell cat $(COV_STAMP) 2> /dev/null),$(COVERAGE))
 $(shell mkdir -p $(BUILD) && echo $(COVERAGE) > $(COV_STAMP))
 endif
-$(TB_SIM): $(COV_STAMP)
+$(TB_SIM): $(COV_STAMP) dv/coverage/coverage.vlt
 endif
 
 test:

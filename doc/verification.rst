@@ -718,9 +718,11 @@ Results
 The figures below were measured by ``make test COVERAGE=1`` and ``make coverage``,
 from the 39 unit tests and 18 of the 20 top-level tests. ``tb-empty_between_full``
 and ``tb-merges`` failed in the instrumented build and wrote no data, so
-``make coverage`` fails on their missing files. Both pass without coverage, so at
-least one more file is built differently with line coverage, and it has not been
-found.
+``make coverage`` fails on their missing files. Both pass without coverage. They
+also pass when line coverage is turned off for ``gct_const_regs.sv``,
+``gct_seq.sv``, ``gct_ctrl.sv`` and the monitor files together, but not for the
+monitor files alone, so one of the first three is built differently with line
+coverage.
 
 .. list-table::
    :header-rows: 1
@@ -858,6 +860,8 @@ and does not fail ``make test``.
      - By the grant rule as written, a requester whose carried credit exceeds its new weight after a bank swap can wait longer than the stated bound in the first round after the swap. Found by reasoning, no test reaches it
    * - Two surviving mutants (M05, M27)
      - Both change a reset value that is never observed, but neither has an eqy proof. Reasons in ``known_survivors.txt``. Of the 30, eighteen are killed, eight are proved equivalent by eqy and two are waived
+   * - ``unit-match`` passes on seed 1 only
+     - On seeds 2 to 5 it fails in cycle 0 with a candidate write outside its window, because the bench's window check is not gated by reset. Found by a run outside the suite and not yet fixed
    * - Layout of one unit only
      - Only ``gct_seed_calc`` has been laid out. It keeps 16 hold violations of a few picoseconds at the fast corner on paths from its ports after one attempt. No other unit has been laid out, and no full-design synthesis (``make synth``) has been run. The fitter lane, whose products left too little margin at the slow corner, now forms them as half products. It was checked by a synthesis flow that is not in this tree, so no figure is given here
    * - CI time above half an hour
