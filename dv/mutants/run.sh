@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
-# applies each listed mutant to a copy of the tree and runs the test that should catch it
+# applies each listed mutant to a copy of the tree and runs the test that should catch it,
+# then proves a survivor equivalent where dv/mutants/eqy holds a proof for it
 set -u
 cd "$(dirname "$0")/../.."
 root=$PWD
@@ -21,6 +22,7 @@ run_one() {
     echo "GONE" > "$copy/status"
     return
   fi
+  cp -r "$copy/rtl" "$copy/gold"
   printf '%s\n' "$new" > "$copy/new_line"
   awk -v n="$line" 'NR == FNR { text = $0; next } FNR == n { print text; next } { print }' \
     "$copy/new_line" "$copy/$file" > "$copy/mutated" && mv "$copy/mutated" "$copy/$file"
@@ -32,10 +34,30 @@ run_one() {
     echo "TIMEOUT" > "$copy/status"
   elif [ $rc -ne 0 ]; then
     echo "KILLED" > "$copy/status"
+  elif [ -f "$copy/dv/mutants/eqy/$id.eqy" ]; then
+    prove "$id" "$copy"
   else
     echo "SURVIVED" > "$copy/status"
   fi
 }
+
+# a survivor with a proof is compared with the unmutated copy of its RTL, read as gold
+prove() {
+  local id=$1 copy=$2
+  local start=$SECONDS
+  ( cd "$copy" && timeout -k 10 900 eqy -j 2 -d eqy -f "dv/mutants/eqy/$id.eqy" \
+    > eqy.log 2>&1 )
+  local rc=$?
+  echo "$((SECONDS - start))" > "$copy/eqy_seconds"
+  if [ $rc -eq 0 ] && grep -q "DONE (PASS, rc=0)" "$copy/eqy.log"; then
+    echo "EQUIVALENT" > "$copy/status"
+  elif [ $rc -eq 124 ] || [ $rc -eq 137 ]; then
+    echo "EQY_TIMEOUT" > "$copy/status"
+  else
+    echo "EQY_FAIL" > "$copy/status"
+  fi
+}
+export -f prove
 export -f run_one
 
 if [ ! -f "$table" ]; then
@@ -64,6 +86,9 @@ while IFS=$'\t' read -r id unit kind file line old new test; do
   if [ "$status" = KILLED ]; then
     passed=$((passed + 1))
     echo "KILLED    $id $unit $file:$line ($test)"
+  elif [ "$status" = EQUIVALENT ]; then
+    passed=$((passed + 1))
+    echo "EQUIVALENT $id $unit $file:$line (eqy, $(cat "$build/$id/eqy_seconds") s)"
   elif [ "$status" = SURVIVED ] && [ -n "$waived" ]; then
     passed=$((passed + 1))
     echo "WAIVED    $id $unit $file:$line: $waived"

@@ -88,7 +88,7 @@ OpenROAD-flow-scripts with ASAP7.
 | Fit accuracy, RMS against truth of the chip over that of a double-precision fit (target 1.05) | rinv 1.056 and phi0 1.146 missed, tanl 1.001 and z0 1.003 met | `make measure` |
 | Isolation, one region or seed type flooded at four times its budget | no bit of another region changed | `make measure` |
 | Arbiter shares under saturation, 1,000 events | equal to the weights | `make unit-arb_sat` |
-| Mutants killed | 18 of 30, 2 waived, 10 listed as known issues | `make mutants` |
+| Mutants | 18 of 30 killed, 8 proved equivalent by eqy, 2 waived, 2 listed as known issues | `make mutants` |
 | Layout of the tracklet pipeline (`gct_seed_calc`), the only unit laid out | fmax 594 MHz at the slow corner, 16 hold violations at the fast corner | `make -C syn pnr UNIT=gct_seed_calc` |
 | Line and branch coverage of `rtl/`, total (target 90 % per file) | 98.8 % and 99.1 %, three files below 90 % | `make test COVERAGE=1` and `make coverage` |
 
