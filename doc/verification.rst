@@ -865,4 +865,4 @@ and does not fail ``make test``.
    * - Layout of one unit only
      - Only ``gct_seed_calc`` has been laid out. It keeps 16 hold violations of a few picoseconds at the fast corner on paths from its ports after one attempt. No other unit has been laid out, and no full-design synthesis (``make synth``) has been run. The fitter lane, whose products left too little margin at the slow corner, now forms them as half products. It was checked by a synthesis flow that is not in this tree, so no figure is given here
    * - CI time above half an hour
-     - A run of ``.ci/run`` on a fresh clone of the final tree took about an hour on an eight-core machine that was also running other builds (elaboration 746 s, tests 1,609 s). The top-level testbench takes several minutes to compile, and the elaboration checks about twelve
+     - A run of ``.ci/run`` on a fresh clone took 55 minutes on an eight-core machine that was also running other builds (lint 56 s, elaboration 746 s, tests 1,609 s, formal 185 s, mutants 675 s before the eqy proofs joined them). The top-level testbench takes several minutes to compile, and the elaboration checks about twelve

@@ -82,7 +82,7 @@ OpenROAD-flow-scripts with ASAP7.
 |---|---|---|
 | Latency of the first word of every event, TREADY high | 1,024 cycles | `make tb-random` and the other top-level tests |
 | Top-level tests equal to the reference model, word for word | 20 of 20 | `make test` |
-| Unit tests passing | 39 of 39 | `make test` |
+| Unit tests passing | 40 of 40 | `make test` |
 | Formal proofs (router at 2 links, arbiter at 2 requesters, unbounded) | 2 of 2 proved, 11 covers reached | `make formal` |
 | Efficiency, 60 % pile-up (target 98 %) | 95.3 %, missed | `make measure` |
 | Fit accuracy, RMS against truth of the chip over that of a double-precision fit (target 1.05) | rinv 1.056 and phi0 1.146 missed, tanl 1.001 and z0 1.003 met | `make measure` |
