@@ -477,8 +477,8 @@ positive integer ``v``, ``shl(v, k)`` is ``v * 2^k`` for ``k >= 0`` and
        m1      = h.phi << 2
        m2      = h.z << 3
 
-    2  a       = (rinv * r) >>> 12
-       b       = (tanl * r) >>> 9
+    2  a       = (rinv * r + 2^11) >>> 12
+       b       = (tanl * r + 2^8) >>> 9
        q       = (a * a + 2^17) >>> 18
        h2      = (175797 * q + 2^15) >>> 16
        h1      = ((119696 + h2) * q + 2^15) >>> 16
@@ -527,7 +527,7 @@ positive integer ``v``, ``shl(v, k)`` is ``v * 2^k`` for ``k >= 0`` and
        chi2_layer[L] = clamp((e1 * w1 + e2 * w2) >>> 14, 0, 4095)
 
    11  for j = 0 to 3:
-         x[j]  = sat(x[j] + ((k1[j] * e1 + k2[j] * e2) >>> 13), 18)
+         x[j]  = sat(x[j] + ((k1[j] * e1 + k2[j] * e2 + 2^12) >>> 13), 18)
 
    12  for i = 0 to 3, j = i to 3:
          P[i][j] = sat(P[i][j] - ((c1[i] * k1[j] + c2[i] * k2[j]) >>> 13), 24)
@@ -540,6 +540,10 @@ normalizes each entry of ``adj(S)`` to a mantissa of 17 significant bits, so
 vector ``w = S^-1 (e1, e2)`` with 20 fractional bits. Step 12 uses the entries of
 ``P`` from before the update, and every ``c1``, ``c2``, ``k1``, ``k2`` comes from
 the same update.
+
+Steps 2 and 11 round to nearest. A truncating shift in either step lowers the
+helix by up to half an LSB per update, and over six updates this offset is a
+large part of the resolution of ``rinv`` and ``phi0``.
 
 The fitted helix is ``x`` after the last layer. The track's chi-square is
 ``min(chi2_layer[0] + ... + chi2_layer[5], 65535)``.

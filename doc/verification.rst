@@ -474,6 +474,491 @@ measured with the earlier default constant set, in which every layer had the sam
 azimuth variance, and the fit figures with the current one. Fairness is measured
 at the arbiter alone (``unit-arb_sat``).
 
+Fit accuracy split
+==================
+
+The fit accuracy is split into its causes by ``dv/gen/fit_split.py`` without the
+chip. It takes the events of ``meas-fit`` at full size (500 events, seed 22),
+seeds every track in acceptance from its own L1 and L2 stubs with the tracklet
+arithmetic, and fits the same seed and the same stored stubs in several ways.
+The stubs are those of the track's own layers that the seed's region stores.
+Every ratio is the RMS of a fit against the generated value over that of the
+least-squares helix fit used by ``meas-fit``.
+
+.. list-table:: Fits
+   :header-rows: 1
+
+   * - Fit
+     - Arithmetic
+   * - Kalman fit in double precision
+     - The steps of the fit arithmetic without rounding or saturation, with the same initial covariance, variances, update order, linear slopes and arcsine series. It is checked against a matrix form of the same filter to 10\ :sup:`-6` LSB
+   * - Bit-true
+     - The fit arithmetic as specified, written in Python from the specification
+   * - Bit-true, one step group in double precision
+     - The prediction (step 2), the covariance (steps 3, 4 and 12), the reciprocal (step 6), the gain (steps 7 to 10) or the state (step 11) without rounding or saturation, and the other steps bit-true
+   * - Truncating
+     - The bit-true fit without the rounding terms of steps 2 and 11, which is the arithmetic measured by ``meas-fit`` at 1.056 and 1.146. The truncating rows with one group in double precision and with only step 11 truncating follow the same rule
+   * - Double precision, initial covariance times 1024
+     - The double-precision fit with a prior that carries almost no weight
+   * - Double precision, exact slopes
+     - The double-precision fit with the slopes of the exact circle in steps 3 and 4, which include the slope of ``z`` in ``rinv``
+   * - Double precision, strip variances
+     - The double-precision fit with the azimuth variances of the least-squares fit, which leave out the stub word LSB
+
+The split measures the algorithm first, as the double-precision fit against least
+squares, and then the arithmetic, as the bit-true fit against the double-precision
+one with one step group at a time. A fit with a fifth parameter (``d0`` in the
+displaced build) adds its entry to the state, covariance and gain groups, and the
+split gives it a table of its own in the same form.
+
+.. list-table:: ``rinv``, RMS against the generated value over that of least squares
+   :header-rows: 1
+
+   * - Fit
+     - 2 to 3 GeV
+     - 3 to 5 GeV
+     - 5 to 10 GeV
+     - 10 to 50 GeV
+     - All
+   * - Tracks
+     - 73
+     - 172
+     - 383
+     - 3,329
+     - 3,957
+   * - Least squares, RMS (10\ :sup:`-3` m\ :sup:`-1`)
+     - 0.2076
+     - 0.2144
+     - 0.1675
+     - 0.1751
+     - 0.1769
+   * - Kalman fit in double precision
+     - 1.013
+     - 1.004
+     - 0.998
+     - 0.998
+     - 0.999
+   * - Bit-true
+     - 0.995
+     - 0.995
+     - 1.010
+     - 1.012
+     - 1.010
+   * - Bit-true, prediction in double precision
+     - 1.005
+     - 1.003
+     - 1.012
+     - 1.008
+     - 1.008
+   * - Bit-true, covariance in double precision
+     - 0.988
+     - 0.991
+     - 1.001
+     - 1.011
+     - 1.009
+   * - Bit-true, reciprocal in double precision
+     - 0.993
+     - 0.998
+     - 1.006
+     - 1.010
+     - 1.008
+   * - Bit-true, gain in double precision
+     - 1.012
+     - 1.009
+     - 1.023
+     - 1.008
+     - 1.009
+   * - Bit-true, state in double precision
+     - 0.987
+     - 1.003
+     - 1.003
+     - 1.004
+     - 1.004
+   * - Truncating, bit-true
+     - 0.998
+     - 1.052
+     - 1.104
+     - 1.053
+     - 1.056
+   * - Truncating, prediction in double precision
+     - 1.004
+     - 1.049
+     - 1.107
+     - 1.056
+     - 1.059
+   * - Truncating, state in double precision
+     - 1.007
+     - 1.011
+     - 1.010
+     - 1.005
+     - 1.006
+   * - Truncating in step 11 only
+     - 0.979
+     - 1.048
+     - 1.103
+     - 1.053
+     - 1.055
+   * - Double precision, initial covariance times 1024
+     - 1.012
+     - 1.003
+     - 0.997
+     - 0.998
+     - 0.999
+   * - Double precision, exact slopes
+     - 1.000
+     - 1.003
+     - 0.997
+     - 0.998
+     - 0.999
+   * - Double precision, strip variances
+     - 1.017
+     - 1.002
+     - 1.001
+     - 1.000
+     - 1.001
+
+.. list-table:: ``phi0``, RMS against the generated value over that of least squares
+   :header-rows: 1
+
+   * - Fit
+     - 2 to 3 GeV
+     - 3 to 5 GeV
+     - 5 to 10 GeV
+     - 10 to 50 GeV
+     - All
+   * - Tracks
+     - 73
+     - 172
+     - 383
+     - 3,329
+     - 3,957
+   * - Least squares, RMS (mrad)
+     - 0.07356
+     - 0.0784
+     - 0.064
+     - 0.06757
+     - 0.06786
+   * - Kalman fit in double precision
+     - 1.016
+     - 1.004
+     - 0.998
+     - 0.999
+     - 0.999
+   * - Bit-true
+     - 1.010
+     - 0.996
+     - 1.012
+     - 1.015
+     - 1.014
+   * - Bit-true, prediction in double precision
+     - 1.002
+     - 1.017
+     - 1.025
+     - 1.014
+     - 1.015
+   * - Bit-true, covariance in double precision
+     - 0.993
+     - 0.992
+     - 0.997
+     - 1.014
+     - 1.011
+   * - Bit-true, reciprocal in double precision
+     - 1.006
+     - 0.998
+     - 1.012
+     - 1.012
+     - 1.011
+   * - Bit-true, gain in double precision
+     - 1.020
+     - 1.008
+     - 1.024
+     - 1.010
+     - 1.011
+   * - Bit-true, state in double precision
+     - 0.994
+     - 1.000
+     - 1.002
+     - 1.003
+     - 1.003
+   * - Truncating, bit-true
+     - 1.064
+     - 1.142
+     - 1.215
+     - 1.141
+     - 1.146
+   * - Truncating, prediction in double precision
+     - 1.059
+     - 1.114
+     - 1.181
+     - 1.115
+     - 1.120
+   * - Truncating, state in double precision
+     - 1.000
+     - 1.017
+     - 1.025
+     - 1.011
+     - 1.012
+   * - Truncating in step 11 only
+     - 1.003
+     - 1.107
+     - 1.162
+     - 1.099
+     - 1.103
+   * - Double precision, initial covariance times 1024
+     - 1.015
+     - 1.004
+     - 0.997
+     - 0.999
+     - 0.999
+   * - Double precision, exact slopes
+     - 1.003
+     - 1.001
+     - 0.997
+     - 0.999
+     - 0.999
+   * - Double precision, strip variances
+     - 1.015
+     - 1.004
+     - 1.001
+     - 1.000
+     - 1.001
+
+.. list-table:: ``tanl``, RMS against the generated value over that of least squares
+   :header-rows: 1
+
+   * - Fit
+     - 2 to 3 GeV
+     - 3 to 5 GeV
+     - 5 to 10 GeV
+     - 10 to 50 GeV
+     - All
+   * - Tracks
+     - 73
+     - 172
+     - 383
+     - 3,329
+     - 3,957
+   * - Least squares, RMS (10\ :sup:`-3`)
+     - 2.256
+     - 2.152
+     - 2.101
+     - 2.239
+     - 2.223
+   * - Kalman fit in double precision
+     - 1.000
+     - 0.999
+     - 1.000
+     - 1.000
+     - 1.000
+   * - Bit-true
+     - 1.003
+     - 0.999
+     - 1.001
+     - 1.000
+     - 1.000
+   * - Bit-true, prediction in double precision
+     - 1.005
+     - 1.001
+     - 1.001
+     - 1.000
+     - 1.001
+   * - Bit-true, covariance in double precision
+     - 1.003
+     - 0.999
+     - 1.001
+     - 1.000
+     - 1.000
+   * - Bit-true, reciprocal in double precision
+     - 1.003
+     - 0.999
+     - 1.001
+     - 1.000
+     - 1.000
+   * - Bit-true, gain in double precision
+     - 0.997
+     - 0.998
+     - 1.001
+     - 1.000
+     - 1.000
+   * - Bit-true, state in double precision
+     - 1.001
+     - 1.001
+     - 1.000
+     - 1.000
+     - 1.000
+   * - Truncating, bit-true
+     - 1.005
+     - 1.001
+     - 1.004
+     - 1.001
+     - 1.001
+   * - Truncating, prediction in double precision
+     - 1.002
+     - 1.002
+     - 1.003
+     - 1.001
+     - 1.001
+   * - Truncating, state in double precision
+     - 1.004
+     - 0.998
+     - 1.001
+     - 1.000
+     - 1.000
+   * - Truncating in step 11 only
+     - 1.004
+     - 1.001
+     - 1.002
+     - 1.000
+     - 1.001
+   * - Double precision, initial covariance times 1024
+     - 1.003
+     - 1.000
+     - 1.000
+     - 1.000
+     - 1.000
+   * - Double precision, exact slopes
+     - 0.998
+     - 0.999
+     - 1.000
+     - 1.000
+     - 1.000
+   * - Double precision, strip variances
+     - 1.000
+     - 0.999
+     - 1.000
+     - 1.000
+     - 1.000
+
+.. list-table:: ``z0``, RMS against the generated value over that of least squares
+   :header-rows: 1
+
+   * - Fit
+     - 2 to 3 GeV
+     - 3 to 5 GeV
+     - 5 to 10 GeV
+     - 10 to 50 GeV
+     - All
+   * - Tracks
+     - 73
+     - 172
+     - 383
+     - 3,329
+     - 3,957
+   * - Least squares, RMS (mm)
+     - 0.8576
+     - 0.8043
+     - 0.8142
+     - 0.8512
+     - 0.8458
+   * - Kalman fit in double precision
+     - 0.999
+     - 0.999
+     - 1.000
+     - 1.000
+     - 1.000
+   * - Bit-true
+     - 1.000
+     - 0.997
+     - 1.001
+     - 1.000
+     - 1.000
+   * - Bit-true, prediction in double precision
+     - 1.002
+     - 1.000
+     - 1.001
+     - 1.000
+     - 1.000
+   * - Bit-true, covariance in double precision
+     - 1.001
+     - 0.997
+     - 1.001
+     - 1.000
+     - 1.000
+   * - Bit-true, reciprocal in double precision
+     - 1.000
+     - 0.997
+     - 1.001
+     - 1.000
+     - 1.000
+   * - Bit-true, gain in double precision
+     - 1.002
+     - 0.997
+     - 1.001
+     - 1.000
+     - 1.000
+   * - Bit-true, state in double precision
+     - 1.001
+     - 1.000
+     - 1.000
+     - 1.000
+     - 1.000
+   * - Truncating, bit-true
+     - 1.017
+     - 1.006
+     - 1.000
+     - 1.003
+     - 1.003
+   * - Truncating, prediction in double precision
+     - 1.013
+     - 1.005
+     - 1.002
+     - 1.010
+     - 1.009
+   * - Truncating, state in double precision
+     - 1.001
+     - 0.998
+     - 1.001
+     - 1.000
+     - 1.000
+   * - Truncating in step 11 only
+     - 1.016
+     - 1.007
+     - 0.999
+     - 1.006
+     - 1.006
+   * - Double precision, initial covariance times 1024
+     - 1.001
+     - 1.000
+     - 1.000
+     - 1.000
+     - 1.000
+   * - Double precision, exact slopes
+     - 0.998
+     - 0.999
+     - 1.000
+     - 1.000
+     - 1.000
+   * - Double precision, strip variances
+     - 0.999
+     - 0.999
+     - 1.000
+     - 1.000
+     - 1.000
+
+The algorithm is within 1.6 % of least squares in every bin and within 0.1 %
+overall. Its small excess below 3 GeV goes with the exact slopes, and neither the
+prior nor the variances change it.
+
+The arithmetic carried the whole excess of the truncating fit, and step 11 almost
+all of it. With step 11 in double precision the truncating fit falls from 1.056
+to 1.006 for ``rinv`` and from 1.146 to 1.012 for ``phi0``, while the prediction
+in double precision moves it by 0.003 and 0.026. The truncating shift of step 11
+lowers every parameter by half an LSB per update on average, and the six updates
+left the fitted ``rinv`` 4.4 LSB and ``phi0`` 2.9 LSB below the least-squares
+fit. The least-squares resolution is about 15 LSB of ``rinv`` and 5.7 LSB of
+``phi0``, so the offset of ``phi0`` alone raises its RMS by about 12 %. The
+truncation of ``a`` in step 2 adds a further 0.04 to ``phi0``.
+
+Steps 2 and 11 now round to nearest, which leaves offsets below 0.1 LSB and
+ratios of 1.010 for ``rinv`` and 1.014 for ``phi0``. The remaining excess is the
+18-bit state, because the fit with step 11 in double precision is within 0.5 %
+of the algorithm. In double precision, the covariance, reciprocal and gain steps
+each change a ratio by less than 0.02 in any bin and by at most 0.003 overall.
+
+``make fit-split CHIP=build/meas/full/fit.trk`` also compares the bit-true fit
+with the chip's track words of a ``meas-fit`` run at full size, for the tracks
+whose hit mask and region equal those of the rebuilt candidate.
+
 Parameter ranges
 ================
 

@@ -28,6 +28,7 @@ module gct_kf_commit
   localparam int unsigned DpW = PProdW + 1 - GainFrac;
   localparam int unsigned QW = QProdW + 1 - Chi2Shift;
   localparam logic signed [QW-1:0] QMax = QW'(Chi2LayerMax);
+  localparam logic signed [XProdW:0] DxRound = (XProdW + 1)'(1) <<< (GainFrac - 1);
 
   // every product is taken as two half products, and the halves are summed with the pair
   // in the next stage, so no stage holds a full multiply and a wide add
@@ -119,7 +120,7 @@ module gct_kf_commit
     for (int unsigned j = 0; j < NumPar; j++) begin
       dx_d[j] = DxW'(((XProdW + 1)'(px_hi_q[0][j]) <<< ResLoW) + (XProdW + 1)'(px_lo_q[0][j])
                      + ((XProdW + 1)'(px_hi_q[1][j]) <<< ResLoW) + (XProdW + 1)'(px_lo_q[1][j])
-                     >>> GainFrac);
+                     + DxRound >>> GainFrac);
     end
     for (int unsigned m = 0; m < NumCov; m++) begin
       dp_d[m] = DpW'(((PProdW + 1)'(pp_hi_q[0][m]) <<< CovLoW) + (PProdW + 1)'(pp_lo_q[0][m])

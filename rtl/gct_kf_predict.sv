@@ -25,6 +25,8 @@ module gct_kf_predict
 
   localparam int unsigned ParProdW = ParW + RW;
   localparam int unsigned CovProdW = CovW + RW;
+  localparam logic signed [ParProdW-1:0] TurnArgRound = ParProdW'(1) <<< (PhiShift - 1);
+  localparam logic signed [ParProdW-1:0] RiseArgRound = ParProdW'(1) <<< (ZShift - 1);
 
   logic signed [RW-1:0] r_signed;
   assign r_signed = $signed({1'b0, r_i});
@@ -40,8 +42,8 @@ module gct_kf_predict
   logic [CovW-1:0] var_phi2_q, var_z2_q;
 
   always_comb begin
-    rinv_r_d = ParProdW'($signed(x_i[ParRinv])) * ParProdW'(r_signed);
-    tanl_r_d = ParProdW'($signed(x_i[ParTanl])) * ParProdW'(r_signed);
+    rinv_r_d = ParProdW'($signed(x_i[ParRinv])) * ParProdW'(r_signed) + TurnArgRound;
+    tanl_r_d = ParProdW'($signed(x_i[ParTanl])) * ParProdW'(r_signed) + RiseArgRound;
     for (int unsigned i = 0; i < NumPar; i++) begin
       col0_r_d[i] = CovProdW'($signed(cov_i[cov_index(i, 0)])) * CovProdW'(r_signed);
       col2_r_d[i] = CovProdW'($signed(cov_i[cov_index(i, 2)])) * CovProdW'(r_signed);

@@ -84,8 +84,8 @@ package gct_model_pkg;
   function automatic void fit_predict(longint rinv, longint phi0, longint tanl, longint z0,
                                       longint r, output longint p1, output longint p2);
     longint a, b, w;
-    a  = (rinv * r) >>> 12;
-    b  = (tanl * r) >>> 9;
+    a  = (rinv * r + (longint'(1) <<< 11)) >>> 12;
+    b  = (tanl * r + (longint'(1) <<< 8)) >>> 9;
     w  = arc_series(a);
     p1 = sat(phi0 - a - ((a * w + (longint'(1) <<< 17)) >>> 18), ParW);
     p2 = sat(z0 + b + ((b * w + (longint'(1) <<< 17)) >>> 18), ParW);
@@ -802,7 +802,8 @@ package gct_model_pkg;
       state.chi2_layer[layer] = int'(clamp((e1 * w1 + e2 * w2) >>> 14, 0, Chi2LayerMax));
 
       for (int j = 0; j < 4; j++) begin
-        state.x[j] = sat(state.x[j] + ((k1[j] * e1 + k2[j] * e2) >>> 13), ParW);
+        state.x[j] = sat(state.x[j] + ((k1[j] * e1 + k2[j] * e2 + (longint'(1) <<< 12)) >>> 13),
+                         ParW);
       end
 
       for (int i = 0; i < 4; i++) begin

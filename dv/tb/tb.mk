@@ -72,6 +72,18 @@ meas-fit: | $(TB_SIM)
 	$(MEAS_PY) fit $(MEAS_DIR)/fit.json $(MEAS_DIR)/fit.trk | tee $(MEAS_DIR)/fit.rows; \
 	  exit $${PIPESTATUS[0]}
 
+# the fit accuracy of meas-fit's full-size events split by cause from the model alone,
+# CHIP=<track log> of the same events also checks the bit-true fit against the chip
+FIT_SPLIT_DIR = $(BUILD)/split
+
+.PHONY: fit-split
+
+fit-split:
+	@mkdir -p $(FIT_SPLIT_DIR)
+	$(MEAS_GEN) $(FIT_SPLIT_DIR)/fit.stubs --truth $(FIT_SPLIT_DIR)/fit.json --events 500 --seed 22
+	python3 dv/gen/fit_split.py $(FIT_SPLIT_DIR)/fit.json $(if $(CHIP),--chip $(CHIP)) \
+	  | tee $(FIT_SPLIT_DIR)/split.rows; exit $${PIPESTATUS[0]}
+
 # the region flood takes 1,024 stubs, so the events are filled to 30 % to leave room on the links
 meas-isolation: | $(TB_SIM)
 	@mkdir -p $(MEAS_DIR) && rm -f $(MEAS_DIR)/{base,region,type,iso}.*

@@ -73,8 +73,8 @@ package tb_kf_model_pkg;
                                    input num_t m2, output num_t e1, output num_t e2);
     num_t a, b, q, h2, h1, w;
     num_t phi, z, p1, p2;
-    a   = (st.x[0] * r) >>> 12;
-    b   = (st.x[2] * r) >>> 9;
+    a   = (st.x[0] * r + (num_t'(1) <<< 11)) >>> 12;
+    b   = (st.x[2] * r + (num_t'(1) <<< 8)) >>> 9;
     q   = (a * a + (num_t'(1) <<< 17)) >>> 18;
     h2  = (num_t'(175797) * q + (num_t'(1) <<< 15)) >>> 16;
     h1  = ((num_t'(119696) + h2) * q + (num_t'(1) <<< 15)) >>> 16;
@@ -200,7 +200,7 @@ package tb_kf_model_pkg;
 
     old = st;
     for (int j = 0; j < 4; j++) begin
-      next = old.x[j] + ((k1[j] * e1 + k2[j] * e2) >>> 13);
+      next = old.x[j] + ((k1[j] * e1 + k2[j] * e2 + (num_t'(1) <<< 12)) >>> 13);
       st.x[j] = sat(next, 18);
       if (st.x[j] != next) seen_par_sat++;
     end

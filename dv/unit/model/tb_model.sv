@@ -414,7 +414,7 @@ module tb_model;
     model.fit_update(state, 0, hit);
 
     check(state.chi2_layer[0] == 154, "chi-square of one update");
-    check(state.x[0] == 0 && state.x[1] == 98 && state.x[2] == 0 && state.x[3] == 29,
+    check(state.x[0] == 0 && state.x[1] == 98 && state.x[2] == 0 && state.x[3] == 30,
           "state after one update");
     check(
         state.p[0][0] == 4096 && state.p[1][1] == 64 && state.p[2][2] == 4096 &&
@@ -462,13 +462,13 @@ module tb_model;
     };
     longint predicted[15][2] = '{
         '{1000, -50},
-        '{4999, 9},
-        '{364, 0},
-        '{-362, 0},
-        '{3893, 98208},
+        '{4999, 10},
+        '{363, 0},
+        '{-363, 0},
+        '{3892, 98209},
         '{56108, -98209},
-        '{3893, -98170},
-        '{-5473, 117843},
+        '{3892, -98170},
+        '{-5474, 117843},
         '{5474, -117844},
         '{-2000, -156},
         '{-131072, 131071},
@@ -527,7 +527,7 @@ module tb_model;
     // a stub on the prediction leaves the helix and gives a chi-square of 0
     model = new();
     model.set_const(1'b0, test_consts());
-    par = '{rinv: 18'sd48704, phi0: 18'sd30003, tanl: 18'sd25000, z0: -18'sd9000};
+    par = '{rinv: 18'sd48704, phi0: 18'sd30004, tanl: 18'sd25000, z0: -18'sd9001};
     state = model.fit_start(0, par);
     hit = '0;
     hit.phi = 16'sd974;
@@ -535,7 +535,7 @@ module tb_model;
     hit.r = 12'd2160;
     model.fit_update(state, 5, hit);
     check(state.chi2_layer[5] == 0, "chi-square of a stub on the circle");
-    check(state.x[0] == 48704 && state.x[1] == 30003 && state.x[2] == 25000 && state.x[3] == -9000,
+    check(state.x[0] == 48704 && state.x[1] == 30004 && state.x[2] == 25000 && state.x[3] == -9001,
           "helix kept by a stub on the circle");
   endtask
 
