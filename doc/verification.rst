@@ -409,19 +409,19 @@ not depend on the machine.
      - 1,000 events of 8 prompt tracks each, pile-up filling every memory to 20 of its 32 entries, seed 21
      - ``make measure`` (``meas-efficiency``)
    * - Fit accuracy of ``rinv``
-     - RMS 0.187 against 0.177 for the double-precision fit (10\ :sup:`-3` m\ :sup:`-1`), ratio 1.056. Target at most 1.05, missed
+     - RMS 0.179 against 0.177 for the double-precision fit (10\ :sup:`-3` m\ :sup:`-1`), ratio 1.010. Target at most 1.05, met
      - 500 events of 8 prompt tracks each without pile-up, 3,957 matched tracks, seed 22
      - ``make measure`` (``meas-fit``)
    * - Fit accuracy of ``phi0``
-     - RMS 0.0778 against 0.0679 mrad, ratio 1.146. Target at most 1.05, missed
+     - RMS 0.0688 against 0.0679 mrad, ratio 1.014. Target at most 1.05, met
      - The same 3,957 tracks
      - ``make measure`` (``meas-fit``)
    * - Fit accuracy of ``tanl``
-     - RMS 2.225 against 2.223 (10\ :sup:`-3`), ratio 1.001. Target at most 1.05, met
+     - RMS 2.223 against 2.223 (10\ :sup:`-3`), ratio 1.000. Target at most 1.05, met
      - The same 3,957 tracks
      - ``make measure`` (``meas-fit``)
    * - Fit accuracy of ``z0``
-     - RMS 0.848 against 0.846 mm, ratio 1.003. Target at most 1.05, met
+     - RMS 0.846 against 0.846 mm, ratio 1.000. Target at most 1.05, met
      - The same 3,957 tracks
      - ``make measure`` (``meas-fit``)
    * - Isolation from a flooded region
@@ -450,14 +450,12 @@ fitted track is matched to a generated one when ``rinv``, ``phi0``, ``tanl`` and
 Fit accuracy compares the RMS of each parameter against the generated value with
 that of a double-precision fit of the same stubs, which takes the layers of the
 track's hit mask and the exact helix. The RMS of the chip's parameters against
-that fit itself is 0.058 (10\ :sup:`-3` m\ :sup:`-1`), 0.0375 mrad, 0.107
-(10\ :sup:`-3`) and 0.049 mm. The ratios below and above 5 GeV are 1.037 and
-1.058 for ``rinv`` and 1.122 and 1.149 for ``phi0``, so the miss does not depend
-on pT. The default measurement variances follow the strip resolution of each
-layer, and the initial covariance is eight times the seed resolution. The chip's
-parameters are offset from the double-precision fit by a few LSBs with a spread
-of about one LSB on a 4-event run, which points at the truncating shifts of the
-fit arithmetic (step 11 has no rounding term). This cause has not been tested.
+that fit itself is 0.027 (10\ :sup:`-3` m\ :sup:`-1`), 0.0119 mrad, 0.050
+(10\ :sup:`-3`) and 0.019 mm. The ratios below and above 5 GeV are 0.995 and
+1.012 for ``rinv`` and 1.000 and 1.015 for ``phi0``. The default measurement
+variances follow the strip resolution of each layer, and the initial covariance
+is eight times the seed resolution. The causes of the remaining excess are
+given in the fit accuracy split below.
 
 The region flood adds 1,024 stubs to every event, so the isolation events are
 filled to 10 of 32 entries to leave room for it on the links. The flooded
@@ -471,7 +469,9 @@ The quick forms of these checks run 4 events each with ``make meas-efficiency``,
 ``make meas-fit`` and ``make meas-isolation``. ``make measure`` runs the sizes
 above and takes about 50 minutes. The efficiency and isolation figures were
 measured with the earlier default constant set, in which every layer had the same
-azimuth variance, and the fit figures with the current one. Fairness is measured
+azimuth variance, and with the truncating steps 2 and 11 of the fit arithmetic.
+They have not been measured again since. The fit figures were measured with the
+current design. Fairness is measured
 at the arbiter alone (``unit-arb_sat``).
 
 Fit accuracy split
@@ -483,7 +483,8 @@ seeds every track in acceptance from its own L1 and L2 stubs with the tracklet
 arithmetic, and fits the same seed and the same stored stubs in several ways.
 The stubs are those of the track's own layers that the seed's region stores.
 Every ratio is the RMS of a fit against the generated value over that of the
-least-squares helix fit used by ``meas-fit``.
+least-squares helix fit used by ``meas-fit``. Every figure of this section is
+measured by ``make fit-split``, which takes about two minutes.
 
 .. list-table:: Fits
    :header-rows: 1
@@ -497,7 +498,7 @@ least-squares helix fit used by ``meas-fit``.
    * - Bit-true, one step group in double precision
      - The prediction (step 2), the covariance (steps 3, 4 and 12), the reciprocal (step 6), the gain (steps 7 to 10) or the state (step 11) without rounding or saturation, and the other steps bit-true
    * - Truncating
-     - The bit-true fit without the rounding terms of steps 2 and 11, which is the arithmetic measured by ``meas-fit`` at 1.056 and 1.146. The truncating rows with one group in double precision and with only step 11 truncating follow the same rule
+     - The bit-true fit without the rounding terms of steps 2 and 11, which is the arithmetic of the fitter before they were added. It gives the ratios of 1.056 and 1.146 that ``meas-fit`` measured on that fitter. The truncating rows with one group in double precision and with only step 11 truncating follow the same rule
    * - Double precision, initial covariance times 1024
      - The double-precision fit with a prior that carries almost no weight
    * - Double precision, exact slopes
@@ -936,8 +937,8 @@ split gives it a table of its own in the same form.
      - 1.000
 
 The algorithm is within 1.6 % of least squares in every bin and within 0.1 %
-overall. Its small excess below 3 GeV goes with the exact slopes, and neither the
-prior nor the variances change it.
+overall. Its small excess below 3 GeV disappears with the exact slopes, and
+neither the prior nor the variances change it.
 
 The arithmetic carried the whole excess of the truncating fit, and step 11 almost
 all of it. With step 11 in double precision the truncating fit falls from 1.056
@@ -957,7 +958,8 @@ each change a ratio by less than 0.02 in any bin and by at most 0.003 overall.
 
 ``make fit-split CHIP=build/meas/full/fit.trk`` also compares the bit-true fit
 with the chip's track words of a ``meas-fit`` run at full size, for the tracks
-whose hit mask and region equal those of the rebuilt candidate.
+whose hit mask and region equal those of the rebuilt candidate. The bit-true fit
+equals the chip for all 3,957 tracks of the run above.
 
 Parameter ranges
 ================
