@@ -352,7 +352,7 @@ the cycle the specification gives.
      - Guests, merges, quotas, ties and chains of removals
    * - Kalman fitter
      - ``kf``, ``kf_n1``, ``kf_n2``, ``kf_n8``
-     - 576 slots against a sequential implementation of the fit arithmetic, with saturation, table edges and interleaved banks. Directed slots take one update in L6 at the pT cut, the largest ``rinv`` and ``tanl`` (``p1`` and ``p2`` saturate) and six-stub fits of low-pT helices with stubs on the exact circle
+     - 576 slots against a sequential implementation of the fit arithmetic, with saturation, table edges and interleaved banks. Directed slots take one update in L6 at the pT cut, the largest ``rinv`` and ``tanl`` (``p1`` and ``p2`` saturate), six-stub fits of low-pT helices with stubs on the exact circle, and a first update with ``det = 1``
    * - Output formatter
      - ``format``, ``format_n1``, ``format_n2``, ``format_n8``
      - Ranking, caps, emission at E + 8 and the drop rule under long backpressure

@@ -135,6 +135,7 @@ package tb_kf_stim_pkg;
 
     stype = (kind == STIM_EDGE) ? int'($urandom_range(0, NumSeedTypesMax - 1)) :
         int'($urandom_range(0, 1));
+    if (kind == STIM_EDGE && slot == 0) stype = 0;
     cand.valid = 1'b1;
     cand.cid.region = RegionW'(region);
     cand.cid.stype = TypeW'(stype);
@@ -238,6 +239,8 @@ package tb_kf_stim_pkg;
         end else begin
           cand.hit = NumLayers'($urandom);
         end
+        // seed type 0 with one L1 hit at r = 0 gives det = 1 under the edge constants
+        if (slot == 0) cand.hit = NumLayers'(1);
         for (int l = 0; l < NumLayers; l++) begin
           if (cand.hit[l]) begin
             cand.stub[l] = make_stub(urange(-16384, 32767), urange(-2000, 2000),
