@@ -541,9 +541,9 @@ vector ``w = S^-1 (e1, e2)`` with 20 fractional bits. Step 12 uses the entries o
 ``P`` from before the update, and every ``c1``, ``c2``, ``k1``, ``k2`` comes from
 the same update.
 
-Steps 2 and 11 round to nearest. A truncating shift in either step lowers the
-helix by up to half an LSB per update, and over six updates this offset is a
-large part of the resolution of ``rinv`` and ``phi0``.
+Steps 2 and 11 round to nearest. A truncating shift in either step would offset
+the fitted helix by about half an LSB per update, and over six updates the offset
+is a large part of the resolution of ``rinv`` and ``phi0``.
 
 The fitted helix is ``x`` after the last layer. The track's chi-square is
 ``min(chi2_layer[0] + ... + chi2_layer[5], 65535)``.
