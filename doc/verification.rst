@@ -1333,8 +1333,6 @@ and does not fail ``make test``.
      - Not yet built. The top level rejects ``BUILD_DISPLACED`` at elaboration
    * - Efficiency of 95.3 % against the 98 % target (``meas-efficiency`` fails)
      - With seed types 0 and 1 only, a track is found only through its L1 and L2 pair. In the run of ``make measure``, tracks were lost to the pair issue deadline, to full 16-seed buffers and after seeding, in that order of frequency by an estimate outside the tree. Not yet improved
-   * - Fit accuracy of ``rinv`` (ratio 1.056) and ``phi0`` (ratio 1.146) against the 1.05 target (``meas-fit`` fails)
-     - Two attempts were made, the arcsine term of the prediction and measurement variances that follow the strip resolution, which brought the ratios down from 1.38 and 1.40. The rest is likely the bias of the truncating shifts in the fit arithmetic, which is not tested. The RMS of the chip against the double-precision fit is below that fit's own resolution for every parameter
    * - Fairness measured at the arbiter alone
      - ``unit-arb_sat`` measures the grant shares over 1,000 saturated events. No top-level run measures them
    * - Admission reads one candidate position per cycle

@@ -85,7 +85,8 @@ OpenROAD-flow-scripts with ASAP7.
 | Unit tests passing | 40 of 40 | `make test` |
 | Formal proofs (router at 2 links, arbiter at 2 requesters, unbounded) | 2 of 2 proved, 11 covers reached | `make formal` |
 | Efficiency, 60 % pile-up (target 98 %) | 95.3 %, missed | `make measure` |
-| Fit accuracy, RMS against truth of the chip over that of a double-precision fit (target 1.05) | rinv 1.056 and phi0 1.146 missed, tanl 1.001 and z0 1.003 met | `make measure` |
+| Fit accuracy, RMS against truth of the chip over that of a double-precision fit, 500 events (target 1.05) | rinv 1.010, phi0 1.014, tanl 1.000, z0 1.000, all met | `make measure` (`meas-fit`) |
+| Fit accuracy split by arithmetic step | the truncating state update carried the excess, and the Python fit from the specification equals the chip on 3,957 of 3,957 tracks | `make fit-split` |
 | Isolation, one region or seed type flooded at four times its budget | no bit of another region changed | `make measure` |
 | Arbiter shares under saturation, 1,000 events | equal to the weights | `make unit-arb_sat` |
 | Mutants | 18 of 30 killed, 8 proved equivalent by eqy, 2 waived, 2 listed as known issues | `make mutants` |
