@@ -50,6 +50,10 @@ cycle in which the block sees or presents it. Every test runs with
      - Behavioural stand-in with the ports of ``gct_top``, used only to bring up the testbench
    * - ``dv/tb/tb_track_log.sv``
      - Writer of every accepted header and track word to the file given by ``+TRACKS=<file>``
+   * - ``dv/tb/tb_rules_pkg.sv``
+     - Closed-form rules of the interface specification for one event, from routing to the header, track words and readout record, written without the reference model
+   * - ``dv/tb/tb_corner.svh``
+     - Corner tests checked against those rules, their port capture and their cover points, included in ``tb_top``
 
 Link drivers
 ------------
@@ -206,6 +210,21 @@ readout records dropped and written are compared with the scoreboard's own count
 ``STATUS``, ``IRQ_STATUS``, ``EVENT_COUNT`` and ``irq_o`` are checked last.
 ``EVENT_COUNT`` is expected to count the non-empty slots since reset.
 
+Corner tests
+------------
+
+The tests named ``corner_*`` take no expected value from the reference model.
+``dv/tb/tb_rules_pkg.sv`` holds a second, smaller implementation of the
+closed-form rules, written from the interface specification alone: routing,
+seeding, matching, admission, the fit arithmetic, duplicate removal, ranking and
+the header, track words and readout record of one event. It grants every eligible
+seed and stops a test whose events need more than 112 passes, because it does not
+follow the grant loop. A corner test captures the words at the ports and compares
+them with these rules while the scoreboard compares them with the model, so a rule
+that the model and the design get wrong in the same way fails the corner test.
+Every corner test first checks that its stimulus reaches the corner, and fails if
+it does not.
+
 Running
 -------
 
@@ -314,6 +333,21 @@ The status gives the result on the design with seed 1, as run by ``make test``.
      - Passes
    * - ``merges``
      - Two events of 40 chains near z = 0, five per region, where every chain is seeded in both halves and gives a track after the merge
+     - Passes
+   * - ``corner_boundary``
+     - Fifteen chains in the edge bands of five regions, one per event and ten of them outside the z band. Each is sent once by its home region with the home phi0, and the record and the guest and merge counters show one guest (two for a chain in the z band, which also merges once at home)
+     - Passes
+   * - ``corner_range_edges``
+     - Fourteen seed pairs that put ``rinv``, ``tanl``, ``phi0`` and ``z0`` exactly at, above and below their 18-bit limits, z projections past both limits with a stub only in the window of the saturated value, a phi0 update that saturates in the fit and layer chi-squares at their clamp. The whole event is compared with the rules, with constants that make the fit move only phi0 of type 0
+     - Passes
+   * - ``corner_empty_between``
+     - An event without stubs between two events whose L1 and L2 memories overflow, with its header of zero tracks at cycle 1024, and the port, budget, pair and seed-buffer truncation of both neighbours in records and counters
+     - Passes
+   * - ``corner_crc_last_word``
+     - A corrupted stub in cycle 71 of one link, together with its trailer, between two clean events. The router counts of that event are those of the other links alone, the link flag and its CRC counter are set, and the next event counts the link's stubs again
+     - Passes
+   * - ``corner_swap_last_cycle``
+     - A swap request completing in cycle 71, between banks that differ in ``gap_recip`` and carry zero initial covariance, so each track carries its seed helix. The events up to the next slot keep the old helix, and the event of the slot start after that takes the new one
      - Passes
 
 Unit tests
@@ -704,7 +738,7 @@ file turns coverage off for everything under ``dv/``.
 
 The targets are 90 % of the line points and 90 % of the branch points in every file
 of ``rtl/`` and in total, and a hit on every cover point written with ``GCT_COVER``
-in the RTL. A missed target fails ``make coverage`` unless
+in the RTL and on the cover point of each corner test in ``dv/tb/tb_corner.svh``. A missed target fails ``make coverage`` unless
 ``dv/coverage/known_misses.txt`` lists it with its reason. A test without a data
 file, a line that cannot be parsed, a stale exclusion and a failure of
 ``verilator_coverage`` also fail it. The report lists every file, every group of

@@ -76,10 +76,10 @@ else
   errors+=("no exclusion file $exclusions")
 fi
 
-# cover points written in the RTL
+# cover points written in the RTL and in the top-level testbench
 declared=$data/declared_covers.txt
 grep -n -E 'GCT_COVER\(|^[[:space:]]*[A-Za-z_][A-Za-z0-9_]*[[:space:]]*:[[:space:]]*cover[[:space:]]+property' \
-  rtl/*.sv | grep -v 'define' |
+  rtl/*.sv dv/tb/*.sv dv/tb/*.svh | grep -v 'define' |
   sed -E 's/^([^:]+):([0-9]+):.*GCT_COVER\(([A-Za-z0-9_]+).*/\1\t\2\t\3/;
           s/^([^:]+):([0-9]+):[[:space:]]*([A-Za-z0-9_]+)[[:space:]]*:[[:space:]]*cover.*/\1\t\2\t\3/' \
     > "$declared"
@@ -117,8 +117,8 @@ awk -v ranges="$ranges" -v declared="$declared" '
       field[kv[1]] = kv[2]
     }
     file = field["f"]
-    if (substr(file, 1, 4) != "rtl/") next
     type = field["t"]
+    if (substr(file, 1, 4) != "rtl/" && !(type == "user" && substr(file, 1, 6) == "dv/tb/")) next
     if (type == "user") {
       id = file SUBSEP field["o"]
       cover_count[id] += count

@@ -12,7 +12,7 @@ TB_TESTS := $(shell grep -v '^\#' dv/tb/tests.txt)
 # included from the Makefile, whose simulation and run flags it shares
 TB_FLAGS := $(SIM_FLAGS) --timescale 1ns/1ps
 TB_RUN_FLAGS := $(RUN_FLAGS) +SEED=$(SEED)
-TB_DEPS := $(wildcard rtl/*.sv rtl/*.svh rtl/*.f dv/model/*.sv dv/tb/*.sv dv/tb/*.f)
+TB_DEPS := $(wildcard rtl/*.sv rtl/*.svh rtl/*.f dv/model/*.sv dv/tb/*.sv dv/tb/*.svh dv/tb/*.f)
 
 .PHONY: tb-build tb-tests
 

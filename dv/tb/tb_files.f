@@ -1,4 +1,5 @@
 dv/tb/tb_pkg.sv
+dv/tb/tb_rules_pkg.sv
 dv/tb/tb_link_driver.sv
 dv/tb/tb_apb_master.sv
 dv/tb/tb_stream_sink.sv

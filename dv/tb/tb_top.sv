@@ -1108,6 +1108,8 @@ module tb_top;
     send_all(events);
   endtask
 
+`include "tb/tb_corner.svh"
+
   // test selector
 
   initial begin
@@ -1142,6 +1144,11 @@ module tb_top;
       "reset_ports": test_reset_ports();
       "isolation": test_isolation();
       "merges": test_merges();
+      "corner_boundary": test_corner_boundary();
+      "corner_range_edges": test_corner_range_edges();
+      "corner_empty_between": test_corner_empty_between();
+      "corner_crc_last_word": test_corner_crc_last_word();
+      "corner_swap_last_cycle": test_corner_swap_last_cycle();
       "case": test_case();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
