@@ -368,6 +368,8 @@
   localparam int unsigned EdgeAbove = 1;
   localparam int unsigned EdgeMin = 2;
   localparam int unsigned EdgeBelow = 3;
+  localparam int unsigned BandEdge = 1024;
+  localparam longint WideStub = 15384;
   localparam int unsigned RecipFull = 0;
   localparam int unsigned RecipUnit = 1;
 
@@ -415,7 +417,9 @@
         b.phi = -spread;
         helix = tb_rules_pkg::tracklet(bank, 1, a, b);
         rest = ParMax - helix.raw[1];
-        if (rest % 4 != 0 || rest / 4 < spread || rest / 4 >= RegionSpan) continue;
+        if (rest % 4 != 0 || rest / 4 - spread < longint'(bank.edge_band) ||
+            rest / 4 >= RegionSpan - longint'(bank.edge_band))
+          continue;
         inner = '{rest / 4, radius, 0};
         outer = '{rest / 4 - spread, radius, 0};
         return;
@@ -429,6 +433,8 @@
     corner_pair_t pairs[$];
     corner_pair_t projections[$];
     corner_pair_t fitted;
+    corner_pair_t wide;
+    longint wide_phi;
     tb_event events[2];
     tb_rules_pkg::tb_rules_event rules[2];
     longint phi0_inner[3];
@@ -436,10 +442,11 @@
     int unsigned clamped;
     int unsigned saturated;
 
-    // constants that pass every pair and make no copies, with a fit that moves only phi0 of type 0
-    // and keeps the seed helix of type 1
+    // constants that pass every pair, with a fit that moves only phi0 of type 0 and keeps the seed
+    // helix of type 1, and a wide L6 window of type 1 that reaches copies from the region below
     bank = DefaultConsts;
-    bank.edge_band = '0;
+    bank.edge_band = BandEdge;
+    bank.radius[NumLayers-1] = '1;
     bank.z_band = '0;
     bank.min_layers = '0;
     for (int unsigned stype = 0; stype < NumSeedTypes; stype++) begin
@@ -457,6 +464,7 @@
         bank.win_z[stype][layer] = WindowW'(64);
       end
     end
+    bank.win_phi[1][NumLayers-1] = '1;
     for (int unsigned layer = 0; layer < NumLayers; layer++) begin
       bank.var_phi[layer] = layer < 2 ? CovW'(1 << 20) : CovW'(1);
       bank.var_z[layer] = layer < 2 ? CovW'(1 << 20) : CovW'(1);
@@ -477,7 +485,7 @@
     pairs.push_back(corner_pair("tanl above max", 1, 1, 3000, 0, 100, 3000, 0, 2149, 2, EdgeAbove));
     pairs.push_back(corner_pair("phi0 at max", 2, 1, phi0_inner[0], phi0_inner[1], phi0_inner[2],
                                 phi0_outer[0], phi0_outer[1], phi0_outer[2], 1, EdgeMax));
-    pairs.push_back(corner_pair("phi0 above max", 3, 1, 16383, 4094, 0, 15883, 4094, 0, 1,
+    pairs.push_back(corner_pair("phi0 above max", 3, 1, 15359, 4094, 0, 14859, 4094, 0, 1,
                                 EdgeAbove));
     pairs.push_back(corner_pair("z0 at max", 4, 1, 4000, 512, 16383, 4000, 513, 16376, 3, EdgeMax));
     pairs.push_back(corner_pair("z0 above max", 5, 1, 4000, 512, 16383, 4000, 513, 16375, 3,
@@ -490,8 +498,12 @@
                                       EdgeMin));
 
     // phi0 saturated in the seed and driven past its maximum again by the update
-    fitted = corner_pair("phi0 above max in the fit", 0, 0, 16383, 4094, -100, 15883, 4094, -100, 1,
+    fitted = corner_pair("phi0 above max in the fit", 0, 0, 15359, 4094, -100, 14859, 4094, -100, 1,
                          EdgeAbove);
+
+    // L6 phi projection past its maximum, where only the wrapped value would reach a stub of the
+    // region below, whose copy is stored at -1000
+    wide = corner_pair("phi projection above max", 6, 1, 15872, 0, 500, 16383, 0, 500, 1, EdgeAbove);
 
     corner_setup();
     corner_load_bank(1'b1, bank);
@@ -515,6 +527,25 @@
       if (!corner_edge_reached(helix.raw[pairs[index].field], pairs[index].limit))
         fail($sformatf("%s: raw value %0d misses its edge", pairs[index].name,
                        helix.raw[pairs[index].field]));
+    end
+
+    begin
+      tb_rules_pkg::rule_stub_t a;
+      tb_rules_pkg::rule_stub_t b;
+      tb_rules_pkg::rule_helix_t helix;
+      longint raw;
+      a = '{default: 0};
+      b = '{default: 0};
+      a.phi = wide.inner[0];
+      a.z = wide.inner[2];
+      b.phi = wide.outer[0];
+      b.z = wide.outer[2];
+      helix = tb_rules_pkg::tracklet(bank, wide.stype, a, b);
+      raw = helix.par[1] - ((helix.par[0] * longint'(bank.radius[NumLayers-1])) >>> 12);
+      wide_phi = WideStub - RegionSpan;
+      if (raw <= ParMax || tb_rules_pkg::magnitude(wide_phi * 4 - (raw - 2 * (ParMax + 1))) >
+                               longint'(bank.win_phi[1][NumLayers-1]))
+        fail($sformatf("%s: raw value %0d does not tell saturation from wrapping", wide.name, raw));
     end
 
     events[0] = new(random_tag());
@@ -541,6 +572,10 @@
                                       fitted.inner[2])));
     void'(events[1].place(corner_stub(1, fitted.region, fitted.outer[0], fitted.outer[1],
                                       fitted.outer[2])));
+    void'(events[1].place(corner_stub(0, wide.region, wide.inner[0], wide.inner[1], wide.inner[2])));
+    void'(events[1].place(corner_stub(1, wide.region, wide.outer[0], wide.outer[1], wide.outer[2])));
+    void'(events[1].place(corner_stub(NumLayers - 1, wide.region - 1, WideStub,
+                                      bank.radius[NumLayers-1], wide.inner[2])));
     send_all('{events[0], events[1]});
 
     clamped = 0;
@@ -554,7 +589,10 @@
     if (clamped == 0) fail("no layer chi-square reaches its clamp");
     if (saturated == 0) fail("no fitted parameter reaches its limit");
     foreach (rules[1].sent[index]) begin
-      if (rules[1].sent[index].region != fitted.region && rules[1].sent[index].hit != 6'b111111)
+      if (rules[1].sent[index].region == wide.region && rules[1].sent[index].hit != 6'b000011)
+        fail("a saturated phi projection reaches a stub in the rules");
+      if (rules[1].sent[index].region != fitted.region &&
+          rules[1].sent[index].region != wide.region && rules[1].sent[index].hit != 6'b111111)
         fail("a saturated z projection misses its stub in the rules");
     end
 
