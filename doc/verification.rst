@@ -225,6 +225,78 @@ that the model and the design get wrong in the same way fails the corner test.
 Every corner test first checks that its stimulus reaches the corner, and fails if
 it does not.
 
+Each corner test was also run on the stand-in (``TB_STANDIN=1``) built from a copy
+of the tree in which one rule of the reference model or of the block state was
+changed, so that the stand-in and the scoreboard shared the wrong rule. The copy is
+not kept.
+
+.. list-table:: Wrong rules caught, stand-in with seed 1
+   :header-rows: 1
+
+   * - Test
+     - Rule changed in the copy
+     - Corner test
+     - Older test of the same corner
+   * - ``corner_boundary``
+     - A candidate with a secondary innermost stub is not dropped as a guest
+     - Fails, no guest in the record
+     - ``boundary`` passes
+   * - ``corner_range_edges``
+     - The tracklet ``rinv`` wraps to 18 bits instead of saturating
+     - Fails, 11 tracks in the header instead of 10
+     - ``range_edges`` passes
+   * - ``corner_empty_between``
+     - The port limit is five copies per memory and cycle instead of four
+     - Fails, router counts of the first saturated event
+     - ``empty_between_full`` passes
+   * - ``corner_crc_last_word``
+     - A link that fails keeps its stubs
+     - Fails, port truncation flag set in the header
+     - ``crc_last_word`` passes
+   * - ``corner_swap_last_cycle``
+     - A swap takes effect at the first slot start one cycle after the request
+     - Fails, event 3 carries the new helix
+     - ``swap_last_cycle`` fails too, on the pending bit
+
+Each corner test has one cover point in ``dv/tb/tb_corner.svh``, and ``make
+coverage`` lists them with those of the RTL. They were measured with the five
+corner tests alone (``make tb-<test> COVERAGE=1`` with seed 1, then ``make
+coverage``), so the report of that run fails on the data of the other tests and on
+the file targets. The full coverage run has not been repeated with them.
+
+.. list-table:: Cover points of the corner tests
+   :header-rows: 1
+
+   * - Cover point
+     - Reached when
+     - Hits
+   * - ``cover_boundary_guest_once``
+     - A readout record shows one track sent and at least one guest
+     - 15
+   * - ``cover_parameter_at_range_edge``
+     - A track word carries ``rinv``, ``phi0``, ``tanl`` or ``z0`` at a limit of its range
+     - 13
+   * - ``cover_empty_between_saturated``
+     - A header of zero tracks and no flags, presented in cycle 1024, lies between two headers with the router budget flag
+     - 1
+   * - ``cover_crc_last_word_recovered``
+     - A header with one link error bit, whose link sent its trailer with a bad CRC in the cycle of its last stub, is followed by a header without errors
+     - 1
+   * - ``cover_swap_in_last_cycle``
+     - A swap request completes in cycle 71 of a slot
+     - 1
+
+The run of ``tb-corner_range_edges`` saturates z projections at both limits and an
+L6 phi projection at its maximum, and the hit masks of the track words follow the
+saturated values. The report still counts no hit on the two saturation arms of
+``sat_par`` in ``rtl/gct_match_proj.sv``, and the RTL was not examined to find out
+why.
+
+The lower limit of the seed ``phi0`` is not checked, because no track can show it.
+A seed whose inner stub is a primary copy has a stored azimuth of at least 0 and
+``|rinv|`` of at most 131071 after the cut, so its ``phi0`` is at least -131040. A
+seed below that has a secondary inner stub and is always dropped as a guest.
+
 Running
 -------
 
@@ -338,7 +410,7 @@ The status gives the result on the design with seed 1, as run by ``make test``.
      - Fifteen chains in the edge bands of five regions, one per event and ten of them outside the z band. Each is sent once by its home region with the home phi0, and the record and the guest and merge counters show one guest (two for a chain in the z band, which also merges once at home)
      - Passes
    * - ``corner_range_edges``
-     - Fourteen seed pairs that put ``rinv``, ``tanl``, ``phi0`` and ``z0`` exactly at, above and below their 18-bit limits, z projections past both limits with a stub only in the window of the saturated value, a phi0 update that saturates in the fit and layer chi-squares at their clamp. The whole event is compared with the rules, with constants that make the fit move only phi0 of type 0
+     - Fourteen seed pairs that put ``rinv``, ``tanl``, ``phi0`` and ``z0`` exactly at, above and below their 18-bit limits, z projections past both limits with a stub only in the window of the saturated value, an L6 phi projection past its maximum with a stub only in the window of the wrapped value, a phi0 update that saturates in the fit and layer chi-squares at their clamp. Both events are compared word for word with the rules, with constants that make the fit move only phi0 of type 0
      - Passes
    * - ``corner_empty_between``
      - An event without stubs between two events whose L1 and L2 memories overflow, with its header of zero tracks at cycle 1024, and the port, budget, pair and seed-buffer truncation of both neighbours in records and counters

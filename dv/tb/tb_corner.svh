@@ -1,4 +1,4 @@
-  // corner tests, every expected value from the closed-form rules of tb_rules_pkg
+  // corner tests
 
   localparam longint ParMax = (longint'(1) <<< (ParW - 1)) - 1;
   localparam longint ParMin = -ParMax - 1;
@@ -255,8 +255,7 @@
                                           value, expected));
   endtask
 
-  // 1: a chain in an edge band is found in both regions, sent once by its home region, and
-  // the guest copy is dropped and counted in the other region
+  // edge band chains, sent by the home region and dropped as guests by the other
 
   task automatic test_corner_boundary();
     tb_event events[$];
@@ -336,7 +335,7 @@
                        index, track.cid.region, track.cid.stype, homes[index], types[index]));
       if (real'(track.phi0) - phi0 > 256.0 || phi0 - real'(track.phi0) > 256.0)
         fail($sformatf("boundary event %0d: phi0 %0d, expected the home copy near %0.1f", index,
-                       track.phi0, phi0));
+                       int'(track.phi0), phi0));
       if (corner_records[index].words[2][47:32] != guest_count ||
           corner_records[index].words[2][31:16] != merge_count)
         fail($sformatf("boundary event %0d: record counts %0d guests and %0d merges, expected %0d and %0d",
@@ -352,7 +351,7 @@
              events.size(), guests, merges);
   endtask
 
-  // 2: tracklet parameters and projections past every edge of their 18-bit range
+  // parameters and projections at their 18-bit limits
 
   typedef struct {
     string name;
@@ -609,7 +608,7 @@
              rules[0].sent.size(), rules[1].sent.size(), clamped, saturated);
   endtask
 
-  // 3: an event without stubs between two saturated events
+  // empty event between saturated ones
 
   function automatic tb_event corner_saturated_event();
     tb_event event_item;
@@ -696,7 +695,7 @@
              corner_records[0].words[1], corner_records[0].words[3], corner_records[2].words[1]);
   endtask
 
-  // 4: a bad crc in the last word of one link costs that link's stubs of the event only
+  // bad crc in the last word of one link
 
   function automatic tb_event corner_link_event(int unsigned failed);
     tb_event event_item;
@@ -796,7 +795,7 @@
              whole.sum_mems(whole.port_trunc), whole.sum_mems(whole.budget_trunc), whole.unrouted);
   endtask
 
-  // 5: a swap request completing in cycle 71 of a slot, banks that differ in gap_recip
+  // swap request in cycle 71
 
   task automatic test_corner_swap_last_cycle();
     const_bank_t banks[2];
@@ -888,8 +887,9 @@
           {expected.rinv, expected.phi0, expected.tanl, expected.z0})
         fail($sformatf(
              "swap event %0d from cycle %0d (request done at %0d): helix %0d %0d %0d %0d, expected %0d %0d %0d %0d of the %s bank",
-             index, corner_starts[index], done, track.rinv, track.phi0, track.tanl, track.z0,
-             expected.rinv, expected.phi0, expected.tanl, expected.z0, use_new ? "new" : "old"));
+             index, corner_starts[index], done, int'(track.rinv), int'(track.phi0), int'(track.tanl),
+             int'(track.z0), int'(expected.rinv), int'(expected.phi0), int'(expected.tanl),
+             int'(expected.z0), use_new ? "new" : "old"));
       if (use_new && switched == Events) switched = index;
     end
     if (switched != SwapEvent + 2) fail($sformatf("bank changes at event %0d", switched));
