@@ -55,6 +55,7 @@
 
   always @(posedge clk_i) begin
     int unsigned headers;
+    bit track_edge;
     cover_guest_once <= 1'b0;
     cover_edge_word <= 1'b0;
     cover_empty_between <= 1'b0;
@@ -100,13 +101,14 @@
           corner_open.first_cycle = cycle;
         end
         if (trk_tready) begin
-          if (corner_open.words.size() > 0 && (is_edge(trk_tdata[127:110]) ||
-              is_edge(trk_tdata[109:92]) || is_edge(trk_tdata[91:74]) || is_edge(trk_tdata[73:56])))
-            cover_edge_word <= 1'b1;
+          track_edge = is_edge(trk_tdata[127:110]) || is_edge(trk_tdata[109:92]);
+          track_edge = track_edge || is_edge(trk_tdata[91:74]) || is_edge(trk_tdata[73:56]);
+          if (corner_open.words.size() > 0 && track_edge) cover_edge_word <= 1'b1;
           corner_open.words.push_back(trk_tdata);
           if (corner_open.words.size() == 1) begin
             header_word_t header;
             longint unsigned delay;
+            bit single;
             header = trk_tdata;
             delay = corner_starts.size() > 0 ? corner_open.first_cycle - corner_starts[0] -
                 SlotCycles * header.number : 0;
@@ -118,8 +120,8 @@
               cover_empty_between <= 1'b1;
 
             // one failed link whose bad crc sat in its last word, then a clean event
-            if ($onehot(corner_prev_header[1].link_err) && header.link_err == '0 &&
-                corner_starts.size() > 0) begin
+            single = $onehot(corner_prev_header[1].link_err);
+            if (single && header.link_err == '0 && corner_starts.size() > 0) begin
               longint unsigned from;
               from = corner_starts[0] + SlotCycles * corner_prev_header[1].number;
               foreach (corner_crc_cycles[index]) begin
@@ -163,11 +165,11 @@
     end
   end
 
-  cover_boundary_guest_once: cover property (@(posedge clk_i) cover_guest_once);
-  cover_parameter_at_range_edge: cover property (@(posedge clk_i) cover_edge_word);
-  cover_empty_between_saturated: cover property (@(posedge clk_i) cover_empty_between);
-  cover_crc_last_word_recovered: cover property (@(posedge clk_i) cover_crc_recovered);
-  cover_swap_in_last_cycle: cover property (@(posedge clk_i) cover_swap_last);
+  `GCT_COVER(cover_boundary_guest_once, cover_guest_once)
+  `GCT_COVER(cover_parameter_at_range_edge, cover_edge_word)
+  `GCT_COVER(cover_empty_between_saturated, cover_empty_between)
+  `GCT_COVER(cover_crc_last_word_recovered, cover_crc_recovered)
+  `GCT_COVER(cover_swap_in_last_cycle, cover_swap_last)
 
   // helpers
 
@@ -175,7 +177,7 @@
     apply_reset();
     corner_bank[0] = DefaultConsts;
     corner_bank[1] = DefaultConsts;
-    corner_active = 1'b0;
+    corner_active  = 1'b0;
   endtask
 
   // writes every entry of a bank that differs from what it holds
@@ -206,21 +208,26 @@
   task automatic corner_wait_outputs(int unsigned events);
     longint unsigned limit;
     limit = cycle + LatencyCycles + SlotCycles * events + CornerWait;
-    do @(posedge clk_i);
+    do
+      @(posedge clk_i);
     while ((corner_tracks.size() < events || corner_records.size() < events) && cycle < limit);
     if (corner_tracks.size() < events || corner_records.size() < events)
-      fail($sformatf("%0d of %0d events and %0d records out by cycle %0d", corner_tracks.size(),
-                     events, corner_records.size(), cycle));
+      fail($sformatf(
+           "%0d of %0d events and %0d records out by cycle %0d",
+           corner_tracks.size(),
+           events,
+           corner_records.size(),
+           cycle
+           ));
   endtask
 
-  function automatic stub_word_t corner_stub(int unsigned layer, int unsigned region, longint local_phi,
-                                             longint r, longint z);
+  function automatic stub_word_t corner_stub(int unsigned layer, int unsigned region,
+                                             longint local_phi, longint r, longint z);
     return gen.stub_word(layer, int'(r), longint'(region) * RegionSpan + local_phi, int'(z));
   endfunction
 
   function automatic void corner_compare(string what, logic [63:0] seen, logic [63:0] expected);
-    if (seen !== expected)
-      fail($sformatf("%s: seen %016h, expected %016h", what, seen, expected));
+    if (seen !== expected) fail($sformatf("%s: seen %016h, expected %016h", what, seen, expected));
   endfunction
 
   // header, track words and readout record of one event against the rules
@@ -230,15 +237,33 @@
     logic [ReadoutW-1:0] record[ReadoutRecordWords];
     seen = corner_tracks[index];
     if (seen.words[0] !== rules.header_word())
-      fail($sformatf("%s event %0d header: seen %032h, expected %032h", name, index, seen.words[0],
-                     rules.header_word()));
+      fail($sformatf(
+           "%s event %0d header: seen %032h, expected %032h",
+           name,
+           index,
+           seen.words[0],
+           rules.header_word()
+           ));
     if (seen.words.size() != rules.sent.size() + 1)
-      fail($sformatf("%s event %0d: %0d tracks, expected %0d", name, index, seen.words.size() - 1,
-                     rules.sent.size()));
+      fail($sformatf(
+           "%s event %0d: %0d tracks, expected %0d",
+           name,
+           index,
+           seen.words.size() - 1,
+           rules.sent.size()
+           ));
     foreach (rules.sent[track]) begin
       if (seen.words[track+1] !== rules.track_word(track))
-        fail($sformatf("%s event %0d track %0d: seen %032h, expected %032h", name, index, track,
-                       seen.words[track+1], rules.track_word(track)));
+        fail($sformatf(
+             "%s event %0d track %0d: seen %032h, expected %032h",
+             name,
+             index,
+             track,
+             seen.words[track+1],
+             rules.track_word(
+                 track
+             )
+             ));
     end
     rules.record(record);
     foreach (record[word]) begin
@@ -251,8 +276,8 @@
                                       string what);
     logic [ApbDataW-1:0] value;
     reg_read(address, value);
-    if (value != expected) fail($sformatf("%s counter %04h reads %0d, expected %0d", what, address,
-                                          value, expected));
+    if (value != expected)
+      fail($sformatf("%s counter %04h reads %0d, expected %0d", what, address, value, expected));
   endtask
 
   // edge band chains, sent by the home region and dropped as guests by the other
@@ -276,8 +301,9 @@
         bit central;
         central = stype == NumSeedTypes;
         event_item = new(random_tag());
-        if (!gen.add_track(event_item, central ? 0 : stype, regions[index], sides[index], 0.4, 1'b0,
-                           central))
+        if (!gen.add_track(
+                event_item, central ? 0 : stype, regions[index], sides[index], 0.4, 1'b0, central
+            ))
           fail("no boundary chain could be placed");
         events.push_back(event_item);
         homes.push_back(regions[index]);
@@ -324,23 +350,44 @@
       guests[others[index]] += guest_count;
       merges[homes[index]] += merge_count;
 
-      seen = corner_tracks[index];
+      seen   = corner_tracks[index];
       header = seen.words[0];
       if (seen.words.size() != 2 || header.count != 1)
-        fail($sformatf("boundary event %0d (region %0d side %0d type %0d): %0d tracks, expected 1",
-                       index, homes[index], others[index], types[index], seen.words.size() - 1));
+        fail($sformatf(
+             "boundary event %0d (region %0d side %0d type %0d): %0d tracks, expected 1",
+             index,
+             homes[index],
+             others[index],
+             types[index],
+             seen.words.size() - 1
+             ));
       track = seen.words[1];
       if (track.cid.region != homes[index] || track.cid.stype != types[index])
-        fail($sformatf("boundary event %0d: track of region %0d type %0d, expected region %0d type %0d",
-                       index, track.cid.region, track.cid.stype, homes[index], types[index]));
+        fail($sformatf(
+             "boundary event %0d: track of region %0d type %0d, expected region %0d type %0d",
+             index,
+             track.cid.region,
+             track.cid.stype,
+             homes[index],
+             types[index]
+             ));
       if (real'(track.phi0) - phi0 > 256.0 || phi0 - real'(track.phi0) > 256.0)
-        fail($sformatf("boundary event %0d: phi0 %0d, expected the home copy near %0.1f", index,
-                       int'(track.phi0), phi0));
+        fail($sformatf(
+             "boundary event %0d: phi0 %0d, expected the home copy near %0.1f",
+             index,
+             int'(track.phi0),
+             phi0
+             ));
       if (corner_records[index].words[2][47:32] != guest_count ||
           corner_records[index].words[2][31:16] != merge_count)
-        fail($sformatf("boundary event %0d: record counts %0d guests and %0d merges, expected %0d and %0d",
-                       index, corner_records[index].words[2][47:32],
-                       corner_records[index].words[2][31:16], guest_count, merge_count));
+        fail($sformatf(
+             "boundary event %0d: record counts %0d guests and %0d merges, expected %0d and %0d",
+             index,
+             corner_records[index].words[2][47:32],
+             corner_records[index].words[2][31:16],
+             guest_count,
+             merge_count
+             ));
     end
 
     for (int unsigned region = 0; region < NumRegions; region++) begin
@@ -373,9 +420,9 @@
   localparam int unsigned RecipUnit = 1;
 
   function automatic corner_pair_t corner_pair(string name, int unsigned region, int unsigned stype,
-                                              longint inner_phi, longint inner_r, longint inner_z,
-                                              longint outer_phi, longint outer_r, longint outer_z,
-                                              int unsigned field, int unsigned limit);
+                                               longint inner_phi, longint inner_r, longint inner_z,
+                                               longint outer_phi, longint outer_r, longint outer_z,
+                                               int unsigned field, int unsigned limit);
     corner_pair_t pair;
     pair.name = name;
     pair.region = region;
@@ -393,10 +440,10 @@
 
   function automatic bit corner_edge_reached(longint raw, int unsigned limit);
     case (limit)
-      EdgeMax: return raw == ParMax;
+      EdgeMax:   return raw == ParMax;
       EdgeAbove: return raw > ParMax;
-      EdgeMin: return raw == ParMin;
-      default: return raw < ParMin;
+      EdgeMin:   return raw == ParMin;
+      default:   return raw < ParMin;
     endcase
   endfunction
 
@@ -460,41 +507,56 @@
       if (stype == 0) bank.cov_init[stype][1] = CovW'(1 << 22);
       for (int unsigned layer = 2; layer < NumLayers; layer++) begin
         bank.win_phi[stype][layer] = WindowW'(64);
-        bank.win_z[stype][layer] = WindowW'(64);
+        bank.win_z[stype][layer]   = WindowW'(64);
       end
     end
     bank.win_phi[1][NumLayers-1] = '1;
     for (int unsigned layer = 0; layer < NumLayers; layer++) begin
       bank.var_phi[layer] = layer < 2 ? CovW'(1 << 20) : CovW'(1);
-      bank.var_z[layer] = layer < 2 ? CovW'(1 << 20) : CovW'(1);
+      bank.var_z[layer]   = layer < 2 ? CovW'(1 << 20) : CovW'(1);
     end
     corner_phi0_max(bank, phi0_inner, phi0_outer);
 
     // inner and outer stub as {local phi, r, z}, the r difference selects the reciprocal
     pairs.push_back(corner_pair("rinv at max", 0, 0, 8000, 0, -100, 7488, 0, -100, 0, EdgeMax));
-    pairs.push_back(corner_pair("rinv above max", 1, 0, 8000, 0, -100, 7487, 0, -100, 0, EdgeAbove));
+    pairs.push_back(corner_pair("rinv above max", 1, 0, 8000, 0, -100, 7487, 0, -100, 0, EdgeAbove
+                    ));
     pairs.push_back(corner_pair("rinv at min", 2, 0, 8000, 0, -100, 8512, 0, -100, 0, EdgeMin));
-    pairs.push_back(corner_pair("rinv below min", 3, 0, 8000, 0, -100, 8513, 0, -100, 0, EdgeBelow));
+    pairs.push_back(corner_pair("rinv below min", 3, 0, 8000, 0, -100, 8513, 0, -100, 0, EdgeBelow
+                    ));
     pairs.push_back(corner_pair("tanl at min", 4, 0, 3000, 0, -1, 3000, 0, -2049, 2, EdgeMin));
-    pairs.push_back(corner_pair("tanl below min", 5, 0, 3000, 0, -10, 3000, 0, -2059, 2, EdgeBelow));
-    pairs.push_back(corner_pair("z0 at min", 6, 0, 4000, 512, -16384, 4000, 513, -16384, 3, EdgeMin));
-    pairs.push_back(corner_pair("z0 below min", 7, 0, 4000, 512, -16384, 4000, 513, -16376, 3,
-                                EdgeBelow));
+    pairs.push_back(corner_pair("tanl below min", 5, 0, 3000, 0, -10, 3000, 0, -2059, 2, EdgeBelow
+                    ));
+    pairs.push_back(corner_pair("z0 at min", 6, 0, 4000, 512, -16384, 4000, 513, -16384, 3, EdgeMin
+                    ));
+    pairs.push_back(corner_pair(
+                    "z0 below min", 7, 0, 4000, 512, -16384, 4000, 513, -16376, 3, EdgeBelow));
     pairs.push_back(corner_pair("tanl at max", 0, 1, 3000, 0, 0, 3000, 0, 2048, 2, EdgeMax));
     pairs.push_back(corner_pair("tanl above max", 1, 1, 3000, 0, 100, 3000, 0, 2149, 2, EdgeAbove));
-    pairs.push_back(corner_pair("phi0 at max", 2, 1, phi0_inner[0], phi0_inner[1], phi0_inner[2],
-                                phi0_outer[0], phi0_outer[1], phi0_outer[2], 1, EdgeMax));
-    pairs.push_back(corner_pair("phi0 above max", 3, 1, 15359, 4094, 0, 14859, 4094, 0, 1,
-                                EdgeAbove));
+    pairs.push_back(corner_pair(
+                    "phi0 at max",
+                    2,
+                    1,
+                    phi0_inner[0],
+                    phi0_inner[1],
+                    phi0_inner[2],
+                    phi0_outer[0],
+                    phi0_outer[1],
+                    phi0_outer[2],
+                    1,
+                    EdgeMax
+                    ));
+    pairs.push_back(corner_pair("phi0 above max", 3, 1, 15359, 4094, 0, 14859, 4094, 0, 1, EdgeAbove
+                    ));
     pairs.push_back(corner_pair("z0 at max", 4, 1, 4000, 512, 16383, 4000, 513, 16376, 3, EdgeMax));
-    pairs.push_back(corner_pair("z0 above max", 5, 1, 4000, 512, 16383, 4000, 513, 16375, 3,
-                                EdgeAbove));
+    pairs.push_back(corner_pair(
+                    "z0 above max", 5, 1, 4000, 512, 16383, 4000, 513, 16375, 3, EdgeAbove));
 
     // z projections past both ends, each L3 to L6 stub only in the window of the saturated value
-    projections.push_back(corner_pair("z projection above max", 2, 1, 5000, 0, 0, 5000, 0, 2048, 2,
-                                      EdgeMax));
-    projections.push_back(corner_pair("z projection below min", 5, 0, 6000, 0, -1, 6000, 0, -2049, 2,
-                                      EdgeMin));
+    projections.push_back(corner_pair(
+                          "z projection above max", 2, 1, 5000, 0, 0, 5000, 0, 2048, 2, EdgeMax));
+    projections.push_back(corner_pair(
+                          "z projection below min", 5, 0, 6000, 0, -1, 6000, 0, -2049, 2, EdgeMin));
 
     // phi0 saturated in the seed and driven past its maximum again by the update
     fitted = corner_pair("phi0 above max in the fit", 0, 0, 15359, 4094, -100, 14859, 4094, -100, 1,
@@ -502,7 +564,8 @@
 
     // L6 phi projection past its maximum, where only the wrapped value would reach a stub of the
     // region below, whose copy is stored at -1000
-    wide = corner_pair("phi projection above max", 6, 1, 15872, 0, 500, 16383, 0, 500, 1, EdgeAbove);
+    wide =
+        corner_pair("phi projection above max", 6, 1, 15872, 0, 500, 16383, 0, 500, 1, EdgeAbove);
 
     corner_setup();
     corner_load_bank(1'b1, bank);
@@ -511,8 +574,8 @@
 
     // stimulus is void unless each pair reaches its edge
     foreach (pairs[index]) begin
-      tb_rules_pkg::rule_stub_t a;
-      tb_rules_pkg::rule_stub_t b;
+      tb_rules_pkg::rule_stub_t  a;
+      tb_rules_pkg::rule_stub_t  b;
       tb_rules_pkg::rule_helix_t helix;
       a = '{default: 0};
       b = '{default: 0};
@@ -524,8 +587,9 @@
       b.z = pairs[index].outer[2];
       helix = tb_rules_pkg::tracklet(bank, pairs[index].stype, a, b);
       if (!corner_edge_reached(helix.raw[pairs[index].field], pairs[index].limit))
-        fail($sformatf("%s: raw value %0d misses its edge", pairs[index].name,
-                       helix.raw[pairs[index].field]));
+        fail($sformatf(
+             "%s: raw value %0d misses its edge", pairs[index].name, helix.raw[pairs[index].field]
+             ));
     end
 
     begin
@@ -542,42 +606,81 @@
       helix = tb_rules_pkg::tracklet(bank, wide.stype, a, b);
       raw = helix.par[1] - ((helix.par[0] * longint'(bank.radius[NumLayers-1])) >>> 12);
       wide_phi = WideStub - RegionSpan;
-      if (raw <= ParMax || tb_rules_pkg::magnitude(wide_phi * 4 - (raw - 2 * (ParMax + 1))) >
-                               longint'(bank.win_phi[1][NumLayers-1]))
+      if (raw <= ParMax || tb_rules_pkg::magnitude(
+              wide_phi * 4 - (raw - 2 * (ParMax + 1))
+          ) > longint'(bank.win_phi[1][NumLayers-1]))
         fail($sformatf("%s: raw value %0d does not tell saturation from wrapping", wide.name, raw));
     end
 
     events[0] = new(random_tag());
     foreach (pairs[index]) begin
-      void'(events[0].place(corner_stub(0, pairs[index].region, pairs[index].inner[0],
-                                        pairs[index].inner[1], pairs[index].inner[2])));
-      void'(events[0].place(corner_stub(1, pairs[index].region, pairs[index].outer[0],
-                                        pairs[index].outer[1], pairs[index].outer[2])));
+      void'(events[0].place(
+          corner_stub(
+              0,
+              pairs[index].region,
+              pairs[index].inner[0],
+              pairs[index].inner[1],
+              pairs[index].inner[2])
+      ));
+      void'(events[0].place(
+          corner_stub(
+              1,
+              pairs[index].region,
+              pairs[index].outer[0],
+              pairs[index].outer[1],
+              pairs[index].outer[2])
+      ));
     end
     events[1] = new(random_tag());
     foreach (projections[index]) begin
       longint z;
-      void'(events[1].place(corner_stub(0, projections[index].region, projections[index].inner[0],
-                                        projections[index].inner[1], projections[index].inner[2])));
-      void'(events[1].place(corner_stub(1, projections[index].region, projections[index].outer[0],
-                                        projections[index].outer[1], projections[index].outer[2])));
+      void'(events[1].place(
+          corner_stub(
+              0,
+              projections[index].region,
+              projections[index].inner[0],
+              projections[index].inner[1],
+              projections[index].inner[2])
+      ));
+      void'(events[1].place(
+          corner_stub(
+              1,
+              projections[index].region,
+              projections[index].outer[0],
+              projections[index].outer[1],
+              projections[index].outer[2])
+      ));
       z = projections[index].limit == EdgeMax ? (1 << (ZW - 1)) - 4 : -(1 << (ZW - 1)) + 4;
       for (int unsigned layer = 2; layer < NumLayers; layer++) begin
-        void'(events[1].place(corner_stub(layer, projections[index].region,
-                                          projections[index].inner[0], bank.radius[layer], z)));
+        void'(events[1].place(
+            corner_stub(
+                layer,
+                projections[index].region,
+                projections[index].inner[0],
+                bank.radius[layer],
+                z)
+        ));
       end
     end
-    void'(events[1].place(corner_stub(0, fitted.region, fitted.inner[0], fitted.inner[1],
-                                      fitted.inner[2])));
-    void'(events[1].place(corner_stub(1, fitted.region, fitted.outer[0], fitted.outer[1],
-                                      fitted.outer[2])));
-    void'(events[1].place(corner_stub(0, wide.region, wide.inner[0], wide.inner[1], wide.inner[2])));
-    void'(events[1].place(corner_stub(1, wide.region, wide.outer[0], wide.outer[1], wide.outer[2])));
-    void'(events[1].place(corner_stub(NumLayers - 1, wide.region - 1, WideStub,
-                                      bank.radius[NumLayers-1], wide.inner[2])));
+    void'(events[1].place(
+        corner_stub(0, fitted.region, fitted.inner[0], fitted.inner[1], fitted.inner[2])
+    ));
+    void'(events[1].place(
+        corner_stub(1, fitted.region, fitted.outer[0], fitted.outer[1], fitted.outer[2])
+    ));
+    void'(events[1].place(
+        corner_stub(0, wide.region, wide.inner[0], wide.inner[1], wide.inner[2])
+    ));
+    void'(events[1].place(
+        corner_stub(1, wide.region, wide.outer[0], wide.outer[1], wide.outer[2])
+    ));
+    void'(events[1].place(
+        corner_stub(
+            NumLayers - 1, wide.region - 1, WideStub, bank.radius[NumLayers-1], wide.inner[2])
+    ));
     send_all('{events[0], events[1]});
 
-    clamped = 0;
+    clamped   = 0;
     saturated = 0;
     foreach (rules[index]) begin
       rules[index] = new(bank, events[index].tag, index);
@@ -604,8 +707,9 @@
                  rules[index].track_word(track));
       end
     end
-    $display("corner range edges: %0d and %0d tracks, %0d layer chi-squares clamped, %0d updates saturated",
-             rules[0].sent.size(), rules[1].sent.size(), clamped, saturated);
+    $display(
+        "corner range edges: %0d and %0d tracks, %0d layer chi-squares clamped, %0d updates saturated",
+        rules[0].sent.size(), rules[1].sent.size(), clamped, saturated);
   endtask
 
   // empty event between saturated ones
@@ -670,9 +774,13 @@
     corner_wait_outputs(3);
     foreach (events[index]) begin
       if (corner_tracks[index].first_cycle != corner_starts[index] + LatencyCycles)
-        fail($sformatf("event %0d header at cycle %0d, %0d cycles after its cycle 0, expected %0d",
-                       index, corner_tracks[index].first_cycle,
-                       corner_tracks[index].first_cycle - corner_starts[index], LatencyCycles));
+        fail($sformatf(
+             "event %0d header at cycle %0d, %0d cycles after its cycle 0, expected %0d",
+             index,
+             corner_tracks[index].first_cycle,
+             corner_tracks[index].first_cycle - corner_starts[index],
+             LatencyCycles
+             ));
       corner_check_event("saturated and empty", index, rules[index]);
     end
 
@@ -682,12 +790,14 @@
     end
     for (int unsigned region = 0; region < NumRegions; region++) begin
       for (int unsigned stype = 0; stype < NumSeedTypes; stype++) begin
-        corner_check_counter(CntPairBase + RegionCounterStride * region + 4 * stype,
-                             rules[0].pair_trunc[region][stype] + rules[2].pair_trunc[region][stype],
-                             "pair truncation");
-        corner_check_counter(CntSeedBufBase + RegionCounterStride * region + 4 * stype,
-                             rules[0].sbuf_trunc[region][stype] + rules[2].sbuf_trunc[region][stype],
-                             "seed-buffer truncation");
+        corner_check_counter(
+            CntPairBase + RegionCounterStride * region + 4 * stype,
+            rules[0].pair_trunc[region][stype] + rules[2].pair_trunc[region][stype],
+            "pair truncation");
+        corner_check_counter(
+            CntSeedBufBase + RegionCounterStride * region + 4 * stype,
+            rules[0].sbuf_trunc[region][stype] + rules[2].sbuf_trunc[region][stype],
+            "seed-buffer truncation");
       end
     end
     corner_check_counter(CntUnrouted, unrouted, "unrouted");
@@ -708,7 +818,8 @@
     end
     others.push_back(failed);
     foreach (others[index]) begin
-      void'(event_item.add_stub(others[index], 10, corner_stub(2, 2, 3000 + 40 * index, 1000, 200)));
+      void'(
+          event_item.add_stub(others[index], 10, corner_stub(2, 2, 3000 + 40 * index, 1000, 200)));
     end
 
     // 33 copies for the L4 memory of region 3, two from the failing link
@@ -727,8 +838,21 @@
 
     // L3 to L6 noise, which seeds nothing
     repeat (150) begin
-      void'(event_item.place(corner_stub(urange(2, NumLayers - 1), urange(0, NumRegions - 1),
-                                         urange(0, RegionSpan - 1), 1000, srange(-6000, 6000))));
+      void'(event_item.place(
+          corner_stub(
+              urange(
+                  2, NumLayers - 1
+              ),
+              urange(
+                  0, NumRegions - 1
+              ),
+              urange(
+                  0, RegionSpan - 1
+              ),
+              1000,
+              srange(
+                  -6000, 6000))
+      ));
     end
     return event_item;
   endfunction
@@ -769,19 +893,26 @@
     // the stimulus is void if the failing link's stubs would not change the router counts
     whole = new(DefaultConsts, events[1].tag, 1);
     whole.run(events[1]);
-    if (whole.sum_mems(whole.port_trunc) == rules[1].sum_mems(rules[1].port_trunc) ||
-        whole.sum_mems(whole.budget_trunc) == rules[1].sum_mems(rules[1].budget_trunc) ||
-        whole.unrouted == rules[1].unrouted)
+    if (whole.sum_mems(
+            whole.port_trunc
+        ) == rules[1].sum_mems(
+            rules[1].port_trunc
+        ) || whole.sum_mems(
+            whole.budget_trunc
+        ) == rules[1].sum_mems(
+            rules[1].budget_trunc
+        ) || whole.unrouted == rules[1].unrouted)
       fail("the failing link does not change the router counts");
 
     corner_wait_outputs(3);
-    foreach (events[index]) corner_check_event($sformatf("link %0d crc", failed), index, rules[index]);
+    foreach (events[index])
+      corner_check_event($sformatf("link %0d crc", failed), index, rules[index]);
 
     for (int unsigned link = 0; link < NumLinks; link++) begin
       for (int unsigned cause = 0; cause < LinkCauses; cause++) begin
         corner_check_counter(CntLinkBase + 16 * link + 4 * cause,
-                             link == failed && cause == 1 ? 1 : 0,
-                             $sformatf("link %0d cause %0d", link, cause));
+                             link == failed && cause == 1 ? 1 : 0, $sformatf(
+                             "link %0d cause %0d", link, cause));
       end
     end
     for (int unsigned mem = 0; mem < NumMems; mem++) begin
@@ -791,8 +922,8 @@
     corner_check_counter(CntUnrouted, unrouted, "unrouted");
     corner_crc_watch = 1'b0;
     $display("corner crc last word: link %0d, record words 1 and 3 %016h %016h, whole %0d %0d %0d",
-             failed, corner_records[1].words[1], corner_records[1].words[3],
-             whole.sum_mems(whole.port_trunc), whole.sum_mems(whole.budget_trunc), whole.unrouted);
+             failed, corner_records[1].words[1], corner_records[1].words[3], whole.sum_mems(
+             whole.port_trunc), whole.sum_mems(whole.budget_trunc), whole.unrouted);
   endtask
 
   // swap request in cycle 71
@@ -859,16 +990,16 @@
 
     // request completes in cycle 71 of the slot of event 2
     do @(posedge clk_i); while (corner_starts.size() <= SwapEvent);
-    do
-      @(posedge clk_i);
-    while (cycle + 1 != corner_starts[SwapEvent] + SlotCycles - 2);
+    do @(posedge clk_i); while (cycle + 1 != corner_starts[SwapEvent] + SlotCycles - 2);
     reg_write(RegSwap, 32'h1);
     wait_cycles(1);
     done = corner_swap_done;
     if (done != apb.last_done) fail("swap request seen at another cycle by the bench");
     if (done != corner_starts[SwapEvent] + LastCycle)
-      fail($sformatf("swap request completes in cycle %0d of its slot, not 71",
-                     done - corner_starts[SwapEvent]));
+      fail(
+          $sformatf(
+          "swap request completes in cycle %0d of its slot, not 71", done - corner_starts[SwapEvent]
+          ));
 
     // the first slot start at least 3 cycles on, which is the one after the next
     corner_wait_outputs(Events);
@@ -879,17 +1010,28 @@
       track_word_t expected;
       use_new = corner_starts[index] >= done + SwapDelay;
       if (corner_tracks[index].words.size() != 2)
-        fail($sformatf("swap event %0d: %0d tracks, expected 1", index,
-                       corner_tracks[index].words.size() - 1));
+        fail($sformatf(
+             "swap event %0d: %0d tracks, expected 1", index, corner_tracks[index].words.size() - 1
+             ));
       track = corner_tracks[index].words[1];
       expected = rules[use_new][index].track_word(0);
       if ({track.rinv, track.phi0, track.tanl, track.z0} !==
           {expected.rinv, expected.phi0, expected.tanl, expected.z0})
         fail($sformatf(
              "swap event %0d from cycle %0d (request done at %0d): helix %0d %0d %0d %0d, expected %0d %0d %0d %0d of the %s bank",
-             index, corner_starts[index], done, int'(track.rinv), int'(track.phi0), int'(track.tanl),
-             int'(track.z0), int'(expected.rinv), int'(expected.phi0), int'(expected.tanl),
-             int'(expected.z0), use_new ? "new" : "old"));
+             index,
+             corner_starts[index],
+             done,
+             int'(track.rinv),
+             int'(track.phi0),
+             int'(track.tanl),
+             int'(track.z0),
+             int'(expected.rinv),
+             int'(expected.phi0),
+             int'(expected.tanl),
+             int'(expected.z0),
+             use_new ? "new" : "old"
+             ));
       if (use_new && switched == Events) switched = index;
     end
     if (switched != SwapEvent + 2) fail($sformatf("bank changes at event %0d", switched));

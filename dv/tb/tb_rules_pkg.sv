@@ -148,11 +148,11 @@ package tb_rules_pkg;
       return Chi2LayerMax;
     end
 
-    n = bitlen(det);
-    d = shl(det, 18 - n);
-    y0 = longint'(bank.fit_recip[(d >>> 9) & 255]);
-    t = (d * y0) >>> 17;
-    u = clamp(RecipOne - t, 0, RecipOne - 1);
+    n  = bitlen(det);
+    d  = shl(det, 18 - n);
+    y0 = longint'(bank.fit_recip[(d>>>9)&255]);
+    t  = (d * y0) >>> 17;
+    u  = clamp(RecipOne - t, 0, RecipOne - 1);
     y1 = (y0 * u + (1 << 16)) >>> 17;
     if (y1 > RecipOne - 1) y1 = RecipOne - 1;
 
@@ -172,9 +172,9 @@ package tb_rules_pkg;
       k1[j] = comb(c1[j], c2[j], g[0], g[1], f[0], f[1], n, 14, 20, ParW);
       k2[j] = comb(c1[j], c2[j], g[1], g[2], f[1], f[2], n, 14, 20, ParW);
     end
-    w1 = comb(e1, e2, g[0], g[1], f[0], f[1], n, 21, 26, 24);
-    w2 = comb(e1, e2, g[1], g[2], f[1], f[2], n, 21, 26, 24);
-    raw = (e1 * w1 + e2 * w2) >>> 14;
+    w1   = comb(e1, e2, g[0], g[1], f[0], f[1], n, 21, 26, 24);
+    w2   = comb(e1, e2, g[1], g[2], f[1], f[2], n, 21, 26, 24);
+    raw  = (e1 * w1 + e2 * w2) >>> 14;
     chi2 = int'(clamp(raw, 0, Chi2LayerMax));
 
     for (int unsigned j = 0; j < 4; j++) begin
@@ -295,7 +295,7 @@ package tb_rules_pkg;
           foreach (regions[copy]) begin
             foreach (indices[half]) begin
               int unsigned mem;
-              rule_stub_t item;
+              rule_stub_t  item;
               mem = MemsPerRegion * regions[copy] + indices[half];
               item.phi = phis[copy];
               item.z = longint'($signed(word.z));
@@ -335,8 +335,11 @@ package tb_rules_pkg;
               rule_helix_t helix;
               a = stored[inner_mem][inner];
               b = stored[outer_mem][outer];
-              if (magnitude(b.phi - a.phi) > longint'(bank.pair_dphi[stype]) ||
-                  magnitude(b.z - a.z) > longint'(bank.pair_dz[stype]))
+              if (magnitude(
+                      b.phi - a.phi
+                  ) > longint'(bank.pair_dphi[stype]) || magnitude(
+                      b.z - a.z
+                  ) > longint'(bank.pair_dz[stype]))
                 continue;
               issue = any && last_issue + 1 > inner + 1 ? last_issue + 1 : inner + 1;
               any = 1'b1;
@@ -367,7 +370,8 @@ package tb_rules_pkg;
         for (int unsigned stype = 0; stype < NumSeedTypes; stype++) begin
           int unsigned eligible;
           eligible = seed_helix[region][stype].size();
-          if (eligible > bank.match_quota[region][stype]) eligible = bank.match_quota[region][stype];
+          if (eligible > bank.match_quota[region][stype])
+            eligible = bank.match_quota[region][stype];
           match_trunc[region][stype] = seed_helix[region][stype].size() - eligible;
           passes += (eligible + SeedsPerPass - 1) / SeedsPerPass;
           for (int unsigned index = 0; index < eligible; index++) begin
@@ -383,10 +387,12 @@ package tb_rules_pkg;
             foreach (cand.stub[layer]) cand.stub[layer] = '{default: 0};
             cand.hit[SeedLayers[stype].inner] = 1'b1;
             cand.hit[SeedLayers[stype].outer] = 1'b1;
-            cand.stub[SeedLayers[stype].inner] = stored[MemsPerRegion * region +
-                memory_index(SeedLayers[stype].inner, plus)][seed_inner[region][stype][index]];
-            cand.stub[SeedLayers[stype].outer] = stored[MemsPerRegion * region +
-                memory_index(SeedLayers[stype].outer, plus)][seed_outer[region][stype][index]];
+            cand.stub[SeedLayers[stype].inner] =
+                stored[MemsPerRegion*region+memory_index(SeedLayers[stype].inner, plus)][
+                seed_inner[region][stype][index]];
+            cand.stub[SeedLayers[stype].outer] =
+                stored[MemsPerRegion*region+memory_index(SeedLayers[stype].outer, plus)][
+                seed_outer[region][stype][index]];
 
             // projections
             matched = 0;
@@ -407,8 +413,9 @@ package tb_rules_pkg;
               foreach (stored[mem][address]) begin
                 longint dphi;
                 dphi = magnitude(stored[mem][address].phi * 4 - phi_p);
-                if (dphi > longint'(bank.win_phi[stype][layer]) ||
-                    magnitude(stored[mem][address].z * 8 - z_p) > longint'(bank.win_z[stype][layer]))
+                if (dphi > longint'(bank.win_phi[stype][layer]) || magnitude(
+                        stored[mem][address].z * 8 - z_p
+                    ) > longint'(bank.win_z[stype][layer]))
                   continue;
                 if (found < 0 || dphi < best) begin
                   found = address;
@@ -417,7 +424,7 @@ package tb_rules_pkg;
               end
               if (found < 0) continue;
               matched++;
-              cand.hit[layer] = 1'b1;
+              cand.hit[layer]  = 1'b1;
               cand.stub[layer] = stored[mem][found];
             end
             if (matched >= bank.min_layers) cands.push_back(cand);
@@ -546,7 +553,11 @@ package tb_rules_pkg;
         int place;
         item  = kept[index];
         place = index;
-        while (place > 0 && rank_key(kept[place-1]) > rank_key(item)) begin
+        while (place > 0 && rank_key(
+            kept[place-1]
+        ) > rank_key(
+            item
+        )) begin
           kept[place] = kept[place-1];
           place--;
         end
@@ -642,8 +653,11 @@ package tb_rules_pkg;
       word.quality = {
         track.chi2 <= bank.q_chi2_tight, track.chi2 <= bank.q_chi2_loose, hits >= bank.q_hits
       };
-      word.cid = '{region: RegionW'(track.region), stype: TypeW'(track.stype),
-                   index: SeedIdxW'(track.index)};
+      word.cid = '{
+          region: RegionW'(track.region),
+          stype: TypeW'(track.stype),
+          index: SeedIdxW'(track.index)
+      };
       return word;
     endfunction
 
@@ -652,7 +666,7 @@ package tb_rules_pkg;
     endfunction
 
     function void record(output logic [ReadoutW-1:0] words[ReadoutRecordWords]);
-      readout_head_t head;
+      readout_head_t   head;
       readout_counts_t counts;
       head = '0;
       head.kind = ReadoutKindEvent;

@@ -1108,7 +1108,7 @@ module tb_top;
     send_all(events);
   endtask
 
-`include "tb/tb_corner.svh"
+  `include "tb/tb_corner.svh"
 
   // test selector
 
