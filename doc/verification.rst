@@ -292,10 +292,12 @@ saturated values. The report still counts no hit on the two saturation arms of
 ``sat_par`` in ``rtl/gct_match_proj.sv``, and the RTL was not examined to find out
 why.
 
-The lower limit of the seed ``phi0`` is not checked, because no track can show it.
-A seed whose inner stub is a primary copy has a stored azimuth of at least 0 and
-``|rinv|`` of at most 131071 after the cut, so its ``phi0`` is at least -131040. A
-seed below that has a secondary inner stub and is always dropped as a guest.
+Two limits are not checked, because no port can show them. A seed whose inner stub
+is a primary copy has a stored azimuth of at least 0 and ``|rinv|`` of at most
+131071 after the cut, so its ``phi0`` is at least -131040. A seed below that has a
+secondary inner stub and is always dropped as a guest. Output overflow needs more
+than 64 tracks after the region caps, and the constants check keeps the caps at 64
+in total.
 
 Running
 -------
@@ -413,7 +415,7 @@ The status gives the result on the design with seed 1, as run by ``make test``.
      - Fourteen seed pairs that put ``rinv``, ``tanl``, ``phi0`` and ``z0`` exactly at, above and below their 18-bit limits, z projections past both limits with a stub only in the window of the saturated value, an L6 phi projection past its maximum with a stub only in the window of the wrapped value, a phi0 update that saturates in the fit and layer chi-squares at their clamp. Both events are compared word for word with the rules, with constants that make the fit move only phi0 of type 0
      - Passes
    * - ``corner_empty_between``
-     - An event without stubs between two events whose L1 and L2 memories overflow, with its header of zero tracks at cycle 1024, and the port, budget, pair and seed-buffer truncation of both neighbours in records and counters
+     - An event without stubs between two saturated events, in which regions 0 to 3 overflow their L1 and L2 memories and regions 4 to 7 carry seven chains of each seed type, more than the fit quotas and region caps take. The empty event's header of zero tracks comes in cycle 1024, and both neighbours are compared word for word, 32 tracks each with the full fit, with their router, pair, seed-buffer and fit truncation and cap drops also read from the counters
      - Passes
    * - ``corner_crc_last_word``
      - A corrupted stub in cycle 71 of one link, together with its trailer, between two clean events. The router counts of that event are those of the other links alone, the link flag and its CRC counter are set, and the next event counts the link's stubs again

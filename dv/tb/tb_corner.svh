@@ -714,30 +714,45 @@
 
   // empty event between saturated ones
 
-  function automatic tb_event corner_saturated_event();
-    tb_event event_item;
-    event_item = new(random_tag());
+  // regions 0 to 3 flooded past every router and seeding limit, regions 4 to 7 carrying more
+  // chains than the fit quotas and the region caps take
+  function automatic tb_event corner_saturated_event(int unsigned number,
+                                                     output tb_rules_pkg::tb_rules_event rules);
+    for (int attempt = 0; attempt < 10; attempt++) begin
+      tb_event event_item;
+      event_item = new(random_tag());
 
-    // six L1 copies of region 0 in one cycle, two over the port limit in each half
-    for (int unsigned link = 0; link < PortLimit + 2; link++) begin
-      void'(event_item.add_stub(link, 5, corner_stub(0, 0, 8000, DefaultConsts.radius[0], 0)));
-    end
+      // six L1 copies of region 0 in one cycle, two over the port limit in each half
+      for (int unsigned link = 0; link < PortLimit + 2; link++) begin
+        void'(event_item.add_stub(link, 5, corner_stub(0, 0, 8000, DefaultConsts.radius[0], 0)));
+      end
 
-    // L1 and L2 memories of both halves past their budget, so every engine meets its pair deadline
-    for (int unsigned region = 0; region < NumRegions; region++) begin
-      for (int unsigned count = 0; count < 40; count++) begin
-        void'(event_item.place(corner_stub(0, region, 8000, DefaultConsts.radius[0], 0)));
-        void'(event_item.place(corner_stub(1, region, 8000, DefaultConsts.radius[1], 0)));
+      // L1 and L2 memories of both halves past their budget, so every engine meets its pair deadline
+      for (int unsigned region = 0; region < NumRegions / 2; region++) begin
+        for (int unsigned count = 0; count < 40; count++) begin
+          void'(event_item.place(corner_stub(0, region, 8000, DefaultConsts.radius[0], 0)));
+          void'(event_item.place(corner_stub(1, region, 8000, DefaultConsts.radius[1], 0)));
+        end
+        for (int unsigned count = 0; count < 10; count++) begin
+          void'(event_item.place(corner_stub(2, region, 2000, DefaultConsts.radius[2], 300)));
+          void'(event_item.place(corner_stub(3, region, 2000, DefaultConsts.radius[3], 300)));
+        end
       end
-      for (int unsigned count = 0; count < 10; count++) begin
-        void'(event_item.place(corner_stub(2, region, 2000, DefaultConsts.radius[2], 300)));
-        void'(event_item.place(corner_stub(3, region, 2000, DefaultConsts.radius[3], 300)));
+      for (int unsigned region = NumRegions / 2; region < NumRegions; region++) begin
+        for (int unsigned count = 0; count < 2 * (ThreadsPerLane / NumSeedTypes + 1); count++) begin
+          void'(gen.add_track(event_item, count % NumSeedTypes, region));
+        end
       end
+      for (int unsigned count = 0; count < 6; count++) begin
+        void'(event_item.place(corner_stub(NumLayers + count % 2, count, 100, 0, 0)));
+      end
+
+      rules = new(DefaultConsts, event_item.tag, number);
+      rules.run(event_item);
+      if (rules.flags() == 6'b111011) return event_item;
     end
-    for (int unsigned count = 0; count < 6; count++) begin
-      void'(event_item.place(corner_stub(NumLayers + count % 2, count, 100, 0, 0)));
-    end
-    return event_item;
+    fail("no saturated event reaches the router, seeding, fit and cap limits together");
+    return null;
   endfunction
 
   task automatic test_corner_empty_between();
@@ -749,9 +764,11 @@
 
     corner_setup();
     start_run();
-    events[0] = corner_saturated_event();
+    events[0] = corner_saturated_event(0, rules[0]);
     events[1] = new(random_tag());
-    events[2] = corner_saturated_event();
+    rules[1]  = new(DefaultConsts, events[1].tag, 1);
+    rules[1].run(events[1]);
+    events[2] = corner_saturated_event(2, rules[2]);
     send_all('{events[0], events[1], events[2]});
 
     foreach (port[mem]) begin
@@ -760,16 +777,12 @@
     end
     unrouted = 0;
     foreach (rules[index]) begin
-      rules[index] = new(DefaultConsts, events[index].tag, index);
-      rules[index].run(events[index]);
       foreach (port[mem]) begin
         port[mem] += rules[index].port_trunc[mem];
         budget[mem] += rules[index].budget_trunc[mem];
       end
       unrouted += rules[index].unrouted;
     end
-    if (rules[0].flags() != 6'b111000 || rules[2].flags() != 6'b111000)
-      fail("saturated events do not reach the router and seeding limits");
 
     corner_wait_outputs(3);
     foreach (events[index]) begin
@@ -790,19 +803,30 @@
     end
     for (int unsigned region = 0; region < NumRegions; region++) begin
       for (int unsigned stype = 0; stype < NumSeedTypes; stype++) begin
+        int unsigned engine;
+        engine = RegionCounterStride * region + 4 * stype;
         corner_check_counter(
-            CntPairBase + RegionCounterStride * region + 4 * stype,
+            CntPairBase + engine,
             rules[0].pair_trunc[region][stype] + rules[2].pair_trunc[region][stype],
             "pair truncation");
         corner_check_counter(
-            CntSeedBufBase + RegionCounterStride * region + 4 * stype,
+            CntSeedBufBase + engine,
             rules[0].sbuf_trunc[region][stype] + rules[2].sbuf_trunc[region][stype],
             "seed-buffer truncation");
+        corner_check_counter(CntFitBase + engine,
+                             rules[0].fit_trunc[region][stype] + rules[2].fit_trunc[region][stype],
+                             "fit truncation");
       end
+      corner_check_counter(CntCapBase + 4 * region,
+                           rules[0].cap_drops[region] + rules[2].cap_drops[region], "region cap");
+      corner_check_counter(CntDupBase + 4 * region,
+                           rules[0].dup_removed[region] + rules[2].dup_removed[region],
+                           "duplicate");
     end
     corner_check_counter(CntUnrouted, unrouted, "unrouted");
-    $display("corner empty between: headers at 1024, saturated records %016h %016h %016h",
-             corner_records[0].words[1], corner_records[0].words[3], corner_records[2].words[1]);
+    $display("corner empty between: headers at 1024, %0d and %0d tracks, records %016h %016h %016h",
+             rules[0].sent.size(), rules[2].sent.size(), corner_records[0].words[1],
+             corner_records[0].words[2], corner_records[0].words[3]);
   endtask
 
   // bad crc in the last word of one link
