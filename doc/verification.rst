@@ -409,7 +409,7 @@ The status gives the result on the design with seed 1, as run by ``make test``.
      - Two events of 40 chains near z = 0, five per region, where every chain is seeded in both halves and gives a track after the merge
      - Passes
    * - ``corner_boundary``
-     - Fifteen chains in the edge bands of five regions, one per event and ten of them outside the z band. Each is sent once by its home region with the home phi0, and the record and the guest and merge counters show one guest (two for a chain in the z band, which also merges once at home)
+     - Fifteen chains in the edge bands of five regions, one per event and ten of them outside the z band. Each is sent once by its home region with the home phi0, and the record and the guest and merge counters show one guest (two for a chain in the z band, which also merges once at home). Every word of each event is also compared with the rules
      - Passes
    * - ``corner_range_edges``
      - Fourteen seed pairs that put ``rinv``, ``tanl``, ``phi0`` and ``z0`` exactly at, above and below their 18-bit limits, z projections past both limits with a stub only in the window of the saturated value, an L6 phi projection past its maximum with a stub only in the window of the wrapped value, a phi0 update that saturates in the fit and layer chi-squares at their clamp. Both events are compared word for word with the rules, with constants that make the fit move only phi0 of type 0
@@ -421,7 +421,7 @@ The status gives the result on the design with seed 1, as run by ``make test``.
      - A corrupted stub in cycle 71 of one link, together with its trailer, between two clean events. The router counts of that event are those of the other links alone, the link flag and its CRC counter are set, and the next event counts the link's stubs again
      - Passes
    * - ``corner_swap_last_cycle``
-     - A swap request completing in cycle 71, between banks that differ in ``gap_recip`` and carry zero initial covariance, so each track carries its seed helix. The events up to the next slot keep the old helix, and the event of the slot start after that takes the new one
+     - A swap request completing in cycle 71, between banks that differ in ``gap_recip`` and carry zero initial covariance, so each track carries its seed helix. The events up to the next slot keep the old helix, and the event of the slot start after that takes the new one. Every word of each event is also compared with the rules of its bank
      - Passes
 
 Unit tests

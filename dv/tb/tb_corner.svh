@@ -292,6 +292,7 @@
     int unsigned merges[NumRegions];
     int regions[5] = '{0, NumRegions - 1, 3, 4, 5};
     int sides[5] = '{-1, 1, 1, -1, 1};
+    tb_rules_pkg::tb_rules_event rules;
 
     corner_setup();
     start_run();
@@ -388,6 +389,11 @@
              guest_count,
              merge_count
              ));
+
+      // then every word of the event
+      rules = new(DefaultConsts, events[index].tag, index);
+      rules.run(events[index]);
+      corner_check_event("boundary", index, rules);
     end
 
     for (int unsigned region = 0; region < NumRegions; region++) begin
@@ -1056,6 +1062,8 @@
              int'(expected.z0),
              use_new ? "new" : "old"
              ));
+      corner_check_event(use_new ? "swap, new bank" : "swap, old bank", index,
+                         rules[use_new][index]);
       if (use_new && switched == Events) switched = index;
     end
     if (switched != SwapEvent + 2) fail($sformatf("bank changes at event %0d", switched));
