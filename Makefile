@@ -75,6 +75,14 @@ test:
 coverage:
 	BUILD=$(BUILD) dv/coverage/report.sh
 
+# instrumented run of every test, then the report, which runs even when a test failed
+.PHONY: coverage-run
+coverage-run:
+	@status=0; \
+	BUILD=$(BUILD) COVERAGE=1 PARALLEL=$${PARALLEL:-2} dv/run_tests.sh || status=1; \
+	BUILD=$(BUILD) dv/coverage/report.sh || status=1; \
+	exit $$status
+
 mutants:
 	dv/mutants/run.sh
 

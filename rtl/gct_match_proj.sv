@@ -49,14 +49,18 @@ module gct_match_proj
   localparam logic signed [SumW-1:0] ParMax = SumW'(2 ** (ParW - 1) - 1);
   localparam logic signed [SumW-1:0] ParMin = -SumW'(2 ** (ParW - 1));
 
+  // one return at the end, because Verilator 5.052 loses the coverage count of an if arm
+  // that ends in a return
   function automatic logic signed [ParW-1:0] sat_par(logic signed [SumW-1:0] value);
+    logic signed [ParW-1:0] result;
     if (value > ParMax) begin
-      return ParW'(ParMax);
+      result = ParW'(ParMax);
+    end else if (value < ParMin) begin
+      result = ParW'(ParMin);
+    end else begin
+      result = ParW'(value);
     end
-    if (value < ParMin) begin
-      return ParW'(ParMin);
-    end
-    return ParW'(value);
+    return result;
   endfunction
 
   // grant fields wait for the seed read

@@ -97,12 +97,17 @@ module gct_monitor_counters
     return slot;
   endfunction
 
+  // one return at the end, because Verilator 5.052 loses the coverage count of an if arm
+  // that ends in a return
   function automatic logic [CntW-1:0] bump(input logic [CntW-1:0] value, input logic clear,
                                            input logic valid, input logic [CntW-1:0] step);
+    logic [CntW-1:0] result;
     if (clear) begin
-      return '0;
+      result = '0;
+    end else begin
+      result = valid ? sat_inc(value, step) : value;
     end
-    return valid ? sat_inc(value, step) : value;
+    return result;
   endfunction
 
   logic  [     CntW-1:0] link_q        [  NumLinks] [NumCauses];

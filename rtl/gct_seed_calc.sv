@@ -46,13 +46,18 @@ module gct_seed_calc
 
   localparam logic signed [OffsetW-1:0] LastGap = OffsetW'(GapEntries - 1);
 
+  // one return at the end, because Verilator 5.052 loses the coverage count of an if arm
+  // that ends in a return
   function automatic logic signed [ParW-1:0] sat_par(input logic signed [WideW-1:0] value);
     logic signed [WideW-1:0] upper;
+    logic signed [ ParW-1:0] result;
     upper = value >>> (ParW - 1);
     if (upper == '0 || upper == '1) begin
-      return value[ParW-1:0];
+      result = value[ParW-1:0];
+    end else begin
+      result = value[WideW-1] ? {1'b1, {(ParW - 1) {1'b0}}} : {1'b0, {(ParW - 1) {1'b1}}};
     end
-    return value[WideW-1] ? {1'b1, {(ParW - 1) {1'b0}}} : {1'b0, {(ParW - 1) {1'b1}}};
+    return result;
   endfunction
 
   function automatic logic within_cut(input logic signed [ParW-1:0] value,

@@ -59,6 +59,10 @@ if [ -f "$exclusions" ]; then
   while IFS=$'\t' read -r file lines text reason; do
     [[ $file =~ ^# ]] && continue
     [ -z "$file" ] && continue
+    if [ "$lines" = all ] && [ -n "$reason" ] && [ -f "$file" ]; then
+      printf '%s\t%s\t%s\n' "$file" 1 999999 >> "$ranges"
+      continue
+    fi
     if ! [[ $lines =~ ^([0-9]+)-([0-9]+)$ ]] || [ -z "$reason" ] || [ ! -f "$file" ]; then
       errors+=("unparsed exclusion: $file $lines")
       continue
@@ -76,13 +80,35 @@ else
   errors+=("no exclusion file $exclusions")
 fi
 
-# cover points written in the RTL
+# files turned off in the Verilator configuration, each needing a whole-file exclusion
+declare -A file_reason turned_off
+while IFS=$'\t' read -r file lines text reason; do
+  [[ $file =~ ^# ]] && continue
+  [ "$lines" = all ] && [ -n "$reason" ] && file_reason[$file]=$reason
+done < <(cat "$exclusions" 2> /dev/null)
+while read -r file; do
+  [ -f "$file" ] || errors+=("coverage.vlt turns off $file, which does not exist")
+  [ -n "${file_reason[$file]:-}" ] ||
+    errors+=("coverage.vlt turns off $file without a whole-file row in $exclusions")
+  turned_off[$file]=1
+done < <(sed -n -E 's/^[[:space:]]*coverage_off[[:space:]]+-file[[:space:]]+"(rtl\/[^"*]+)".*/\1/p' \
+  dv/coverage/coverage.vlt)
+for file in "${!file_reason[@]}"; do
+  [ -n "${turned_off[$file]:-}" ] ||
+    errors+=("$exclusions excludes all of $file, but coverage.vlt does not turn it off")
+done
+
+# cover points of the RTL and of the formal checkers bound in simulation
 declared=$data/declared_covers.txt
-grep -n -E 'GCT_COVER\(|^[[:space:]]*[A-Za-z_][A-Za-z0-9_]*[[:space:]]*:[[:space:]]*cover[[:space:]]+property' \
-  rtl/*.sv | grep -v 'define' |
-  sed -E 's/^([^:]+):([0-9]+):.*GCT_COVER\(([A-Za-z0-9_]+).*/\1\t\2\t\3/;
-          s/^([^:]+):([0-9]+):[[:space:]]*([A-Za-z0-9_]+)[[:space:]]*:[[:space:]]*cover.*/\1\t\2\t\3/' \
-    > "$declared"
+perl -0777 -ne '
+  next if $ARGV =~ /formal\.svh$/;
+  while (/(?:\bGCT_COVER|\bGCT_FORMAL_COVER)\(\s*(\w+)|(?:^|;|\n)[ \t]*(\w+)[ \t\n]*:[ \t\n]*cover[ \t\n]+property/g) {
+    my $name = defined $1 ? $1 : $2;
+    my $line = 1 + (substr($_, 0, $-[0]) =~ tr/\n//);
+    $line++ if substr($_, $-[0], 1) eq "\n";
+    print "$ARGV\t$line\t$name\n";
+  }
+' rtl/*.sv dv/formal/*.sv > "$declared"
 
 # one point a source position, hit when any instance in any test hit it
 summary=$data/summary.txt
@@ -117,8 +143,13 @@ awk -v ranges="$ranges" -v declared="$declared" '
       field[kv[1]] = kv[2]
     }
     file = field["f"]
-    if (substr(file, 1, 4) != "rtl/") next
     type = field["t"]
+    if (type == "user" && substr(file, 1, 10) == "dv/formal/") {
+      id = file SUBSEP field["o"]
+      cover_count[id] += count
+      next
+    }
+    if (substr(file, 1, 4) != "rtl/") next
     if (type == "user") {
       id = file SUBSEP field["o"]
       cover_count[id] += count
@@ -228,6 +259,10 @@ row() {
 misses=()
 row_file() {
   local file=$1 metric h p
+  if [ -n "${file_reason[$file]:-}" ]; then
+    printf '%-36s %s\n' "$file" "excluded: ${file_reason[$file]}"
+    return
+  fi
   if [ -z "${line_total[$file]:-}" ]; then
     printf '%-36s %s\n' "$file" "no points"
     return

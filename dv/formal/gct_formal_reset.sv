@@ -10,13 +10,18 @@ module gct_formal_reset (
     init_q <= 1'b0;
   end
 
+  reset_released :
+  cover property (@(posedge clk_i) !init_q && rst_ni);
+
+`ifdef FORMAL
   always_comb begin
     if (init_q) begin
       reset_first : assume (!rst_ni);
     end
   end
-
-  reset_released :
-  cover property (@(posedge clk_i) !init_q && rst_ni);
+`else
+  reset_first :
+  assume property (@(posedge clk_i) init_q |-> !rst_ni);
+`endif
 
 endmodule

@@ -17,3 +17,8 @@ bind gct_match_arb gct_match_arb_check #(
     .done_o        (done_o),
     .trunc_o       (trunc_o)
 );
+
+bind gct_match_arb gct_formal_reset u_reset_check (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni)
+);

@@ -21,3 +21,8 @@ bind gct_router gct_router_check #(
     .rpt_unrouted_o    (rpt_unrouted_o),
     .pick_i            ('0)
 );
+
+bind gct_router gct_formal_reset u_reset_check (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni)
+);
