@@ -58,6 +58,7 @@ unit-tests: $(addprefix unit-,$(UNIT_TESTS))
 ifeq ($(COVERAGE),1)
 unit-%: private RUN_FLAGS += +verilator+coverage+file+$(COV_DIR)/unit-$*.dat
 tb-%: private TB_RUN_FLAGS += +verilator+coverage+file+$(COV_DIR)/tb-$*.dat
+meas-%: private TB_RUN_FLAGS += +verilator+coverage+file+$(COV_DIR)/$@.dat
 endif
 
 # the bench is rebuilt when COVERAGE changes

@@ -585,14 +585,35 @@ against a gate with a real change in the same cone, and eqy rejected every one.
      - ``gct_dup_row`` at 96 tracks, whole module
      - k-induction
      - 55
+   * - M05
+     - ``gct_router_mem`` through ``gct_router_mem_stored``, write words
+     - abc pdr
+     - 38
 
 The times are from one run of ``make mutants`` (``dv/mutants/run.sh`` with
 ``MUTANT_UNITS`` set to the units of these rows, four rows at a time) on a shared
-eight-core machine under load, and they cover eqy only. M05 and M27 change a reset
-value that is never observed and are still listed. M05 is hidden only by the stub
-memory, which ignores write data while the enable is low, and no proof at that
-boundary exists. For M27 an eqy run with abc pdr on ``gct_dup`` gave no result
-within 15 minutes.
+eight-core machine under load, and they cover eqy only. The time of M05 is from a
+run of the router rows alone.
+
+M05 resets the pick register of ``gct_router_mem`` to ones. The first write word
+after reset then carries the stub of another link with its enable low, so the
+module outputs differ in that word, but a test would have to check write data
+that is never stored. The stub memory stores a word only while its enable is
+high, so the proof reads both sides through
+``dv/mutants/eqy/gct_router_mem_stored.sv``, a wrapper that zeroes every write
+word whose enable is low. The pick and write registers stay out of the match
+points and the enable register is amended into their partition. The proof was
+also run against a gate whose enable register resets to ones and against one that
+flips a pick bit in every cycle, and eqy rejected both.
+
+M27 sets the valid bits of ``gct_dup`` at reset. A window start clears them
+before anything reads them, so the mutant is equivalent from reset, but no proof
+of it finishes in time and it is still listed. With the stored track fields cut
+to free inputs and the window control amended, abc pdr proves the partitions of
+``keep_q`` and ``removed_count_q`` in 34 s and 7 minutes. The partition of
+``removed_q``, which holds both comparator rows, gave no result in MTIME27
+minutes, and k-induction to depth 20 passed its base case but failed its
+induction step on that partition.
 
 Formal proofs
 =============
@@ -604,8 +625,9 @@ property twice: as a clocked assertion of a single expression, which is the only
 form Yosys proves, and as its concurrent twin, which Verilator runs. The unit
 tests ``router``, ``arb``, ``arb_n2``, ``arb_sat`` and ``arb_t11`` bind the checker
 to the unit at their own sizes, so the twins run in every simulation of those
-units. The assumptions and their covers are listed in the interface
-specification, section "Formal assumptions".
+units. They bind ``gct_formal_reset`` in the same way. The assumptions and their
+covers are listed in the interface specification, section "Formal assumptions",
+and the coverage report counts the covers.
 
 Both proofs are by k-induction and hold for traces of any length. Induction needs
 the counters that outlive the pipeline tied to the checker, so each formal top
@@ -681,48 +703,113 @@ Some behaviour is outside these proofs:
 Coverage
 ========
 
-Line and branch coverage come from the builds that run the tests. With
-``COVERAGE=1`` every unit and top-level build adds ``--coverage-line
---coverage-user`` and the configuration file ``dv/coverage/coverage.vlt``, and
-each test writes its own data file to ``build/coverage``. ``make coverage`` merges
-the files with ``verilator_coverage`` and checks the files of ``rtl/`` against the
-targets. ``make ci`` builds its tests without coverage, so the figures come from
-these two commands.
+Line and branch coverage come from instrumented builds of every unit and
+top-level test. ``make coverage-run`` runs the whole test list two at a time with
+``COVERAGE=1``, so every build adds ``--coverage-line --coverage-user`` and the
+configuration file ``dv/coverage/coverage.vlt`` and every test writes its own
+data file to ``build/coverage``. It then runs the report, which merges the files
+with ``verilator_coverage`` and checks them against the targets. ``make coverage``
+runs the report alone on the data already present. ``make ci`` builds its tests
+without coverage, so the figures come from ``make coverage-run`` only.
 
 .. code-block:: text
 
-   make test COVERAGE=1
-   make coverage
+   make coverage-run
 
 The figures use the coverage points as Verilator defines them. A line point stands
 for one block of statements, and a branch point for one arm of an ``if``, of a
 ``case`` item or of a conditional operator, so line coverage counts blocks rather
-than source lines. Continuous assignments have no points, so a file that only
-instantiates and connects units has none. A point is identified by its source
-position and is hit when any instance in any test reaches it. The configuration
-file turns coverage off for everything under ``dv/``.
+than source lines. An ``if`` followed by ``else if`` gets line points for its arms
+instead of branch points. Continuous assignments have no points, so a file that
+only instantiates and connects units has none. A point is identified by its
+source position and is hit when any instance in any test reaches it. The
+configuration file turns line coverage off for everything under ``dv/``, but the
+cover points of ``dv/formal`` are still counted.
 
-The targets are 90 % of the line points and 90 % of the branch points in every file
-of ``rtl/`` and in total, and a hit on every cover point written with ``GCT_COVER``
-in the RTL. A missed target fails ``make coverage`` unless
-``dv/coverage/known_misses.txt`` lists it with its reason. A test without a data
-file, a line that cannot be parsed, a stale exclusion and a failure of
-``verilator_coverage`` also fail it. The report lists every file, every group of
-``dv/coverage/groups.txt`` and every cover point, and ends with a line
-``N passed, M failed``. It leaves the annotated sources in
-``build/coverage/annotate`` and an lcov file in ``build/coverage/merged.info``.
+Targets
+-------
+
+The targets are 90 % of the line points and 90 % of the branch points in every
+file of ``rtl/`` and in total, and a hit on every cover point. The cover points
+are those written in the RTL and those of the formal checkers and of
+``gct_formal_reset`` that the unit tests bind. A missed target fails the report
+unless ``dv/coverage/known_misses.txt`` lists it with its reason. The report also
+fails on a test without a data file, a line that cannot be parsed, a stale
+exclusion, a file turned off in ``coverage.vlt`` without a whole-file exclusion, a
+whole-file exclusion that ``coverage.vlt`` does not turn off and a failure of
+``verilator_coverage``. ``make coverage-run`` fails when the report fails or when
+a test fails in the instrumented build.
+
+The report lists every file, every group of ``dv/coverage/groups.txt`` and every
+cover point, and ends with a line ``N passed, M failed``. It leaves the annotated
+sources in ``build/coverage/annotate`` and an lcov file in
+``build/coverage/merged.info``.
+
+Assumption covers
+-----------------
+
+Every formal assumption has a cover that shows its trigger is reached (interface
+specification, section "Formal assumptions"). The same covers run in simulation
+as concurrent properties. The checkers state them with ``GCT_FORMAL_COVER``, and
+``gct_formal_reset`` is bound to ``gct_router`` and ``gct_match_arb`` beside the
+checkers. Its first-cycle reset assumption is an immediate assumption in the
+proof and a concurrent one in simulation. A cover that is not hit, or not built,
+fails the report.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover
+     - Checker
+     - Unit tests
+     - Hits
+   * - ``reset_released``
+     - ``gct_formal_reset``
+     - ``router``, ``arb``, ``arb_n2``, ``arb_sat``, ``arb_t11``
+     - 214,844
+   * - ``start_back_to_back``
+     - ``gct_router_check``
+     - ``router``
+     - 34
+   * - ``replay_last_cycle``
+     - ``gct_router_check``
+     - ``router``
+     - 17
+   * - ``start_back_to_back``
+     - ``gct_match_arb_check``
+     - ``arb``, ``arb_n2``, ``arb_sat``, ``arb_t11``
+     - 2,342
+   * - ``weight_one``
+     - ``gct_match_arb_check``
+     - ``arb``, ``arb_n2``, ``arb_sat``, ``arb_t11``
+     - 388
+
+Return counting fault
+---------------------
+
+Verilator 5.052 does not count the arm of an ``if`` that ends in a ``return``.
+Such an arm counts no hit however often it runs, while the ``else`` arm of the
+same ``if`` is counted correctly. ``dv/coverage/return_arm.sh``
+builds the smallest case (``dv/coverage/return_arm.sv``): a saturating function
+whose in-range arm returns runs that arm 4 times and counts 0, and the same
+function written with one return counts 4. For this reason the functions of
+``rtl/`` that had such an arm (``sat_par`` in ``gct_seed_calc`` and
+``gct_match_proj``, ``bump`` in ``gct_monitor_counters``) return once, at the end.
+None of these arms was unreached. Before the change ``unit-match`` ran the two
+saturation arms of ``sat_par`` 182,897 and 184,083 times and counted none. Package
+functions have no points, so the same pattern in ``gct_kf_pkg`` and ``gct_pkg``
+needs no change.
 
 Results
 -------
 
-The figures below were measured by ``make test COVERAGE=1`` and ``make coverage``,
-from the 39 unit tests and 18 of the 20 top-level tests. ``tb-empty_between_full``
-and ``tb-merges`` failed in the instrumented build and wrote no data, so
-``make coverage`` fails on their missing files. Both pass without coverage. They
-also pass when line coverage is turned off for ``gct_const_regs.sv``,
-``gct_seq.sv``, ``gct_ctrl.sv`` and the monitor files together, but not for the
-monitor files alone, so one of the first three is built differently with line
-coverage.
+The figures below were measured by ``make coverage-run`` from the 40 unit tests
+and 18 of the 20 top-level tests. ``tb-empty_between_full`` and ``tb-merges`` fail
+in the instrumented build and write no data, and ``meas-isolation`` fails there
+too, so ``make coverage-run`` fails although the report passes with five known
+misses. All three pass without coverage. ``tb-merges`` reports one merge fewer
+than the model in the readout record, ``meas-isolation`` one track fewer in its
+base run, and ``tb-empty_between_full`` a different word 19 in event 0.
 
 .. list-table::
    :header-rows: 1
@@ -741,10 +828,10 @@ coverage.
      - 100 % (16 of 16)
    * - Seeding engines
      - 100 % (75 of 75)
-     - 98.4 % (61 of 62)
+     - 100 % (62 of 62)
    * - Projection and match
-     - 93.7 % (119 of 127)
-     - 96.8 % (122 of 126)
+     - 93.8 % (122 of 130)
+     - 98.4 % (120 of 122)
    * - Admission and duplicate removal
      - 100 % (57 of 57)
      - 100 % (60 of 60)
@@ -759,15 +846,15 @@ coverage.
      - 100 % (62 of 62)
    * - Monitor and readout
      - 100 % (63 of 63)
-     - 98.4 % (61 of 62)
+     - 100 % (62 of 62)
    * - Top level and shared
      - 100 % (2 of 2)
      - 100 % (6 of 6)
    * - Total
-     - 98.8 % (711 of 720)
-     - 99.1 % (642 of 648)
+     - 98.8 % (714 of 723)
+     - 99.7 % (642 of 644)
 
-Three files miss the per-file target.
+Every file with points reaches 90 % of its line and branch points except one.
 
 .. list-table::
    :header-rows: 1
@@ -778,25 +865,14 @@ Three files miss the per-file target.
    * - ``rtl/gct_match_arb.sv``
      - Lines 87.9 % (58 of 66)
      - Arms of the quotient and remainder functions for weights below 4 and their defaults (lines 72 to 75 and 81 to 84), and the full-engine limit of the eligible count (line 151)
-   * - ``rtl/gct_match_proj.sv``
-     - Branches 80.0 % (8 of 10)
-     - Both saturation arms of ``sat_par`` (lines 54 and 57), because no projected parameter leaves its range
-   * - ``rtl/gct_seed_calc.sv``
-     - Branches 83.3 % (5 of 6)
-     - The in-range return of ``sat_par`` (line 53), although its condition is counted true 114,603 times. This looks like a counting fault of Verilator and was not examined further
 
-.. list-table:: Cover points
-   :header-rows: 1
-
-   * - Cover point
-     - File
-     - Hits
-   * - ``round_bound_reached``
-     - ``rtl/gct_match_arb.sv``
-     - 6,618
-   * - ``page_reused_during_replay``
-     - ``rtl/gct_unpack.sv``
-     - 4,810
+Of the covers of the router checker that are not assumption covers,
+``budget_refused`` is hit 5 times. ``follow_stored_last`` and ``follow_refused``
+are not hit, because the simulation follows one randomly picked link, arrival
+cycle and memory per event and no pick has yet landed on such a copy. Both are
+listed in the known misses, and the router cover proof reaches both. The RTL
+covers ``round_bound_reached`` (``gct_match_arb``) and
+``page_reused_during_replay`` (``gct_unpack``) are hit 6,618 and 4,810 times.
 
 Exclusions
 ----------
@@ -821,11 +897,18 @@ the range is updated. The cover point inside an excluded range is still reported
    * - ``rtl/gct_match_engine.sv``
      - 52 to 63
      - Constant function of a generate condition, evaluated at elaboration
+   * - ``rtl/gct_cand_buf.sv``
+     - All
+     - Turned off in ``coverage.vlt`` while its instrumented build is faulty
 
-``rtl/gct_cand_buf.sv`` is left out whole by ``coverage.vlt``. With line coverage
-on that file, the Verilator build loses candidates. ``unit-match`` then fails at
-cycle 123 (event 0, region 0, position 16) and every top-level test fails on its
-first track word, while the builds without coverage pass.
+A whole file is left out by a ``coverage_off`` line in ``coverage.vlt`` together
+with a row of ``exclusions.txt`` whose range is ``all``. The report shows such a
+file as excluded with its reason and fails when one of the two is missing.
+``rtl/gct_cand_buf.sv`` is left out this way. With line coverage on that file,
+the Verilator build loses candidates. ``unit-match`` then fails at cycle 123
+(event 0, region 0, position 16) and every top-level test fails on its first
+track word, while the builds without coverage pass. Deleting both lines brings the
+file back into the figures.
 
 The macro branch of ``gct_ram_1r1w`` needs no exclusion, because it is not
 elaborated in simulation and so has no points. ``gct_ram_1rw`` is not instantiated
