@@ -101,7 +101,6 @@ done
 # cover points of the RTL and of the formal checkers bound in simulation
 declared=$data/declared_covers.txt
 perl -0777 -ne '
-  next if $ARGV =~ /formal\.svh$/;
   while (/(?:\bGCT_COVER|\bGCT_FORMAL_COVER)\(\s*(\w+)|(?:^|;|\n)[ \t]*(\w+)[ \t\n]*:[ \t\n]*cover[ \t\n]+property/g) {
     my $name = defined $1 ? $1 : $2;
     my $line = 1 + (substr($_, 0, $-[0]) =~ tr/\n//);
