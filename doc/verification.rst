@@ -606,14 +606,23 @@ points and the enable register is amended into their partition. The proof was
 also run against a gate whose enable register resets to ones and against one that
 flips a pick bit in every cycle, and eqy rejected both.
 
-M27 sets the valid bits of ``gct_dup`` at reset. A window start clears them
-before anything reads them, so the mutant is equivalent from reset, but no proof
-of it finishes in time and it is still listed. With the stored track fields cut
-to free inputs and the window control amended, abc pdr proves the partitions of
-``keep_q`` and ``removed_count_q`` in 34 s and 7 minutes. The partition of
-``removed_q``, which holds both comparator rows, gave no result in MTIME27
-minutes, and k-induction to depth 20 passed its base case but failed its
-induction step on that partition.
+M27 sets the valid bits of ``gct_dup`` at reset. A window start clears them and
+the data phase loads them again before the comparator rows or the keep stage read
+them, so the mutant is equivalent. ``dv/mutants/eqy/M27_long.eqy`` proves it. The
+stored track fields are cut to free inputs, the valid bits and the row registers
+loaded from them stay out of the match points, and the window and row control is
+amended into their partitions. The proof passed in 1,169 s, 16 minutes of it in the
+partition of ``removed_q``, which holds both rows. That is beyond the 15-minute
+limit of ``make mutants``, so the file is not named after its row, the mutant run
+does not use it and the row is still listed. The proof is run by hand in the copy
+that ``make mutants`` leaves in ``build/mutants/M27``, and it was also run against
+a gate that inverts the loaded valid bit, which eqy rejected. K-induction to depth
+20 passed its base case but not its induction step on the ``removed_q`` partition.
+
+.. code-block:: text
+
+   cd build/mutants/M27
+   eqy -j 2 -d eqy_long -f dv/mutants/eqy/M27_long.eqy
 
 Formal proofs
 =============
