@@ -58,6 +58,7 @@ unit-tests: $(addprefix unit-,$(UNIT_TESTS))
 ifeq ($(COVERAGE),1)
 unit-%: private RUN_FLAGS += +verilator+coverage+file+$(COV_DIR)/unit-$*.dat
 tb-%: private TB_RUN_FLAGS += +verilator+coverage+file+$(COV_DIR)/tb-$*.dat
+meas-%: private TB_RUN_FLAGS += +verilator+coverage+file+$(COV_DIR)/$@.dat
 endif
 
 # the bench is rebuilt when COVERAGE changes
@@ -74,6 +75,14 @@ test:
 
 coverage:
 	BUILD=$(BUILD) dv/coverage/report.sh
+
+# instrumented run of every test, then the report, which runs even when a test failed
+.PHONY: coverage-run
+coverage-run:
+	@status=0; \
+	BUILD=$(BUILD) COVERAGE=1 PARALLEL=$${PARALLEL:-2} dv/run_tests.sh || status=1; \
+	BUILD=$(BUILD) dv/coverage/report.sh || status=1; \
+	exit $$status
 
 mutants:
 	dv/mutants/run.sh
