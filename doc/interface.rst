@@ -374,13 +374,15 @@ Each region and seed type is a requester. Requester ``q = region * NumSeedTypes
 + s`` has ``e_q = min(n_q, match_quota[region][s], 16)`` eligible seeds, where
 ``n_q`` is the number of seeds in its buffer, and needs ``p_q = ceil(e_q / 4)``
 passes. A pass carries the requester's next (up to) four eligible seeds in index
-order. Weights are counted in passes. The arbiter keeps a pointer ``ptr`` and a
-visit credit ``credit`` from event to event. Both are 0 after reset. For each
-event it issues grants as follows, stopping after 112 grants or when no requester
-needs a pass.
+order. Weights are counted in passes, and an event uses the weights of its own
+bank. The arbiter keeps a pointer ``ptr`` and a visit credit ``credit`` from event
+to event. Both are 0 after reset. For each event it first limits the carried
+credit to the weight of the requester at the pointer, and then issues grants as
+follows, stopping after 112 grants or when no requester needs a pass.
 
 .. code-block:: text
 
+   credit = min(credit, weight[type of ptr])
    while granted < 112 and some p_q > 0:
      q = ptr
      if p_q == 0:
@@ -392,11 +394,17 @@ needs a pass.
        credit = 0; ptr = (q + 1) mod NumReq
 
 Grant ``g`` of the event is issued in cycle ``g div 2`` of the match window to
-match engine ``g mod 16``. Every weight is at least 1, and the constants check
-keeps one round of all requesters within the window, so a requester with a
-pending pass is granted within ``NumRegions * sum(weight)`` grants, that is
-within 56 cycles. The seeds of requester ``q`` that are not granted, those above
-the quota included, are counted as match truncation.
+match engine ``g mod 16``. The seeds of requester ``q`` that are not granted,
+those above the quota included, are counted as match truncation.
+
+A credit is carried only when an event ends on the grant limit. The ``min`` in
+the first line changes it only after a bank swap has lowered the weight of the
+requester at the pointer below that credit. Because of it, no visit grants more
+passes than the weight of its requester, so in every event, the first one after a
+swap included, a requester with a pending pass is granted within
+``NumRegions * sum(weight)`` grants of the event start or of its own previous
+grant, counted with the weights of that event. Every weight is at least 1, and
+the constants check keeps this round within the window, that is within 56 cycles.
 
 Matching one seed
 -----------------

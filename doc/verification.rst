@@ -345,8 +345,8 @@ the cycle the specification gives.
      - ``seed``, ``seed_types``, ``seed_pulse_1x1``, ``_1x2``, ``_2x1``, ``_8x2``
      - 64 events at full size with the deadline, range edges and cuts at their limits, and 48 events of seed types 0 to 7
    * - Projection and match
-     - ``arb``, ``arb_sat``, ``arb_n2``, ``arb_t11``, ``match``, ``match_n1``, ``match_n2``, ``match_n16``
-     - Grant sequence against the closed-form loop over 400 to 1,000 events, 400 match events with every corner reached
+     - ``arb``, ``arb_sat``, ``arb_n2``, ``arb_t11``, ``arb_swap``, ``match``, ``match_n1``, ``match_n2``, ``match_n16``
+     - Grant sequence against the closed-form loop and the reference model over 400 to 1,000 events, bank swaps that lower a weight below the carried credit (``arb_swap``, two match engines), 400 match events with every corner reached
    * - Admission and duplicate removal
      - ``admit``, ``dup``, ``dupr_n1``, ``dupr_n2``, ``dupr_n8``
      - Guests, merges, quotas, ties and chains of removals
@@ -602,7 +602,7 @@ unit a checker (``dv/formal/gct_router_check.sv``, ``dv/formal/gct_match_arb_che
 keeps reference counts written from the interface specification and states every
 property twice: as a clocked assertion of a single expression, which is the only
 form Yosys proves, and as its concurrent twin, which Verilator runs. The unit
-tests ``router``, ``arb``, ``arb_n2``, ``arb_sat`` and ``arb_t11`` bind the checker
+tests ``router``, ``arb``, ``arb_n2``, ``arb_sat``, ``arb_t11`` and ``arb_swap`` bind the checker
 to the unit at their own sizes, so the twins run in every simulation of those
 units. The assumptions and their covers are listed in the interface
 specification, section "Formal assumptions".
@@ -627,7 +627,12 @@ requester with the right seed mask, that grant ``g`` goes to engine
 ``g mod 16`` on port ``g mod 2``, and that no engine receives a second grant within
 8 cycles. A requester with a pending pass must be granted within
 ``NumRegions * sum(weight)`` grants. At the report every pass must have been
-granted and each truncation count must equal the seeds not granted.
+granted and each truncation count must equal the seeds not granted. The weights
+are free at every start, so the bound is proved across weight changes. At 16
+match engines no credit is carried, so the carry jobs build one match engine.
+Its grant limit of 7 passes lets an event end with credit left, and the next
+start may lower the weight below that credit. The cover ``credit_cut`` reaches a
+credit at least 2 above the new weight.
 
 .. list-table::
    :header-rows: 1
@@ -657,8 +662,18 @@ granted and each truncation count must equal the seeds not granted.
      - 76 cycles
      - 5 of 5 reached
      - ``make formal`` (``arb_cover``)
+   * - Arbiter properties with carried credit
+     - 1 region, seed types 0 and 1, 1 match engine
+     - Unbounded (induction length 6)
+     - Pass
+     - ``make formal`` (``arb_provecarry``)
+   * - Arbiter covers with carried credit
+     - As above
+     - 100 cycles
+     - 5 of 5 reached
+     - ``make formal`` (``arb_covercarry``)
 
-``make formal`` runs the four jobs two at a time and ends with the line
+``make formal`` runs the six jobs two at a time and ends with the line
 ``N passed, M failed``. A job that fails, stays undecided, times out or does not
 build counts as failed. The rules are in ``dv/formal/formal.mk``.
 
@@ -669,12 +684,12 @@ Some behaviour is outside these proofs:
 * A reduced router builds only the first memories of each region and drops copies
   to the others without a count. The routing of L2 to L6 is covered by
   ``unit-router`` only.
-* At the proof size the arbiter never reaches its grant limit, so no credit is
-  carried between events. After a bank swap that lowers the weight of the
-  requester holding carried credit, the grant rule lets that requester use its
-  carried credit (up to four passes) before the others, so the round bound of the
-  specification does not follow in the first round after the swap. Neither the
-  proof nor the unit tests cover that case.
+* With 16 match engines the arbiter proof never reaches its grant limit, so no
+  credit is carried there. In the full build the constants check keeps one round
+  within the 112 grants and no requester needs more than four passes, so a
+  carried credit is at most 1 and the cut of the credit to the new weight never
+  acts. It acts only in builds with fewer match engines, which is why
+  ``arb_swap`` and the carry proof use them.
 * A run with two regions (four requesters) did not finish its induction step in
   seven minutes and is not part of ``make formal``.
 
@@ -813,7 +828,7 @@ the range is updated. The cover point inside an excluded range is still reported
      - Lines
      - Reason
    * - ``rtl/gct_match_arb.sv``
-     - 492 to 555
+     - 501 to 564
      - Checker state of the round-bound assertion, inside ``ifndef SYNTHESIS``
    * - ``rtl/gct_match_array.sv``
      - 47 to 54, 59 to 71

@@ -20,7 +20,10 @@ module gct_match_arb
     // event start, with the seed counts and constants of the event
     input logic                   start_i,
     input logic                   page_i,
+    // verilator lint_off UNUSEDSIGNAL
+    // unused, the carried credit is limited by weight whatever the bank
     input logic                   bank_i,
+    // verilator lint_on UNUSEDSIGNAL
     input logic [     SeedIdxW:0] count_i [NumRegions][NumTypes],
     input logic [    WeightW-1:0] weight_i[  NumTypes],
     input logic [MatchQuotaW-1:0] quota_i [NumRegions][NumTypes],
@@ -66,30 +69,35 @@ module gct_match_arb
     return TypeIdxW'(32'(req) % NumTypes);
   endfunction
 
-  // quotient and remainder of a pass number by a weight, weights of four and more never wrap
+  // Quotient and remainder of a pass number by a weight, weights of four and more never wrap.
+  // The arms assign and the function returns once, because Verilator 5.052 loses the line
+  // counts of case arms that return.
   function automatic logic [PassW-1:0] pass_div(logic [PassW-1:0] pass, logic [WeightW-1:0] weight);
+    logic [PassW-1:0] quotient;
     case (weight)
-      WeightW'(1): return pass;
-      WeightW'(2): return pass >> 1;
-      WeightW'(3): return PassW'(pass == PassW'(3));
-      default:     return '0;
+      WeightW'(1): quotient = pass;
+      WeightW'(2): quotient = pass >> 1;
+      WeightW'(3): quotient = PassW'(pass == PassW'(3));
+      default:     quotient = '0;
     endcase
+    return quotient;
   endfunction
 
   function automatic logic [PassW-1:0] pass_mod(logic [PassW-1:0] pass, logic [WeightW-1:0] weight);
+    logic [PassW-1:0] remainder;
     case (weight)
-      WeightW'(1): return '0;
-      WeightW'(2): return pass & PassW'(1);
-      WeightW'(3): return (pass == PassW'(3)) ? '0 : pass;
-      default:     return pass;
+      WeightW'(1): remainder = '0;
+      WeightW'(2): remainder = pass & PassW'(1);
+      WeightW'(3): remainder = (pass == PassW'(3)) ? '0 : pass;
+      default:     remainder = pass;
     endcase
+    return remainder;
   endfunction
 
   // event state
   logic                                 busy_q;
   logic [     PhaseW-1:0]               phase_q;
   logic                                 page_q;
-  logic                                 bank_q;
   logic [     NumReq-1:0][  SeedIdxW:0] count_q;
   logic [     NumReq-1:0][  SeedIdxW:0] eligible_q;
   logic [     NumReq-1:0][PassCntW-1:0] passes_q;
@@ -116,10 +124,8 @@ module gct_match_arb
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       page_q <= 1'b0;
-      bank_q <= 1'b0;
     end else if (start_i) begin
       page_q <= page_i;
-      bank_q <= bank_i;
     end
   end
 
@@ -408,6 +414,14 @@ module gct_match_arb
 
   assign commit = busy_q && phase_q == PhaseW'(PhaseCommit);
 
+  // Cut the carried credit to the weight of the requester at the pointer before the token build.
+  // A bank swap can lower that weight below the credit, which would break the round bound.
+  logic [WeightW-1:0] ptr_weight;
+  logic               clamp;
+
+  assign ptr_weight = weight_q[type_of(ptr_q)];
+  assign clamp = busy_q && phase_q == PhaseW'(PhasePasses) && credit_q > ptr_weight;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ptr_q    <= '0;
@@ -415,6 +429,9 @@ module gct_match_arb
       done_q   <= 1'b0;
     end else begin
       done_q <= commit;
+      if (clamp) begin
+        credit_q <= ptr_weight;
+      end
       if (commit && last_valid_q) begin
         if (last_advance_q) begin
           ptr_q    <= (32'(last_req_q) == NumReq - 1) ? '0 : last_req_q + 1'b1;
@@ -452,7 +469,6 @@ module gct_match_arb
   localparam int unsigned NowW = $clog2(GrantsPerCycle + 1);
 
   logic [NowW-1:0] grants_now;
-  logic            credit_bank_q;
 
   always_comb begin
     grants_now = '0;
@@ -461,19 +477,12 @@ module gct_match_arb
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      credit_bank_q <= 1'b0;
-    end else if (commit && last_valid_q) begin
-      credit_bank_q <= bank_q;
-    end
-  end
-
   `GCT_ASSERT(at_most_two_grants, 32'(grants_now) <= GrantsPerCycle)
   `GCT_ASSERT(start_when_idle, start_i |-> !busy_q)
   `GCT_ASSERT(grants_in_limit, 32'(issued_q) <= MaxGrants)
-  `GCT_ASSERT(credit_below_weight,
-              start_i && bank_i == credit_bank_q |-> credit_q <= weight_i[type_of(ptr_q)])
+  `GCT_ASSERT(credit_within_weight,
+              busy_q && phase_q == PhaseW'(PhaseBuild) |-> credit_q <= ptr_weight)
+  `GCT_COVER(credit_clamped, clamp)
 
   for (genvar g = 0; g < GrantsPerStep; g++) begin : g_check_grant
     `GCT_ASSERT(granted_had_pending_pass,

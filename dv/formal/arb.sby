@@ -1,13 +1,20 @@
-# one region with seed types 0 and 1, two requesters, sixteen match engines
+# one region with seed types 0 and 1, two requesters, sixteen match engines; the carry tasks
+# build one match engine, whose grant limit of 7 passes leaves credit to the next event
 [tasks]
 prove
 cover
+provecarry
+covercarry
 
 [options]
 prove: mode prove
 prove: depth 6
 cover: mode cover
 cover: depth 76
+provecarry: mode prove
+provecarry: depth 6
+covercarry: mode cover
+covercarry: depth 100
 timeout 600
 vcd off
 
@@ -15,7 +22,10 @@ vcd off
 smtbmc yices
 
 [script]
-read_slang -DFORMAL -I. gct_pkg.sv gct_match_arb.sv gct_formal_reset.sv gct_match_arb_check.sv gct_match_arb_formal.sv --top gct_match_arb_formal
+prove: read_slang -DFORMAL -I. gct_pkg.sv gct_match_arb.sv gct_formal_reset.sv gct_match_arb_check.sv gct_match_arb_formal.sv --top gct_match_arb_formal
+cover: read_slang -DFORMAL -I. gct_pkg.sv gct_match_arb.sv gct_formal_reset.sv gct_match_arb_check.sv gct_match_arb_formal.sv --top gct_match_arb_formal
+provecarry: read_slang -DFORMAL -I. -G NumMatchEngines=1 gct_pkg.sv gct_match_arb.sv gct_formal_reset.sv gct_match_arb_check.sv gct_match_arb_formal.sv --top gct_match_arb_formal
+covercarry: read_slang -DFORMAL -I. -G NumMatchEngines=1 gct_pkg.sv gct_match_arb.sv gct_formal_reset.sv gct_match_arb_check.sv gct_match_arb_formal.sv --top gct_match_arb_formal
 proc
 flatten
 opt -fast

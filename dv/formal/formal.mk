@@ -7,7 +7,7 @@ FORMAL_TIMEOUT ?= 900
 FORMAL_BUILD = $(abspath $(BUILD))/formal
 
 # sby file and task of every proof and cover run
-FORMAL_RUNS := router_cover router_prove arb_prove arb_cover
+FORMAL_RUNS := router_cover router_prove arb_prove arb_cover arb_provecarry arb_covercarry
 formal_sby = $(FORMAL_DIR)/$(word 1,$(subst _, ,$(1))).sby
 formal_task = $(word 2,$(subst _, ,$(1)))
 

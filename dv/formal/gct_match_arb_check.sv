@@ -243,7 +243,11 @@ module gct_match_arb_check
     `GCT_FORMAL_ASSERT(grant_engine_in_turn, grant_valid[p], grant_engine_right[p])
     `GCT_FORMAL_ASSERT(grant_engine_exclusive, grant_valid[p], grant_engine_free[p])
     `GCT_FORMAL_ASSERT(grant_round_bound, grant_valid[p], grant_within_round[p])
-    `GCT_FORMAL_COVER(round_bound_reached, grant_valid[p] && grant_round_full[p])
+
+    // with one match engine every grant takes port 0
+    if (NumMatchEngines > 1 || p == 0) begin : g_used
+      `GCT_FORMAL_COVER(round_bound_reached, grant_valid[p] && grant_round_full[p])
+    end
   end
 
   // report and progress

@@ -72,27 +72,31 @@ module gct_match_arb_formal
 
   // Induction needs the token vector and the counters that outlive a few cycles tied to the
   // checker, so these lemmas name internal signals. They are proved, never assumed, and hold for
-  // builds that issue at least one grant per cycle, where the grant limit is never reached.
+  // builds that issue at least one grant per cycle and for the build with one match engine.
   localparam int unsigned NumReq = NumRegions * NumTypes;
   localparam int unsigned PassesPerReq = SeedsPerEngine / SeedsPerPass;
   localparam int unsigned Halves = 2;
   localparam int unsigned VecW = PassesPerReq * Halves * NumReq * PassesPerReq;
-  localparam int unsigned GrantsPerStep = NumMatchEngines / PassCycles;
+  localparam int unsigned GrantsPerStep =
+      (NumMatchEngines >= PassCycles) ? NumMatchEngines / PassCycles : 1;
+  localparam int unsigned StepCycles =
+      (NumMatchEngines >= PassCycles) ? 1 : PassCycles / NumMatchEngines;
+  localparam int unsigned MaxGrants = MatchPasses * NumMatchEngines / gct_pkg::NumMatchEngines;
+  localparam bit Carries = NumReq * PassesPerReq > MaxGrants;
+  localparam int unsigned PhaseBuild = 2;
   localparam int unsigned PhaseIssue = 3;
   localparam int unsigned PhaseCommit = PhaseIssue + MatchPasses / GrantsPerCycle + 2;
   localparam int unsigned LastGrant = PhaseCommit - 1;
+  localparam int unsigned PortLatency = 2;
   localparam int unsigned CountW = $clog2(VecW + GrantsPerStep + 1);
   localparam int unsigned EngineAgeW = $clog2(PassCycles + 1);
 
-  function automatic logic [VecW-1:0] own_mask(int unsigned q);
-    for (int i = 0; i < VecW; i++) begin
-      own_mask[i] = (i / PassesPerReq) % NumReq == q;
-    end
-  endfunction
-
   logic issuing;
+  logic below_limit;
 
+  // once the limit is reached, the steps left in the window drop tokens without a grant
   assign issuing = u_arb.busy_q && 32'(u_arb.phase_q) >= PhaseIssue;
+  assign below_limit = 32'(u_check.total_q) < MaxGrants;
 
   logic phase_holds;
 
@@ -101,8 +105,17 @@ module gct_match_arb_formal
                        && (!u_arb.busy_q || 32'(u_arb.phase_q) == 32'(u_check.age_q));
 
   `GCT_FORMAL_ASSERT(lemma_phase, 1'b1, phase_holds)
-  `GCT_FORMAL_ASSERT(lemma_credit, 1'b1, u_arb.credit_q == '0)
   `GCT_FORMAL_ASSERT(lemma_page, u_arb.busy_q, u_arb.page_q == u_check.page_q)
+
+  // carried credit
+  if (Carries) begin : g_carry
+    `GCT_FORMAL_ASSERT(lemma_credit, u_arb.busy_q && 32'(u_arb.phase_q) >= PhaseBuild,
+                       u_arb.credit_q <= u_arb.ptr_weight)
+    `GCT_FORMAL_ASSERT(lemma_pointer, 1'b1, 32'(u_arb.ptr_q) < NumReq)
+    `GCT_FORMAL_COVER(credit_cut, u_arb.clamp && u_arb.credit_q > u_arb.ptr_weight + 1'b1)
+  end else begin : g_no_carry
+    `GCT_FORMAL_ASSERT(lemma_credit, 1'b1, u_arb.credit_q == '0)
+  end
 
   logic round_holds;
 
@@ -151,8 +164,7 @@ module gct_match_arb_formal
     if (granted != 32'(u_check.total_q)) begin
       needed_holds = 1'b0;
     end
-    if (needed > MatchPasses * NumMatchEngines / gct_pkg::NumMatchEngines
-        || needed != 32'(u_check.needed_q)) begin
+    if (32'(u_check.needed_q) != ((needed > MaxGrants) ? MaxGrants : needed)) begin
       needed_holds = 1'b0;
     end
   end
@@ -184,34 +196,65 @@ module gct_match_arb_formal
     end
   end
 
-  logic issued_holds;
-  logic progress_holds;
+  logic        issued_holds;
+  logic        progress_holds;
+  logic [31:0] steps;
+  logic [31:0] all_passes;
 
+  always_comb begin
+    all_passes = 0;
+    for (int q = 0; q < NumReq; q++) begin
+      all_passes += 32'(u_check.passes_q[q]);
+    end
+  end
+
+  assign steps = (32'(u_arb.phase_q) - PhaseIssue + StepCycles - 1) / StepCycles;
   assign issued_holds = 32'(u_arb.issued_q) == 32'(u_check.total_d) + 32'(in_flight)
                         && 32'(u_arb.issued_q) <= 32'(u_check.needed_q);
   assign progress_holds = 32'(u_arb.issued_q) == 32'(u_check.needed_q)
-                          || 32'(u_arb.issued_q)
-                          == GrantsPerStep * (32'(u_arb.phase_q) - PhaseIssue);
+                          || 32'(u_arb.issued_q) == GrantsPerStep * steps;
 
   `GCT_FORMAL_ASSERT(lemma_issued, issuing, issued_holds)
   `GCT_FORMAL_ASSERT(lemma_progress, issuing, progress_holds)
+  `GCT_FORMAL_ASSERT(lemma_step,
+                     issuing && 32'(u_arb.phase_q) < PhaseIssue + MatchPasses / GrantsPerCycle,
+                     32'(u_arb.step_cnt_q) == (32'(u_arb.phase_q) - PhaseIssue) % StepCycles)
   `GCT_FORMAL_ASSERT(lemma_last_advance,
-                     issuing && u_arb.a_valid_q == '0 && u_arb.issued_q == u_check.needed_q,
+                     issuing && u_arb.a_valid_q == '0 && 32'(u_arb.issued_q) == all_passes,
                      !u_arb.last_valid_q || u_arb.last_advance_q)
 
   for (genvar e = 0; e < NumMatchEngines; e++) begin : g_engine_lemma
-    logic [EngineW-1:0] ahead;
-
-    assign ahead = EngineW'(e) - EngineW'(u_check.total_d);
-
     `GCT_FORMAL_ASSERT(lemma_engine_age, 1'b1, 32'(u_check.engine_age_q[e]) <= PassCycles)
     `GCT_FORMAL_ASSERT(lemma_engine_rest, 32'(u_check.age_q) > LastGrant,
                        32'(u_check.engine_age_q[e]) == PassCycles
                        || 32'(u_check.engine_age_q[e]) + LastGrant + 1 >= 32'(u_check.age_q))
-    `GCT_FORMAL_ASSERT(lemma_engine, 1'b1,
-                       32'(u_check.engine_age_d[e]) >= PassCycles
-                       || 32'(u_check.engine_age_d[e]) + 1 + 32'(ahead) / GrantsPerStep
-                          >= PassCycles)
+
+    if (StepCycles == 1) begin : g_every_cycle
+      logic [EngineW-1:0] ahead;
+
+      assign ahead = EngineW'(e) - EngineW'(u_check.total_d);
+
+      `GCT_FORMAL_ASSERT(lemma_engine, 1'b1,
+                         32'(u_check.engine_age_d[e]) >= PassCycles
+                         || 32'(u_check.engine_age_d[e]) + 1 + 32'(ahead) / GrantsPerStep
+                            >= PassCycles)
+    end else if (NumMatchEngines == 1) begin : g_one_engine
+      // the port sees a grant only in the first cycle of a step, one step after the last one
+      logic [31:0] since_first;
+      logic [31:0] engine_age;
+      logic        engine_holds;
+      logic        port_holds;
+
+      assign since_first = 32'(u_check.age_q) - (PhaseIssue + PortLatency);
+      assign engine_age = 32'(u_check.engine_age_q[e]);
+      assign engine_holds = 32'(u_check.age_q) > engine_age + PhaseIssue + PortLatency
+                            && (since_first - engine_age - 1) % StepCycles == 0;
+      assign port_holds = 32'(u_check.age_q) >= PhaseIssue + PortLatency
+                          && since_first % StepCycles == 0;
+
+      `GCT_FORMAL_ASSERT(lemma_engine, engine_age < PassCycles, engine_holds)
+      `GCT_FORMAL_ASSERT(lemma_port_step, u_arb.grant_valid_q[0], port_holds)
+    end
   end
 
   for (genvar q = 0; q < NumReq; q++) begin : g_requester_lemma
@@ -258,11 +301,13 @@ module gct_match_arb_formal
                        || (u_arb.eligible_q[q] == u_check.eligible_q[q]
                        && 32'(u_arb.passes_q[q]) == 32'(u_check.passes_q[q]))))
     `GCT_FORMAL_ASSERT(lemma_granted, issuing, 32'(u_arb.granted_q[q]) == 32'(u_check.granted_d[q]))
-    `GCT_FORMAL_ASSERT(lemma_tokens, issuing, (u_arb.rem_q & own_mask(q)) == expected_rem)
+    `GCT_FORMAL_ASSERT(lemma_tokens, issuing && below_limit, own == expected_rem)
+    `GCT_FORMAL_ASSERT(lemma_tokens_left, issuing, (own & ~expected_rem) == '0)
     assign wait_holds = (flying || own != '0)
                         && 32'(u_check.wait_d[q]) + 32'(ahead) < 32'(u_check.round_q);
 
-    `GCT_FORMAL_ASSERT(lemma_wait, issuing && u_check.granted_d[q] < u_check.passes_q[q],
+    `GCT_FORMAL_ASSERT(lemma_wait,
+                       issuing && below_limit && u_check.granted_d[q] < u_check.passes_q[q],
                        wait_holds)
   end
 

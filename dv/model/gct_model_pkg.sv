@@ -522,9 +522,10 @@ package gct_model_pkg;
       end
     endfunction
 
-    // grant sequence, need and weight per requester
+    // grant sequence, need and weight per requester, and the grant limit of the build
 
-    function void grant(int unsigned need[$], int unsigned weight[$], output int unsigned order[$]);
+    function void grant(int unsigned need[$], int unsigned weight[$], output int unsigned order[$],
+                        input int unsigned limit = MatchPasses);
       int unsigned left[$];
       int unsigned pending;
       int unsigned requesters;
@@ -535,7 +536,10 @@ package gct_model_pkg;
       pending = 0;
       foreach (left[q]) pending += left[q];
 
-      while (order.size() < MatchPasses && pending > 0) begin
+      // carried credit within the weight of this event
+      if (arb_credit > weight[arb_ptr]) arb_credit = weight[arb_ptr];
+
+      while (order.size() < limit && pending > 0) begin
         int unsigned q;
         q = arb_ptr;
         if (left[q] == 0) begin

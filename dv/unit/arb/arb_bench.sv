@@ -1,5 +1,6 @@
 module arb_bench
   import gct_pkg::*;
+  import gct_model_pkg::*;
 #(
     parameter int unsigned NumRegions = 8,
     parameter int unsigned NumTypes = 2,
@@ -8,7 +9,10 @@ module arb_bench
     parameter int unsigned Seed = 1,
     // in a saturated run every requester asks for its whole buffer and the shares are checked
     parameter bit Saturate = 1'b0,
-    parameter logic [NumSeedTypesMax-1:0][WeightW-1:0] SatWeight = '0
+    parameter logic [NumSeedTypesMax-1:0][WeightW-1:0] SatWeight = '0,
+    // directed bank swaps that lower the weight below the carried credit, then random weights
+    // up to 15 with swaps and rewrites of either bank
+    parameter bit Swap = 1'b0
 );
 
   localparam int unsigned NumReq = NumRegions * NumTypes;
@@ -77,7 +81,8 @@ module arb_bench
 
   int unsigned ref_ptr = 0;
   int unsigned ref_credit = 0;
-  int unsigned ref_credit_bank = 0;
+  int unsigned clamps = 0;
+  gct_model model = new();
 
   grant_t expected[$];
   int unsigned expected_trunc[NumReq];
@@ -101,6 +106,10 @@ module arb_bench
     int unsigned done_passes[NumReq];
     int unsigned since[NumReq];
     int unsigned pending;
+    int unsigned model_need[$];
+    int unsigned model_weight[$];
+    int unsigned model_order[$];
+    int unsigned order[$];
 
     granted = 0;
     pending = 0;
@@ -114,6 +123,15 @@ module arb_bench
       done_passes[q] = 0;
       since[q] = 0;
       pending += need[q];
+      model_need.push_back(need[q]);
+      model_weight.push_back(w[q%NumTypes]);
+    end
+    model.grant(model_need, model_weight, model_order, MaxGrants);
+
+    // carried credit cut to the weight of this event
+    if (ref_credit > w[ref_ptr%NumTypes]) begin
+      ref_credit = w[ref_ptr%NumTypes];
+      clamps++;
     end
 
     while (granted < MaxGrants && pending > 0) begin
@@ -143,6 +161,7 @@ module arb_bench
       end
       g.page = event_page;
       expected.push_back(g);
+      order.push_back(q);
 
       if (since[q] > max_wait) begin
         max_wait = since[q];
@@ -168,6 +187,14 @@ module arb_bench
         ref_credit = 0;
         ref_ptr = (q + 1) % NumReq;
       end
+    end
+
+    if (order != model_order || ref_ptr != model.arb_ptr || ref_credit != model.arb_credit) begin
+      fail($sformatf(
+           "grant loop and reference model differ, %0d and %0d grants",
+           order.size(),
+           model_order.size()
+           ));
     end
 
     for (int q = 0; q < NumReq; q++) begin
@@ -266,28 +293,57 @@ module arb_bench
 
   function automatic void draw_weights(input int unsigned b);
     int unsigned budget;
+    int unsigned most;
     budget = MaxRoundGrants / NumRegions;
+    most   = Swap ? 15 : 4;
     for (int s = 0; s < NumTypes; s++) begin
       int unsigned room;
       room = budget - (NumTypes - 1 - s);
-      weights[b][s] = 1 + $urandom_range(0, (room > 4 ? 4 : room) - 1);
+      weights[b][s] = 1 + $urandom_range(0, (room > most ? most : room) - 1);
       budget -= weights[b][s];
     end
     weights[b][$urandom_range(0, NumTypes-1)] = 1;
   endfunction
 
-  task automatic run_event(input int unsigned kind, input int unsigned event_number,
-                           input int unsigned gap);
-    int unsigned n[NumReq];
-    int unsigned qt[NumReq];
-    int unsigned w[NumTypes];
-    int unsigned b;
+  task automatic start_event(input int unsigned n[NumReq], input int unsigned qt[NumReq],
+                             input int unsigned w[NumTypes], input int unsigned b,
+                             input int unsigned event_number, input int unsigned gap);
     int unsigned start_cycle;
     int unsigned granted;
 
-    // bank and weights, a bank is rewritten only when no carried credit refers to it
+    repeat (gap) @(negedge clk);
+    start_cycle = now;
+    start = 1'b1;
+    page = event_number[0];
+    bank = b[0];
+    for (int r = 0; r < NumRegions; r++) begin
+      for (int s = 0; s < NumTypes; s++) begin
+        count[r][s] = (SeedIdxW + 1)'(n[r*NumTypes+s]);
+        quota[r][s] = MatchQuotaW'(qt[r*NumTypes+s]);
+      end
+    end
+    for (int s = 0; s < NumTypes; s++) begin
+      weight[s] = WeightW'(w[s]);
+    end
+
+    model_event(start_cycle, event_number % 2, n, w, qt, granted);
+    done_expected_cycle = start_cycle + DoneLead;
+    done_pending = 1'b1;
+
+    @(negedge clk);
+    start = 1'b0;
+  endtask
+
+  task automatic run_event(input int unsigned kind, input int unsigned event_number,
+                           input int unsigned gap);
+    int unsigned n [  NumReq];
+    int unsigned qt[  NumReq];
+    int unsigned w [NumTypes];
+    int unsigned b;
+
+    // either bank may be rewritten, whatever credit is carried
     b = $urandom_range(0, 1);
-    if (!Saturate && $urandom_range(0, 7) == 0 && (ref_credit == 0 || ref_credit_bank != b)) begin
+    if (!Saturate && $urandom_range(0, 7) == 0) begin
       draw_weights(b);
     end
     for (int s = 0; s < NumTypes; s++) begin
@@ -311,7 +367,7 @@ module arb_bench
         end
         3: begin
           // one quantum each, so the last requester waits for every other one
-          n[q]  = SeedsPerPass * w[q%NumTypes];
+          n[q]  = SeedsPerPass * ((w[q%NumTypes] < PassesPerReq) ? w[q%NumTypes] : PassesPerReq);
           qt[q] = SeedsPerEngine;
         end
         default: begin
@@ -321,30 +377,57 @@ module arb_bench
       endcase
     end
 
-    repeat (gap) @(negedge clk);
-    start_cycle = now;
-    start = 1'b1;
-    page = event_number[0];
-    bank = b[0];
-    for (int r = 0; r < NumRegions; r++) begin
+    start_event(n, qt, w, b, event_number, gap);
+  endtask
+
+  // Bank 0 weighs seed type 0 at 8 and bank 1 at 1 or 2. Events 0 and 2 end on the grant limit
+  // after one or two passes of a type 0 requester, and events 1 and 3 start on the other bank
+  // with that credit above the new weight.
+  task automatic run_swaps();
+    localparam int unsigned SwapReq = 8;
+    int unsigned n[4][SwapReq];
+    int unsigned qt[SwapReq];
+    int unsigned w[4][2];
+    int unsigned b[4];
+    int unsigned ptr_after[4];
+    int unsigned credit_after[4];
+
+    if (NumRegions != 4 || NumTypes != 2 || MaxGrants != 14) begin
+      fail("the directed swaps need 4 regions, 2 seed types and 2 match engines");
+    end
+
+    n[0] = '{20, 4, 16, 3, 12, 1, 13, 16};
+    n[1] = '{16, 16, 16, 16, 16, 16, 16, 16};
+    n[2] = '{16, 4, 16, 4, 1, 2, 16, 4};
+    n[3] = '{16, 16, 16, 16, 16, 16, 16, 16};
+    w = '{'{8, 1}, '{1, 1}, '{8, 1}, '{2, 1}};
+    b = '{0, 1, 0, 1};
+    qt = '{31, 16, 16, 16, 8, 16, 16, 16};
+    ptr_after = '{6, 4, 2, 3};
+    credit_after = '{7, 0, 6, 0};
+
+    for (int i = 0; i < 4; i++) begin
+      int unsigned event_n [  NumReq];
+      int unsigned event_qt[  NumReq];
+      int unsigned event_w [NumTypes];
+
+      for (int q = 0; q < NumReq; q++) begin
+        event_n[q]  = n[i][q%SwapReq];
+        event_qt[q] = qt[q%SwapReq];
+      end
       for (int s = 0; s < NumTypes; s++) begin
-        count[r][s] = (SeedIdxW + 1)'(n[r*NumTypes+s]);
-        quota[r][s] = MatchQuotaW'(qt[r*NumTypes+s]);
+        event_w[s] = w[i][s%2];
+      end
+      weights[b[i]] = event_w;
+      start_event(event_n, event_qt, event_w, b[i], i, SlotCycles - 1);
+      if (ref_ptr != ptr_after[i] || ref_credit != credit_after[i]) begin
+        fail($sformatf(
+             "directed event %0d leaves pointer %0d and credit %0d", i, ref_ptr, ref_credit));
       end
     end
-    for (int s = 0; s < NumTypes; s++) begin
-      weight[s] = WeightW'(w[s]);
+    if (clamps != 2) begin
+      fail($sformatf("%0d of the 2 directed credit cuts seen", clamps));
     end
-
-    model_event(start_cycle, event_number % 2, n, w, qt, granted);
-    if (granted != 0) begin
-      ref_credit_bank = b;
-    end
-    done_expected_cycle = start_cycle + DoneLead;
-    done_pending = 1'b1;
-
-    @(negedge clk);
-    start = 1'b0;
   endtask
 
   initial begin
@@ -375,8 +458,12 @@ module arb_bench
     rst_n = 1'b1;
     repeat (4) @(negedge clk);
 
+    if (Swap) begin
+      run_swaps();
+    end
+
     kinds = '{0, 0, 0, 0, 0};
-    for (int i = 0; i < NumEvents; i++) begin
+    for (int i = Swap ? 4 : 0; i < NumEvents; i++) begin
       int unsigned kind;
       int unsigned roll;
       if (Saturate) begin
@@ -399,8 +486,9 @@ module arb_bench
     if (!Saturate && !bound_reached) begin
       fail("no event waited a whole round");
     end
-    $display("grants %0d, longest wait %0d grants, events by kind %0d %0d %0d %0d %0d",
-             seen_grants, max_wait, kinds[0], kinds[1], kinds[2], kinds[3], kinds[4]);
+    $display(
+        "grants %0d, longest wait %0d grants, %0d credit cuts, events by kind %0d %0d %0d %0d %0d",
+        seen_grants, max_wait, clamps, kinds[0], kinds[1], kinds[2], kinds[3], kinds[4]);
 
     if (Saturate) begin
       int unsigned weight_sum;

@@ -1,6 +1,7 @@
 -Idv/formal
 rtl/gct_pkg.sv
 rtl/gct_const_pkg.sv
+dv/model/gct_model_pkg.sv
 rtl/gct_match_arb.sv
 dv/formal/gct_match_arb_check.sv
 dv/formal/gct_match_arb_bind.sv
