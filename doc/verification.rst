@@ -602,9 +602,9 @@ unit a checker (``dv/formal/gct_router_check.sv``, ``dv/formal/gct_match_arb_che
 keeps reference counts written from the interface specification and states every
 property twice: as a clocked assertion of a single expression, which is the only
 form Yosys proves, and as its concurrent twin, which Verilator runs. The unit
-tests ``router``, ``arb``, ``arb_n2``, ``arb_sat``, ``arb_t11`` and ``arb_swap`` bind the checker
-to the unit at their own sizes, so the twins run in every simulation of those
-units. The assumptions and their covers are listed in the interface
+tests ``router``, ``arb``, ``arb_n2``, ``arb_sat``, ``arb_t11`` and ``arb_swap``
+bind the checker to the unit at their own sizes, so the twins run in every
+simulation of those units. The assumptions and their covers are listed in the interface
 specification, section "Formal assumptions".
 
 Both proofs are by k-induction and hold for traces of any length. Induction needs
@@ -799,6 +799,14 @@ Three files miss the per-file target.
    * - ``rtl/gct_seed_calc.sv``
      - Branches 83.3 % (5 of 6)
      - The in-range return of ``sat_par`` (line 53), although its condition is counted true 114,603 times. This looks like a counting fault of Verilator and was not examined further
+
+The ``gct_match_arb.sv`` row predates a change to its two functions. Verilator
+5.052 loses the line counts of case arms that end in ``return``, so the functions
+now assign a result in each arm and return once. With that change the five
+arbiter unit tests alone (``arb``, ``arb_n2``, ``arb_sat``, ``arb_t11`` and
+``arb_swap``, built with ``COVERAGE=1`` and merged by ``make coverage``) hit 125
+of 125 line points and 116 of 120 branch points of the file. The full
+instrumented run has not been repeated since.
 
 .. list-table:: Cover points
    :header-rows: 1
