@@ -804,9 +804,9 @@ The ``gct_match_arb.sv`` row predates a change to its two functions. Verilator
 5.052 loses the line counts of case arms that end in ``return``, so the functions
 now assign a result in each arm and return once. With that change the five
 arbiter unit tests alone (``arb``, ``arb_n2``, ``arb_sat``, ``arb_t11`` and
-``arb_swap``, built with ``COVERAGE=1`` and merged by ``make coverage``) hit 125
-of 125 line points and 116 of 120 branch points of the file. The full
-instrumented run has not been repeated since.
+``arb_swap``, built with ``COVERAGE=1`` and merged by ``make coverage``) hit 64
+of 64 line points and 59 of 60 branch points of the file. The full instrumented
+run has not been repeated since.
 
 .. list-table:: Cover points
    :header-rows: 1
