@@ -35,7 +35,7 @@ cycle in which the block sees or presents it. Every test runs with
    * - File
      - Contents
    * - ``dv/tb/tb_pkg.sv``
-     - Register map, CRC, tag vote, constant table map and check, event and frame classes, stub generator, stub file reader and writer, and the block state that the scoreboard and the stand-in share
+     - Register map, CRC, tag vote, constant table map and check, event and frame classes, stub generator, stub file reader and writer, and the block state of the scoreboard
    * - ``dv/tb/tb_link_driver.sv``
      - Link driver, one instance per link
    * - ``dv/tb/tb_apb_master.sv``
@@ -46,8 +46,6 @@ cycle in which the block sees or presents it. Every test runs with
      - Port monitor, reference model calls and every output check
    * - ``dv/tb/tb_top.sv``
      - Design instance, clock, reset, watchdog, tests and test selector
-   * - ``dv/tb/tb_standin_gct_top.sv``
-     - Behavioural stand-in with the ports of ``gct_top``, used only to bring up the testbench
    * - ``dv/tb/tb_track_log.sv``
      - Writer of every accepted header and track word to the file given by ``+TRACKS=<file>``
 
@@ -214,10 +212,8 @@ The rules are in ``dv/tb/tb.mk``. ``make tb-build`` builds the testbench into
 ``make tb-<test>`` runs one test on that build with ``SEED`` (default 1), and
 passes when the simulation exits with 0 and prints a line starting with ``PASS``.
 A test does not rebuild the bench, so ``make tb-build`` must run first. The tests are
-listed in ``dv/tb/tests.txt``, and ``make tb-tests`` runs them all. With
-``TB_STANDIN=1`` the testbench is built into ``build/tb_standin`` against the
-stand-in, which runs the reference model behind the port rules as the scoreboard
-reads them. The stand-in is never part of a design file list.
+listed in ``dv/tb/tests.txt``, and ``make tb-tests`` runs them all. The bench is
+built only against the RTL.
 
 .. list-table:: Plusargs
    :header-rows: 1
@@ -240,8 +236,6 @@ reads them. The stand-in is never part of a design file list.
      - Limits the chains of a generated event to ``n``
    * - ``+WATCHDOG=<n>``
      - Fails the test at cycle ``n``, 400,000 by default
-   * - ``+STANDIN_FAULT=<n>``
-     - Plants a known error in the stand-in (1 late header, 2 wrong track word, 3 page freed on its last acceptance, 4 wrong counter, 5 no counter wait state, 6 early swap, 7 smaller readout FIFO)
 
 Test plan
 =========

@@ -1,12 +1,5 @@
-# TB_STANDIN=1 builds the bench against its own stand-in for gct_top
-TB_STANDIN ?= 0
 TB_DIR := $(BUILD)/tb
 TB_FILES := -f dv/tb/files.f dv/model/gct_model_pkg.sv -f dv/tb/tb_files.f
-ifeq ($(TB_STANDIN),1)
-TB_DIR := $(BUILD)/tb_standin
-TB_FILES := -f dv/tb/tb_standin.f
-endif
-
 TB_SIM := $(TB_DIR)/sim
 TB_TESTS := $(shell grep -v '^\#' dv/tb/tests.txt)
 # included from the Makefile, whose simulation and run flags it shares
