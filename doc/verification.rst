@@ -501,8 +501,8 @@ Parameter ranges
 
 ``make elab`` checks each unit alone, the seeding, match and fitter units at two
 instances of their arrays, and then the top level with its own connections. A
-check of the whole flattened design was started once and had not finished after
-40 minutes, so it is not part of the flow. Combinational loops across unit
+check of the whole flattened design was stopped at 9.5 GB of memory before it
+finished, so it is not part of the flow. Combinational loops across unit
 boundaries are found by Verilator, which flattens the whole design in
 ``make lint`` and reports any loop.
 

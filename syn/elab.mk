@@ -11,8 +11,11 @@ ELAB_PARAMS_gct_seed := -G NumRegions=2
 ELAB_PARAMS_gct_match := -G NumRegions=2
 ELAB_PARAMS_gct_kf := -G NumLanes=2
 
-ELAB_CHECK := hierarchy -check; proc; opt_clean; check -assert; \
-              select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr
+# check -assert takes time in the square of a mux width, so wide muxes are split into bits first.
+# the dollar signs are escaped for the shell as well as for make.
+ELAB_CHECK := hierarchy -check; proc; opt_clean; \
+              select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr; \
+              simplemap t:\$$mux; check -assert
 
 .PHONY: elab-units elab-top
 
