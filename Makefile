@@ -17,7 +17,16 @@ LINT_FLAGS := --lint-only -Wall -Irtl rtl/lint_waivers.vlt
 SIM_FLAGS := --binary --timing --assert -j $(JOBS) -Wno-lint -Wno-style -Wno-fatal \
              --x-assign unique --x-initial unique -Irtl -Idv \
              -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
-RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
+RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED) +SEED=$(SEED)
+SEEDS ?= 1 2
+LONG_SEEDS ?= 1 2 3 4 5 6 7 8 9 10
+RUN_TIMEOUT ?= 1800
+
+# a run passes on exit code 0 with a PASS line in its log, with rc set by the recipe
+define run_result
+if [ $$rc -eq 124 ] || [ $$rc -eq 137 ]; then echo "FAIL timeout after $(RUN_TIMEOUT) s"; exit 1; fi; \
+  [ $$rc -eq 0 ] && grep -q '^PASS' $(1)
+endef
 
 # COVERAGE=1 instruments every build and keeps one data file a test in $(BUILD)/coverage
 COVERAGE ?= 0
@@ -27,9 +36,15 @@ SIM_FLAGS += --coverage-line --coverage-user dv/coverage/coverage.vlt
 $(shell mkdir -p $(COV_DIR))
 endif
 
+# every bench is rebuilt when COVERAGE changes
+COV_STAMP := $(BUILD)/coverage_flag.txt
+ifneq ($(shell cat $(COV_STAMP) 2> /dev/null),$(COVERAGE))
+$(shell mkdir -p $(BUILD) && echo $(COVERAGE) > $(COV_STAMP))
+endif
+
 UNIT_TESTS := $(sort $(notdir $(wildcard dv/unit/*)))
 
-.PHONY: ci lint elab test coverage unit-tests mutants synth pnr clean cases
+.PHONY: ci lint elab test seeds coverage unit-tests mutants synth pnr clean cases
 
 ci:
 	dv/ci.sh
@@ -41,36 +56,43 @@ lint:
 elab:
 	$(MAKE) -j $(JOBS) -f syn/elab.mk BUILD=$(BUILD) elab-units elab-top
 
-# one unit testbench, dv/unit/NAME/files.f with top module tb_NAME
-unit-%:
-	@mkdir -p $(BUILD)/unit/$*
+# one unit testbench, dv/unit/NAME/files.f with top module tb_NAME, run on SEED
+UNIT_DEPS := $(wildcard rtl/*.sv rtl/*.svh dv/unit/*/*.sv dv/unit/*/*.svh dv/unit/*/files.f \
+             dv/formal/*.sv dv/formal/*.svh dv/model/*.sv dv/coverage/coverage.vlt) $(COV_STAMP)
+
+# kept after a run, because make would delete it as an intermediate of unit-%
+.PRECIOUS: $(BUILD)/unit/%/sim
+
+$(BUILD)/unit/%/sim: $(UNIT_DEPS)
+	@mkdir -p $(@D)
 	$(VERILATOR) $(SIM_FLAGS) -f dv/unit/$*/files.f --top-module tb_$* \
-	  --Mdir $(BUILD)/unit/$* -o sim > $(BUILD)/unit/$*/build.log 2>&1 \
-	  || { tail -30 $(BUILD)/unit/$*/build.log; exit 1; }
-	cd $(BUILD)/unit/$* && ./sim $(RUN_FLAGS) > run.log 2>&1; rc=$$?; \
-	  tail -5 run.log; [ $$rc -eq 0 ] && grep -q '^PASS' run.log
+	  --Mdir $(@D) -o sim > $(@D)/build.log 2>&1 || { tail -30 $(@D)/build.log; exit 1; }
+
+unit-%: $(BUILD)/unit/%/sim
+	cd $(BUILD)/unit/$* && timeout -k 10 $(RUN_TIMEOUT) ./sim $(RUN_FLAGS) > seed$(SEED).log 2>&1; \
+	  rc=$$?; tail -5 seed$(SEED).log; $(call run_result,seed$(SEED).log)
 
 unit-tests: $(addprefix unit-,$(UNIT_TESTS))
 
 -include dv/tb/tb.mk
 -include dv/formal/formal.mk
 
+# seed 1 keeps the plain name that the coverage report reads
+COV_NAME = $(1)$(if $(filter-out 1,$(SEED)),.seed$(SEED)).dat
 ifeq ($(COVERAGE),1)
-unit-%: private RUN_FLAGS += +verilator+coverage+file+$(COV_DIR)/unit-$*.dat
-tb-%: private TB_RUN_FLAGS += +verilator+coverage+file+$(COV_DIR)/tb-$*.dat
+unit-%: private RUN_FLAGS += +verilator+coverage+file+$(COV_DIR)/$(call COV_NAME,unit-$*)
+tb-%: private TB_RUN_FLAGS += +verilator+coverage+file+$(COV_DIR)/$(call COV_NAME,tb-$*)
 endif
 
-# the bench is rebuilt when COVERAGE changes
 ifdef TB_SIM
-COV_STAMP := $(BUILD)/coverage_flag.txt
-ifneq ($(shell cat $(COV_STAMP) 2> /dev/null),$(COVERAGE))
-$(shell mkdir -p $(BUILD) && echo $(COVERAGE) > $(COV_STAMP))
-endif
-$(TB_SIM): $(COV_STAMP) dv/coverage/coverage.vlt
+$(TB_SIM): $(COV_STAMP) $(wildcard dv/coverage/coverage.vlt)
 endif
 
 test:
-	BUILD=$(BUILD) COVERAGE=$(COVERAGE) dv/run_tests.sh
+	BUILD=$(BUILD) COVERAGE=$(COVERAGE) SEEDS="$(SEEDS)" dv/run_tests.sh
+
+seeds:
+	BUILD=$(BUILD) COVERAGE=$(COVERAGE) SEEDS="$(LONG_SEEDS)" dv/run_tests.sh
 
 coverage:
 	BUILD=$(BUILD) dv/coverage/report.sh

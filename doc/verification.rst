@@ -360,6 +360,35 @@ the cycle the specification gives.
      - ``model``
      - 173 checks against hand-worked values, and the prediction of fit step 2 against the exact circle for ``|a| <= 0.31``
 
+Regression runs
+===============
+
+``make test`` builds every unit testbench and the top-level testbench once, and
+runs each folder of ``dv/unit``, each test of ``dv/tb/tests.txt`` and the three
+quick measurements on seeds 1 and 2. ``make seeds`` runs the same list on seeds 1
+to 10 and is not part of CI. ``SEEDS`` overrides the list of either target, and
+``make unit-<name> SEED=<n>`` runs one unit test on one seed.
+
+The seed is passed as ``+verilator+seed+<n>`` and ``+SEED=<n>``. It sets the
+random initial value of every register and variable, and it seeds the stimulus
+of the top-level testbench. The unit testbenches that draw their stimulus from a
+seed parameter or from a generator of their own keep the same stimulus on every
+seed, so for them a second seed changes only the initial values.
+
+A run passes when the simulation exits with 0 and prints a line starting with
+``PASS``. A failed build, a crash, a run without that line and a run stopped after
+``RUN_TIMEOUT`` (1,800 s) fail, and every failure is reported with its seed. The
+builds and runs are scheduled by ``make`` from ``dv/run_tests.mk``, with as many
+jobs as the machine has cores unless ``PARALLEL`` is set, and every run leaves its
+log and a status line in ``build/results``.
+
+``make ci`` runs ``make lint``, ``make elab`` and ``make formal`` one after the
+other beside ``make test`` and ``make mutants``, to fill the cores that the last
+jobs of each step leave idle. It ends with the line ``N passed, M failed``. A
+missing tool, a step without its total line, a crash and a step stopped after
+``STEP_TIMEOUT`` (3,600 s) count as failed, and the time of each step is printed
+after its results.
+
 Measured results
 ================
 
@@ -514,8 +543,8 @@ The mutant table ``dv/mutants/mutants.tsv`` holds 30 one-line faults, drawn by
 every unit, 15 in control logic and 15 in data paths. These are deliberate test
 bugs, applied by ``make mutants`` to a copy of the tree, never to the product.
 Each row gives the old line, the new line and the unit test that is expected to
-catch it. A mutant is killed when that test fails, its assertions or its cycle
-watchdog included. A build error or a wall-clock time-out is not a kill. Two
+catch it. Each mutant is built once and run on seeds 1 and 2, and it is killed
+when that test fails on either seed, its assertions or its cycle watchdog included. A build error or a wall-clock time-out is not a kill. Two
 survivors are waived as equivalent by a written argument (``waived.txt``), and the
 other survivors are listed as known issues (``known_survivors.txt``) unless eqy
 proves them equivalent.

@@ -1,70 +1,44 @@
 #!/usr/bin/env bash
-# runs every unit and top-level test, prints one line per test and the totals
+# runs every unit and top-level test on each seed of SEEDS, one line per run and the totals
 set -u
 cd "$(dirname "$0")/.."
 build=${BUILD:-build}
-parallel=${PARALLEL:-4}
+parallel=${PARALLEL:-$(nproc)}
+seeds=${SEEDS:-1 2}
 coverage=${COVERAGE:-0}
-mkdir -p "$build/results" "$build/coverage"
-rm -f "$build/results"/*
+results=$build/results
+mkdir -p "$results" "$build/coverage"
+rm -f "$results"/*
 [ "$coverage" = 1 ] && rm -f "$build/coverage"/*.dat
 
-tests=()
-for dir in dv/unit/*/; do
-  tests+=("unit-$(basename "$dir")")
-done
-if [ -f dv/tb/tests.txt ]; then
-  while read -r name; do
-    [ -n "$name" ] && tests+=("tb-$name")
-  done < <(grep -v '^#' dv/tb/tests.txt)
-  tests+=(meas-efficiency meas-fit meas-isolation)
+runs=(make -f dv/run_tests.mk BUILD="$build" SEEDS="$seeds" COVERAGE="$coverage")
+mapfile -t tests < <("${runs[@]}" -s list)
+if [ ${#tests[@]} -eq 0 ]; then
+  echo "FAIL  no tests found"
+  echo "0 passed, 1 failed"
+  exit 1
 fi
 
-run_one() {
-  local target=$1 build=$2 coverage=$3
-  local keep=()
-  # a test of the bench waits for its build and never rebuilds it, to avoid parallel builds in one folder
-  if [[ ($target == tb-* || $target == meas-*) && $target != tb-build ]]; then
-    while [ ! -f "$build/results/tb-build.done" ]; do
-      sleep 5
-    done
-    keep=(-o "$build/tb/sim")
-  fi
-  if make -s "${keep[@]}" "$target" BUILD="$build" JOBS=2 COVERAGE="$coverage" \
-    > "$build/results/$target.log" 2>&1; then
-    echo pass > "$build/results/$target.status"
-  else
-    echo fail > "$build/results/$target.status"
-  fi
-  [ "$target" = tb-build ] && touch "$build/results/tb-build.done"
-}
-export -f run_one
-
-# the top-level bench builds beside the unit tests, and its tests queue behind them
-queue=("${tests[@]}")
-if [ -f dv/tb/tb.mk ]; then
-  queue=(tb-build "${tests[@]}")
-else
-  touch "$build/results/tb-build.done"
-fi
-printf '%s\n' "${queue[@]}" | xargs -P "$parallel" -I{} bash -c "run_one {} $build $coverage"
+"${runs[@]}" -k -j "$parallel" TB_JOBS=$(((parallel + 1) / 2)) > "$results/make.log" 2>&1
 
 passed=0
 failed=0
 known=0
-for target in "${tests[@]}"; do
-  status=$(cat "$build/results/$target.status" 2>/dev/null || echo fail)
-  reason=$(grep -E "^${target}[[:space:]]" dv/known_failures.txt 2>/dev/null | cut -f2-)
-  if [ "$status" = pass ]; then
-    passed=$((passed + 1))
-    echo "PASS  $target"
-  elif [ -n "$reason" ]; then
-    known=$((known + 1))
-    echo "KNOWN $target: $reason"
-  else
-    failed=$((failed + 1))
-    echo "FAIL  $target (log: $build/results/$target.log)"
-  fi
+for test in "${tests[@]}"; do
+  reason=$(grep -E "^${test}[[:space:]]" dv/known_failures.txt 2> /dev/null | cut -f2-)
+  for seed in $seeds; do
+    status=$(cut -d' ' -f1 "$results/$test.seed$seed.status" 2> /dev/null)
+    if [ "$status" = pass ]; then
+      passed=$((passed + 1))
+      echo "PASS  $test seed $seed"
+    elif [ -n "$reason" ]; then
+      known=$((known + 1))
+      echo "KNOWN $test seed $seed: $reason"
+    else
+      failed=$((failed + 1))
+      echo "FAIL  $test seed $seed (log: $results/$test.seed$seed.log)"
+    fi
+  done
 done
 echo "$known failed as listed in the known issues"
 echo "$passed passed, $failed failed"

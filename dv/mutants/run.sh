@@ -7,12 +7,13 @@ root=$PWD
 build=${BUILD:-build}/mutants
 table=dv/mutants/mutants.tsv
 enabled=${MUTANT_UNITS:-dv/mutants/enabled_units.txt}
-parallel=${PARALLEL:-4}
+parallel=${PARALLEL:-$(nproc)}
+seeds=${SEEDS:-1 2}
 mkdir -p "$build"
 
 run_one() {
   local id=$1 unit=$2 file=$3 line=$4 old=$5 new=$6 test=$7
-  local root=$8 build=$9
+  local root=$8 build=$9 seeds=${10}
   local copy=$build/$id
   [ -n "$id" ] && [ -n "$build" ] || return 1
   rm -rf "$copy"
@@ -26,15 +27,25 @@ run_one() {
   printf '%s\n' "$new" > "$copy/new_line"
   awk -v n="$line" 'NR == FNR { text = $0; next } FNR == n { print text; next } { print }' \
     "$copy/new_line" "$copy/$file" > "$copy/mutated" && mv "$copy/mutated" "$copy/$file"
-  ( cd "$copy" && timeout 600 make -s "unit-$test" BUILD=build JOBS=2 > run.log 2>&1 )
-  local rc=$?
-  if [ ! -x "$copy/build/unit/$test/sim" ]; then
+  if ! ( cd "$copy" && make -s "build/unit/$test/sim" BUILD=build JOBS=1 > build.log 2>&1 ); then
     echo "NOBUILD" > "$copy/status"
-  elif [ $rc -eq 124 ]; then
-    echo "TIMEOUT" > "$copy/status"
-  elif [ $rc -ne 0 ]; then
-    echo "KILLED" > "$copy/status"
-  elif [ -f "$copy/dv/mutants/eqy/$id.eqy" ]; then
+    return
+  fi
+
+  # the first seed that fails kills the mutant, and a wall-clock timeout never does
+  local seed
+  for seed in $seeds; do
+    if ! ( cd "$copy" && make -s -o "build/unit/$test/sim" "unit-$test" BUILD=build SEED="$seed" \
+      RUN_TIMEOUT=600 > "seed$seed.log" 2>&1 ); then
+      if grep -q '^FAIL timeout' "$copy/seed$seed.log"; then
+        echo "TIMEOUT" > "$copy/status"
+      else
+        echo "KILLED seed $seed" > "$copy/status"
+      fi
+      return
+    fi
+  done
+  if [ -f "$copy/dv/mutants/eqy/$id.eqy" ]; then
     prove "$id" "$copy"
   else
     echo "SURVIVED" > "$copy/status"
@@ -66,13 +77,18 @@ if [ ! -f "$table" ]; then
   exit 1
 fi
 
-while IFS=$'\t' read -r id unit kind file line old new test; do
-  [[ $id =~ ^# ]] && continue
-  [ -z "$id" ] && continue
-  grep -qx "$unit" "$enabled" 2> /dev/null || continue
-  printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$unit" "$file" "$line" "$old" "$new" \
-    "$test" "$root" "$build"
-done < "$table" | xargs -0 -r -n 9 -P "$parallel" bash -c 'run_one "$@"' _
+# mutants with an equivalence proof start first, because a survivor's proof takes longest
+for proved in 1 0; do
+  while IFS=$'\t' read -r id unit kind file line old new test; do
+    [[ $id =~ ^# ]] && continue
+    [ -z "$id" ] && continue
+    grep -qx "$unit" "$enabled" 2> /dev/null || continue
+    [ -f "dv/mutants/eqy/$id.eqy" ] && has_proof=1 || has_proof=0
+    [ "$has_proof" = "$proved" ] || continue
+    printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$unit" "$file" "$line" "$old" \
+      "$new" "$test" "$root" "$build" "$seeds"
+  done < "$table"
+done | xargs -0 -r -n 10 -P "$parallel" bash -c 'run_one "$@"' _
 
 passed=0
 failed=0
@@ -81,11 +97,16 @@ while IFS=$'\t' read -r id unit kind file line old new test; do
   [ -z "$id" ] && continue
   grep -qx "$unit" "$enabled" 2> /dev/null || continue
   status=$(cat "$build/$id/status" 2> /dev/null || echo MISSING)
+  seed=
+  if [[ $status == KILLED* ]]; then
+    seed=", seed ${status##* }"
+    status=KILLED
+  fi
   waived=$(grep -E "^${id}[[:space:]]" dv/mutants/waived.txt 2> /dev/null | cut -f2-)
   known=$(grep -E "^${id}[[:space:]]" dv/mutants/known_survivors.txt 2> /dev/null | cut -f2-)
   if [ "$status" = KILLED ]; then
     passed=$((passed + 1))
-    echo "KILLED    $id $unit $file:$line ($test)"
+    echo "KILLED    $id $unit $file:$line ($test$seed)"
   elif [ "$status" = EQUIVALENT ]; then
     passed=$((passed + 1))
     echo "EQUIVALENT $id $unit $file:$line (eqy, $(cat "$build/$id/eqy_seconds") s)"

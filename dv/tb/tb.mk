@@ -4,7 +4,7 @@ TB_SIM := $(TB_DIR)/sim
 TB_TESTS := $(shell grep -v '^\#' dv/tb/tests.txt)
 # included from the Makefile, whose simulation and run flags it shares
 TB_FLAGS := $(SIM_FLAGS) --timescale 1ns/1ps
-TB_RUN_FLAGS := $(RUN_FLAGS) +SEED=$(SEED)
+TB_RUN_FLAGS := $(RUN_FLAGS)
 TB_DEPS := $(wildcard rtl/*.sv rtl/*.svh rtl/*.f dv/model/*.sv dv/tb/*.sv dv/tb/*.f)
 
 .PHONY: tb-build tb-tests
@@ -18,22 +18,26 @@ $(TB_SIM): $(TB_DEPS)
 
 # one test on the bench built by tb-build, CASE=<file> feeds a stub file to the test named case
 tb-%: | $(TB_SIM)
-	$(TB_SIM) $(TB_RUN_FLAGS) +TEST=$* $(if $(CASE),+CASE=$(CASE)) > $(TB_DIR)/$*.log 2>&1; rc=$$?; \
-	  tail -5 $(TB_DIR)/$*.log; [ $$rc -eq 0 ] && grep -q '^PASS' $(TB_DIR)/$*.log
+	timeout -k 10 $(RUN_TIMEOUT) $(TB_SIM) $(TB_RUN_FLAGS) +TEST=$* $(if $(CASE),+CASE=$(CASE)) \
+	  > $(TB_DIR)/$*.seed$(SEED).log 2>&1; rc=$$?; \
+	  tail -5 $(TB_DIR)/$*.seed$(SEED).log; $(call run_result,$(TB_DIR)/$*.seed$(SEED).log)
 
 tb-tests: $(addprefix tb-,$(TB_TESTS))
 
 # efficiency, fit accuracy and isolation from the logged track words of generated events
 MEAS_SIZE ?= quick
-MEAS_DIR = $(BUILD)/meas/$(MEAS_SIZE)
 ifeq ($(MEAS_SIZE),full)
+MEAS_DIR = $(BUILD)/meas/full
 MEAS_EFF_EVENTS := 1000
 MEAS_FIT_EVENTS := 500
 MEAS_ISO_EVENTS := 200
+MEAS_TIMEOUT := 14400
 else
+MEAS_DIR = $(BUILD)/meas/quick/seed$(SEED)
 MEAS_EFF_EVENTS := 4
 MEAS_FIT_EVENTS := 4
 MEAS_ISO_EVENTS := 4
+MEAS_TIMEOUT := $(RUN_TIMEOUT)
 endif
 MEAS_GEN := python3 dv/gen/gen_events.py --tracks 8 --pt-min 2
 MEAS_PY := python3 dv/gen/measure.py
@@ -42,7 +46,7 @@ MEAS_FLOOD_TYPE_REGION := 5
 
 # one stub file of MEAS_DIR through the bench, logging its track words
 define meas_run
-nice $(TB_SIM) $(TB_RUN_FLAGS) +TEST=case +CASE=$(MEAS_DIR)/$(1).stubs \
+nice timeout -k 10 $(MEAS_TIMEOUT) $(TB_SIM) $(TB_RUN_FLAGS) +TEST=case +CASE=$(MEAS_DIR)/$(1).stubs \
   +TRACKS=$(MEAS_DIR)/$(1).trk > $(MEAS_DIR)/$(1).log 2>&1 && grep -q '^PASS' $(MEAS_DIR)/$(1).log \
   || { tail -3 $(MEAS_DIR)/$(1).log; echo "FAIL bench run $(1)"; exit 1; }
 endef

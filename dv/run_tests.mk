@@ -1,0 +1,59 @@
+# every build and every run of make test, each leaving a status file in RESULTS
+SHELL := /bin/bash
+BUILD ?= build
+SEEDS ?= 1 2
+COVERAGE ?= 0
+TB_JOBS ?= 2
+RESULTS := $(BUILD)/results
+
+UNITS := $(sort $(notdir $(patsubst %/,%,$(wildcard dv/unit/*/))))
+ifneq ($(wildcard dv/tb/tb.mk),)
+TB_TESTS := $(shell grep -v '^\#' dv/tb/tests.txt)
+MEAS := meas-efficiency meas-fit meas-isolation
+endif
+TESTS := $(addprefix unit-,$(UNITS)) $(addprefix tb-,$(TB_TESTS)) $(MEAS)
+RUNS := $(foreach test,$(TESTS),$(foreach seed,$(SEEDS),$(test).seed$(seed)))
+
+SUB := $(MAKE) --no-print-directory -s BUILD=$(BUILD) COVERAGE=$(COVERAGE)
+run_seed = $(patsubst .seed%,%,$(suffix $(1)))
+run_test = $(basename $(1))
+
+.PHONY: all list
+.SECONDEXPANSION:
+
+# the top-level bench goes first, because its build is the longest and most tests wait for it
+all: $(if $(MEAS)$(TB_TESTS),$(RESULTS)/build-tb.status) $(patsubst %,$(RESULTS)/%.status,$(RUNS))
+
+list:
+	@printf '%s\n' $(TESTS)
+
+# a status file holds pass or fail and the seconds taken
+define record
+start=$$SECONDS; { $(1); } > $(2) 2>&1 && result=pass || result=fail; \
+  echo "$$result $$((SECONDS - start))" > $@
+endef
+
+$(RESULTS)/build-tb.status:
+	@$(call record,$(SUB) tb-build JOBS=$(TB_JOBS),$(RESULTS)/build-tb.log)
+
+$(RESULTS)/build-unit-%.status:
+	@$(call record,$(SUB) $(BUILD)/unit/$*/sim JOBS=1,$(RESULTS)/build-unit-$*.log)
+
+# a run whose build failed fails too, with the build log named in its own
+$(RESULTS)/unit-%.status: $(RESULTS)/build-unit-$$(call run_test,$$*).status
+	@$(call record,if [[ $$(cat $<) == pass* ]]; then \
+	  $(SUB) -o $(BUILD)/unit/$(call run_test,$*)/sim unit-$(call run_test,$*) \
+	    SEED=$(call run_seed,$*); else echo "build failed: see $(<:.status=.log)"; false; fi, \
+	  $(RESULTS)/unit-$*.log)
+
+define tb_run
+@$(call record,if [[ $$(cat $<) == pass* ]]; then \
+  $(SUB) -o $(BUILD)/tb/sim $(call run_test,$(notdir $(@:.status=))) SEED=$(call run_seed,$*); \
+  else echo "build failed: see $(<:.status=.log)"; false; fi,$(@:.status=.log))
+endef
+
+$(RESULTS)/tb-%.status: $(RESULTS)/build-tb.status
+	$(tb_run)
+
+$(RESULTS)/meas-%.status: $(RESULTS)/build-tb.status
+	$(tb_run)
