@@ -3,62 +3,96 @@
 set -u
 cd "$(dirname "$0")/.."
 build=${BUILD:-build}
-mkdir -p "$build"
-passed=0
-failed=0
+step_timeout=${STEP_TIMEOUT:-3600}
+results=$build/ci
+mkdir -p "$results"
+rm -f "$results"/*
+start=$SECONDS
 
-# seconds taken by each step, printed after its result
-started=$SECONDS
-took() {
-  echo "time  $1 $((SECONDS - started)) s"
-  started=$SECONDS
-}
-
-check() {
+# a step leaves its log in build and a line in results: passed, failed, seconds and a note
+run_check() {
   local name=$1
   shift
-  if "$@" > "$build/$name.log" 2>&1; then
-    passed=$((passed + 1))
-    echo "PASS  $name"
+  local begin=$SECONDS
+  if timeout -k 30 "$step_timeout" "$@" > "$build/$name.log" 2>&1; then
+    echo "1 0 $((SECONDS - begin))" > "$results/$name"
   else
-    failed=$((failed + 1))
-    echo "FAIL  $name (log: $build/$name.log)"
-    tail -20 "$build/$name.log"
+    echo "0 1 $((SECONDS - begin))" > "$results/$name"
   fi
-  took "$name"
 }
 
-# runs a command that ends with its own total line and adds that line to the totals
-totals() {
+# for a command that ends with its own total line. A missing total line, a timeout or a
+# nonzero exit under a total without failures counts as one more failure.
+run_totals() {
   local name=$1
   shift
-  local line
-  "$@" | tee "$build/$name.log"
+  local begin=$SECONDS
+  local status line passed=0 failed=1 note=
+  timeout -k 30 "$step_timeout" "$@" > "$build/$name.log" 2>&1
+  status=$?
   line=$(tail -1 "$build/$name.log")
   if [[ $line =~ ^([0-9]+)\ passed,\ ([0-9]+)\ failed$ ]]; then
-    passed=$((passed + BASH_REMATCH[1]))
-    failed=$((failed + BASH_REMATCH[2]))
+    passed=${BASH_REMATCH[1]}
+    failed=${BASH_REMATCH[2]}
+    if [ "$status" -ne 0 ] && [ "$failed" -eq 0 ]; then
+      failed=1
+      note="exited with $status"
+    fi
   else
-    failed=$((failed + 1))
-    echo "FAIL  $name: no total line"
+    note="no total line, exit $status"
   fi
-  took "$name"
+  echo "$passed $failed $((SECONDS - begin)) $note" > "$results/$name"
 }
 
-check lint make -s lint BUILD="$build"
-check elab make -s elab BUILD="$build"
+# lint, elaboration and proofs run beside the simulations, to fill the cores that the
+# last builds and proofs of each step leave idle
+{
+  run_check lint make -s lint BUILD="$build"
+  run_check elab make -s elab BUILD="$build"
+  if [ -f dv/formal/formal.mk ]; then
+    run_totals formal make -s formal BUILD="$build" FORMAL_JOBS="$(nproc)"
+  else
+    echo "formal target missing" > "$build/formal.log"
+    echo "0 1 0 formal target missing" > "$results/formal"
+  fi
+} &
+side=$!
 
 # coverage is left out, because the instrumented tests take about 40 minutes on two cores
-totals tests env BUILD="$build" dv/run_tests.sh
+run_totals tests env BUILD="$build" dv/run_tests.sh
+run_totals mutants env BUILD="$build" COVERAGE=0 dv/mutants/run.sh
+wait "$side"
 
-if [ -f dv/formal/formal.mk ]; then
-  totals formal make -s formal BUILD="$build"
-else
-  failed=$((failed + 1))
-  echo "FAIL  formal target missing"
-fi
+passed=0
+failed=0
+for tool in verilator slang yosys sby eqy python3 make; do
+  if ! command -v "$tool" > /dev/null; then
+    failed=$((failed + 1))
+    echo "FAIL  $tool is not installed"
+  fi
+done
 
-totals mutants env BUILD="$build" COVERAGE=0 dv/mutants/run.sh
-
+for name in lint elab tests formal mutants; do
+  read -r step_passed step_failed seconds note 2> /dev/null < "$results/$name" ||
+    { step_passed=0; step_failed=1; seconds=0; note="no result"; }
+  case $name in
+    lint | elab)
+      if [ "$step_failed" -eq 0 ]; then
+        echo "PASS  $name"
+      else
+        echo "FAIL  $name (log: $build/$name.log)"
+        tail -20 "$build/$name.log"
+      fi
+      ;;
+    *)
+      cat "$build/$name.log"
+      [ -n "$note" ] && echo "FAIL  $name: $note"
+      ;;
+  esac
+  echo "time  $name $seconds s"
+  passed=$((passed + step_passed))
+  failed=$((failed + step_failed))
+done
+echo "time  total $((SECONDS - start)) s"
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]
