@@ -544,10 +544,11 @@ every unit, 15 in control logic and 15 in data paths. These are deliberate test
 bugs, applied by ``make mutants`` to a copy of the tree, never to the product.
 Each row gives the old line, the new line and the unit test that is expected to
 catch it. Each mutant is built once and run on seeds 1 and 2, and it is killed
-when that test fails on either seed, its assertions or its cycle watchdog included. A build error or a wall-clock time-out is not a kill. Two
-survivors are waived as equivalent by a written argument (``waived.txt``), and the
-other survivors are listed as known issues (``known_survivors.txt``) unless eqy
-proves them equivalent.
+when that test fails on either seed, its assertions or its cycle watchdog
+included. A build error or a wall-clock time-out is not a kill. Two survivors are
+waived as equivalent by a written argument (``waived.txt``), and the other
+survivors are listed as known issues (``known_survivors.txt``) unless eqy proves
+them equivalent.
 
 A survivor with a file ``dv/mutants/eqy/<id>.eqy`` is proved in the same run. The
 unmutated RTL of its copy is read as gold and the mutated RTL as gate, and the row
