@@ -63,9 +63,11 @@ UNIT_DEPS := $(wildcard rtl/*.sv rtl/*.svh dv/unit/*/*.sv dv/unit/*/*.svh dv/uni
 # kept after a run, because make would delete it as an intermediate of unit-%
 .PRECIOUS: $(BUILD)/unit/%/sim
 
+# a unit bench compiles as one file, which takes about half the time of the precompiled
+# header and split files for these sizes
 $(BUILD)/unit/%/sim: $(UNIT_DEPS)
 	@mkdir -p $(@D)
-	$(VERILATOR) $(SIM_FLAGS) -f dv/unit/$*/files.f --top-module tb_$* \
+	$(VERILATOR) $(SIM_FLAGS) -MAKEFLAGS "VM_PARALLEL_BUILDS=0" -f dv/unit/$*/files.f --top-module tb_$* \
 	  --Mdir $(@D) -o sim > $(@D)/build.log 2>&1 || { tail -30 $(@D)/build.log; exit 1; }
 
 unit-%: $(BUILD)/unit/%/sim
