@@ -24,9 +24,11 @@ fi
 passed=0
 failed=0
 known=0
+# a known failure names a test, or one seed of it as in unit-match.seed3
 for test in "${tests[@]}"; do
-  reason=$(grep -E "^${test}[[:space:]]" dv/known_failures.txt 2> /dev/null | cut -f2-)
   for seed in $seeds; do
+    reason=$(grep -E "^${test}(\.seed${seed})?[[:space:]]" dv/known_failures.txt 2> /dev/null |
+      head -1 | cut -f2-)
     status=$(cut -d' ' -f1 "$results/$test.seed$seed.status" 2> /dev/null)
     if [ "$status" = pass ]; then
       passed=$((passed + 1))
