@@ -380,10 +380,10 @@ A run passes when the simulation exits with 0 and prints a line starting with
 ``RUN_TIMEOUT`` (1,800 s) fail, and every failure is reported with its seed. A
 failure listed in ``dv/known_failures.txt`` is reported as known and does not fail
 the run. A row there names a test for every seed, or one seed of a test
-(``unit-match.seed3``). The
-builds and runs are scheduled by ``make`` from ``dv/run_tests.mk``, with as many
-jobs as the machine has cores unless ``PARALLEL`` is set, and every run leaves its
-log and a status line in ``build/results``.
+(``unit-match.seed3``). The builds and runs are scheduled by ``make`` from
+``dv/run_tests.mk``, with as many jobs as the machine has cores unless
+``PARALLEL`` is set, and every run leaves its log and a status line in
+``build/results``.
 
 ``make ci`` runs ``make lint``, ``make elab`` and ``make formal`` one after the
 other beside ``make test`` and ``make mutants``, to fill the cores that the last
