@@ -35,7 +35,7 @@ cycle in which the block sees or presents it. Every test runs with
    * - File
      - Contents
    * - ``dv/tb/tb_pkg.sv``
-     - Register map, CRC, tag vote, constant table map and check, event and frame classes, stub generator, stub file reader and writer, and the block state that the scoreboard and the stand-in share
+     - Register map, CRC, tag vote, constant table map and check, event and frame classes, stub generator, stub file reader and writer, and the block state of the scoreboard
    * - ``dv/tb/tb_link_driver.sv``
      - Link driver, one instance per link
    * - ``dv/tb/tb_apb_master.sv``
@@ -46,8 +46,6 @@ cycle in which the block sees or presents it. Every test runs with
      - Port monitor, reference model calls and every output check
    * - ``dv/tb/tb_top.sv``
      - Design instance, clock, reset, watchdog, tests and test selector
-   * - ``dv/tb/tb_standin_gct_top.sv``
-     - Behavioural stand-in with the ports of ``gct_top``, used only to bring up the testbench
    * - ``dv/tb/tb_track_log.sv``
      - Writer of every accepted header and track word to the file given by ``+TRACKS=<file>``
    * - ``dv/tb/tb_rules_pkg.sv``
@@ -307,10 +305,8 @@ The rules are in ``dv/tb/tb.mk``. ``make tb-build`` builds the testbench into
 ``make tb-<test>`` runs one test on that build with ``SEED`` (default 1), and
 passes when the simulation exits with 0 and prints a line starting with ``PASS``.
 A test does not rebuild the bench, so ``make tb-build`` must run first. The tests are
-listed in ``dv/tb/tests.txt``, and ``make tb-tests`` runs them all. With
-``TB_STANDIN=1`` the testbench is built into ``build/tb_standin`` against the
-stand-in, which runs the reference model behind the port rules as the scoreboard
-reads them. The stand-in is never part of a design file list.
+listed in ``dv/tb/tests.txt``, and ``make tb-tests`` runs them all. The bench is
+built only against the RTL.
 
 .. list-table:: Plusargs
    :header-rows: 1
@@ -333,14 +329,12 @@ reads them. The stand-in is never part of a design file list.
      - Limits the chains of a generated event to ``n``
    * - ``+WATCHDOG=<n>``
      - Fails the test at cycle ``n``, 400,000 by default
-   * - ``+STANDIN_FAULT=<n>``
-     - Plants a known error in the stand-in (1 late header, 2 wrong track word, 3 page freed on its last acceptance, 4 wrong counter, 5 no counter wait state, 6 early swap, 7 smaller readout FIFO)
 
 Test plan
 =========
 
 Every test ends with the counter, status and interrupt checks of the scoreboard.
-The status gives the result on the design with seed 1, as run by ``make test``.
+The status gives the result on the design with seeds 1 and 2, as run by ``make test``.
 
 .. list-table::
    :header-rows: 1
@@ -473,6 +467,66 @@ the cycle the specification gives.
    * - Reference model
      - ``model``
      - 173 checks against hand-worked values, and the prediction of fit step 2 against the exact circle for ``|a| <= 0.31``
+
+Regression runs
+===============
+
+``make test`` builds every unit testbench and the top-level testbench once, and
+runs each folder of ``dv/unit``, each test of ``dv/tb/tests.txt`` and the three
+quick measurements on seeds 1 and 2. ``make seeds`` runs the same list on seeds 1
+to 10 and is not part of CI. ``SEEDS`` overrides the list of either target, and
+``make unit-<name> SEED=<n>`` runs one unit test on one seed.
+
+The seed is passed as ``+verilator+seed+<n>`` and ``+SEED=<n>``. It sets the
+random initial value of every register and variable, and it seeds the stimulus
+of the top-level testbench. The unit testbenches that draw their stimulus from a
+seed parameter or from a generator of their own keep the same stimulus on every
+seed, so for them a second seed changes only the initial values.
+
+A run passes when the simulation exits with 0 and prints a line starting with
+``PASS``. A failed build, a crash, a run without that line and a run stopped after
+``RUN_TIMEOUT`` (1,800 s) fail, and every failure is reported with its seed. A
+failure listed in ``dv/known_failures.txt`` is reported as known and does not fail
+the run. A row there names a test for every seed, or one seed of a test
+(``unit-match.seed3``). The builds and runs are scheduled by ``make`` from
+``dv/run_tests.mk``, with as many jobs as the machine has cores unless
+``PARALLEL`` is set, and every run leaves its log and a status line in
+``build/results``.
+
+``make ci`` runs ``make lint``, ``make elab`` and ``make formal`` one after the
+other beside ``make test`` and ``make mutants``, to fill the cores that the last
+jobs of each step leave idle. It ends with the line ``N passed, M failed``. A
+missing tool, a step without its total line, a crash and a step stopped after
+``STEP_TIMEOUT`` (3,600 s) count as failed, and the time of each step is printed
+after its results.
+
+.. list-table:: Run of ``.ci/run`` (``make ci``) on a fresh clone, two cores of a shared eight-core machine (``taskset -c 0,1``, load average 18 to 23)
+   :header-rows: 1
+
+   * - Step
+     - Time (s)
+     - Result
+   * - Lint
+     - 76
+     - Passed
+   * - Elaboration
+     - 324
+     - Passed
+   * - Formal proofs
+     - 291
+     - 4 passed
+   * - Tests, seeds 1 and 2
+     - 1,780
+     - 122 passed, the 4 runs of ``meas-efficiency`` and ``meas-fit`` failed as known issues
+   * - Mutants
+     - 799
+     - 18 killed, 8 proved equivalent, 2 waived, 2 known survivors
+   * - Total
+     - 2,580
+     - 156 passed, 0 failed
+
+Lint, elaboration and the proofs ran beside the tests, so the total is the sum of
+the tests and the mutants.
 
 Measured results
 ================
@@ -1102,8 +1156,8 @@ Parameter ranges
 
 ``make elab`` checks each unit alone, the seeding, match and fitter units at two
 instances of their arrays, and then the top level with its own connections. A
-check of the whole flattened design was started once and had not finished after
-40 minutes, so it is not part of the flow. Combinational loops across unit
+check of the whole flattened design was stopped at 9.5 GB of memory before it
+finished, so it is not part of the flow. Combinational loops across unit
 boundaries are found by Verilator, which flattens the whole design in
 ``make lint`` and reports any loop.
 
@@ -1115,11 +1169,12 @@ The mutant table ``dv/mutants/mutants.tsv`` holds 30 one-line faults, drawn by
 every unit, 15 in control logic and 15 in data paths. These are deliberate test
 bugs, applied by ``make mutants`` to a copy of the tree, never to the product.
 Each row gives the old line, the new line and the unit test that is expected to
-catch it. A mutant is killed when that test fails, its assertions or its cycle
-watchdog included. A build error or a wall-clock time-out is not a kill. Two
-survivors are waived as equivalent by a written argument (``waived.txt``), and the
-other survivors are listed as known issues (``known_survivors.txt``) unless eqy
-proves them equivalent.
+catch it. Each mutant is built once and run on seeds 1 and 2, and it is killed
+when that test fails on either seed, its assertions or its cycle watchdog
+included. A build error or a wall-clock time-out is not a kill. Two survivors are
+waived as equivalent by a written argument (``waived.txt``), and the other
+survivors are listed as known issues (``known_survivors.txt``) unless eqy proves
+them equivalent.
 
 A survivor with a file ``dv/mutants/eqy/<id>.eqy`` is proved in the same run. The
 unmutated RTL of its copy is read as gold and the mutated RTL as gate, and the row
