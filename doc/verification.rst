@@ -223,12 +223,13 @@ that the model and the design get wrong in the same way fails the corner test.
 Every corner test first checks that its stimulus reaches the corner, and fails if
 it does not.
 
-Each corner test was also run on the stand-in (``TB_STANDIN=1``) built from a copy
-of the tree in which one rule of the reference model or of the block state was
-changed, so that the stand-in and the scoreboard shared the wrong rule. The copy is
-not kept.
+Each corner test was also run, from a copy of the tree, on a behavioural stand-in
+of ``gct_top`` that the testbench had at the time. In the copy one rule of the
+reference model or of the block state was changed, so that the stand-in and the
+scoreboard shared the wrong rule. The stand-in has since been removed from the
+testbench, and the copies are not kept.
 
-.. list-table:: Wrong rules caught, stand-in with seed 1
+.. list-table:: Wrong rules caught, seed 1
    :header-rows: 1
 
    * - Test
