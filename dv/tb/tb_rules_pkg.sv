@@ -123,8 +123,8 @@ package tb_rules_pkg;
     m1 = hit.phi * 4;
     m2 = hit.z * 8;
 
-    a = (x[0] * r) >>> 12;
-    b = (x[2] * r) >>> 9;
+    a = (x[0] * r + 2048) >>> 12;
+    b = (x[2] * r + 256) >>> 9;
     q = (a * a + (1 << 17)) >>> 18;
     h2 = (175797 * q + (1 << 15)) >>> 16;
     h1 = ((119696 + h2) * q + (1 << 15)) >>> 16;
@@ -179,7 +179,7 @@ package tb_rules_pkg;
 
     for (int unsigned j = 0; j < 4; j++) begin
       longint value;
-      value = x[j] + ((k1[j] * e1 + k2[j] * e2) >>> 13);
+      value = x[j] + ((k1[j] * e1 + k2[j] * e2 + 4096) >>> 13);
       if (value != sat(value, ParW)) saturated++;
       x[j] = sat(value, ParW);
     end
