@@ -6,12 +6,36 @@ NUM_CORES ?= $(shell nproc)
 UNIT ?= gct_seed_engine
 UNIT_F ?= syn/units/$(UNIT).f
 
-.PHONY: synth pnr
+# timing runs, one a unit of the prompt build, and the arbiter at 8 and 11 seed types
+TIMING_RUNS := gct_ctrl gct_monitor gct_unpack gct_router gct_stubmem gct_seed gct_match \
+               gct_dupr gct_kf gct_format gct_match_arb gct_match_arb_t8 gct_match_arb_t11
 
-# full design, generic cells, to count area and find structural problems
+# reduced sizes, where the whole unit takes too long to synthesize
+PARAMS_gct_seed := -G NumRegions=1 -G NumTypes=1
+PARAMS_gct_match := -G NumMatchEngines=1
+PARAMS_gct_kf := -G NumLanes=1
+UNIT_gct_match_arb_t8 := gct_match_arb
+PARAMS_gct_match_arb_t8 := -G NumTypes=8
+UNIT_gct_match_arb_t11 := gct_match_arb
+PARAMS_gct_match_arb_t11 := -G NumTypes=11
+
+.PHONY: synth timing timing-all pnr
+
+# full design
 synth:
-	@mkdir -p $(BUILD)/synth
-	cd $(REPO) && yosys -q -l $(BUILD)/synth/yosys.log -s syn/synth.ys
+	./timing.sh gct_top $(BUILD)/synth
+
+# one run of TIMING_RUNS, or any module with UNIT and PARAMS
+timing:
+	./timing.sh $(or $(UNIT_$(UNIT)),$(UNIT)) $(BUILD)/timing/$(UNIT) \
+	  $(or $(PARAMS),$(PARAMS_$(UNIT)))
+
+timing-%:
+	./timing.sh $(or $(UNIT_$*),$*) $(BUILD)/timing/$* $(PARAMS_$*)
+
+timing-all: $(addprefix timing-,$(TIMING_RUNS))
+	cat $(foreach run,$(TIMING_RUNS),$(BUILD)/timing/$(run)/summary.txt) \
+	  > $(BUILD)/timing/summary.txt
 
 # one unit through the stock OpenROAD flow
 pnr:
