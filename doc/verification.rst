@@ -483,27 +483,39 @@ Parameter ranges
    * - Parameter
      - Values simulated
      - Values elaborated by Yosys
+     - Values synthesized and timed
    * - Links (``NumLinks``)
      - 1, 2, 24
+     - 24
      - 24
    * - Memories (``NumMems``)
      - 1, 2, 64
      - 64
+     - 1 (unit), 64 (router)
    * - Regions and seed types of the seeding array
      - 1x1, 1x2, 2x1, 8x2, 1x8
      - 2x2 (unit), 8x2 (top level)
+     - 1x1
    * - Match engines
      - 1, 2, 16
      - 16
+     - 1 (unit), 16 (arbiter)
    * - Regions of the match unit
      - 8
      - 2 (unit), 8 (top level)
+     - 8
    * - Kalman lanes
      - 1, 2, 8
      - 2 (unit), 8 (top level)
+     - 1
    * - Regions of admission and duplicate removal, lanes of the formatter
      - 1, 2, 8
      - 8
+     - 8
+   * - Seed types of the arbiter
+     - 2, 11
+     - 2
+     - 2, 8, 11
 
 ``make elab`` checks each unit alone, the seeding, match and fitter units at two
 instances of their arrays, and then the top level with its own connections. A
@@ -511,6 +523,162 @@ check of the whole flattened design was started once and had not finished after
 40 minutes, so it is not part of the flow. Combinational loops across unit
 boundaries are found by Verilator, which flattens the whole design in
 ``make lint`` and reports any loop.
+
+Synthesis and timing
+====================
+
+Every unit of the prompt build is synthesized alone for ASAP7 and timed at the
+slow corner by ``syn/timing.sh``. The unit is read from ``rtl/gct_prompt.f`` as
+the top module with ``GCT_ASAP7_MACROS`` defined, so every RAM of more than 4,096
+bits is built from ``fakeregfile_64x64`` macros. Yosys flattens the unit, builds
+multipliers as Booth arrays and maps it with ABC onto the RVT cells of the SS
+libraries (0.63 V, 100 °C) against the 2,222 ps cycle, without the cells that the
+layout flow does not use. OpenROAD then buffers every net to at most 16 loads
+(``repair_design -pre_placement``), and its OpenSTA checks setup against
+``syn/constraints.sdc``. The clock is ideal, wires carry no load and the recovery
+checks of the asynchronous reset pins are left out, so only data pins are timed and
+the figures hold before placement only.
+
+Where the whole unit would take too long to synthesize, it is built at a reduced
+size from its own parameters. The seeding unit is built with one engine, the match unit
+with one engine for its eight regions, the fitter with one lane and the stub
+memories with one memory, each with its array logic. The arbiter is built at 2, 8
+and 11 seed types (16, 64 and 88 requesters).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Parameters
+     - Cells
+     - Flops
+     - Macros
+     - Area (µm²)
+     - Worst slack (ps)
+     - Measured by
+   * - Link unpacker (``gct_unpack``)
+     - Full size
+     - 103,175
+     - 17,790
+     - 72
+     - 33,057
+     - 411
+     - ``make -C syn timing-gct_unpack``
+   * - Stub router (``gct_router``)
+     - Full size
+     - 750,317
+     - 40,696
+     - 0
+     - 77,246
+     - 1,025
+     - ``make -C syn timing-gct_router``
+   * - Stub memories (``gct_stubmem``)
+     - ``NumMems`` = 1
+     - 53,480
+     - 8,360
+     - 0
+     - 7,183
+     - 1,161
+     - ``make -C syn timing-gct_stubmem``
+   * - Seeding (``gct_seed``)
+     - ``NumRegions`` = 1, ``NumTypes`` = 1
+     - 70,619
+     - 8,322
+     - 0
+     - 9,055
+     - 513
+     - ``make -C syn timing-gct_seed``
+   * - Projection and match (``gct_match``)
+     - ``NumMatchEngines`` = 1
+     - 244,550
+     - 16,280
+     - 448
+     - 131,421
+     - 651
+     - ``make -C syn timing-gct_match``
+   * - Match arbiter (``gct_match_arb``)
+     - ``NumTypes`` = 2 (16 requesters)
+     - 18,940
+     - 1,025
+     - 0
+     - 2,124
+     - 981
+     - ``make -C syn timing-gct_match_arb``
+   * - Match arbiter (``gct_match_arb``)
+     - ``NumTypes`` = 8 (64 requesters)
+     - 87,497
+     - 3,845
+     - 0
+     - 9,321
+     - 534
+     - ``make -C syn timing-gct_match_arb_t8``
+   * - Match arbiter (``gct_match_arb``)
+     - ``NumTypes`` = 11 (88 requesters)
+     - 120,432
+     - 5,255
+     - 0
+     - 12,890
+     - -46
+     - ``make -C syn timing-gct_match_arb_t11``
+   * - Admission and duplicate removal (``gct_dupr``)
+     - Full size
+     - 151,351
+     - 30,559
+     - 0
+     - 23,758
+     - 752
+     - ``make -C syn timing-gct_dupr``
+   * - Kalman fitter (``gct_kf``)
+     - ``NumLanes`` = 1
+     - 260,443
+     - 20,946
+     - 16
+     - 37,324
+     - 400
+     - ``make -C syn timing-gct_kf``
+   * - Output formatter (``gct_format``)
+     - Full size
+     - 191,971
+     - 35,189
+     - 18
+     - 31,218
+     - 884
+     - ``make -C syn timing-gct_format``
+   * - Control and constants (``gct_ctrl``)
+     - Full size
+     - 208,687
+     - 33,862
+     - 0
+     - 27,114
+     - 210
+     - ``make -C syn timing-gct_ctrl``
+   * - Monitor and readout (``gct_monitor``)
+     - Full size
+     - 100,551
+     - 13,900
+     - 0
+     - 13,530
+     - 770
+     - ``make -C syn timing-gct_monitor``
+
+Every unit meets 450 MHz at the slow corner before placement except the arbiter
+at 11 seed types, which misses by 46 ps on one path. The path runs from the token
+vector (``rem_q``) through the first-token search and the reduction of the one-hot
+position to the pass number of the first grant (``a_pass_q``).
+
+Cells and area are those of the mapped netlist before buffering. ``make -C syn
+timing-<unit>`` writes the reports of one row into ``build/timing/<unit>``, and
+``make -C syn timing-all`` runs every row and collects the summaries. A run fails
+when a report is missing or one of its figures cannot be read. ``make -C syn timing
+UNIT=<module> PARAMS="-G <name>=<value>"`` times any other module or size.
+
+``make synth`` runs the same script on ``gct_top`` at full size, and has not been
+run to the end. The stub memories build every bank of 4,096 bits or less from
+flops, and a run of ``syn/timing.sh`` on the whole stub memory unit had reached
+1,524,071 generic cells, 530,944 of them flops, when it was stopped after four
+minutes. The full design holds this unit beside the
+full router, seeding, match and fitter arrays, so it was not started on the shared
+machine that measured the table, and no full-design figure is given.
 
 Mutants
 =======

@@ -11,6 +11,7 @@ TIMING_RUNS := gct_ctrl gct_monitor gct_unpack gct_router gct_stubmem gct_seed g
                gct_dupr gct_kf gct_format gct_match_arb gct_match_arb_t8 gct_match_arb_t11
 
 # reduced sizes, where the whole unit takes too long to synthesize
+PARAMS_gct_stubmem := -G NumMems=1
 PARAMS_gct_seed := -G NumRegions=1 -G NumTypes=1
 PARAMS_gct_match := -G NumMatchEngines=1
 PARAMS_gct_kf := -G NumLanes=1

@@ -32,7 +32,8 @@ dont_use="-dont_use *x1p*_ASAP7* -dont_use *xp*_ASAP7* -dont_use SDF* -dont_use 
 
 printf 'set_driving_cell BUFx2_ASAP7_75t_R\nset_load 3.898\n' > "$out/abc.constr"
 
-# one balancing and mapping round, then buffering and sizing
+# one balancing and mapping round, then buffering and sizing. The balancing is needed
+# because the one-hot to index loops of the arbiter elaborate to linear OR chains.
 printf '%s\n' '&get -n' '&st' '&syn2' '&if -g -K 6' '&synch2' '&nf' '&put' 'buffer -c' topo \
   'stime -c' 'upsize -c' 'dnsize -c' > "$out/abc.script"
 
@@ -98,6 +99,12 @@ macros=$(awk '$1 ~ /^[0-9]+$/ && $3 ~ /^fakeregfile/ { n += $1 } END { print n +
 for value in "$cells" "$area" "$flops" "$macros"; do
   [[ $value =~ ^[0-9.]+$ ]] || { echo "timing.sh: unparsed $out/stat.txt" >&2; exit 1; }
 done
+
+# every row of the cell list must give a count, an area and a cell name
+awk '$NF == "cells" { list = 1; next } list && NF == 0 { list = 0 }
+  list && !(NF == 3 && $1 ~ /^[0-9]+$/) { bad = 1; print "timing.sh: unparsed line: " $0 }
+  END { exit bad }' "$out/stat.txt" >&2
+[ "$cells" -gt 0 ] && [ "$flops" -gt 0 ] || { echo "timing.sh: no cells or flops" >&2; exit 1; }
 
 printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$unit" "${params:-default}" "$cells" "$flops" \
   "$macros" "$area" "$slack" "$tns" "$failing" | tee "$out/summary.txt"
