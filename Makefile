@@ -87,6 +87,21 @@ pnr:
 clean:
 	rm -rf $(BUILD)
 
+# a simulator fault kept in dv/tests/cases, run as written and with WORKAROUND defined, passes when
+# the workaround gives the right result and says whether the fault is still there
+repro-%:
+	@mkdir -p $(BUILD)/repro/$*/fault $(BUILD)/repro/$*/workaround
+	@$(VERILATOR) $(SIM_FLAGS) dv/tests/cases/$*.sv --top-module $* --Mdir $(BUILD)/repro/$*/fault \
+	  -o sim > $(BUILD)/repro/$*/fault/build.log 2>&1 || { tail -30 $(BUILD)/repro/$*/fault/build.log; exit 1; }
+	@$(VERILATOR) $(SIM_FLAGS) +define+WORKAROUND dv/tests/cases/$*.sv --top-module $* \
+	  --Mdir $(BUILD)/repro/$*/workaround -o sim > $(BUILD)/repro/$*/workaround/build.log 2>&1 \
+	  || { tail -30 $(BUILD)/repro/$*/workaround/build.log; exit 1; }
+	@cd $(BUILD)/repro/$*/fault && if ./sim > run.log 2>&1 && grep -q '^PASS' run.log; then \
+	  echo "fault gone, the workaround can be removed"; else echo "fault present"; fi
+	@cd $(BUILD)/repro/$*/workaround && ./sim > run.log 2>&1; rc=$$?; \
+	  [ $$rc -eq 0 ] && grep -q '^PASS' run.log && echo "workaround passes" \
+	  || { echo "FAIL workaround"; exit 1; }
+
 # committed directed inputs, regenerated from fixed seeds
 CASES := dv/tests/cases
 cases:

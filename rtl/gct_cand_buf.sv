@@ -135,22 +135,30 @@ module gct_cand_buf
 
   cand_row_t  row_sel;
   cand_data_t data_sel;
+  cand_t      rd_word;
   cand_t      rd_data_q;
 
   assign row_sel  = rd_row[rd_copy_q];
   assign data_sel = row_sel[rd_seed_q];
 
+  // the word is built here and registered whole, because Verilator 5.052 with line coverage drops
+  // the type field when the register takes its fields one by one (test case verilator_wide_field)
+  always_comb begin
+    rd_word            = '0;
+    rd_word.valid      = 1'b1;
+    rd_word.cid.region = RegionW'(Region);
+    rd_word.cid.stype  = rd_pos_q[PassBitW+PassW+:TypeW];
+    rd_word.cid.index  = rd_pos_q[SeedIdxW-1:0];
+    rd_word.par        = data_sel.par;
+    rd_word.hit        = data_sel.hit;
+    rd_word.stub       = data_sel.stub;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rd_data_q <= '0;
     end else if (rd_valid_q) begin
-      rd_data_q.valid      <= 1'b1;
-      rd_data_q.cid.region <= RegionW'(Region);
-      rd_data_q.cid.stype  <= rd_pos_q[PassBitW+PassW+:TypeW];
-      rd_data_q.cid.index  <= rd_pos_q[SeedIdxW-1:0];
-      rd_data_q.par        <= data_sel.par;
-      rd_data_q.hit        <= data_sel.hit;
-      rd_data_q.stub       <= data_sel.stub;
+      rd_data_q <= rd_word;
     end else begin
       rd_data_q <= '0;
     end
