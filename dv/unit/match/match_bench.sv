@@ -271,7 +271,7 @@ module match_bench
 
   always @(posedge clk) begin
     for (int p = 0; p < GrantsPerCycle; p++) begin
-      if (u_dut.wr_valid[p]) begin
+      if (rst_n && u_dut.wr_valid[p]) begin
         int owner;
         owner = -1;
         for (int e = 0; e < 4; e++) begin
