@@ -152,3 +152,267 @@ boundaries are part of the shared package (``ReplayLatency``,
    * - Every step
      - Monitor
      - A count report per event
+
+Memories
+========
+
+Every RAM is an instance of ``gct_ram_1r1w``, which reads one word and writes
+another in the same cycle. Read data follow the read enable by one cycle, and a
+read of the word being written returns the old word. Simulation builds keep every
+array in flops. The ASAP7 build (``GCT_ASAP7_MACROS``) tiles an array of more
+than 4,096 bits onto 64x64 register files, and smaller arrays stay in flops. The
+write mask of the register files is tied high.
+
+.. list-table:: Register files of the ASAP7 platform (1R1W)
+   :header-rows: 1
+
+   * - Macro
+     - Words
+     - Bits
+     - Size (um)
+   * - ``fakeregfile_32x46``
+     - 32
+     - 46
+     - 6.08 x 16.80
+   * - ``fakeregfile_64x64``
+     - 64
+     - 64
+     - 8.36 x 28.00
+   * - ``fakeregfile_128x64``
+     - 128
+     - 64
+     - 8.36 x 33.60
+
+The platform also has single-port SRAMs without a write mask
+(``fakeram7_64x21``, ``64x25``, ``64x28``, ``64x256``, ``128x64``, ``256x32``,
+``256x34``, ``256x256`` and ``2048x39``). None is used, because every buffer
+below is read and written in the same cycle, and splitting one by page to fit a
+single port would make it shallower still.
+
+The table lists every RAM and every register array of more than 2,000 bits in
+the prompt build. Bits count all instances. Fill is the share of the macro bits
+that hold data.
+
+.. list-table:: Memories of the prompt build
+   :header-rows: 1
+
+   * - Array
+     - Purpose
+     - Instances
+     - Words x bits
+     - Ports
+     - Bits
+     - Implementation
+     - Macros
+     - Fill
+   * - Link buffer (``gct_link_lane``)
+     - Stub words of two slots for the replay
+     - 24
+     - 144 x 64
+     - 1R1W
+     - 221,184
+     - ``fakeregfile_64x64``, 3 deep x 1 wide
+     - 72
+     - 75 %
+   * - Stub memory, seeding and matching copies (``gct_stubmem_cell``)
+     - Stubs of four pages, one copy per reader
+     - 512
+     - 32 x 61
+     - 1R1W
+     - 999,424
+     - Flops
+     - 0
+     - 
+   * - Seed buffers (``gct_seed``)
+     - 16 seeds per engine and page, read four at a time
+     - 1
+     - 512 x 82
+     - 2R of four words, 16W
+     - 41,984
+     - Flops
+     - 0
+     - 
+   * - Stub copies of the seeding engines (``gct_seed_engine``)
+     - Inner and outer stubs of the pair loop
+     - 16
+     - 64 x 43
+     - 2R, 4W
+     - 44,032
+     - Flops
+     - 0
+     - 
+   * - Candidate buffer (``gct_cand_buf``)
+     - Rows of four candidates, one copy per write port and region
+     - 16
+     - 16 x 1,776
+     - 1R1W
+     - 454,656
+     - ``fakeregfile_64x64``, 1 x 28
+     - 448
+     - 25 %
+   * - Fit input, fit part (``gct_kf_lane``)
+     - Candidates of four pages for the lane
+     - 8
+     - 64 x 341
+     - 1R1W
+     - 174,592
+     - ``fakeregfile_64x64``, 1 x 6
+     - 48
+     - 89 %
+   * - Fit input, metadata (``gct_kf_lane``)
+     - Identifier, hits and stub origins
+     - 8
+     - 64 x 90
+     - 1R1W
+     - 46,080
+     - ``fakeregfile_64x64``, 1 x 2
+     - 16
+     - 70 %
+   * - Fitted-track buffer (``gct_kf_lane``)
+     - One copy per read port
+     - 16
+     - 64 x 250
+     - 1R1W
+     - 256,000
+     - ``fakeregfile_64x64``, 1 x 4
+     - 64
+     - 98 %
+   * - Formatter staging (``gct_format_load``)
+     - Track words of two events per lane
+     - 8
+     - 32 x 128
+     - 1R1W
+     - 32,768
+     - Flops
+     - 0
+     - 
+   * - Formatter key table (``gct_format_load``)
+     - Ranking keys of the 96 threads
+     - 1
+     - 96 x 29
+     - All
+     - 2,784
+     - Flops
+     - 0
+     - 
+   * - Output buffer (``gct_format``)
+     - Eight pages of 65 track words
+     - 1
+     - 520 x 128
+     - 1R1W
+     - 66,560
+     - ``fakeregfile_64x64``, 9 x 2
+     - 18
+     - 90 %
+   * - Readout FIFO (``gct_readout``)
+     - Readout records
+     - 1
+     - 64 x 64
+     - 1R1W
+     - 4,096
+     - Flops
+     - 0
+     - 
+   * - Constant banks (``gct_const_regs``)
+     - Two banks of every table
+     - 1
+     - 2 x 16,298
+     - APB, all bits to the units
+     - 32,596
+     - Flops
+     - 0
+     - 
+   * - Duplicate-removal table (``gct_dup``)
+     - Order, hits and origins of the 96 threads
+     - 1
+     - 96 x 107
+     - All
+     - 10,272
+     - Flops
+     - 0
+     - 
+   * - Merge tables (``gct_admit_lane``)
+     - Hit pattern and origins of the admitted candidates
+     - 8
+     - 12 x 78
+     - All
+     - 7,488
+     - Flops
+     - 0
+     - 
+   * - Monitor counters (``gct_monitor_counters``)
+     - Saturating counters of the register map
+     - 1
+     - 301 x 16
+     - All
+     - 4,816
+     - Flops
+     - 0
+     - 
+   * - Readout history (``gct_monitor_totals``)
+     - Tag, error mask and counts of 16 events
+     - 1
+     - 16 x 195
+     - 1R1W
+     - 3,120
+     - Flops
+     - 0
+     - 
+   * - Link stub flags (``gct_link_lane``)
+     - One flag per slot cycle and page
+     - 24
+     - 144 x 1
+     - All
+     - 3,456
+     - Flops
+     - 0
+     - 
+
+The prompt build has 666 register files, all of them
+``fakeregfile_64x64`` (``make -C syn macros``).
+
+Two passes of a region can finish in the same cycle, each with a row of four
+candidates (1,776 bits), so the candidate buffer has a copy per write port and a
+bit per row that names the copy holding the row. Register files take one write
+per cycle, so a copy must be at least 28 macros wide to take a row in one cycle,
+and only 16 of the 64 words of each macro hold data. The eight regions take 448
+macros a quarter full, two thirds of the register files of the build.
+Kept once in flops and written by both ports, the buffers would hold 227,328
+bits and need no macro.
+
+The stub memories are flops because each copy holds only 1,952 bits. The four
+banks of a memory are written at different rows in the same cycle and its two
+copies are read at different rows, so a register file mapping would need two
+32x46 macros per copy, 1,024 in all.
+
+Both banks of the constant tables are flops in ``gct_const_regs`` (2 x 16,298
+bits) and are wired to every unit, which indexes the bank named in the event
+descriptor. The largest tables are listed below.
+
+.. list-table:: Large constant tables
+   :header-rows: 1
+
+   * - Table
+     - Bits per bank
+     - Readers
+     - Reads
+   * - ``gap_recip``
+     - 6,336 (11 seed types x 32 x 18)
+     - 16 seeding engines, each the row of its seed type
+     - One entry per engine and cycle
+   * - ``fit_recip``
+     - 4,608 (256 x 18)
+     - 8 Kalman lanes
+     - One entry per lane and cycle
+   * - ``win_phi``, ``win_z``
+     - 2,112
+     - Match unit
+     - Seed types in use, latched at the window start
+   * - ``cov_init``
+     - 1,056
+     - 8 Kalman lanes
+     - One row per thread start
+   * - The 18 other tables
+     - 2,186
+     - Most units
+     - At the window start, or per fit pass (``var_phi``, ``var_z``)
