@@ -20,7 +20,7 @@ PARAMS_gct_match_arb_t8 := -G NumTypes=8
 UNIT_gct_match_arb_t11 := gct_match_arb
 PARAMS_gct_match_arb_t11 := -G NumTypes=11
 
-.PHONY: synth timing timing-all pnr
+.PHONY: synth timing timing-all pnr macros
 
 # full design
 synth:
@@ -44,3 +44,20 @@ pnr:
 	cd $(BUILD)/pnr/$(UNIT) && $(MAKE) -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(REPO)/syn/config.mk REPO=$(REPO) UNIT=$(UNIT) UNIT_F=$(UNIT_F) \
 	  NUM_CORES=$(NUM_CORES) WORK_HOME=$(BUILD)/pnr/$(UNIT)
+
+# register files of the ASAP7 build, counted per shape over every unit of the prompt build
+MACROS := fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+MACRO_LIBS := $(foreach macro,$(MACROS),read_liberty -lib $(FLOW_HOME)/platforms/asap7/lib/NLDM/$(macro).lib;)
+MACRO_COUNT := $(foreach macro,$(MACROS),select -count t:$(macro);)
+
+macros:
+	@mkdir -p $(BUILD)/macros
+	cd $(REPO) && yosys -q -l $(BUILD)/macros/yosys.log -p "$(MACRO_LIBS) read_slang -Irtl \
+	  -f rtl/gct_prompt.f --top gct_top -D SYNTHESIS -D GCT_ASAP7_MACROS --keep-hierarchy; \
+	  hierarchy -top gct_top; $(MACRO_COUNT)" > /dev/null
+	@counts=($$(grep -o '^[0-9]* objects\.$$' $(BUILD)/macros/yosys.log | grep -o '^[0-9]*')); \
+	  macros=($(MACROS)); \
+	  [ $${#counts[@]} -eq $${#macros[@]} ] || { echo "FAIL expected $${#macros[@]} counts in the log"; exit 1; }; \
+	  total=0; for index in $${!macros[@]}; do \
+	    echo "$${macros[$$index]} $${counts[$$index]}"; total=$$((total + counts[$$index])); \
+	  done; echo "total $$total"
