@@ -82,7 +82,7 @@ synth:
 	$(MAKE) -C syn synth
 
 pnr:
-	$(MAKE) -C syn pnr
+	$(MAKE) -C syn pnr-all
 
 clean:
 	rm -rf $(BUILD)

@@ -2,20 +2,40 @@ SHELL := /bin/bash
 REPO := $(abspath ..)
 BUILD ?= $(REPO)/build
 FLOW_HOME ?= /opt/orfs/flow
-NUM_CORES ?= $(shell nproc)
+NUM_CORES ?= 4
 UNIT ?= gct_seed_engine
-UNIT_F ?= syn/units/$(UNIT).f
+UNIT_F ?= rtl/gct_prompt.f
 
-.PHONY: synth pnr
+.PHONY: synth pnr pnr-all
 
 # full design, generic cells, to count area and find structural problems
 synth:
 	@mkdir -p $(BUILD)/synth
 	cd $(REPO) && yosys -q -l $(BUILD)/synth/yosys.log -s syn/synth.ys
 
-# one unit through the stock OpenROAD flow
+# units in layout order, with the sizes of the reduced builds
+PNR_UNITS := gct_seed_engine gct_seed_calc gct_router gct_match_engine gct_kf_lane \
+  gct_unpack gct_admit_lane gct_format gct_dup gct_ctrl gct_monitor gct_stubmem
+PARAMS_gct_router := NumRegions 1
+UNIT_PARAMS ?= $(PARAMS_$(UNIT))
+PNR_DIR = $(BUILD)/pnr/$(UNIT)
+
+# one unit through the stock OpenROAD flow, ending with its table row
 pnr:
-	@mkdir -p $(BUILD)/pnr/$(UNIT)
-	cd $(BUILD)/pnr/$(UNIT) && $(MAKE) -f $(FLOW_HOME)/Makefile \
+	@mkdir -p $(PNR_DIR)
+	@rm -f $(PNR_DIR)/row.txt
+	cd $(REPO) && git describe --always --dirty --abbrev=12 > $(PNR_DIR)/commit.txt
+	cd $(PNR_DIR) && $(MAKE) -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(REPO)/syn/config.mk REPO=$(REPO) UNIT=$(UNIT) UNIT_F=$(UNIT_F) \
-	  NUM_CORES=$(NUM_CORES) WORK_HOME=$(BUILD)/pnr/$(UNIT)
+	  UNIT_PARAMS="$(UNIT_PARAMS)" NUM_CORES=$(NUM_CORES) WORK_HOME=$(PNR_DIR)
+	set -o pipefail; python3 $(REPO)/syn/pnr_row.py $(PNR_DIR) $(UNIT) --params "$(UNIT_PARAMS)" \
+	  | tee $(PNR_DIR)/row.txt
+
+# every unit in turn, each one failing only at the end
+pnr-all:
+	@failed=""; \
+	for unit in $(PNR_UNITS); do \
+	  $(MAKE) pnr UNIT=$$unit || failed="$$failed $$unit"; \
+	done; \
+	cat $(foreach unit,$(PNR_UNITS),$(BUILD)/pnr/$(unit)/row.txt) 2>/dev/null; \
+	if [ -n "$$failed" ]; then echo "layout failed:$$failed"; exit 1; fi

@@ -1,25 +1,34 @@
-# one config for every unit; UNIT names the module, UNIT_F its file list
+# one config for every unit, UNIT names the module and UNIT_PARAMS its size
 export PLATFORM = asap7
 export DESIGN_NAME = $(UNIT)
 export DESIGN_NICKNAME = $(UNIT)
 export VERILOG_FILES = $(shell sed 's|^|$(REPO)/|' $(REPO)/$(UNIT_F))
 export VERILOG_INCLUDE_DIRS = $(REPO)/rtl
 export VERILOG_DEFINES = -D SYNTHESIS -D GCT_ASAP7_MACROS
+export VERILOG_TOP_PARAMS = $(UNIT_PARAMS)
 export SDC_FILE = $(REPO)/syn/constraints.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE :=
 export SYNTH_HIERARCHICAL ?= 0
 
+# memories and corners
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef
 export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib
 export CORNER = WC
 export CORNERS = WC BC
-export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(WC_NLDM_DFF_LIB_FILE) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(BC_NLDM_DFF_LIB_FILE) $(ADDITIONAL_LIBS)
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
+# floorplan and repair
 export CORE_UTILIZATION ?= 45
 export PLACE_DENSITY ?= 0.60
 export TNS_END_PERCENT = 100
+
+# Hold is repaired to 20 ps rather than 0 because routing and extraction take a
+# few picoseconds off the repaired port paths at the BC corner.
+export HOLD_SLACK_MARGIN ?= 20
+
+export POST_FINAL_REPORT_TCL = $(REPO)/syn/corners.tcl

@@ -1,3 +1,0 @@
-rtl/gct_pkg.sv
-rtl/gct_const_pkg.sv
-rtl/gct_seed_calc.sv
