@@ -31,4 +31,5 @@ export TNS_END_PERCENT = 100
 # few picoseconds off the repaired port paths at the BC corner.
 export HOLD_SLACK_MARGIN ?= 20
 
+export POST_SYNTH_TCL = $(REPO)/syn/unused_inputs.tcl
 export POST_FINAL_REPORT_TCL = $(REPO)/syn/corners.tcl
