@@ -27,9 +27,9 @@ export CORE_UTILIZATION ?= 45
 export PLACE_DENSITY ?= 0.60
 export TNS_END_PERCENT = 100
 
-# Hold is repaired to 20 ps rather than 0 because routing and extraction take a
+# Hold is repaired to 10 ps rather than 0 because routing and extraction take a
 # few picoseconds off the repaired port paths at the BC corner.
-export HOLD_SLACK_MARGIN ?= 20
+export HOLD_SLACK_MARGIN ?= 10
 
 export POST_SYNTH_TCL = $(REPO)/syn/unused_inputs.tcl
 export POST_FINAL_REPORT_TCL = $(REPO)/syn/corners.tcl

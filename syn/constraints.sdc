@@ -8,7 +8,10 @@ set input_min 100
 set output_min 100
 
 create_clock -name clk -period $clock_period [get_ports clk_i]
-set_clock_uncertainty 50 [get_clocks clk]
+set_clock_uncertainty -setup 50 [get_clocks clk]
+# both ends of a hold check see the same edge, so no jitter is added, only a
+# margin for skew after extraction
+set_clock_uncertainty -hold 20 [get_clocks clk]
 
 # the reset is released through the synchronizer, so only its data pins are timed
 set data_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk_i]]
