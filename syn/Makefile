@@ -14,9 +14,14 @@ synth:
 	cd $(REPO) && yosys -q -l $(BUILD)/synth/yosys.log -s syn/synth.ys
 
 # units in layout order, with the sizes of the reduced builds
-PNR_UNITS := gct_seed_engine gct_seed_calc gct_router gct_match_engine gct_kf_lane \
-  gct_unpack gct_admit_lane gct_format gct_dup gct_ctrl gct_monitor gct_stubmem
-PARAMS_gct_router := NumRegions 1
+PNR_UNITS := gct_seed_calc gct_unpack gct_admit_lane gct_match_engine gct_seed_engine \
+  gct_router gct_kf_lane gct_format gct_dup gct_monitor gct_stubmem gct_ctrl
+PARAMS_gct_unpack := NumLinks 2
+PARAMS_gct_router := NumLinks 2 NumRegions 1
+PARAMS_gct_format := NumLanes 2
+PARAMS_gct_dup := NumRegions 2
+PARAMS_gct_monitor := NumLinks 2 NumRegions 2
+PARAMS_gct_stubmem := NumMems 2
 UNIT_PARAMS ?= $(PARAMS_$(UNIT))
 PNR_DIR = $(BUILD)/pnr/$(UNIT)
 
