@@ -6,7 +6,7 @@ NUM_CORES ?= 4
 UNIT ?= gct_seed_engine
 UNIT_F ?= rtl/gct_prompt.f
 
-.PHONY: synth pnr pnr-all
+.PHONY: synth pnr pnr-all reset-x
 
 # full design, generic cells, to count area and find structural problems
 synth:
@@ -44,3 +44,13 @@ pnr-all:
 	done; \
 	cat $(foreach unit,$(PNR_UNITS),$(BUILD)/pnr/$(unit)/row.txt) 2>/dev/null; \
 	if [ -n "$$failed" ]; then echo "layout failed:$$failed"; exit 1; fi
+
+# routed tracklet pipeline from X through reset, with the PDK's cell models
+CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v)
+RESET_X_NETLIST = $(BUILD)/pnr/gct_seed_calc/results/asap7/gct_seed_calc/base/6_final.v
+
+reset-x:
+	@mkdir -p $(BUILD)/reset_x
+	iverilog -g2012 -o $(BUILD)/reset_x/sim reset_x_tb.v $(RESET_X_NETLIST) $(CELL_MODELS)
+	vvp -n $(BUILD)/reset_x/sim | tee $(BUILD)/reset_x/sim.log
+	grep -q '^PASS' $(BUILD)/reset_x/sim.log
