@@ -50,7 +50,7 @@ def cell_usage(path):
         raise ReportError(f"no cell type report in {path}")
     counts = {}
     for line in text[start:].splitlines()[1:]:
-        if not line.strip():
+        if not line.startswith(" "):
             break
         match = re.fullmatch(r"\s+(\S.*?)\s+(\d+)\s+(\d+\.\d+)", line)
         if not match:
