@@ -401,8 +401,8 @@ not depend on the machine.
      - 1,000 saturated events, unequal weights
      - ``make unit-arb_sat``
    * - Tracklet pipeline layout
-     - Routed, fmax 594 MHz at the slow corner, 0 setup violations, 16 hold violations at the fast corner on port paths
-     - ``gct_seed_calc`` alone, ASAP7, both corners
+     - Routed without DRC or antenna violations. Worst setup slack 534.8 ps at the slow corner, worst hold slack 9.9 ps at the fast corner
+     - ``gct_seed_calc`` alone, ASAP7, both corners, commit ``168e2df2c9c5``
      - ``make -C syn pnr UNIT=gct_seed_calc``
    * - Efficiency
      - 95.3 % ± 0.2 % (7,542 of 7,914 tracks in acceptance). Target at least 98 %, missed

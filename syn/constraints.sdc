@@ -2,8 +2,7 @@
 set clock_period 2222
 set input_max [expr {0.30 * $clock_period}]
 set output_max [expr {0.30 * $clock_period}]
-# minimum port delays stand for the clock-to-output time and clock insertion delay
-# of the neighboring unit, which sits on the same clock tree
+# minimum port delays stand for the clock-to-output time of the neighbouring unit
 set input_min 100
 set output_min 100
 
@@ -13,9 +12,14 @@ set_clock_uncertainty -setup 50 [get_clocks clk]
 # margin for skew after extraction
 set_clock_uncertainty -hold 20 [get_clocks clk]
 
+# Port delays are taken from the clock pin of one register of the unit. The
+# neighbouring unit sits on the same balanced clock tree, so after clock tree
+# synthesis both ends of a port path see the insertion delay.
+set reference [lindex [get_pins -hierarchical */CLK] 0]
+
 # the reset is released through the synchronizer, so only its data pins are timed
 set data_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk_i]]
-set_input_delay -clock clk -max $input_max $data_inputs
-set_input_delay -clock clk -min $input_min $data_inputs
-set_output_delay -clock clk -max $output_max [all_outputs]
-set_output_delay -clock clk -min $output_min [all_outputs]
+set_input_delay -clock clk -max $input_max -reference_pin $reference $data_inputs
+set_input_delay -clock clk -min $input_min -reference_pin $reference $data_inputs
+set_output_delay -clock clk -max $output_max -reference_pin $reference [all_outputs]
+set_output_delay -clock clk -min $output_min -reference_pin $reference [all_outputs]
