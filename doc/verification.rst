@@ -831,6 +831,153 @@ The macro branch of ``gct_ram_1r1w`` needs no exclusion, because it is not
 elaborated in simulation and so has no points. ``gct_ram_1rw`` is not instantiated
 and has no points either.
 
+Layout
+======
+
+Every unit is laid out alone through the stock OpenROAD flow on the ASAP7 PDK at
+450 MHz (2,222 ps), from ``rtl/gct_prompt.f`` with the unit as top. Setup and hold
+are checked at the slow corner (WC) and at the fast corner (BC) after extraction.
+The flow reads ``syn/config.mk`` and one constraint file,
+``syn/constraints.sdc``. Every input except the clock and every output has a
+maximum delay of 667 ps (30 % of the period) and a minimum delay of 100 ps, which
+stands for the clock-to-output time of the neighbouring unit. Both are measured
+from the clock pin of one register of the unit. The neighbouring unit sits on the
+same balanced clock tree, so a port path sees the clock insertion delay at both
+ends. The clock uncertainty is 50 ps for setup and 20 ps for hold, and hold is
+repaired to a margin of 10 ps.
+
+Input ports that drive nothing are removed after synthesis
+(``syn/unused_inputs.tcl``). Both constant banks reach every unit whole, and a
+unit uses only a few of their fields, so the seeding engine has 33,218 ports, of
+which 31,430 are unused. No die sized for the cells of the engine has room for
+that many pins. In the chip these bits are not connected to the engine.
+
+A unit that would not route in about two hours on four cores is laid out as one
+element of its array or at reduced size, with the parameters given in the
+tables. Units are laid out one at a time, each from a clean checkout of the
+commit in the table, so a figure belongs to that commit.
+
+The stock final report gives the worst slack over both corners only, so
+``syn/corners.tcl`` writes the worst setup and hold slack and the number of
+violating endpoints of each corner. ``syn/pnr_row.py`` reads that report, the
+final report, the routing log and the DRC report, and prints the row of the
+table. It fails when a report or a line is missing or cannot be parsed, and
+returns an error when a slack is negative or a DRC or antenna violation is left.
+``make -C syn pnr UNIT=<module>`` lays out one unit and ends with its row, and
+``make pnr`` lays out every unit in turn. Layout is not part of CI.
+
+Layout results
+--------------
+
+Cells are the standard cells of the routed unit without fill and tap cells, and
+the area is that of these cells and the macros. Slack is in picoseconds. The run
+time is the sum of the flow steps on four cores of a machine shared with other
+builds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Parameters
+     - Cells
+     - Macros
+     - Area (µm²)
+     - Utilization
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+     - DRC
+     - Antenna
+     - Run time
+     - Commit
+     - Make target
+   * - Tracklet pipeline (``gct_seed_calc``)
+     - None
+     - 9,778
+     - 0
+     - 1,278
+     - 49 %
+     - 534.8
+     - 33.8
+     - 1,098.3
+     - 9.9
+     - 0
+     - 0
+     - 0:43
+     - ``168e2df2c9c5``
+     - ``make -C syn pnr UNIT=gct_seed_calc``
+
+The first layout of ``gct_seed_calc`` used a hold uncertainty of 50 ps and no
+hold margin and ended with 16 hold violations of a few picoseconds at BC, on
+paths from its ports. A second attempt with a 20 ps margin found 660 violating
+endpoints after clock tree synthesis, most of them short paths between
+registers, and stopped when the repair reached its buffer limit. The hold
+uncertainty was then lowered to 20 ps, because both ends of a hold check see the
+same clock edge, and the margin to 10 ps. With these settings no hold violation
+is left. This layout still measured the port delays from the ideal clock edge.
+
+``make -C syn reset-x`` simulates the routed netlist of ``gct_seed_calc`` in
+Icarus with the cell models of the PDK. Every register starts at X and every data
+input is left open. After four cycles of reset, ``valid_o`` must be low and known
+for 16 cycles. The check passes. The netlist has not been run against a unit
+test, because ``gct_seed_calc`` has no test of its own.
+
+Units without a figure
+----------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Build laid out by ``make pnr``
+     - Reason
+     - Make target
+   * - Seeding engine (``gct_seed_engine``)
+     - One of the 16 engines, ``SeedType`` 0
+     - The layout of commit ``d2b9e8a`` stopped at pin placement, because the 33,218 ports needed more than the 4,676 pin positions of its die. Synthesis gives 43,956 cells. The engine has not been laid out again with the unused inputs removed
+     - ``make -C syn pnr UNIT=gct_seed_engine``
+   * - Link unpacker (``gct_unpack``)
+     - ``NumLinks`` 2
+     - The layout of commit ``58f14d81ee9c`` stopped in clock tree synthesis. Hold repair found 932 violating endpoints, down to -180.7 ps at WC on paths from the link inputs into the delay line, and reached its buffer limit after 2,301 buffers. The port delays were still measured from the ideal clock edge, and the clock insertion delay at WC, through a tree that also drives the six macros, is well above the input minimum delay of 100 ps. The unit has not been laid out again with the port delays measured from a register clock pin
+     - ``make -C syn pnr UNIT=gct_unpack``
+   * - Admission lane (``gct_admit_lane``)
+     - One of the 8 lanes
+     - The layout of commit ``d5b95fd1b82f`` stopped in clock tree synthesis like the link unpacker, with 531 violating endpoints down to -116.1 ps at WC on paths from the candidate inputs, and the buffer limit reached after 1,828 buffers. A layout of commit ``44ebe8e2a64e``, with the port delays measured from a register clock pin, had not finished when this table was written
+     - ``make -C syn pnr UNIT=gct_admit_lane``
+   * - Match engine (``gct_match_engine``)
+     - One of the 16 engines
+     - Not laid out yet
+     - ``make -C syn pnr UNIT=gct_match_engine``
+   * - Stub router (``gct_router``)
+     - ``NumLinks`` 2, ``NumRegions`` 1
+     - Not laid out yet
+     - ``make -C syn pnr UNIT=gct_router``
+   * - Kalman lane (``gct_kf_lane``)
+     - One of the 8 lanes
+     - Not laid out yet. The lane has no size parameter
+     - ``make -C syn pnr UNIT=gct_kf_lane``
+   * - Output formatter (``gct_format``)
+     - ``NumLanes`` 2
+     - Not laid out yet
+     - ``make -C syn pnr UNIT=gct_format``
+   * - Duplicate removal (``gct_dup``)
+     - ``NumRegions`` 2
+     - Not laid out yet
+     - ``make -C syn pnr UNIT=gct_dup``
+   * - Monitor (``gct_monitor``)
+     - ``NumLinks`` 2, ``NumRegions`` 2
+     - Not laid out yet
+     - ``make -C syn pnr UNIT=gct_monitor``
+   * - Stub memories (``gct_stubmem``)
+     - ``NumMems`` 2
+     - Not laid out yet
+     - ``make -C syn pnr UNIT=gct_stubmem``
+   * - Control (``gct_ctrl``)
+     - Full size
+     - Not laid out yet. The unit has no size parameter
+     - ``make -C syn pnr UNIT=gct_ctrl``
+
 Known issues
 ============
 
