@@ -14,8 +14,8 @@ synth:
 	cd $(REPO) && yosys -q -l $(BUILD)/synth/yosys.log -s syn/synth.ys
 
 # units in layout order, with the sizes of the reduced builds
-PNR_UNITS := gct_seed_calc gct_unpack gct_admit_lane gct_match_engine gct_seed_engine \
-  gct_router gct_kf_lane gct_format gct_dup gct_monitor gct_stubmem gct_ctrl
+PNR_UNITS := gct_seed_engine gct_router gct_match_engine gct_kf_lane gct_unpack \
+  gct_admit_lane gct_format gct_dup gct_ctrl gct_monitor gct_stubmem gct_seed_calc
 PARAMS_gct_unpack := NumLinks 2
 PARAMS_gct_router := NumLinks 2 NumRegions 1
 PARAMS_gct_format := NumLanes 2
@@ -36,7 +36,7 @@ pnr:
 	set -o pipefail; python3 $(REPO)/syn/pnr_row.py $(PNR_DIR) $(UNIT) --params "$(UNIT_PARAMS)" \
 	  | tee $(PNR_DIR)/row.txt
 
-# every unit in turn, each one failing only at the end
+# every unit in turn, with the failures listed at the end
 pnr-all:
 	@failed=""; \
 	for unit in $(PNR_UNITS); do \
