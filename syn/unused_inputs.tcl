@@ -10,7 +10,10 @@ foreach bterm [[ord::get_db_block] getBTerms] {
   }
 }
 
-# their input delays go first, so that no constraint points at a deleted port
+# Their input delays go first, so that the written constraints name no deleted
+# port. The timing graph of this step still refers to them through the reference
+# pin, so no timing may run here afterwards. The next step reads the constraints
+# afresh.
 set ports {}
 foreach port [all_inputs] {
   if { [dict exists $unused [get_full_name $port]] } {
