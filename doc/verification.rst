@@ -870,7 +870,7 @@ Layout results
 --------------
 
 Cells are the standard cells of the routed unit without fill and tap cells, and
-the area is that of these cells and the macros. Slack is in picoseconds. The run
+the area is that of every cell and macro except the fill cells. Slack is in picoseconds. The run
 time is the sum of the flow steps on four cores of a machine shared with other
 builds.
 
