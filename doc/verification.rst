@@ -907,15 +907,37 @@ builds.
      - 0:43
      - ``168e2df2c9c5``
      - ``make -C syn pnr UNIT=gct_seed_calc``
+   * - Admission lane (``gct_admit_lane``)
+     - One of the 8 lanes
+     - 8,515
+     - 0
+     - 1,546
+     - 50 %
+     - 1,069.8
+     - 42.6
+     - 1,304.3
+     - 10.1
+     - 0
+     - 0
+     - 0:36
+     - ``44ebe8e2a64e``
+     - ``make -C syn pnr UNIT=gct_admit_lane``
 
 The first layout of ``gct_seed_calc`` used a hold uncertainty of 50 ps and no
 hold margin and ended with 16 hold violations of a few picoseconds at BC, on
 paths from its ports. A second attempt with a 20 ps margin found 660 violating
-endpoints after clock tree synthesis, most of them short paths between
-registers, and stopped when the repair reached its buffer limit. The hold
+endpoints after clock tree synthesis, short paths between registers among
+them, and stopped when the repair reached its buffer limit. The hold
 uncertainty was then lowered to 20 ps, because both ends of a hold check see the
 same clock edge, and the margin to 10 ps. With these settings no hold violation
 is left. This layout still measured the port delays from the ideal clock edge.
+
+With the port delays measured from the ideal clock edge, the admission lane
+(commit ``d5b95fd1b82f``) stopped in clock tree synthesis. Hold repair found 531
+violating endpoints, down to -116.1 ps at WC on paths from the candidate inputs,
+because the port paths did not see the clock insertion delay, and reached its
+buffer limit after 1,828 buffers. Measured from a register clock pin, 9 endpoints
+violated hold after clock tree synthesis and were repaired with 9 buffers.
 
 ``make -C syn reset-x`` simulates the routed netlist of ``gct_seed_calc`` in
 Icarus with the cell models of the PDK. Every register starts at X and every data
@@ -941,10 +963,6 @@ Units without a figure
      - ``NumLinks`` 2
      - The layout of commit ``58f14d81ee9c`` stopped in clock tree synthesis. Hold repair found 932 violating endpoints, down to -180.7 ps at WC on paths from the link inputs into the delay line, and reached its buffer limit after 2,301 buffers. The port delays were still measured from the ideal clock edge, and the clock insertion delay at WC, through a tree that also drives the six macros, is well above the input minimum delay of 100 ps. The unit has not been laid out again with the port delays measured from a register clock pin
      - ``make -C syn pnr UNIT=gct_unpack``
-   * - Admission lane (``gct_admit_lane``)
-     - One of the 8 lanes
-     - The layout of commit ``d5b95fd1b82f`` stopped in clock tree synthesis like the link unpacker, with 531 violating endpoints down to -116.1 ps at WC on paths from the candidate inputs, and the buffer limit reached after 1,828 buffers. A layout of commit ``44ebe8e2a64e``, with the port delays measured from a register clock pin, had not finished when this table was written
-     - ``make -C syn pnr UNIT=gct_admit_lane``
    * - Match engine (``gct_match_engine``)
      - One of the 16 engines
      - Not laid out yet
