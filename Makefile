@@ -115,7 +115,7 @@ synth:
 	$(MAKE) -C syn synth
 
 pnr:
-	$(MAKE) -C syn pnr
+	$(MAKE) -C syn pnr-all
 
 clean:
 	rm -rf $(BUILD)

@@ -2,9 +2,9 @@ SHELL := /bin/bash
 REPO := $(abspath ..)
 BUILD ?= $(REPO)/build
 FLOW_HOME ?= /opt/orfs/flow
-NUM_CORES ?= $(shell nproc)
+NUM_CORES ?= 4
 UNIT ?= gct_seed_engine
-UNIT_F ?= syn/units/$(UNIT).f
+UNIT_F ?= rtl/gct_prompt.f
 
 # timing runs, one a unit of the prompt build, and the arbiter at 8 and 11 seed types
 TIMING_RUNS := gct_ctrl gct_monitor gct_unpack gct_router gct_stubmem gct_seed gct_match \
@@ -20,7 +20,7 @@ PARAMS_gct_match_arb_t8 := -G NumTypes=8
 UNIT_gct_match_arb_t11 := gct_match_arb
 PARAMS_gct_match_arb_t11 := -G NumTypes=11
 
-.PHONY: synth timing timing-all pnr macros
+.PHONY: synth timing timing-all pnr pnr-all reset-x macros
 
 # full design
 synth:
@@ -38,12 +38,47 @@ timing-all: $(addprefix timing-,$(TIMING_RUNS))
 	cat $(foreach run,$(TIMING_RUNS),$(BUILD)/timing/$(run)/summary.txt) \
 	  > $(BUILD)/timing/summary.txt
 
-# one unit through the stock OpenROAD flow
+# units in layout order, with the sizes of the reduced builds
+PNR_UNITS := gct_seed_engine gct_router gct_match_engine gct_kf_lane gct_unpack \
+  gct_admit_lane gct_format gct_dup gct_ctrl gct_monitor gct_stubmem gct_seed_calc
+PNR_PARAMS_gct_unpack := NumLinks 2
+PNR_PARAMS_gct_router := NumLinks 2 NumRegions 1
+PNR_PARAMS_gct_format := NumLanes 2
+PNR_PARAMS_gct_dup := NumRegions 2
+PNR_PARAMS_gct_monitor := NumLinks 2 NumRegions 2
+PNR_PARAMS_gct_stubmem := NumMems 2
+UNIT_PARAMS ?= $(PNR_PARAMS_$(UNIT))
+PNR_DIR = $(BUILD)/pnr/$(UNIT)
+
+# one unit through the stock OpenROAD flow, ending with its table row
 pnr:
-	@mkdir -p $(BUILD)/pnr/$(UNIT)
-	cd $(BUILD)/pnr/$(UNIT) && $(MAKE) -f $(FLOW_HOME)/Makefile \
+	@mkdir -p $(PNR_DIR)
+	@rm -f $(PNR_DIR)/row.txt
+	cd $(REPO) && git describe --always --dirty --abbrev=12 > $(PNR_DIR)/commit.txt
+	cd $(PNR_DIR) && $(MAKE) -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(REPO)/syn/config.mk REPO=$(REPO) UNIT=$(UNIT) UNIT_F=$(UNIT_F) \
-	  NUM_CORES=$(NUM_CORES) WORK_HOME=$(BUILD)/pnr/$(UNIT)
+	  UNIT_PARAMS="$(UNIT_PARAMS)" NUM_CORES=$(NUM_CORES) WORK_HOME=$(PNR_DIR)
+	set -o pipefail; python3 $(REPO)/syn/pnr_row.py $(PNR_DIR) $(UNIT) --params "$(UNIT_PARAMS)" \
+	  | tee $(PNR_DIR)/row.txt
+
+# every unit in turn, with the failures listed at the end
+pnr-all:
+	@failed=""; \
+	for unit in $(PNR_UNITS); do \
+	  $(MAKE) pnr UNIT=$$unit || failed="$$failed $$unit"; \
+	done; \
+	cat $(foreach unit,$(PNR_UNITS),$(BUILD)/pnr/$(unit)/row.txt) 2>/dev/null; \
+	if [ -n "$$failed" ]; then echo "layout failed:$$failed"; exit 1; fi
+
+# routed tracklet pipeline from X through reset, with the PDK's cell models
+CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v)
+RESET_X_NETLIST = $(BUILD)/pnr/gct_seed_calc/results/asap7/gct_seed_calc/base/6_final.v
+
+reset-x:
+	@mkdir -p $(BUILD)/reset_x
+	iverilog -g2012 -o $(BUILD)/reset_x/sim reset_x_tb.v $(RESET_X_NETLIST) $(CELL_MODELS)
+	vvp -n $(BUILD)/reset_x/sim | tee $(BUILD)/reset_x/sim.log
+	grep -q '^PASS' $(BUILD)/reset_x/sim.log
 
 # register files of the ASAP7 build, counted per shape over every unit of the prompt build
 MACROS := fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
