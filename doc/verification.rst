@@ -630,12 +630,13 @@ regions with those of the same events run without the flood.
 
 The quick forms of these checks run 4 events each with ``make meas-efficiency``,
 ``make meas-fit`` and ``make meas-isolation``. ``make measure`` runs the sizes
-above and takes about 50 minutes. The efficiency and isolation figures were
-measured with the earlier default constant set, in which every layer had the same
-azimuth variance, and with the truncating steps 2 and 11 of the fit arithmetic.
-They have not been measured again since. The fit figures were measured with the
-current design. Fairness is measured
-at the arbiter alone (``unit-arb_sat``).
+above and takes about 50 minutes. Every figure was measured with the rounding
+steps 2 and 11 of the fit arithmetic, the fit figures on the design that
+introduced them and the efficiency and isolation figures on the design after
+it. Later changes of the arbiter issue logic, the candidate buffer read word and
+the match engine keep the words at the ports, which the model comparison of every
+top-level test checks, and the measurements were not repeated after them.
+Fairness is measured at the arbiter alone (``unit-arb_sat``).
 
 Fit accuracy split
 ==================
