@@ -41,9 +41,6 @@ module gct_match_arb
   localparam int unsigned PassBitW = $clog2(SeedsPerPass);
   localparam int unsigned PassCntW = PassW + 1;
   localparam int unsigned Rounds = PassesPerReq;
-  localparam int unsigned Halves = 2;
-  localparam int unsigned VecW = Rounds * Halves * NumReq * PassesPerReq;
-  localparam int unsigned Levels = $clog2(VecW);
 
   // grant rate and limit scale with the engine count
   localparam int unsigned GrantsPerStep =
@@ -52,15 +49,25 @@ module gct_match_arb
       (NumMatchEngines >= PassCycles) ? 1 : PassCycles / NumMatchEngines;
   localparam int unsigned StepW = (StepCycles > 1) ? $clog2(StepCycles) : 1;
   localparam int unsigned MaxGrants = MatchPasses * NumMatchEngines / gct_pkg::NumMatchEngines;
-  localparam int unsigned GrantCntW = $clog2(MatchPasses + 1);
   localparam int unsigned IssueCycles = MatchPasses / GrantsPerCycle;
+
+  // tokens, one per pass, and their ranks in grant order
+  localparam int unsigned NumTokens = NumReq * PassesPerReq;
+  localparam int unsigned RankW = $clog2(NumTokens + 1);
+  localparam int unsigned BlockReq = (NumReq < 8) ? NumReq : 8;
+  localparam int unsigned NumBlocks = (NumReq + BlockReq - 1) / BlockReq;
+  localparam int unsigned BlockSeq = Rounds * NumBlocks;
+  localparam int unsigned BlockSumW = $clog2(BlockReq * PassesPerReq + 1);
+  localparam int unsigned GrantShift = $clog2(GrantsPerStep);
+  localparam int unsigned StepNumW = $clog2(IssueCycles + 1);
 
   // cycles after the start
   localparam int unsigned PhaseW = 7;
   localparam int unsigned PhasePasses = 1;
-  localparam int unsigned PhaseBuild = 2;
-  localparam int unsigned PhaseIssue = 3;
-  localparam int unsigned PhaseCommit = PhaseIssue + IssueCycles + 2;
+  localparam int unsigned PhasePrefix = 2;
+  localparam int unsigned PhaseRank = 3;
+  localparam int unsigned PhaseIssue = 4;
+  localparam int unsigned PhaseCommit = PhaseIssue + IssueCycles + 1;
 
   function automatic logic [TypeIdxW-1:0] type_of(logic [ReqW-1:0] req);
     return TypeIdxW'(32'(req) % NumTypes);
@@ -91,8 +98,6 @@ module gct_match_arb
   logic                                 page_q;
   logic                                 bank_q;
   logic [     NumReq-1:0][  SeedIdxW:0] count_q;
-  logic [     NumReq-1:0][  SeedIdxW:0] eligible_q;
-  logic [     NumReq-1:0][PassCntW-1:0] passes_q;
   logic [   NumTypes-1:0][ WeightW-1:0] weight_q;
   logic [MatchQuotaW-1:0]               quota_q    [NumReq];
 
@@ -139,139 +144,289 @@ module gct_match_arb
   end
 
   // eligible seeds and passes
-  always_ff @(posedge clk_i) begin
-    if (busy_q && phase_q == PhaseW'(PhasePasses)) begin
-      for (int q = 0; q < NumReq; q++) begin
-        logic [SeedIdxW:0] eligible;
-        eligible = count_q[q];
-        if (32'(quota_q[q]) < 32'(eligible)) begin
-          eligible = (SeedIdxW + 1)'(quota_q[q]);
-        end
-        if (32'(eligible) > SeedsPerEngine) begin
-          eligible = (SeedIdxW + 1)'(SeedsPerEngine);
-        end
-        eligible_q[q] <= eligible;
-        passes_q[q]   <= PassCntW'((32'(eligible) + SeedsPerPass - 1) / SeedsPerPass);
+  logic [NumReq-1:0][SeedIdxW:0] eligible_d;
+  logic [NumReq-1:0][PassCntW-1:0] passes_d;
+
+  always_comb begin
+    for (int q = 0; q < NumReq; q++) begin
+      logic [SeedIdxW:0] eligible;
+      eligible = count_q[q];
+      if (32'(quota_q[q]) < 32'(eligible)) begin
+        eligible = (SeedIdxW + 1)'(quota_q[q]);
       end
+      if (32'(eligible) > SeedsPerEngine) begin
+        eligible = (SeedIdxW + 1)'(SeedsPerEngine);
+      end
+      eligible_d[q] = eligible;
+      passes_d[q]   = PassCntW'((32'(eligible) + SeedsPerPass - 1) / SeedsPerPass);
     end
   end
 
-  // pass tokens in grant order: round, requesters from the pointer up, then those below it,
-  // then pass number
-  logic [VecW-1:0] tokens;
+  // round of every pass: requesters from the pointer up, then those below it, then pass number
+  logic [NumTokens-1:0]               token_valid_d;
+  logic [NumTokens-1:0][   PassW-1:0] token_round_d;
+  logic [NumTokens-1:0][   PassW-1:0] token_place_d;
+  logic [   Rounds-1:0][NumReq-1:0][PassCntW-1:0] visit_d;
+  logic [   Rounds-1:0][NumBlocks-1:0][BlockSumW-1:0] block_sum_d;
+  logic [   Rounds-1:0][NumBlocks-1:0][BlockSumW-1:0] block_low_d;
 
   always_comb begin
-    for (int i = 0; i < VecW; i++) begin
-      int unsigned pass;
-      int unsigned req;
-      int unsigned half;
-      int unsigned round;
+    for (int q = 0; q < NumReq; q++) begin
       logic carried;
       logic [WeightW-1:0] weight;
-      logic [PassW-1:0] pass_round;
 
-      pass = i % PassesPerReq;
-      req = (i / PassesPerReq) % NumReq;
-      half = (i / (PassesPerReq * NumReq)) % Halves;
-      round = i / (PassesPerReq * NumReq * Halves);
-
-      weight = weight_q[req%NumTypes];
-      carried = ReqW'(req) == ptr_q && credit_q != '0;
-      if (!carried) begin
-        pass_round = pass_div(PassW'(pass), weight);
-      end else if (32'(credit_q) > pass) begin
-        pass_round = '0;
-      end else begin
-        pass_round = PassW'(1) + pass_div(PassW'(pass - 32'(credit_q)), weight);
+      weight  = weight_q[q%NumTypes];
+      carried = ReqW'(q) == ptr_q && credit_q != '0;
+      for (int p = 0; p < PassesPerReq; p++) begin
+        logic [PassW-1:0] pass_round;
+        if (!carried) begin
+          pass_round = pass_div(PassW'(p), weight);
+        end else if (32'(credit_q) > p) begin
+          pass_round = '0;
+        end else begin
+          pass_round = PassW'(1) + pass_div(PassW'(p - 32'(credit_q)), weight);
+        end
+        token_valid_d[q*PassesPerReq+p] = p < 32'(passes_d[q]);
+        token_round_d[q*PassesPerReq+p] = pass_round;
       end
+    end
 
-      tokens[i] = pass < 32'(passes_q[req]) && 32'(pass_round) == round
-                  && (ReqW'(req) < ptr_q) == (half == 1);
+    // place of a pass among the passes of its visit
+    for (int q = 0; q < NumReq; q++) begin
+      for (int p = 0; p < PassesPerReq; p++) begin
+        token_place_d[q*PassesPerReq+p] = '0;
+        for (int o = 0; o < p; o++) begin
+          if (token_round_d[q*PassesPerReq+o] == token_round_d[q*PassesPerReq+p]) begin
+            token_place_d[q*PassesPerReq+p] += 1'b1;
+          end
+        end
+      end
+    end
+
+    for (int r = 0; r < Rounds; r++) begin
+      for (int q = 0; q < NumReq; q++) begin
+        visit_d[r][q] = '0;
+        for (int p = 0; p < PassesPerReq; p++) begin
+          if (token_valid_d[q*PassesPerReq+p] && 32'(token_round_d[q*PassesPerReq+p]) == r) begin
+            visit_d[r][q] += 1'b1;
+          end
+        end
+      end
+    end
+
+    for (int r = 0; r < Rounds; r++) begin
+      for (int b = 0; b < NumBlocks; b++) begin
+        block_sum_d[r][b] = '0;
+        block_low_d[r][b] = '0;
+        for (int q = b * BlockReq; q < (b + 1) * BlockReq && q < NumReq; q++) begin
+          block_sum_d[r][b] += BlockSumW'(visit_d[r][q]);
+          if (ReqW'(q) < ptr_q) begin
+            block_low_d[r][b] += BlockSumW'(visit_d[r][q]);
+          end
+        end
+      end
     end
   end
 
-  // issue, the first one or two remaining tokens per step
-  logic [VecW-1:0] rem_q;
-  logic [VecW-1:0] any_upto;
-  logic [VecW-1:0] two_upto;
-  logic [VecW-1:0] before_one;
-  logic [VecW-1:0] before_two;
-  logic [VecW-1:0] first_hot;
-  logic [VecW-1:0] second_hot;
+  logic [NumReq-1:0][SeedIdxW:0] eligible_q;
+  logic [NumReq-1:0][PassCntW-1:0] passes_q;
+  logic [NumTokens-1:0] token_valid_q;
+  logic [NumTokens-1:0][PassW-1:0] token_round_q;
+  logic [NumTokens-1:0][PassW-1:0] token_place_q;
+  logic [Rounds-1:0][NumReq-1:0][PassCntW-1:0] visit_q;
+  logic [Rounds-1:0][NumBlocks-1:0][BlockSumW-1:0] block_sum_q;
+  logic [Rounds-1:0][NumBlocks-1:0][BlockSumW-1:0] block_low_q;
 
-  // parallel prefix, at least one and at least two tokens up to each position
+  always_ff @(posedge clk_i) begin
+    if (busy_q && phase_q == PhaseW'(PhasePasses)) begin
+      eligible_q    <= eligible_d;
+      passes_q      <= passes_d;
+      token_valid_q <= token_valid_d;
+      token_round_q <= token_round_d;
+      token_place_q <= token_place_d;
+      visit_q       <= visit_d;
+      block_sum_q   <= block_sum_d;
+      block_low_q   <= block_low_d;
+    end
+  end
+
+  // passes ahead of each visit, split into the sum inside its block and the sum of the blocks
+  // before it, rounds first
+  logic [Rounds-1:0][NumReq-1:0][BlockSumW-1:0] in_block_d;
+  logic [Rounds-1:0][NumBlocks-1:0][RankW-1:0] block_ahead_d;
+  logic [Rounds-1:0][RankW-1:0] offset_high_d;
+  logic [Rounds-1:0][RankW-1:0] offset_low_d;
+
   always_comb begin
-    any_upto = rem_q;
-    two_upto = '0;
-    for (int l = 0; l < Levels; l++) begin
-      two_upto = two_upto | (two_upto << (2 ** l)) | (any_upto & (any_upto << (2 ** l)));
-      any_upto = any_upto | (any_upto << (2 ** l));
+    logic [BlockSeq-1:0][RankW-1:0] upto;
+    logic [NumBlocks-1:0][RankW-1:0] total;
+    logic [NumBlocks-1:0][RankW-1:0] low;
+
+    for (int r = 0; r < Rounds; r++) begin
+      for (int b = 0; b < NumBlocks; b++) begin
+        logic [BlockSumW-1:0] sum;
+        sum = '0;
+        for (int q = b * BlockReq; q < (b + 1) * BlockReq && q < NumReq; q++) begin
+          in_block_d[r][q] = sum;
+          sum += BlockSumW'(visit_q[r][q]);
+        end
+      end
+    end
+
+    // Sklansky prefix over the blocks
+    for (int i = 0; i < BlockSeq; i++) begin
+      upto[i] = RankW'(block_sum_q[i/NumBlocks][i%NumBlocks]);
+    end
+    for (int l = 0; (1 << l) < BlockSeq; l++) begin
+      for (int i = 0; i < BlockSeq; i++) begin
+        if ((i >> l) % 2 == 1) begin
+          upto[i] += upto[((i>>(l+1))<<(l+1))+(1<<l)-1];
+        end
+      end
+    end
+    for (int i = 0; i < BlockSeq; i++) begin
+      block_ahead_d[i/NumBlocks][i%NumBlocks] = (i == 0) ? '0 : upto[i-1];
+    end
+
+    // passes of each round below and from the pointer, summed as a tree
+    for (int r = 0; r < Rounds; r++) begin
+      for (int b = 0; b < NumBlocks; b++) begin
+        total[b] = RankW'(block_sum_q[r][b]);
+        low[b]   = RankW'(block_low_q[r][b]);
+      end
+      for (int l = 0; (1 << l) < NumBlocks; l++) begin
+        for (int b = 0; b + (1 << l) < NumBlocks; b += 2 << l) begin
+          total[b] += total[b+(1<<l)];
+          low[b]   += low[b+(1<<l)];
+        end
+      end
+      offset_high_d[r] = total[0] - low[0];
+      offset_low_d[r]  = '0 - low[0];
     end
   end
 
-  assign before_one = any_upto << 1;
-  assign before_two = two_upto << 1;
-  assign first_hot  = rem_q & ~before_one;
-  assign second_hot = (GrantsPerStep > 1) ? (rem_q & before_one & ~before_two) : '0;
+  logic [Rounds-1:0][NumReq-1:0][BlockSumW-1:0] in_block_q;
+  logic [Rounds-1:0][NumBlocks-1:0][RankW-1:0] block_ahead_q;
+  logic [Rounds-1:0][RankW-1:0] offset_high_q;
+  logic [Rounds-1:0][RankW-1:0] offset_low_q;
 
-  logic [    StepW-1:0] step_cnt_q;
-  logic                 issue_phase;
-  logic                 step;
-  logic [GrantCntW-1:0] issued_q;
-  logic                 take_first;
-  logic                 take_second;
+  always_ff @(posedge clk_i) begin
+    if (busy_q && phase_q == PhaseW'(PhasePrefix)) begin
+      in_block_q    <= in_block_d;
+      block_ahead_q <= block_ahead_d;
+      offset_high_q <= offset_high_d;
+      offset_low_q  <= offset_low_d;
+    end
+  end
+
+  // Ranks count from the pointer. A visit below the pointer comes after the rest of its round,
+  // and one from the pointer up skips the passes below it.
+  logic [NumTokens-1:0][RankW-1:0] rank_d;
+  logic [NumTokens-1:0][RankW-1:0] rank_q;
+
+  always_comb begin
+    for (int t = 0; t < NumTokens; t++) begin
+      int unsigned q;
+      logic [RankW-1:0] ahead;
+      logic [BlockSumW-1:0] in_block;
+      logic [RankW-1:0] offset;
+
+      q = t / PassesPerReq;
+      ahead = '0;
+      in_block = '0;
+      offset = '0;
+      for (int r = 0; r < Rounds; r++) begin
+        if (32'(token_round_q[t]) == r) begin
+          ahead  = block_ahead_q[r][q/BlockReq];
+          in_block = in_block_q[r][q];
+          offset = (ReqW'(q) < ptr_q) ? offset_high_q[r] : offset_low_q[r];
+        end
+      end
+      rank_d[t] = ahead + RankW'(in_block) + RankW'(token_place_q[t]) + offset;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (busy_q && phase_q == PhaseW'(PhaseRank)) begin
+      rank_q <= rank_d;
+    end
+  end
+
+  // issue, the passes whose rank matches the step count
+  logic [   StepW-1:0] step_cnt_q;
+  logic [StepNumW-1:0] step_num_q;
+  logic                issue_phase;
+  logic                step;
 
   assign issue_phase = busy_q && phase_q >= PhaseW'(PhaseIssue)
                        && phase_q < PhaseW'(PhaseIssue + IssueCycles);
   assign step = issue_phase && step_cnt_q == '0;
-  assign take_first = step && (|first_hot) && 32'(issued_q) < MaxGrants;
-  assign take_second = step && (|second_hot) && 32'(issued_q) + 1 < MaxGrants;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rem_q      <= '0;
-      issued_q   <= '0;
       step_cnt_q <= '0;
-    end else if (busy_q && phase_q == PhaseW'(PhaseBuild)) begin
-      rem_q      <= tokens;
-      issued_q   <= '0;
+      step_num_q <= '0;
+    end else if (busy_q && phase_q == PhaseW'(PhaseRank)) begin
       step_cnt_q <= '0;
+      step_num_q <= '0;
     end else if (issue_phase) begin
-      if (step) begin
-        rem_q <= (GrantsPerStep > 1) ? (rem_q & before_two) : (rem_q & before_one);
-      end
-      issued_q   <= issued_q + GrantCntW'(take_first) + GrantCntW'(take_second);
       step_cnt_q <= (StepCycles > 1) ? step_cnt_q + 1'b1 : '0;
+      if (step) begin
+        step_num_q <= step_num_q + 1'b1;
+      end
     end
   end
 
-  // token position to requester and pass
+  logic [     NumTokens-1:0] hit        [GrantsPerStep];
   logic [GrantsPerStep-1:0] a_valid_d;
-  logic [         ReqW-1:0] a_req_d   [GrantsPerStep];
-  logic [        PassW-1:0] a_pass_d  [GrantsPerStep];
+  logic [         ReqW-1:0] a_req_d    [GrantsPerStep];
+  logic [        PassW-1:0] a_pass_d   [GrantsPerStep];
+  logic [      EngineW-1:0] a_engine_d [GrantsPerStep];
+  logic [GrantsPerStep-1:0] a_port_d;
+  logic [      RegionW-1:0] a_region_d [GrantsPerStep];
+  logic [        TypeW-1:0] a_type_d   [GrantsPerStep];
+  logic [ SeedsPerPass-1:0] a_seeds_d  [GrantsPerStep];
 
   always_comb begin
     for (int g = 0; g < GrantsPerStep; g++) begin
-      a_req_d[g]  = '0;
-      a_pass_d[g] = '0;
-      for (int i = 0; i < VecW; i++) begin
-        if (g == 0 ? first_hot[i] : second_hot[i]) begin
-          a_req_d[g]  = a_req_d[g] | ReqW'((i / PassesPerReq) % NumReq);
-          a_pass_d[g] = a_pass_d[g] | PassW'(i % PassesPerReq);
+      logic [EngineW-1:0] grant;
+
+      grant = EngineW'(32'(step_num_q) * GrantsPerStep + g);
+      for (int t = 0; t < NumTokens; t++) begin
+        hit[g][t] = step && token_valid_q[t] && 32'(rank_q[t] >> GrantShift) == 32'(step_num_q)
+                    && (32'(rank_q[t]) & (GrantsPerStep - 1)) == g;
+      end
+
+      a_valid_d[g]  = |hit[g];
+      a_req_d[g]    = '0;
+      a_pass_d[g]   = '0;
+      a_region_d[g] = '0;
+      a_type_d[g]   = '0;
+      a_seeds_d[g]  = '0;
+      for (int t = 0; t < NumTokens; t++) begin
+        int unsigned q;
+        int unsigned p;
+
+        q = t / PassesPerReq;
+        p = t % PassesPerReq;
+        if (hit[g][t]) begin
+          a_req_d[g]    |= ReqW'(q);
+          a_pass_d[g]   |= PassW'(p);
+          a_region_d[g] |= RegionW'(q / NumTypes);
+          a_type_d[g]   |= TypeW'(q % NumTypes);
+          for (int k = 0; k < SeedsPerPass; k++) begin
+            a_seeds_d[g][k] |= p * SeedsPerPass + k < 32'(eligible_q[q]);
+          end
         end
       end
-    end
-    a_valid_d[0] = take_first;
-    if (GrantsPerStep > 1) begin
-      a_valid_d[GrantsPerStep-1] = take_second;
+      a_engine_d[g] = (NumMatchEngines > 1) ? grant : '0;
+      a_port_d[g]   = (NumMatchEngines > 1) && grant[0];
     end
   end
 
   logic [GrantsPerStep-1:0] a_valid_q;
   logic [         ReqW-1:0] a_req_q   [GrantsPerStep];
   logic [        PassW-1:0] a_pass_q  [GrantsPerStep];
-  logic [      EngineW-1:0] a_engine_q[GrantsPerStep];
-  logic [GrantsPerStep-1:0] a_port_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -282,12 +437,8 @@ module gct_match_arb
   end
 
   always_ff @(posedge clk_i) begin
-    for (int g = 0; g < GrantsPerStep; g++) begin
-      a_req_q[g]    <= a_req_d[g];
-      a_pass_q[g]   <= a_pass_d[g];
-      a_engine_q[g] <= EngineW'((32'(issued_q) + g) % NumMatchEngines);
-      a_port_q[g]   <= (NumMatchEngines > 1) && ((32'(issued_q) + g) % 2 == 1);
-    end
+    a_req_q  <= a_req_d;
+    a_pass_q <= a_pass_d;
   end
 
   // credit after each grant
@@ -327,7 +478,7 @@ module gct_match_arb
       for (int p = 0; p < GrantsPerCycle; p++) begin
         grant_valid_q[p] <= 1'b0;
         for (int g = 0; g < GrantsPerStep; g++) begin
-          if (a_valid_q[g] && 32'(a_port_q[g]) == p) begin
+          if (a_valid_d[g] && 32'(a_port_d[g]) == p) begin
             grant_valid_q[p] <= 1'b1;
           end
         end
@@ -338,16 +489,13 @@ module gct_match_arb
   always_ff @(posedge clk_i) begin
     for (int p = 0; p < GrantsPerCycle; p++) begin
       for (int g = 0; g < GrantsPerStep; g++) begin
-        if (a_valid_q[g] && 32'(a_port_q[g]) == p) begin
+        if (a_valid_d[g] && 32'(a_port_d[g]) == p) begin
           grant_q[p].page   <= page_q;
-          grant_q[p].region <= RegionW'(32'(a_req_q[g]) / NumTypes);
-          grant_q[p].tidx   <= TypeW'(32'(a_req_q[g]) % NumTypes);
-          grant_q[p].index  <= {a_pass_q[g], PassBitW'(0)};
-          grant_engine_q[p] <= a_engine_q[g];
-          for (int k = 0; k < SeedsPerPass; k++) begin
-            grant_seeds_q[p][k] <= 32'(a_pass_q[g]) * SeedsPerPass + k
-                                   < 32'(eligible_q[a_req_q[g]]);
-          end
+          grant_q[p].region <= a_region_d[g];
+          grant_q[p].tidx   <= a_type_d[g];
+          grant_q[p].index  <= {a_pass_d[g], PassBitW'(0)};
+          grant_engine_q[p] <= a_engine_d[g];
+          grant_seeds_q[p]  <= a_seeds_d[g];
         end
       end
     end
@@ -376,7 +524,7 @@ module gct_match_arb
       for (int q = 0; q < NumReq; q++) begin
         granted_q[q] <= '0;
       end
-    end else if (busy_q && phase_q == PhaseW'(PhaseBuild)) begin
+    end else if (busy_q && phase_q == PhaseW'(PhasePrefix)) begin
       last_valid_q <= 1'b0;
       for (int q = 0; q < NumReq; q++) begin
         granted_q[q] <= '0;
@@ -471,7 +619,7 @@ module gct_match_arb
 
   `GCT_ASSERT(at_most_two_grants, 32'(grants_now) <= GrantsPerCycle)
   `GCT_ASSERT(start_when_idle, start_i |-> !busy_q)
-  `GCT_ASSERT(grants_in_limit, 32'(issued_q) <= MaxGrants)
+  `GCT_ASSERT(grants_in_limit, step |-> 32'(step_num_q) * GrantsPerStep + GrantsPerStep <= MaxGrants)
   `GCT_ASSERT(credit_below_weight,
               start_i && bank_i == credit_bank_q |-> credit_q <= weight_i[type_of(ptr_q)])
 
@@ -508,7 +656,7 @@ module gct_match_arb
       for (int q = 0; q < NumReq; q++) begin
         wait_q[q] <= '0;
       end
-    end else if (busy_q && phase_q == PhaseW'(PhaseBuild)) begin
+    end else if (busy_q && phase_q == PhaseW'(PhasePrefix)) begin
       for (int q = 0; q < NumReq; q++) begin
         wait_q[q] <= '0;
       end
@@ -549,7 +697,7 @@ module gct_match_arb
     end
 
     `GCT_ASSERT(granted_within_round,
-                busy_q && phase_q > PhaseW'(PhaseBuild) && pending |-> waited < round_grants)
+                busy_q && phase_q > PhaseW'(PhasePrefix) && pending |-> waited < round_grants)
     `GCT_COVER(round_bound_reached, granted_now && waited == round_grants - 1'b1)
   end
 `endif
