@@ -102,16 +102,16 @@ module gct_match_arb
   endfunction
 
   // event state
-  logic                                 busy_q;
-  logic [     PhaseW-1:0]               phase_q;
-  logic                                 page_q;
-  logic [     NumReq-1:0][  SeedIdxW:0] count_q;
-  logic [   NumTypes-1:0][ WeightW-1:0] weight_q;
-  logic [MatchQuotaW-1:0]               quota_q    [NumReq];
+  logic                                busy_q;
+  logic [     PhaseW-1:0]              phase_q;
+  logic                                page_q;
+  logic [     NumReq-1:0][ SeedIdxW:0] count_q;
+  logic [   NumTypes-1:0][WeightW-1:0] weight_q;
+  logic [MatchQuotaW-1:0]              quota_q  [NumReq];
 
   // carried between events
-  logic [       ReqW-1:0]               ptr_q;
-  logic [    WeightW-1:0]               credit_q;
+  logic [       ReqW-1:0]              ptr_q;
+  logic [    WeightW-1:0]              credit_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -150,7 +150,7 @@ module gct_match_arb
   end
 
   // eligible seeds and passes
-  logic [NumReq-1:0][SeedIdxW:0] eligible_d;
+  logic [NumReq-1:0][  SeedIdxW:0] eligible_d;
   logic [NumReq-1:0][PassCntW-1:0] passes_d;
 
   always_comb begin
@@ -168,22 +168,11 @@ module gct_match_arb
     end
   end
 
-  // Cut the carried credit to the weight of the requester at the pointer, and build the ranks
-  // from the cut value. A bank swap can lower that weight below the credit, which would break
-  // the round bound.
-  logic [WeightW-1:0] ptr_weight;
-  logic               clamp;
-  logic [WeightW-1:0] build_credit;
-
-  assign ptr_weight = weight_q[type_of(ptr_q)];
-  assign clamp = busy_q && phase_q == PhaseW'(PhasePasses) && credit_q > ptr_weight;
-  assign build_credit = (credit_q > ptr_weight) ? ptr_weight : credit_q;
-
-  // round of every pass: requesters from the pointer up, then those below it, then pass number
-  logic [NumTokens-1:0]               token_valid_d;
-  logic [NumTokens-1:0][   PassW-1:0] token_round_d;
-  logic [NumTokens-1:0][   PassW-1:0] token_place_d;
-  logic [   Rounds-1:0][NumReq-1:0][PassCntW-1:0] visit_d;
+  // round and place of every pass, visit sizes and block sums
+  logic [NumTokens-1:0]                               token_valid_d;
+  logic [NumTokens-1:0][    PassW-1:0]                token_round_d;
+  logic [NumTokens-1:0][    PassW-1:0]                token_place_d;
+  logic [   Rounds-1:0][   NumReq-1:0][ PassCntW-1:0] visit_d;
   logic [   Rounds-1:0][NumBlocks-1:0][BlockSumW-1:0] block_sum_d;
   logic [   Rounds-1:0][NumBlocks-1:0][BlockSumW-1:0] block_low_d;
 
@@ -193,15 +182,15 @@ module gct_match_arb
       logic [WeightW-1:0] weight;
 
       weight  = weight_q[q%NumTypes];
-      carried = ReqW'(q) == ptr_q && build_credit != '0;
+      carried = ReqW'(q) == ptr_q && credit_q != '0;
       for (int p = 0; p < PassesPerReq; p++) begin
         logic [PassW-1:0] pass_round;
         if (!carried) begin
           pass_round = pass_div(PassW'(p), weight);
-        end else if (32'(build_credit) > p) begin
+        end else if (32'(credit_q) > p) begin
           pass_round = '0;
         end else begin
-          pass_round = PassW'(1) + pass_div(PassW'(p - 32'(build_credit)), weight);
+          pass_round = PassW'(1) + pass_div(PassW'(p - 32'(credit_q)), weight);
         end
         token_valid_d[q*PassesPerReq+p] = p < 32'(passes_d[q]);
         token_round_d[q*PassesPerReq+p] = pass_round;
@@ -231,16 +220,28 @@ module gct_match_arb
       end
     end
 
+    // block sums as adder trees
     for (int r = 0; r < Rounds; r++) begin
       for (int b = 0; b < NumBlocks; b++) begin
-        block_sum_d[r][b] = '0;
-        block_low_d[r][b] = '0;
-        for (int q = b * BlockReq; q < (b + 1) * BlockReq && q < NumReq; q++) begin
-          block_sum_d[r][b] += BlockSumW'(visit_d[r][q]);
-          if (ReqW'(q) < ptr_q) begin
-            block_low_d[r][b] += BlockSumW'(visit_d[r][q]);
+        logic [BlockReq-1:0][BlockSumW-1:0] sum;
+        logic [BlockReq-1:0][BlockSumW-1:0] low;
+
+        for (int i = 0; i < BlockReq; i++) begin
+          sum[i] = '0;
+          low[i] = '0;
+          if (b * BlockReq + i < NumReq) begin
+            sum[i] = BlockSumW'(visit_d[r][b*BlockReq+i]);
+            low[i] = (ReqW'(b * BlockReq + i) < ptr_q) ? sum[i] : '0;
           end
         end
+        for (int l = 0; (1 << l) < BlockReq; l++) begin
+          for (int i = 0; i + (1 << l) < BlockReq; i += 2 << l) begin
+            sum[i] += sum[i+(1<<l)];
+            low[i] += low[i+(1<<l)];
+          end
+        end
+        block_sum_d[r][b] = sum[0];
+        block_low_d[r][b] = low[0];
       end
     end
   end
@@ -275,7 +276,7 @@ module gct_match_arb
   logic [Rounds-1:0][RankW-1:0] offset_low_d;
 
   always_comb begin
-    logic [BlockSeq-1:0][RankW-1:0] upto;
+    logic [ BlockSeq-1:0][RankW-1:0] upto;
     logic [NumBlocks-1:0][RankW-1:0] total;
     logic [NumBlocks-1:0][RankW-1:0] low;
 
@@ -314,7 +315,7 @@ module gct_match_arb
       for (int l = 0; (1 << l) < NumBlocks; l++) begin
         for (int b = 0; b + (1 << l) < NumBlocks; b += 2 << l) begin
           total[b] += total[b+(1<<l)];
-          low[b]   += low[b+(1<<l)];
+          low[b] += low[b+(1<<l)];
         end
       end
       offset_high_d[r] = total[0] - low[0];
@@ -354,7 +355,7 @@ module gct_match_arb
       offset = '0;
       for (int r = 0; r < Rounds; r++) begin
         if (32'(token_round_q[t]) == r) begin
-          ahead  = block_ahead_q[r][q/BlockReq];
+          ahead = block_ahead_q[r][q/BlockReq];
           in_block = in_block_q[r][q];
           offset = (ReqW'(q) < ptr_q) ? offset_high_q[r] : offset_low_q[r];
         end
@@ -394,15 +395,15 @@ module gct_match_arb
     end
   end
 
-  logic [     NumTokens-1:0] hit        [GrantsPerStep];
+  logic [    NumTokens-1:0] hit       [GrantsPerStep];
   logic [GrantsPerStep-1:0] a_valid_d;
-  logic [         ReqW-1:0] a_req_d    [GrantsPerStep];
-  logic [        PassW-1:0] a_pass_d   [GrantsPerStep];
-  logic [      EngineW-1:0] a_engine_d [GrantsPerStep];
+  logic [         ReqW-1:0] a_req_d   [GrantsPerStep];
+  logic [        PassW-1:0] a_pass_d  [GrantsPerStep];
+  logic [      EngineW-1:0] a_engine_d[GrantsPerStep];
   logic [GrantsPerStep-1:0] a_port_d;
-  logic [      RegionW-1:0] a_region_d [GrantsPerStep];
-  logic [        TypeW-1:0] a_type_d   [GrantsPerStep];
-  logic [ SeedsPerPass-1:0] a_seeds_d  [GrantsPerStep];
+  logic [      RegionW-1:0] a_region_d[GrantsPerStep];
+  logic [        TypeW-1:0] a_type_d  [GrantsPerStep];
+  logic [ SeedsPerPass-1:0] a_seeds_d [GrantsPerStep];
 
   always_comb begin
     for (int g = 0; g < GrantsPerStep; g++) begin
@@ -427,10 +428,10 @@ module gct_match_arb
         q = t / PassesPerReq;
         p = t % PassesPerReq;
         if (hit[g][t]) begin
-          a_req_d[g]    |= ReqW'(q);
-          a_pass_d[g]   |= PassW'(p);
+          a_req_d[g] |= ReqW'(q);
+          a_pass_d[g] |= PassW'(p);
           a_region_d[g] |= RegionW'(q / NumTypes);
-          a_type_d[g]   |= TypeW'(q % NumTypes);
+          a_type_d[g] |= TypeW'(q % NumTypes);
           for (int k = 0; k < SeedsPerPass; k++) begin
             a_seeds_d[g][k] |= p * SeedsPerPass + k < 32'(eligible_q[q]);
           end
@@ -573,6 +574,17 @@ module gct_match_arb
 
   assign commit = busy_q && phase_q == PhaseW'(PhaseCommit);
 
+  // Cut the carried credit to the weight of the requester at the pointer at the start, so the
+  // ranks are built from the cut value. A bank swap can lower that weight below the credit, which
+  // would break the round bound.
+  logic [WeightW-1:0] start_weight;
+  logic [WeightW-1:0] ptr_weight;
+  logic               clamp;
+
+  assign start_weight = (weight_i[type_of(ptr_q)] == '0) ? WeightW'(1) : weight_i[type_of(ptr_q)];
+  assign ptr_weight = weight_q[type_of(ptr_q)];
+  assign clamp = start_i && credit_q > start_weight;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ptr_q    <= '0;
@@ -581,7 +593,7 @@ module gct_match_arb
     end else begin
       done_q <= commit;
       if (clamp) begin
-        credit_q <= ptr_weight;
+        credit_q <= start_weight;
       end
       if (commit && last_valid_q) begin
         if (last_advance_q) begin
@@ -630,9 +642,10 @@ module gct_match_arb
 
   `GCT_ASSERT(at_most_two_grants, 32'(grants_now) <= GrantsPerCycle)
   `GCT_ASSERT(start_when_idle, start_i |-> !busy_q)
-  `GCT_ASSERT(grants_in_limit, step |-> 32'(step_num_q) * GrantsPerStep + GrantsPerStep <= MaxGrants)
+  `GCT_ASSERT(grants_in_limit,
+              step |-> 32'(step_num_q) * GrantsPerStep + GrantsPerStep <= MaxGrants)
   `GCT_ASSERT(credit_within_weight,
-              busy_q && phase_q == PhaseW'(PhasePrefix) |-> credit_q <= ptr_weight)
+              busy_q && phase_q == PhaseW'(PhasePasses) |-> credit_q <= ptr_weight)
   `GCT_COVER(credit_clamped, clamp)
 
   for (genvar g = 0; g < GrantsPerStep; g++) begin : g_check_grant

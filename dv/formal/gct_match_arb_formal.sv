@@ -106,10 +106,9 @@ module gct_match_arb_formal
 
   // carried credit
   if (Carries) begin : g_carry
-    `GCT_FORMAL_ASSERT(lemma_credit, u_arb.busy_q && 32'(u_arb.phase_q) >= PhasePrefix,
-                       u_arb.credit_q <= u_arb.ptr_weight)
+    `GCT_FORMAL_ASSERT(lemma_credit, u_arb.busy_q, u_arb.credit_q <= u_arb.ptr_weight)
     `GCT_FORMAL_ASSERT(lemma_pointer, 1'b1, 32'(u_arb.ptr_q) < NumReq)
-    `GCT_FORMAL_COVER(credit_cut, u_arb.clamp && u_arb.credit_q > u_arb.ptr_weight + 1'b1)
+    `GCT_FORMAL_COVER(credit_cut, u_arb.clamp && u_arb.credit_q > u_arb.start_weight + 1'b1)
   end else begin : g_no_carry
     `GCT_FORMAL_ASSERT(lemma_credit, 1'b1, u_arb.credit_q == '0)
   end
@@ -180,9 +179,8 @@ module gct_match_arb_formal
     end
   end
 
-  `GCT_FORMAL_ASSERT(lemma_fresh,
-                     u_check.active_q && 32'(u_check.age_q) <= PhaseIssue + PortLatency,
-                     fresh_holds)
+  `GCT_FORMAL_ASSERT(
+      lemma_fresh, u_check.active_q && 32'(u_check.age_q) <= PhaseIssue + PortLatency, fresh_holds)
 
   // every pipeline register of the rank build holds the value of its inputs once loaded
   logic built_holds;
@@ -203,8 +201,7 @@ module gct_match_arb_formal
   assign rank_holds = u_arb.rank_q == u_arb.rank_d;
 
   `GCT_FORMAL_ASSERT(lemma_built, u_arb.busy_q && 32'(u_arb.phase_q) >= PhasePrefix, built_holds)
-  `GCT_FORMAL_ASSERT(lemma_prefix, u_arb.busy_q && 32'(u_arb.phase_q) > PhasePrefix,
-                     prefix_holds)
+  `GCT_FORMAL_ASSERT(lemma_prefix, u_arb.busy_q && 32'(u_arb.phase_q) > PhasePrefix, prefix_holds)
   `GCT_FORMAL_ASSERT(lemma_rank, u_arb.busy_q && 32'(u_arb.phase_q) > PhaseRank, rank_holds)
 
   // grant slots passed, and the passes granted in them
@@ -229,13 +226,11 @@ module gct_match_arb_formal
     issued = (slots < all_passes) ? slots : all_passes;
   end
 
-  `GCT_FORMAL_ASSERT(lemma_step,
-                     issuing && 32'(u_arb.phase_q) < PhaseIssue + IssueCycles,
+  `GCT_FORMAL_ASSERT(lemma_step, issuing && 32'(u_arb.phase_q) < PhaseIssue + IssueCycles,
                      32'(u_arb.step_cnt_q) == (32'(u_arb.phase_q) - PhaseIssue) % StepCycles)
   `GCT_FORMAL_ASSERT(lemma_steps, issuing, 32'(u_arb.step_num_q) == steps)
   `GCT_FORMAL_ASSERT(lemma_issued, issuing, issued == 32'(u_check.total_d))
-  `GCT_FORMAL_ASSERT(lemma_last_advance,
-                     issuing && u_arb.a_valid_q == '0 && issued == all_passes,
+  `GCT_FORMAL_ASSERT(lemma_last_advance, issuing && u_arb.a_valid_q == '0 && issued == all_passes,
                      !u_arb.last_valid_q || u_arb.last_advance_q)
 
   for (genvar e = 0; e < NumMatchEngines; e++) begin : g_engine_lemma
