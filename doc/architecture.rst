@@ -178,9 +178,11 @@ depth with the requester count, by one adder level for each doubling.
 
    * - Cycle after the start
      - Step
+   * - 0
+     - Seed counts, quotas and weights latched, carried credit cut to the weight
+       of the requester at the pointer
    * - 1
-     - Eligible seeds and passes, credit cut to the weight, round of every pass,
-       visit sizes and block sums
+     - Eligible seeds and passes, round of every pass, visit sizes and block sums
    * - 2
      - Passes ahead of each visit inside its block, passes of the blocks ahead,
        passes of each round below and from the pointer

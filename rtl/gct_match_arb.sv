@@ -415,27 +415,43 @@ module gct_match_arb
                     && (32'(rank_q[t]) & (GrantsPerStep - 1)) == g;
       end
 
-      a_valid_d[g]  = |hit[g];
-      a_req_d[g]    = '0;
-      a_pass_d[g]   = '0;
-      a_region_d[g] = '0;
-      a_type_d[g]   = '0;
-      a_seeds_d[g]  = '0;
-      for (int t = 0; t < NumTokens; t++) begin
-        int unsigned q;
-        int unsigned p;
-
-        q = t / PassesPerReq;
-        p = t % PassesPerReq;
-        if (hit[g][t]) begin
-          a_req_d[g] |= ReqW'(q);
-          a_pass_d[g] |= PassW'(p);
-          a_region_d[g] |= RegionW'(q / NumTypes);
-          a_type_d[g] |= TypeW'(q % NumTypes);
-          for (int k = 0; k < SeedsPerPass; k++) begin
-            a_seeds_d[g][k] |= p * SeedsPerPass + k < 32'(eligible_q[q]);
-          end
+      // Each output bit is the OR of the hits of the passes that set it, written as a reduction
+      // so that it maps to a tree and not to a chain.
+      a_valid_d[g] = |hit[g];
+      for (int i = 0; i < ReqW; i++) begin
+        logic [NumTokens-1:0] mask;
+        for (int t = 0; t < NumTokens; t++) begin
+          mask[t] = ((t / PassesPerReq) >> i) % 2 == 1;
         end
+        a_req_d[g][i] = |(hit[g] & mask);
+      end
+      for (int i = 0; i < PassW; i++) begin
+        logic [NumTokens-1:0] mask;
+        for (int t = 0; t < NumTokens; t++) begin
+          mask[t] = ((t % PassesPerReq) >> i) % 2 == 1;
+        end
+        a_pass_d[g][i] = |(hit[g] & mask);
+      end
+      for (int i = 0; i < RegionW; i++) begin
+        logic [NumTokens-1:0] mask;
+        for (int t = 0; t < NumTokens; t++) begin
+          mask[t] = ((t / PassesPerReq / NumTypes) >> i) % 2 == 1;
+        end
+        a_region_d[g][i] = |(hit[g] & mask);
+      end
+      for (int i = 0; i < TypeW; i++) begin
+        logic [NumTokens-1:0] mask;
+        for (int t = 0; t < NumTokens; t++) begin
+          mask[t] = ((t / PassesPerReq % NumTypes) >> i) % 2 == 1;
+        end
+        a_type_d[g][i] = |(hit[g] & mask);
+      end
+      for (int k = 0; k < SeedsPerPass; k++) begin
+        logic [NumTokens-1:0] mask;
+        for (int t = 0; t < NumTokens; t++) begin
+          mask[t] = (t % PassesPerReq) * SeedsPerPass + k < 32'(eligible_q[t/PassesPerReq]);
+        end
+        a_seeds_d[g][k] = |(hit[g] & mask);
       end
       a_engine_d[g] = (NumMatchEngines > 1) ? grant : '0;
       a_port_d[g]   = (NumMatchEngines > 1) && grant[0];

@@ -75,7 +75,6 @@ module gct_match_arb_formal
   // builds that issue at least one grant per cycle and for the build with one match engine.
   localparam int unsigned NumReq = NumRegions * NumTypes;
   localparam int unsigned PassesPerReq = SeedsPerEngine / SeedsPerPass;
-  localparam int unsigned NumTokens = NumReq * PassesPerReq;
   localparam int unsigned GrantsPerStep =
       (NumMatchEngines >= PassCycles) ? NumMatchEngines / PassCycles : 1;
   localparam int unsigned StepCycles =
