@@ -1178,7 +1178,7 @@ Some behaviour is outside these proofs:
   acts. It acts only in builds with fewer match engines, which is why
   ``arb_swap`` and the carry proof use them.
 * A run with two regions (four requesters) did not finish its induction step in
-  seven minutes and is not part of ``make formal``.
+  15 minutes and is not part of ``make formal``.
 
 Coverage
 ========
