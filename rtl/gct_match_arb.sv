@@ -61,6 +61,7 @@ module gct_match_arb
   localparam int unsigned NumBlocks = (NumReq + BlockReq - 1) / BlockReq;
   localparam int unsigned BlockSeq = Rounds * NumBlocks;
   localparam int unsigned BlockSumW = $clog2(BlockReq * PassesPerReq + 1);
+  localparam int unsigned EarlyLevels = 2;
   localparam int unsigned GrantShift = $clog2(GrantsPerStep);
   localparam int unsigned StepNumW = $clog2(IssueCycles + 1);
 
@@ -175,6 +176,7 @@ module gct_match_arb
   logic [   Rounds-1:0][   NumReq-1:0][ PassCntW-1:0] visit_d;
   logic [   Rounds-1:0][NumBlocks-1:0][BlockSumW-1:0] block_sum_d;
   logic [   Rounds-1:0][NumBlocks-1:0][BlockSumW-1:0] block_low_d;
+  logic [ BlockSeq-1:0][    RankW-1:0]                upto_d;
 
   always_comb begin
     for (int q = 0; q < NumReq; q++) begin
@@ -244,6 +246,19 @@ module gct_match_arb
         block_low_d[r][b] = low[0];
       end
     end
+
+    // Sklansky prefix over the blocks, rounds first, whose first levels are taken here to
+    // balance the two cycles
+    for (int i = 0; i < BlockSeq; i++) begin
+      upto_d[i] = RankW'(block_sum_d[i/NumBlocks][i%NumBlocks]);
+    end
+    for (int l = 0; l < EarlyLevels && (1 << l) < BlockSeq; l++) begin
+      for (int i = 0; i < BlockSeq; i++) begin
+        if ((i >> l) % 2 == 1) begin
+          upto_d[i] += upto_d[((i>>(l+1))<<(l+1))+(1<<l)-1];
+        end
+      end
+    end
   end
 
   logic [NumReq-1:0][SeedIdxW:0] eligible_q;
@@ -254,6 +269,7 @@ module gct_match_arb
   logic [Rounds-1:0][NumReq-1:0][PassCntW-1:0] visit_q;
   logic [Rounds-1:0][NumBlocks-1:0][BlockSumW-1:0] block_sum_q;
   logic [Rounds-1:0][NumBlocks-1:0][BlockSumW-1:0] block_low_q;
+  logic [BlockSeq-1:0][RankW-1:0] upto_q;
 
   always_ff @(posedge clk_i) begin
     if (busy_q && phase_q == PhaseW'(PhasePasses)) begin
@@ -265,6 +281,7 @@ module gct_match_arb
       visit_q       <= visit_d;
       block_sum_q   <= block_sum_d;
       block_low_q   <= block_low_d;
+      upto_q        <= upto_d;
     end
   end
 
@@ -291,11 +308,9 @@ module gct_match_arb
       end
     end
 
-    // Sklansky prefix over the blocks
-    for (int i = 0; i < BlockSeq; i++) begin
-      upto[i] = RankW'(block_sum_q[i/NumBlocks][i%NumBlocks]);
-    end
-    for (int l = 0; (1 << l) < BlockSeq; l++) begin
+    // rest of the prefix
+    upto = upto_q;
+    for (int l = EarlyLevels; (1 << l) < BlockSeq; l++) begin
       for (int i = 0; i < BlockSeq; i++) begin
         if ((i >> l) % 2 == 1) begin
           upto[i] += upto[((i>>(l+1))<<(l+1))+(1<<l)-1];

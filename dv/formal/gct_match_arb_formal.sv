@@ -192,7 +192,7 @@ module gct_match_arb_formal
                        && u_arb.token_place_q == u_arb.token_place_d
                        && u_arb.visit_q == u_arb.visit_d
                        && u_arb.block_sum_q == u_arb.block_sum_d
-                       && u_arb.block_low_q == u_arb.block_low_d;
+                       && u_arb.block_low_q == u_arb.block_low_d && u_arb.upto_q == u_arb.upto_d;
   assign prefix_holds = u_arb.in_block_q == u_arb.in_block_d
                         && u_arb.block_ahead_q == u_arb.block_ahead_d
                         && u_arb.offset_high_q == u_arb.offset_high_d
