@@ -1287,13 +1287,13 @@ Three files miss the per-file target.
      - Branches 83.3 % (5 of 6)
      - The in-range return of ``sat_par`` (line 53), although its condition is counted true 114,603 times. This looks like a counting fault of Verilator and was not examined further
 
-The ``gct_match_arb.sv`` row predates a change to its two functions. Verilator
-5.052 loses the line counts of case arms that end in ``return``, so the functions
-now assign a result in each arm and return once. With that change the five
-arbiter unit tests alone (``arb``, ``arb_n2``, ``arb_sat``, ``arb_t11`` and
-``arb_swap``, built with ``COVERAGE=1`` and merged by ``make coverage``) hit 64
-of 64 line points and 59 of 60 branch points of the file. The full instrumented
-run has not been repeated since.
+The ``gct_match_arb.sv`` row predates a change to its two functions and the
+ranked grant issue. Verilator 5.052 loses the line counts of case arms that end
+in ``return``, so the functions now assign a result in each arm and return once.
+With both changes the five arbiter unit tests alone (``arb``, ``arb_n2``,
+``arb_sat``, ``arb_t11`` and ``arb_swap``, built with ``COVERAGE=1`` and merged by
+``make coverage``) hit 102 of 102 line points and 74 of 78 branch points of the
+file. The full instrumented run has not been repeated since.
 
 .. list-table:: Cover points
    :header-rows: 1
@@ -1323,7 +1323,7 @@ the range is updated. The cover point inside an excluded range is still reported
      - Lines
      - Reason
    * - ``rtl/gct_match_arb.sv``
-     - 501 to 564
+     - 696 to 759
      - Checker state of the round-bound assertion, inside ``ifndef SYNTHESIS``
    * - ``rtl/gct_match_array.sv``
      - 47 to 54, 59 to 71
