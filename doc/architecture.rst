@@ -170,8 +170,9 @@ ports 5 cycles after the start.
 A visit is the run of passes that one requester receives in one round. The rank
 of a token is the number of passes in the visits ahead of its own, plus its place
 within the visit. Visits are summed in blocks of eight requesters, and the block
-sums are combined by a parallel prefix in round order. Only the prefix grows in
-depth with the requester count, by one adder level for each doubling.
+sums are combined by a parallel prefix in round order. Only the prefix and the
+encoding trees of the issue step grow in depth with the requester count, by one
+level for each doubling.
 
 .. list-table::
    :header-rows: 1
@@ -182,10 +183,11 @@ depth with the requester count, by one adder level for each doubling.
      - Seed counts, quotas and weights latched, carried credit cut to the weight
        of the requester at the pointer
    * - 1
-     - Eligible seeds and passes, round of every pass, visit sizes and block sums
+     - Eligible seeds and passes, round of every pass, visit sizes, block sums and
+       the first two levels of the prefix
    * - 2
-     - Passes ahead of each visit inside its block, passes of the blocks ahead,
-       passes of each round below and from the pointer
+     - Passes ahead of each visit inside its block, rest of the prefix, passes of
+       each round below and from the pointer
    * - 3
      - Rank of every pass
    * - 4 to 59
