@@ -165,7 +165,7 @@ module gct_match_arb
         eligible = (SeedIdxW + 1)'(SeedsPerEngine);
       end
       eligible_d[q] = eligible;
-      passes_d[q]   = PassCntW'((32'(eligible) + SeedsPerPass - 1) / SeedsPerPass);
+      passes_d[q]   = PassCntW'((32'(eligible) + SeedsPerPass - 1) >> PassBitW);
     end
   end
 
