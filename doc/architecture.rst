@@ -154,7 +154,8 @@ boundaries are part of the shared package (``ReplayLatency``,
      - A count report per event
 
 Memories
-========
+=
+
 
 Every RAM is an instance of ``gct_ram_1r1w``, which reads one word and writes
 another in the same cycle. Read data follow the read enable by one cycle, and a
@@ -416,3 +417,49 @@ descriptor. The largest tables are listed below.
      - 2,186
      - Most units
      - At the window start, or per fit pass (``var_phi``, ``var_z``)
+=======
+Match arbiter
+=============
+
+The arbiter issues the grant sequence of the interface specification without a
+feedback loop. Every pass of every requester is a token, and the rank of a token
+is its position in the grant sequence of the event. The ranks depend only on the
+data latched at the event start, the pointer and the carried credit. They are
+computed once per event in a three-cycle pipeline, and the issue step compares
+every rank with a step counter. In step ``c`` the tokens of rank ``2c`` and
+``2c + 1`` are granted, and a build with fewer than eight match engines grants the
+token of rank ``c`` every ``8 / NumMatchEngines`` cycles. The matching tokens are
+encoded directly into the grant port registers, and the first grant reaches the
+ports 5 cycles after the start.
+
+A visit is the run of passes that one requester receives in one round. The rank
+of a token is the number of passes in the visits ahead of its own, plus its place
+within the visit. Visits are summed in blocks of eight requesters, and the block
+sums are combined by a parallel prefix in round order. Only the prefix and the
+encoding trees of the issue step grow in depth with the requester count, by one
+level for each doubling.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle after the start
+     - Step
+   * - 0
+     - Seed counts, quotas and weights latched, carried credit cut to the weight
+       of the requester at the pointer
+   * - 1
+     - Eligible seeds and passes, round of every pass, visit sizes, block sums and
+       the first two levels of the prefix
+   * - 2
+     - Passes ahead of each visit inside its block, rest of the prefix, passes of
+       each round below and from the pointer
+   * - 3
+     - Rank of every pass
+   * - 4 to 59
+     - Issue steps
+   * - 61
+     - Pointer, credit and truncation counts updated
+
+The rank counts from the pointer. A visit at or above the pointer skips the
+passes of its round below the pointer, and a visit below the pointer follows all
+passes of its round from the pointer up.

@@ -1542,7 +1542,7 @@ Some behaviour is outside these proofs:
   acts. It acts only in builds with fewer match engines, which is why
   ``arb_swap`` and the carry proof use them.
 * A run with two regions (four requesters) did not finish its induction step in
-  seven minutes and is not part of ``make formal``.
+  15 minutes and is not part of ``make formal``.
 
 Coverage
 ========
@@ -1719,13 +1719,13 @@ listed in the known misses, and the router cover proof reaches both. The RTL
 covers ``round_bound_reached`` (``gct_match_arb``) and
 ``page_reused_during_replay`` (``gct_unpack``) are hit 6,618 and 4,810 times.
 
-The ``gct_match_arb.sv`` row predates a change to its two functions. Verilator
-5.052 loses the line counts of case arms that end in ``return``, so the functions
-now assign a result in each arm and return once. With that change the five
-arbiter unit tests alone (``arb``, ``arb_n2``, ``arb_sat``, ``arb_t11`` and
-``arb_swap``, built with ``COVERAGE=1`` and merged by ``make coverage``) hit 64
-of 64 line points and 59 of 60 branch points of the file. The full instrumented
-run has not been repeated since.
+The ``gct_match_arb.sv`` row predates a change to its two functions and the
+ranked grant issue. Verilator 5.052 loses the line counts of case arms that end
+in ``return``, so the functions now assign a result in each arm and return once.
+With both changes the five arbiter unit tests alone (``arb``, ``arb_n2``,
+``arb_sat``, ``arb_t11`` and ``arb_swap``, built with ``COVERAGE=1`` and merged by
+``make coverage``) hit 102 of 102 line points and 74 of 78 branch points of the
+file. The full instrumented run has not been repeated since.
 
 Exclusions
 ----------
@@ -1742,7 +1742,7 @@ the range is updated. The cover point inside an excluded range is still reported
      - Lines
      - Reason
    * - ``rtl/gct_match_arb.sv``
-     - 501 to 564
+     - 696 to 759
      - Checker state of the round-bound assertion, inside ``ifndef SYNTHESIS``
    * - ``rtl/gct_match_array.sv``
      - 47 to 54, 59 to 71

@@ -70,33 +70,29 @@ module gct_match_arb_formal
       .rst_ni(rst_ni)
   );
 
-  // Induction needs the token vector and the counters that outlive a few cycles tied to the
+  // Induction needs the pass ranks and the counters that outlive a few cycles tied to the
   // checker, so these lemmas name internal signals. They are proved, never assumed, and hold for
   // builds that issue at least one grant per cycle and for the build with one match engine.
   localparam int unsigned NumReq = NumRegions * NumTypes;
   localparam int unsigned PassesPerReq = SeedsPerEngine / SeedsPerPass;
-  localparam int unsigned Halves = 2;
-  localparam int unsigned VecW = PassesPerReq * Halves * NumReq * PassesPerReq;
   localparam int unsigned GrantsPerStep =
       (NumMatchEngines >= PassCycles) ? NumMatchEngines / PassCycles : 1;
   localparam int unsigned StepCycles =
       (NumMatchEngines >= PassCycles) ? 1 : PassCycles / NumMatchEngines;
   localparam int unsigned MaxGrants = MatchPasses * NumMatchEngines / gct_pkg::NumMatchEngines;
   localparam bit Carries = NumReq * PassesPerReq > MaxGrants;
-  localparam int unsigned PhaseBuild = 2;
-  localparam int unsigned PhaseIssue = 3;
-  localparam int unsigned PhaseCommit = PhaseIssue + MatchPasses / GrantsPerCycle + 2;
+  localparam int unsigned IssueCycles = MatchPasses / GrantsPerCycle;
+  localparam int unsigned PhasePrefix = 2;
+  localparam int unsigned PhaseRank = 3;
+  localparam int unsigned PhaseIssue = 4;
+  localparam int unsigned PhaseCommit = PhaseIssue + IssueCycles + 1;
   localparam int unsigned LastGrant = PhaseCommit - 1;
-  localparam int unsigned PortLatency = 2;
-  localparam int unsigned CountW = $clog2(VecW + GrantsPerStep + 1);
+  localparam int unsigned PortLatency = 1;
   localparam int unsigned EngineAgeW = $clog2(PassCycles + 1);
 
   logic issuing;
-  logic below_limit;
 
-  // once the limit is reached, the steps left in the window drop tokens without a grant
   assign issuing = u_arb.busy_q && 32'(u_arb.phase_q) >= PhaseIssue;
-  assign below_limit = 32'(u_check.total_q) < MaxGrants;
 
   logic phase_holds;
 
@@ -109,10 +105,9 @@ module gct_match_arb_formal
 
   // carried credit
   if (Carries) begin : g_carry
-    `GCT_FORMAL_ASSERT(lemma_credit, u_arb.busy_q && 32'(u_arb.phase_q) >= PhaseBuild,
-                       u_arb.credit_q <= u_arb.ptr_weight)
+    `GCT_FORMAL_ASSERT(lemma_credit, u_arb.busy_q, u_arb.credit_q <= u_arb.ptr_weight)
     `GCT_FORMAL_ASSERT(lemma_pointer, 1'b1, 32'(u_arb.ptr_q) < NumReq)
-    `GCT_FORMAL_COVER(credit_cut, u_arb.clamp && u_arb.credit_q > u_arb.ptr_weight + 1'b1)
+    `GCT_FORMAL_COVER(credit_cut, u_arb.clamp && u_arb.credit_q > u_arb.start_weight + 1'b1)
   end else begin : g_no_carry
     `GCT_FORMAL_ASSERT(lemma_credit, 1'b1, u_arb.credit_q == '0)
   end
@@ -183,44 +178,58 @@ module gct_match_arb_formal
     end
   end
 
-  `GCT_FORMAL_ASSERT(lemma_fresh, u_check.active_q && 32'(u_check.age_q) <= PhaseIssue + 2,
-                     fresh_holds)
+  `GCT_FORMAL_ASSERT(
+      lemma_fresh, u_check.active_q && 32'(u_check.age_q) <= PhaseIssue + PortLatency, fresh_holds)
 
-  // grants issued but not yet on the ports
-  logic [CountW-1:0] in_flight;
+  // every pipeline register of the rank build holds the value of its inputs once loaded
+  logic built_holds;
+  logic prefix_holds;
+  logic rank_holds;
 
-  always_comb begin
-    in_flight = '0;
-    for (int g = 0; g < GrantsPerStep; g++) begin
-      in_flight += CountW'(u_arb.a_valid_q[g]);
-    end
-  end
+  assign built_holds = u_arb.eligible_q == u_arb.eligible_d && u_arb.passes_q == u_arb.passes_d
+                       && u_arb.token_valid_q == u_arb.token_valid_d
+                       && u_arb.token_round_q == u_arb.token_round_d
+                       && u_arb.token_place_q == u_arb.token_place_d
+                       && u_arb.visit_q == u_arb.visit_d
+                       && u_arb.block_sum_q == u_arb.block_sum_d
+                       && u_arb.block_low_q == u_arb.block_low_d && u_arb.upto_q == u_arb.upto_d;
+  assign prefix_holds = u_arb.in_block_q == u_arb.in_block_d
+                        && u_arb.block_ahead_q == u_arb.block_ahead_d
+                        && u_arb.offset_high_q == u_arb.offset_high_d
+                        && u_arb.offset_low_q == u_arb.offset_low_d;
+  assign rank_holds = u_arb.rank_q == u_arb.rank_d;
 
-  logic        issued_holds;
-  logic        progress_holds;
+  `GCT_FORMAL_ASSERT(lemma_built, u_arb.busy_q && 32'(u_arb.phase_q) >= PhasePrefix, built_holds)
+  `GCT_FORMAL_ASSERT(lemma_prefix, u_arb.busy_q && 32'(u_arb.phase_q) > PhasePrefix, prefix_holds)
+  `GCT_FORMAL_ASSERT(lemma_rank, u_arb.busy_q && 32'(u_arb.phase_q) > PhaseRank, rank_holds)
+
+  // grant slots passed, and the passes granted in them
   logic [31:0] steps;
+  logic [31:0] slots;
   logic [31:0] all_passes;
+  logic [31:0] issued;
 
   always_comb begin
+    logic [31:0] phase;
+
     all_passes = 0;
     for (int q = 0; q < NumReq; q++) begin
       all_passes += 32'(u_check.passes_q[q]);
     end
+    phase = 32'(u_arb.phase_q);
+    if (phase > PhaseIssue + IssueCycles) begin
+      phase = PhaseIssue + IssueCycles;
+    end
+    steps  = (phase - PhaseIssue + StepCycles - 1) / StepCycles;
+    slots  = 32'(u_arb.step_num_q) * GrantsPerStep;
+    issued = (slots < all_passes) ? slots : all_passes;
   end
 
-  assign steps = (32'(u_arb.phase_q) - PhaseIssue + StepCycles - 1) / StepCycles;
-  assign issued_holds = 32'(u_arb.issued_q) == 32'(u_check.total_d) + 32'(in_flight)
-                        && 32'(u_arb.issued_q) <= 32'(u_check.needed_q);
-  assign progress_holds = 32'(u_arb.issued_q) == 32'(u_check.needed_q)
-                          || 32'(u_arb.issued_q) == GrantsPerStep * steps;
-
-  `GCT_FORMAL_ASSERT(lemma_issued, issuing, issued_holds)
-  `GCT_FORMAL_ASSERT(lemma_progress, issuing, progress_holds)
-  `GCT_FORMAL_ASSERT(lemma_step,
-                     issuing && 32'(u_arb.phase_q) < PhaseIssue + MatchPasses / GrantsPerCycle,
+  `GCT_FORMAL_ASSERT(lemma_step, issuing && 32'(u_arb.phase_q) < PhaseIssue + IssueCycles,
                      32'(u_arb.step_cnt_q) == (32'(u_arb.phase_q) - PhaseIssue) % StepCycles)
-  `GCT_FORMAL_ASSERT(lemma_last_advance,
-                     issuing && u_arb.a_valid_q == '0 && 32'(u_arb.issued_q) == all_passes,
+  `GCT_FORMAL_ASSERT(lemma_steps, issuing, 32'(u_arb.step_num_q) == steps)
+  `GCT_FORMAL_ASSERT(lemma_issued, issuing, issued == 32'(u_check.total_d))
+  `GCT_FORMAL_ASSERT(lemma_last_advance, issuing && u_arb.a_valid_q == '0 && issued == all_passes,
                      !u_arb.last_valid_q || u_arb.last_advance_q)
 
   for (genvar e = 0; e < NumMatchEngines; e++) begin : g_engine_lemma
@@ -257,57 +266,39 @@ module gct_match_arb_formal
     end
   end
 
+  // Passes of a requester are granted in rank order. The grants still ahead of its next pass
+  // and those seen since its last grant stay below one round.
   for (genvar q = 0; q < NumReq; q++) begin : g_requester_lemma
-    logic [  VecW-1:0] own;
-    logic [  VecW-1:0] before_own;
-    logic [CountW-1:0] issued;
-    logic [CountW-1:0] ahead;
-    logic              flying;
-    logic [  VecW-1:0] expected_rem;
-    logic              wait_holds;
+    logic [31:0] passed;
+    logic [31:0] next_rank;
+    logic        wait_holds;
 
     always_comb begin
-      for (int i = 0; i < VecW; i++) begin
-        own[i] = u_arb.rem_q[i] && (i / PassesPerReq) % NumReq == q;
-      end
-      before_own = (own - 1'b1) & ~own;
-
-      issued = CountW'(u_arb.granted_q[q]);
-      flying = 1'b0;
-      ahead = '0;
-      for (int g = 0; g < GrantsPerStep; g++) begin
-        if (u_arb.a_valid_q[g]) begin
-          if (32'(u_arb.a_req_q[g]) == q) begin
-            issued += 1'b1;
-            flying = 1'b1;
-          end else if (!flying) begin
-            ahead += 1'b1;
-          end
+      passed = 0;
+      next_rank = 0;
+      for (int p = 0; p < PassesPerReq; p++) begin
+        if (u_arb.token_valid_q[q*PassesPerReq+p]
+            && 32'(u_arb.rank_q[q*PassesPerReq+p]) < slots) begin
+          passed += 1;
         end
-      end
-      if (!flying) begin
-        ahead += CountW'($countones(u_arb.rem_q & ~own & before_own));
-      end
-
-      for (int i = 0; i < VecW; i++) begin
-        expected_rem[i] = u_arb.tokens[i] && (i / PassesPerReq) % NumReq == q
-                          && i % PassesPerReq >= 32'(issued);
+        if (p == 32'(u_check.granted_d[q])) begin
+          next_rank = 32'(u_arb.rank_q[q*PassesPerReq+p]);
+        end
       end
     end
 
+    assign wait_holds = next_rank >= issued
+                        && 32'(u_check.wait_d[q]) + next_rank - issued < 32'(u_check.round_q);
+
     `GCT_FORMAL_ASSERT(lemma_inputs, u_arb.busy_q,
                        u_arb.count_q[q] == u_check.count_q[q]
-                       && (32'(u_arb.phase_q) < PhaseIssue
+                       && (32'(u_arb.phase_q) < PhasePrefix
                        || (u_arb.eligible_q[q] == u_check.eligible_q[q]
                        && 32'(u_arb.passes_q[q]) == 32'(u_check.passes_q[q]))))
-    `GCT_FORMAL_ASSERT(lemma_granted, issuing, 32'(u_arb.granted_q[q]) == 32'(u_check.granted_d[q]))
-    `GCT_FORMAL_ASSERT(lemma_tokens, issuing && below_limit, own == expected_rem)
-    `GCT_FORMAL_ASSERT(lemma_tokens_left, issuing, (own & ~expected_rem) == '0)
-    assign wait_holds = (flying || own != '0)
-                        && 32'(u_check.wait_d[q]) + 32'(ahead) < 32'(u_check.round_q);
-
-    `GCT_FORMAL_ASSERT(lemma_wait,
-                       issuing && below_limit && u_check.granted_d[q] < u_check.passes_q[q],
+    `GCT_FORMAL_ASSERT(lemma_granted, u_arb.busy_q && 32'(u_arb.phase_q) > PhasePrefix,
+                       32'(u_arb.granted_q[q]) == 32'(u_check.granted_q[q]))
+    `GCT_FORMAL_ASSERT(lemma_tokens, issuing, passed == 32'(u_check.granted_d[q]))
+    `GCT_FORMAL_ASSERT(lemma_wait, issuing && u_check.granted_d[q] < u_check.passes_q[q],
                        wait_holds)
   end
 
