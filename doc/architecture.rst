@@ -154,8 +154,7 @@ boundaries are part of the shared package (``ReplayLatency``,
      - A count report per event
 
 Memories
-=
-
+========
 
 Every RAM is an instance of ``gct_ram_1r1w``, which reads one word and writes
 another in the same cycle. Read data follow the read enable by one cycle, and a
@@ -417,7 +416,7 @@ descriptor. The largest tables are listed below.
      - 2,186
      - Most units
      - At the window start, or per fit pass (``var_phi``, ``var_z``)
-=======
+
 Match arbiter
 =============
 
