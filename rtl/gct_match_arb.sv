@@ -73,8 +73,19 @@ module gct_match_arb
   localparam int unsigned PhaseIssue = 4;
   localparam int unsigned PhaseCommit = PhaseIssue + IssueCycles + 1;
 
+  // seed type of every requester, a constant table
+  function automatic logic [NumReq-1:0][TypeIdxW-1:0] requester_types();
+    logic [NumReq-1:0][TypeIdxW-1:0] types;
+    for (int q = 0; q < NumReq; q++) begin
+      types[q] = TypeIdxW'(q % NumTypes);
+    end
+    return types;
+  endfunction
+
+  localparam logic [NumReq-1:0][TypeIdxW-1:0] ReqType = requester_types();
+
   function automatic logic [TypeIdxW-1:0] type_of(logic [ReqW-1:0] req);
-    return TypeIdxW'(32'(req) % NumTypes);
+    return ReqType[req];
   endfunction
 
   // Quotient and remainder of a pass number by a weight, weights of four and more never wrap.
