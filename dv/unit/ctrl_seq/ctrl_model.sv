@@ -64,6 +64,7 @@ module ctrl_model
   longint                 t0;
   bit                     aligned = 0;
   bit                     run = 0;
+  longint                 run_set = 0;
   bit                     slot_waiting = 0;
   longint                 slot_start;
   logic        [EvtW-1:0] slot_number;
@@ -90,6 +91,7 @@ module ctrl_model
   int unsigned            strobes_seen = 0;
   int unsigned            alignments = 0;
   int unsigned            losses = 0;
+  int unsigned            empty_slots = 0;
   int unsigned            swaps_done = 0;
   int unsigned            swaps_refused = 0;
   int unsigned            table_writes = 0;
@@ -187,6 +189,7 @@ module ctrl_model
     carried.delete();
     aligned = 0;
     run = 0;
+    run_set = 0;
     slot_waiting = 0;
     last_emit = -1;
     last_report = -1;
@@ -316,12 +319,14 @@ module ctrl_model
         empty_run = 0;
       end else begin
         empty_run++;
+        empty_slots++;
         if (empty_run >= loss) begin
           irq_set[IrqAlignLost] = 1'b1;
           losses++;
         end
       end
-    end else if (run && !aligned && !slot_waiting && last_emit < cycle && seen.found) begin
+    end else if (run && !aligned && !slot_waiting && last_emit < cycle && seen.found
+                 && cycle - VoteLatency > run_set) begin
       t0 = cycle - VoteLatency;
       aligned = 1;
       empty_run = 0;
@@ -337,6 +342,7 @@ module ctrl_model
     end
 
     if (!run_next) aligned = 0;
+    if (run_next && !run) run_set = cycle;
     run = run_next;
     irq_status = (irq_status & ~irq_clear) | irq_set;
   endfunction
