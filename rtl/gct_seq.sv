@@ -86,7 +86,8 @@ module gct_seq
   assign slot_start = running & (phase_q == '0);
 
   // the vote describes the port three cycles back, so headers that arrived before the run
-  // bit was set are ignored through a copy of the run bit delayed to match
+  // bit was set are ignored through a copy of the run bit delayed to match. Every delayed
+  // copy must be set, because a clear and a set within the delay leave the oldest one set.
   logic [VoteLatency-1:0] run_history_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -98,7 +99,7 @@ module gct_seq
   end
 
   // a new search waits until the previous alignment has drained
-  assign align_hit = run_i & run_history_q[VoteLatency-1] & !timer_on & vote_i.found;
+  assign align_hit = run_i & (&run_history_q) & !timer_on & vote_i.found;
   assign vote_due = pending_q & (phase_q == VotePhase);
   assign event_start = (align_hit | vote_due) & vote_i.found;
   assign event_number = align_hit ? '0 : slot_q;

@@ -47,6 +47,8 @@ module tb_ctrl_seq;
   initial begin
     longint next_slot;
     longint unsigned release_cycle;
+    longint unsigned set_cycle;
+    int unsigned empty_before;
 
     // votes before the run bit are ignored
     u_model.search_vote_period = 40;
@@ -67,13 +69,20 @@ module tb_ctrl_seq;
     read_check(AddrStatus, 32'(1 << StAligned | 1 << StWritable));
     $display("aligned at %0d", u_model.t0);
     wait_cycles(40 * SlotCycles);
+
+    // all other slots are found, so the forced empty runs are exactly five and two long
+    u_model.slot_found_percent = 100;
+    wait_cycles(SlotCycles);
     u_model.force_empty = 5;
     wait_cycles(8 * SlotCycles);
     if (!irq) fail("alignment loss not flagged");
     write(AddrIrqStatus, 32'(1 << IrqAlignLost));
+    empty_before = u_model.empty_slots;
     u_model.force_empty = 2;
     wait_cycles(6 * SlotCycles);
+    if (u_model.empty_slots - empty_before != 2) fail("stimulus not exactly two empty slots");
     if (irq) fail("alignment loss flagged after two empty slots");
+    u_model.slot_found_percent = 90;
     wait_cycles(230 * SlotCycles);
     wait_mid_slot();
     read_check(AddrEventCount, u_model.events_started);
@@ -129,6 +138,24 @@ module tb_ctrl_seq;
     wait_mid_slot();
     read_check(AddrEventCount, u_model.events_started);
     write(AddrCtrl, 32'h0);
+    wait_drained();
+    wait_cycles(100);
+
+    // a majority in every cycle, the run bit set, cleared and set again back to back
+    u_model.search_vote_period = 1;
+    write(AddrCtrl, 32'h1);
+    set_cycle = u_apb.done_cycle;
+    write(AddrCtrl, 32'h0);
+    write(AddrCtrl, 32'h1);
+    if (u_apb.done_cycle != set_cycle + 4) fail("run bit writes not back to back");
+    set_cycle = u_apb.done_cycle;
+    wait_aligned();
+    if (u_model.t0 != longint'(set_cycle) + 1) begin
+      fail($sformatf("aligned at %0d, the run bit was set in %0d", u_model.t0, set_cycle));
+    end
+    wait_cycles(20 * SlotCycles);
+    write(AddrCtrl, 32'h0);
+    u_model.search_vote_period = 300;
     wait_drained();
     wait_cycles(100);
 
