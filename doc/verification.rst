@@ -184,10 +184,11 @@ its readout record is expected with tracks sent 0 and the page drop bit set.
 Readout records are compared word by word, in event order, with ``TLAST`` on word
 3 only. A record that never arrives, because the next record belongs to a later
 event or the test ends, counts as dropped. The specification gives no cycle for
-the record write, so the scoreboard takes it to lie between cycles 792 and 1024 of
-the event. A record may be dropped only if fewer than four FIFO words were free in
-cycle 792, and must be dropped if fewer than four were free in cycle 1024. The
-free words follow from the records written before it and the words accepted.
+the record write, and the formatter may finish at any point of its window, so the
+scoreboard takes the write to lie between cycles 720 and 1024 of the event. A
+record may be dropped only if fewer than four FIFO words were free in cycle 720,
+and must be dropped if fewer than four were free in cycle 1024. The free words
+follow from the records written before it and the words accepted.
 
 A swap request is checked against the constants rules when it completes in cycle
 ``t``. If it passes, the banks exchange at the first slot start at or after
@@ -379,6 +380,9 @@ The status gives the result on the design with seeds 1 and 2, as run by ``make t
    * - ``readout_backpressure``
      - Readout stream held low for long stretches while the track stream stays on time, records dropped and counted, and the readout drop interrupt
      - Passes
+   * - ``readout_fifo_edge``
+     - Readout stream held low until the FIFO is full, then four words accepted from cycle 760 of event 17 and four from cycle 700 of event 19, whose record must then be written
+     - Passes
    * - ``reset_mid_traffic``
      - Reset while events are in flight, an APB read started in reset, then frames and an APB write in the first cycle after reset, and a new alignment
      - Passes
@@ -461,7 +465,7 @@ the cycle the specification gives.
      - Ranking, caps, emission at E + 8 and the drop rule under long backpressure
    * - Constants and control
      - ``ctrl_apb``, ``ctrl_seq``, ``ctrl_swap``
-     - Every register, alignment and loss, strobe cycles, swaps and refused swaps
+     - Every register, alignment and loss, strobe cycles, swaps and refused swaps, and a run bit set, cleared and set again back to back with a header majority in every cycle
    * - Monitor and readout
      - ``monitor``
      - Counters, saturation, clear, readout records under long backpressure

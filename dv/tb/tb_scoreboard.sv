@@ -161,10 +161,10 @@ module tb_scoreboard
     return int'(ReadoutRecordWords * records_written) - accepted;
   endfunction
 
+  // the formatter can finish early in its window, so room is judged at the window start,
+  // where the fifo holds at least as many words as at the write
   function automatic void drop_record(tb_expect item);
-    if (occupancy(
-            item.start + WinFormat + SlotCycles
-        ) <= int'(ReadoutFifoWords - ReadoutRecordWords))
+    if (occupancy(item.start + WinFormat) <= int'(ReadoutFifoWords - ReadoutRecordWords))
       fail($sformatf(
            "readout record of event %0d missing although the fifo had room", item.out.number));
     state.add(CntReadoutDrop, 1);

@@ -745,6 +745,34 @@ module tb_top;
     send_all(events);
   endtask
 
+  // the fifo fills with the records of events 0 to 15, then four words leave once after the
+  // record of event 17 is due and once before the formatter window of event 19
+  task automatic test_readout_fifo_edge();
+    tb_event events[$];
+    longint unsigned late_start;
+    longint unsigned early_start;
+    apply_reset();
+    start_run();
+    ro_sink.set_mode(SINK_WINDOWS);
+    repeat (24) events.push_back(track_event(urange(1, 4), urange(5, 30)));
+    send_all(events);
+    wait_events(1);
+
+    late_start  = sb.state.align_cycle + 17 * SlotCycles;
+    early_start = sb.state.align_cycle + 19 * SlotCycles;
+    ro_sink.add_window(late_start + WinFormat + 40,
+                       late_start + WinFormat + 40 + ReadoutRecordWords - 1);
+    ro_sink.add_window(early_start + WinFormat - 20,
+                       early_start + WinFormat - 20 + ReadoutRecordWords - 1);
+    do @(posedge clk_i); while (cycle < early_start + WinFormat + SlotCycles);
+    if (sb.readout_accepts.size() != 2 * ReadoutRecordWords)
+      fail($sformatf(
+           "%0d readout words accepted in the two windows, expected %0d",
+           sb.readout_accepts.size(),
+           2 * ReadoutRecordWords
+           ));
+  endtask
+
   // reset rises after the hold, and the frames start in the first cycle after reset ends
   task automatic release_reset(tb_event events[$], output longint unsigned first_live);
     wait_cycles(ResetHold);
@@ -1136,6 +1164,7 @@ module tb_top;
       "swap_last_cycle": test_swap_last_cycle();
       "backpressure": test_backpressure();
       "readout_backpressure": test_readout_backpressure();
+      "readout_fifo_edge": test_readout_fifo_edge();
       "reset_mid_traffic": test_reset_mid_traffic();
       "swap_first_cycle": test_swap_first_cycle();
       "single_tracks": test_single_tracks();
