@@ -85,9 +85,8 @@ module gct_seq
   assign running = aligned_q & run_i;
   assign slot_start = running & (phase_q == '0);
 
-  // the vote describes the port three cycles back, so headers that arrived before the run
-  // bit was set are ignored through a copy of the run bit delayed to match. Every delayed
-  // copy must be set, because a clear and a set within the delay leave the oldest one set.
+  // the vote describes the port three cycles back, so a header counts only once every delayed
+  // copy of the run bit is set. The oldest copy alone misses a clear and set within the delay.
   logic [VoteLatency-1:0] run_history_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
