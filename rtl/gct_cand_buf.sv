@@ -53,17 +53,19 @@ module gct_cand_buf
   // a bit per row names the copy that holds the row
   logic [     Rows-1:0]                copy_q;
   logic [CandPages-1:0][Positions-1:0] valid_q;
-  logic [    DataW-1:0]                rd_row      [GrantsPerCycle];
+  logic [    DataW-1:0]                rd_row       [GrantsPerCycle];
 
   logic                                rd_in_range;
+  logic [  PosIdxW-1:0]                rd_pos_index;
   logic [ RowAddrW-1:0]                rd_row_addr;
   logic [    TypeW-1:0]                rd_stype;
   logic [    PassW-1:0]                rd_pass;
 
-  assign rd_stype    = rd_i.pos[PassBitW+PassW+:TypeW];
-  assign rd_pass     = rd_i.pos[PassBitW+:PassW];
-  assign rd_in_range = 32'(rd_i.pos) < Positions;
-  assign rd_row_addr = row_of(rd_i.page, rd_stype, rd_pass);
+  assign rd_stype     = rd_i.pos[PassBitW+PassW+:TypeW];
+  assign rd_pass      = rd_i.pos[PassBitW+:PassW];
+  assign rd_in_range  = 32'(rd_i.pos) < Positions;
+  assign rd_pos_index = rd_in_range ? rd_i.pos[PosIdxW-1:0] : '0;
+  assign rd_row_addr  = row_of(rd_i.page, rd_stype, rd_pass);
 
   for (genvar p = 0; p < GrantsPerCycle; p++) begin : g_copy
     cand_row_t wr_row;
@@ -123,14 +125,20 @@ module gct_cand_buf
     if (!rst_ni) begin
       rd_valid_q <= 1'b0;
     end else begin
-      rd_valid_q <= rd_i.valid && rd_in_range && valid_q[rd_i.page][rd_i.pos[PosIdxW-1:0]];
+      rd_valid_q <= rd_i.valid && rd_in_range && valid_q[rd_i.page][rd_pos_index];
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    rd_copy_q <= copy_q[rd_row_addr];
-    rd_seed_q <= rd_i.pos[PassBitW-1:0];
-    rd_pos_q  <= rd_i.pos;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_copy_q <= 1'b0;
+      rd_seed_q <= '0;
+      rd_pos_q  <= '0;
+    end else begin
+      rd_copy_q <= copy_q[rd_row_addr];
+      rd_seed_q <= rd_i.pos[PassBitW-1:0];
+      rd_pos_q  <= rd_i.pos;
+    end
   end
 
   cand_row_t  row_sel;
@@ -171,6 +179,8 @@ module gct_cand_buf
     `GCT_ASSERT(no_write_to_read_page, wr_valid_i[p] && rd_i.valid |-> wr_page_i[p] != rd_i.page)
     `GCT_ASSERT(no_write_to_cleared_page, wr_valid_i[p] && clear_i |-> wr_page_i[p] != clear_page_i)
     `GCT_ASSERT(write_known_type, wr_valid_i[p] |-> 32'(wr_stype_i[p]) < NumTypes)
+    `GCT_ASSERT(write_row_in_range,
+                wr_valid_i[p] |-> 32'(row_of(wr_page_i[p], wr_stype_i[p], wr_pass_i[p])) < Rows)
   end
 
   `GCT_ASSERT(no_clear_of_read_page, clear_i && rd_i.valid |-> clear_page_i != rd_i.page)
@@ -178,6 +188,7 @@ module gct_cand_buf
                                   wr_page_i[0], wr_stype_i[0], wr_pass_i[0]) != row_of(
                                   wr_page_i[GrantsPerCycle-1], wr_stype_i[GrantsPerCycle-1],
                                   wr_pass_i[GrantsPerCycle-1]))
+  `GCT_ASSERT(read_row_in_range, rd_i.valid && rd_in_range |-> 32'(rd_row_addr) < Rows)
   `GCT_ASSERT_INIT(types_fit_position, NumTypes * SeedsPerEngine <= 2 ** PosW)
 
 endmodule

@@ -58,10 +58,17 @@ module gct_match
   logic [ NumTypes-1:0][NumLayers-1:0][WindowW-1:0] win_z_q;
   logic [          2:0]                             min_layers_q;
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      min_layers_q <= '0;
+    end else if (start) begin
+      min_layers_q <= cfg_i[bank].min_layers;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (start) begin
-      radius_q     <= cfg_i[bank].radius;
-      min_layers_q <= cfg_i[bank].min_layers;
+      radius_q <= cfg_i[bank].radius;
       for (int s = 0; s < NumTypes; s++) begin
         win_phi_q[s] <= cfg_i[bank].win_phi[s];
         win_z_q[s]   <= cfg_i[bank].win_z[s];

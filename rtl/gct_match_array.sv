@@ -214,20 +214,27 @@ module gct_match_array
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        wr_valid_o[p] <= 1'b0;
+        wr_valid_o[p]  <= 1'b0;
+        wr_page_o[p]   <= 1'b0;
+        wr_region_o[p] <= '0;
+        wr_stype_o[p]  <= '0;
+        wr_pass_o[p]   <= '0;
+        wr_seeds_o[p]  <= '0;
       end else begin
         wr_valid_o[p] <= valid_d;
+        if (valid_d) begin
+          wr_page_o[p]   <= page_d;
+          wr_region_o[p] <= region_d;
+          wr_stype_o[p]  <= stype_d;
+          wr_pass_o[p]   <= pass_d;
+          wr_seeds_o[p]  <= seeds_d;
+        end
       end
     end
 
     always_ff @(posedge clk_i) begin
       if (valid_d) begin
-        wr_page_o[p]   <= page_d;
-        wr_region_o[p] <= region_d;
-        wr_stype_o[p]  <= stype_d;
-        wr_pass_o[p]   <= pass_d;
-        wr_seeds_o[p]  <= seeds_d;
-        wr_cand_o[p]   <= cand_d;
+        wr_cand_o[p] <= cand_d;
       end
     end
   end

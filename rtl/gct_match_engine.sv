@@ -82,19 +82,31 @@ module gct_match_engine
   logic  [     NumProj-1:0][WindowW-1:0]           win_z_q;
   logic  [             2:0]                        min_layers_q;
 
-  always_ff @(posedge clk_i) begin
-    if (load_i) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      page_q       <= 1'b0;
+      region_q     <= '0;
+      stype_q      <= '0;
+      pass_q       <= '0;
+      seeds_q      <= '0;
+      min_layers_q <= '0;
+    end else if (load_i) begin
       page_q       <= ld_page_i;
       region_q     <= ld_region_i;
       stype_q      <= ld_stype_i;
       pass_q       <= ld_pass_i;
       seeds_q      <= ld_seeds_i;
-      seed_q       <= ld_seed_i;
-      phi_q        <= ld_phi_i;
-      z_q          <= ld_z_i;
-      win_phi_q    <= ld_win_phi_i;
-      win_z_q      <= ld_win_z_i;
       min_layers_q <= ld_min_layers_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (load_i) begin
+      seed_q    <= ld_seed_i;
+      phi_q     <= ld_phi_i;
+      z_q       <= ld_z_i;
+      win_phi_q <= ld_win_phi_i;
+      win_z_q   <= ld_win_z_i;
     end
   end
 
@@ -219,8 +231,15 @@ module gct_match_engine
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seed_hit_q <= '0;
+    end else begin
+      seed_hit_q <= seed_hit_d;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
-    seed_hit_q <= seed_hit_d;
     if (y_valid_q) begin
       for (int k = 0; k < SeedsPerPass; k++) begin
         for (int o = 0; o < 2; o++) begin
@@ -259,8 +278,12 @@ module gct_match_engine
       assign y_index = plus_y_q ? y_index_q[PlusMem] : y_index_q[MinusMem];
       assign y_entry = plus_y_q ? y_entry_q[PlusMem] : y_entry_q[MinusMem];
 
-      always_ff @(posedge clk_i) begin
-        plus_y_q <= plus_x;
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          plus_y_q <= 1'b0;
+        end else begin
+          plus_y_q <= plus_x;
+        end
       end
 
       gct_match_lane u_lane (
@@ -290,14 +313,26 @@ module gct_match_engine
   helix_t [SeedsPerPass-1:0] done_par_q;
   logic   [             2:0] done_min_layers_q;
 
-  always_ff @(posedge clk_i) begin
-    if (x_last) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_page_q       <= 1'b0;
+      done_region_q     <= '0;
+      done_stype_q      <= '0;
+      done_pass_q       <= '0;
+      done_seeds_q      <= '0;
+      done_min_layers_q <= '0;
+    end else if (x_last) begin
       done_page_q       <= page_q;
       done_region_q     <= region_q;
       done_stype_q      <= stype_q;
       done_pass_q       <= pass_q;
       done_seeds_q      <= seeds_q;
       done_min_layers_q <= min_layers_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (x_last) begin
       for (int k = 0; k < SeedsPerPass; k++) begin
         done_par_q[k] <= seed_q[k].par;
       end
@@ -309,9 +344,20 @@ module gct_match_engine
   logic [   LayerW-1:0] done_inner;
   logic [   LayerW-1:0] done_outer;
 
-  assign done_proj  = SeedLayers[done_stype_q].proj;
-  assign done_inner = SeedLayers[done_stype_q].inner;
-  assign done_outer = SeedLayers[done_stype_q].outer;
+  // the table is searched over the built types only, because a register outside them would
+  // index past the table and give a layer past the last one
+  always_comb begin
+    done_proj  = '0;
+    done_inner = '0;
+    done_outer = '0;
+    for (int s = 0; s < NumTypes; s++) begin
+      if (done_stype_q == TypeW'(s)) begin
+        done_proj  = SeedLayers[s].proj;
+        done_inner = SeedLayers[s].inner;
+        done_outer = SeedLayers[s].outer;
+      end
+    end
+  end
 
   always_comb begin
     for (int k = 0; k < SeedsPerPass; k++) begin
@@ -353,6 +399,8 @@ module gct_match_engine
   `GCT_ASSERT(load_after_last_row, load_i |-> !x_active_q || x_last)
   `GCT_ASSERT(load_known_type,
               load_i |-> 32'(ld_stype_i) < NumTypes && 32'(ld_region_i) < NumRegions)
+  `GCT_ASSERT(done_known_type, 32'(done_stype_q) < NumTypes && 32'(done_region_q) < NumRegions)
+  `GCT_ASSERT(done_layers_in_range, 32'(done_inner) < NumLayers && 32'(done_outer) < NumLayers)
   `GCT_ASSERT(seed_rows_streamed, x_active_q |-> seed_x_row_q[0].valid && seed_x_row_q[1].valid)
 
 endmodule

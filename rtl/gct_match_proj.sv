@@ -75,30 +75,31 @@ module gct_match_proj
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int i = 0; i < Stages; i++) begin
-        valid_q[i] <= 1'b0;
+        valid_q[i]  <= 1'b0;
+        engine_q[i] <= '0;
+        page_q[i]   <= 1'b0;
+        region_q[i] <= '0;
+        stype_q[i]  <= '0;
+        pass_q[i]   <= '0;
+        seeds_q[i]  <= '0;
       end
     end else begin
-      valid_q[0] <= grant_i.valid;
+      valid_q[0]  <= grant_i.valid;
+      engine_q[0] <= grant_engine_i;
+      page_q[0]   <= grant_i.page;
+      region_q[0] <= grant_i.region;
+      stype_q[0]  <= grant_i.tidx;
+      pass_q[0]   <= grant_i.index[SeedIdxW-1-:PassW];
+      seeds_q[0]  <= grant_seeds_i;
       for (int i = 1; i < Stages; i++) begin
-        valid_q[i] <= valid_q[i-1];
+        valid_q[i]  <= valid_q[i-1];
+        engine_q[i] <= engine_q[i-1];
+        page_q[i]   <= page_q[i-1];
+        region_q[i] <= region_q[i-1];
+        stype_q[i]  <= stype_q[i-1];
+        pass_q[i]   <= pass_q[i-1];
+        seeds_q[i]  <= seeds_q[i-1];
       end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    engine_q[0] <= grant_engine_i;
-    page_q[0]   <= grant_i.page;
-    region_q[0] <= grant_i.region;
-    stype_q[0]  <= grant_i.tidx;
-    pass_q[0]   <= grant_i.index[SeedIdxW-1-:PassW];
-    seeds_q[0]  <= grant_seeds_i;
-    for (int i = 1; i < Stages; i++) begin
-      engine_q[i] <= engine_q[i-1];
-      page_q[i]   <= page_q[i-1];
-      region_q[i] <= region_q[i-1];
-      stype_q[i]  <= stype_q[i-1];
-      pass_q[i]   <= pass_q[i-1];
-      seeds_q[i]  <= seeds_q[i-1];
     end
   end
 
@@ -145,11 +146,22 @@ module gct_match_proj
   assign load_pass_o       = pass_q[Last];
   assign load_seeds_o      = seeds_q[Last];
   assign load_seed_o       = seed_prod_q;
-  assign load_win_phi_o    = win_phi_i[stype_q[Last]];
-  assign load_win_z_o      = win_z_i[stype_q[Last]];
   assign load_min_layers_o = min_layers_i;
 
+  // windows of the loaded type, searched over the built types to keep the index in range
+  always_comb begin
+    load_win_phi_o = '0;
+    load_win_z_o   = '0;
+    for (int s = 0; s < NumTypes; s++) begin
+      if (stype_q[Last] == TypeW'(s)) begin
+        load_win_phi_o = win_phi_i[s];
+        load_win_z_o   = win_z_i[s];
+      end
+    end
+  end
+
   `GCT_ASSERT(grant_known_type, grant_i.valid |-> 32'(grant_i.tidx) < NumTypes)
+  `GCT_ASSERT(load_known_type, load_o |-> 32'(stype_q[Last]) < NumTypes)
   `GCT_ASSERT(grant_has_seeds, grant_i.valid |-> grant_seeds_i != '0)
 
 endmodule
