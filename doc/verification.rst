@@ -1749,18 +1749,11 @@ the range is updated. The cover point inside an excluded range is still reported
    * - ``rtl/gct_match_engine.sv``
      - 52 to 63
      - Constant function of a generate condition, evaluated at elaboration
-   * - ``rtl/gct_cand_buf.sv``
-     - All
-     - Turned off in ``coverage.vlt`` while its instrumented build is faulty
 
 A whole file is left out by a ``coverage_off`` line in ``coverage.vlt`` together
 with a row of ``exclusions.txt`` whose range is ``all``. The report shows such a
 file as excluded with its reason and fails when one of the two is missing.
-``rtl/gct_cand_buf.sv`` is left out this way. With line coverage on that file,
-the Verilator build loses candidates. ``unit-match`` then fails at cycle 123
-(event 0, region 0, position 16) and every top-level test fails on its first
-track word, while the builds without coverage pass. Deleting both lines brings the
-file back into the figures.
+No file is left out this way at present.
 
 The macro branch of ``gct_ram_1r1w`` needs no exclusion, because it is not
 elaborated in simulation and so has no points. ``gct_ram_1rw`` is not instantiated
