@@ -1338,9 +1338,15 @@ machine that measured the table, and no full-design figure is given.
 Mutants
 =======
 
-The mutant table ``dv/mutants/mutants.tsv`` holds 30 one-line faults, drawn by
-``dv/mutants/draw.py`` with ``shuf`` from a fixed random source over the RTL of
-every unit, 15 in control logic and 15 in data paths. These are deliberate test
+The mutant table ``dv/mutants/mutants.tsv`` holds 37 one-line faults, drawn by
+``dv/mutants/draw.py`` with ``shuf`` from a fixed random source. The first draw
+took 30 rows over the RTL of every unit, 15 in control logic and 15 in data
+paths. A second draw (``--seed 2``) added M31 to M37 over the lines of the units
+changed since, the arbiter, the fitter's prediction and commit stages, the
+tracklet pipeline, the monitor counters, the match unit and the sequencer, four
+in control logic and three in data paths. A row keeps its line when edits above it
+move it or Verible realigns it, and leaves the table only when its line is gone or
+it does not build. These are deliberate test
 bugs, applied by ``make mutants`` to a copy of the tree, never to the product.
 Each row gives the old line, the new line and the unit test that is expected to
 catch it. Each mutant is built once and run on seeds 1 and 2, and it is killed
@@ -1933,7 +1939,8 @@ Known issues
 ============
 
 A test that fails because of an issue below is listed in ``dv/known_failures.txt``
-and does not fail ``make test``.
+and does not fail ``make test``. A row of that file names a test, or one seed of
+it.
 
 .. list-table::
    :header-rows: 1
@@ -1943,22 +1950,30 @@ and does not fail ``make test``.
    * - The displaced build and spy capture are not built
      - Not yet built. The top level rejects ``BUILD_DISPLACED`` at elaboration
    * - Efficiency of 95.3 % against the 98 % target (``meas-efficiency`` fails)
-     - With seed types 0 and 1 only, a track is found only through its L1 and L2 pair. In the run of ``make measure``, tracks were lost to the pair issue deadline, to full 16-seed buffers and after seeding, in that order of frequency by an estimate outside the tree. Not yet improved
+     - With seed types 0 and 1 only, a track is found only through its L1 and L2 pair. Tracks are lost to the pair issue deadline, to full 16-seed buffers and after seeding, in that order of frequency by an estimate outside the tree. Measured again after the fit rounding with the same result. Seed types 2 to 7 are not built yet
    * - Fairness measured at the arbiter alone
      - ``unit-arb_sat`` measures the grant shares over 1,000 saturated events. No top-level run measures them
    * - Admission reads one candidate position per cycle
      - Enough for the 32 positions of two seed types. Eight seed types need two positions per cycle and the displaced build four
-   * - Coverage is not part of CI, and three files miss the 90 % target
-     - The instrumented tests take about 40 minutes on two cores, more than CI can hold. In total 98.8 % of line points and 99.1 % of branch points are hit, but ``gct_match_arb.sv`` (lines), ``gct_match_proj.sv`` and ``gct_seed_calc.sv`` (branches) stay below 90 %. ``tb-empty_between_full`` and ``tb-merges`` fail only in the instrumented build, and ``gct_cand_buf.sv`` is left out of coverage because its instrumented build loses candidates. The cause of both Verilator faults has not been found
-   * - Formal proofs at two requesters only
-     - The arbiter proof at four requesters did not finish its induction step in 7 minutes. At two links the router never meets the limit of four copies per cycle, so port truncation is covered by ``unit-router`` only
-   * - Bound of the grant sequence after a swap that lowers a weight
-     - By the grant rule as written, a requester whose carried credit exceeds its new weight after a bank swap can wait longer than the stated bound in the first round after the swap. Found by reasoning, no test reaches it
-   * - Two surviving mutants (M05, M27)
-     - Both change a reset value that is never observed, but neither has an eqy proof. Reasons in ``known_survivors.txt``. Of the 30, eighteen are killed, eight are proved equivalent by eqy and two are waived
-   * - ``unit-match`` passes on seed 1 only
-     - On seeds 2 to 5 it fails in cycle 0 with a candidate write outside its window, because the bench's window check is not gated by reset. Found by a run outside the suite and not yet fixed
-   * - Layout of one unit only
-     - Only ``gct_seed_calc`` has been laid out. It keeps 16 hold violations of a few picoseconds at the fast corner on paths from its ports after one attempt. No other unit has been laid out, and no full-design synthesis (``make synth``) has been run. The fitter lane, whose products left too little margin at the slow corner, now forms them as half products. It was checked by a synthesis flow that is not in this tree, so no figure is given here
-   * - CI time above half an hour
-     - A run of ``.ci/run`` on a fresh clone took 55 minutes on an eight-core machine that was also running other builds (lint 56 s, elaboration 746 s, tests 1,609 s, formal 185 s, mutants 675 s before the eqy proofs joined them). The top-level testbench takes several minutes to compile, and the elaboration checks about twelve
+   * - Layout of two units only
+     - ``gct_seed_calc`` and one admission lane are laid out without violations. The other ten units have no layout figure, for the reasons given in the section "Units without a figure". The checks that a synthesized netlist passes a unit test and that the whole block leaves reset from X with known control outputs have not been run
+   * - Full-design synthesis not run to the end
+     - ``make synth`` reads the whole block flattened. The stub memories alone reached 1.5 million generic cells, beyond what the shared machine could give, so the unit runs of ``make -C syn timing-all`` stand in for it. Every timing figure is from before placement, with no wire load
+   * - Constant banks reach every unit whole
+     - Both banks are flops (2 x 16,298 bits) broadcast to every unit, and one seeding engine has 33,218 input ports, 31,430 of them unused. The layout flow removes unused inputs, and the top level must not route them. Moving the large tables into register files with local copies is planned in the architecture manual and not built
+   * - Candidate buffers take 448 of the 666 register files, at 25 % fill
+     - Each copy must take a 1,776-bit row every cycle. A version in flops, which removes all 448 macros, passed ``unit-match`` but has not landed
+   * - Coverage is not part of CI
+     - The instrumented tests take about 20 minutes on eight cores and about 40 on two. The figures in the section "Coverage" predate the last changes of the arbiter and the match unit, and the full run has not been repeated since
+   * - Formal proofs at small sizes
+     - The arbiter is proved at two requesters with sixteen match engines and with one. A proof at four requesters did not finish its induction step in 15 minutes. At two links the router never meets the limit of four copies per cycle, so port truncation is covered by ``unit-router`` only. A run on a copy without the credit cut, which should fail, did not finish within 600 s
+   * - Four mutants survive as equivalent without a proof in the mutant run
+     - M27 is proved equivalent by ``dv/mutants/eqy/M27_long.eqy`` in about 20 minutes, beyond the 15-minute limit of the run. M31, M35 and M36 are equivalent by the arguments in ``known_survivors.txt``, and an eqy proof of M31 was rejected because it also passed a real change. Two further rows are waived
+   * - Unit benches whose stimulus does not follow the seed
+     - The arbiter, match and seeding benches reseed from a parameter, and the router, stub memory and unpacker benches use their own generator, so their seeds change only the random initial values
+   * - Readout record write cycle not specified
+     - The record is written in cycle 729 of its event, and the scoreboard judges room in the FIFO at cycle 720. A wrong drop when the FIFO is full at cycle 720 but has room by cycle 729 would not be caught
+   * - Unused arbiter bank input
+     - ``gct_match_arb`` keeps its ``bank_i`` port, which the credit cut no longer needs
+   * - Simulator faults worked around
+     - Verilator 5.052 drops a struct field of a wide register assigned field by field (``make repro-verilator_wide_field``, worked around in ``gct_cand_buf``), writes out-of-range packed indices into other bits (``make repro-verilator_packed_index``, no longer reachable because the match unit keeps its indices in range) and counts no hit for an ``if`` or ``case`` arm that ends in ``return`` (``dv/coverage/return_arm.sh``)
