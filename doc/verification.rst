@@ -1253,27 +1253,27 @@ and 11 seed types (16, 64 and 88 requesters).
      - ``make -C syn timing-gct_match``
    * - Match arbiter (``gct_match_arb``)
      - ``NumTypes`` = 2 (16 requesters)
-     - 18,940
-     - 1,025
+     - 22,505
+     - 1,895
      - 0
-     - 2,124
-     - 981
+     - 2,793
+     - 656
      - ``make -C syn timing-gct_match_arb``
    * - Match arbiter (``gct_match_arb``)
      - ``NumTypes`` = 8 (64 requesters)
-     - 87,497
-     - 3,845
+     - 103,404
+     - 7,840
      - 0
-     - 9,321
-     - 534
+     - 12,639
+     - 479
      - ``make -C syn timing-gct_match_arb_t8``
    * - Match arbiter (``gct_match_arb``)
      - ``NumTypes`` = 11 (88 requesters)
-     - 120,432
-     - 5,255
+     - 142,711
+     - 10,743
      - 0
-     - 12,890
-     - -46
+     - 17,450
+     - 590
      - ``make -C syn timing-gct_match_arb_t11``
    * - Admission and duplicate removal (``gct_dupr``)
      - Full size
@@ -1316,10 +1316,14 @@ and 11 seed types (16, 64 and 88 requesters).
      - 770
      - ``make -C syn timing-gct_monitor``
 
-Every unit meets 450 MHz at the slow corner before placement except the arbiter
-at 11 seed types, which misses by 46 ps on one path. The path runs from the token
-vector (``rem_q``) through the first-token search and the reduction of the one-hot
-position to the pass number of the first grant (``a_pass_q``).
+Every unit meets 450 MHz at the slow corner before placement, the arbiter at all
+three sizes included. The arbiter rows were measured after its issue logic was
+rebuilt on ranks computed once per event (architecture manual, section "Match
+arbiter"). The earlier issue loop over a token vector met 450 MHz at 16 and 64
+requesters but missed by 46 ps at 88, on a path from the token vector through the
+first-token search and the reduction of the one-hot position to a pass number.
+The other rows were measured before the last changes of the match unit and the
+sequencer, which add resets and assertions only, and were not measured again.
 
 Cells and area are those of the mapped netlist before buffering. ``make -C syn
 timing-<unit>`` writes the reports of one row into ``build/timing/<unit>``, and

@@ -31,16 +31,25 @@ flow is OpenROAD on ASAP7.
 - Seeding engines with a pair issue deadline and a fixed-point tracklet pipeline,
   16-seed buffers.
 - 16 match engines behind a weighted deficit round-robin arbiter counted in passes,
-  with per-requester quotas and carried state, two grants per cycle.
+  with per-requester quotas and carried state cut to the weight at every event,
+  two grants per cycle from ranks computed once per event.
 - Admission with guest removal, merging and per-seed-type fit quotas.
 - Kalman fitter, 8 lanes of 24-stage update pipelines with 24 thread contexts each,
-  residuals predicted on the exact circle through an arcsine series, determinant
-  reciprocal from a table and one Newton step.
+  residuals predicted on the exact circle through an arcsine series, rounded
+  prediction and state update, determinant reciprocal from a table and one Newton
+  step.
 - Duplicate removal over all pairs, pT ranking with per-region and global caps.
 - Double-banked constant tables with swaps at event boundaries, saturating counters,
   readout records on a second AXI4-Stream that never stalls the track path.
 
 The displaced build and spy capture are not built yet.
+
+## Release
+
+No release has been declared. The prompt build with seed types 0 and 1 is the
+candidate for release 1.0. It runs end to end and meets timing unit by unit before
+placement, but only two of its units are laid out, so it is not yet closed for
+layout. `doc/verification.rst` lists what is open under "Known issues".
 
 ## Layout
 
@@ -61,19 +70,30 @@ make ci
 ```
 
 It runs `make lint` (Verilator `-Wall` and slang on the prompt build), `make elab`
-(Yosys reads the whole design and checks for latches, loops and driver faults),
-every unit and top-level test with quick measurement runs (`make test`), the
-SymbiYosys proofs (`make formal`) and the mutants of the units whose tests pass
-(`make mutants`), and ends with a line `N passed, M failed`. Tests that fail for a
-listed known issue are named in `dv/known_failures.txt` and do not fail the run.
-Single tests run as `make unit-<name>` or `make tb-<name>`. `make measure` runs the
-efficiency, fit-accuracy and isolation measurements at full size (about an hour),
-`make test COVERAGE=1` followed by `make coverage` measures coverage, `make cases`
-regenerates the committed stub files, and `make -C syn pnr UNIT=<module>` takes one
-unit through the OpenROAD flow. Layout runs unit by unit.
+(Yosys reads every unit and the top level and checks for latches, loops and driver
+faults), every unit and top-level test on seeds 1 and 2 with quick measurement runs
+(`make test`), the SymbiYosys proofs (`make formal`) and the mutants of the units
+whose tests pass (`make mutants`), and ends with a line `N passed, M failed`. Tests
+that fail for a listed known issue are named in `dv/known_failures.txt` and do not
+fail the run.
+
+Single tests run as `make unit-<name> SEED=<n>` or `make tb-<name> SEED=<n>`. These
+targets run outside CI:
+
+| Target | What it does |
+|---|---|
+| `make seeds` | Every test on seeds 1 to 10 |
+| `make measure` | Efficiency, fit accuracy and isolation at full size (about 50 minutes) |
+| `make fit-split` | Fit accuracy split by arithmetic step, from the event generator's truth |
+| `make coverage-run` | Instrumented tests and the coverage report, failing below 90 % in any file |
+| `make -C syn timing-all` | Synthesis and slow-corner timing of every unit for ASAP7 |
+| `make -C syn pnr UNIT=<module>` | One unit through the OpenROAD flow, ending with its table row |
+| `make pnr` | Every unit through the OpenROAD flow in turn |
+| `make -C syn macros` | Register files of the ASAP7 build, per shape |
+| `make cases` | Regenerates the committed stub files |
 
 The tools are Verilator 5.052, slang 11, Yosys 0.69 with its slang frontend,
-SymbiYosys with Boolector, Python 3 with NumPy and, for layout,
+SymbiYosys with Boolector, eqy, Python 3 with NumPy and, for synthesis and layout,
 OpenROAD-flow-scripts with ASAP7.
 
 ## Measured results
