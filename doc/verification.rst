@@ -1323,7 +1323,8 @@ arbiter"). The earlier issue loop over a token vector met 450 MHz at 16 and 64
 requesters but missed by 46 ps at 88, on a path from the token vector through the
 first-token search and the reduction of the one-hot position to a pass number.
 The other rows were measured before the last changes of the match unit and the
-sequencer, which add resets and assertions only, and were not measured again.
+sequencer, which add resets, table lookups limited to the built seed types and
+assertions, and were not measured again.
 
 Cells and area are those of the mapped netlist before buffering. ``make -C syn
 timing-<unit>`` writes the reports of one row into ``build/timing/<unit>``, and
