@@ -101,17 +101,19 @@ OpenROAD-flow-scripts with ASAP7.
 | Result | Value | Measured by |
 |---|---|---|
 | Latency of the first word of every event, TREADY high | 1,024 cycles | `make tb-random` and the other top-level tests |
-| Top-level tests equal to the reference model, word for word | 20 of 20 | `make test` |
-| Unit tests passing | 40 of 40 | `make test` |
-| Formal proofs (router at 2 links, arbiter at 2 requesters, unbounded) | 2 of 2 proved, 11 covers reached | `make formal` |
+| Top-level tests equal to the reference model word for word, seeds 1 and 2 | 26 of 26 | `make test` |
+| Corner tests against rules written from the specification without the model | 5 of 5 | `make tb-corner_<name>` |
+| Unit tests passing, seeds 1 and 2 | 41 of 41 | `make test` |
+| Formal proofs (router at 2 links, arbiter at 2 requesters with 16 and with 1 match engine, unbounded) | 3 of 3 proved, every cover reached | `make formal` |
 | Efficiency, 60 % pile-up (target 98 %) | 95.3 %, missed | `make measure` |
 | Fit accuracy, RMS against truth of the chip over that of a double-precision fit, 500 events (target 1.05) | rinv 1.010, phi0 1.014, tanl 1.000, z0 1.000, all met | `make measure` (`meas-fit`) |
 | Fit accuracy split by arithmetic step | the truncating state update carried the excess, and the Python fit from the specification equals the chip on 3,957 of 3,957 tracks | `make fit-split` |
-| Isolation, one region or seed type flooded at four times its budget | no bit of another region changed | `make measure` |
+| Isolation, one region or seed type flooded at four times its budget, 200 events | no bit of another region changed | `make measure` |
 | Arbiter shares under saturation, 1,000 events | equal to the weights | `make unit-arb_sat` |
-| Mutants | 18 of 30 killed, 8 proved equivalent by eqy, 2 waived, 2 listed as known issues | `make mutants` |
-| Layout of the tracklet pipeline (`gct_seed_calc`), the only unit laid out | fmax 594 MHz at the slow corner, 16 hold violations at the fast corner | `make -C syn pnr UNIT=gct_seed_calc` |
-| Line and branch coverage of `rtl/`, total (target 90 % per file) | 98.8 % and 99.1 %, three files below 90 % | `make test COVERAGE=1` and `make coverage` |
+| Mutants (37 rows) | 22 killed, 9 proved equivalent by eqy, 2 waived, 4 equivalent survivors listed | `make mutants` |
+| Timing of every unit at 450 MHz, ASAP7 slow corner, before placement | every unit met, worst slack 210 ps (`gct_ctrl`), arbiter 656, 479 and 590 ps at 16, 64 and 88 requesters | `make -C syn timing-all` |
+| Layout at 450 MHz, both corners | `gct_seed_calc` and one admission lane routed without DRC, antenna, setup or hold violations (worst setup 534.8 and 1,069.8 ps at WC, worst hold 9.9 and 10.1 ps at BC), ten units not laid out | `make -C syn pnr UNIT=<module>` |
+| Register files of the ASAP7 build | 666 of 64x64, 448 of them in the candidate buffers at 25 % fill | `make -C syn macros` |
 
 `doc/verification.rst` gives every figure with its conditions, and its
 known-issues list says what is missing or failing.
