@@ -98,8 +98,10 @@ for file in "${!file_reason[@]}"; do
     errors+=("$exclusions excludes all of $file, but coverage.vlt does not turn it off")
 done
 
-# cover points of the RTL, of the top-level testbench and of the formal checkers bound in simulation
+# cover points of the RTL, of the top-level testbench and of the formal checkers bound in simulation.
+# The formal tops (*_formal.sv) are built only by the proofs, whose cover jobs check their covers.
 declared=$data/declared_covers.txt
+bound_checkers=$(ls dv/formal/*.sv | grep -v '_formal\.sv$')
 perl -0777 -ne '
   while (/(?:\bGCT_COVER|\bGCT_FORMAL_COVER)\(\s*(\w+)|(?:^|;|\n)[ \t]*(\w+)[ \t\n]*:[ \t\n]*cover[ \t\n]+property/g) {
     my $name = defined $1 ? $1 : $2;
@@ -107,7 +109,7 @@ perl -0777 -ne '
     $line++ if substr($_, $-[0], 1) eq "\n";
     print "$ARGV\t$line\t$name\n";
   }
-' rtl/*.sv dv/tb/*.sv dv/tb/*.svh dv/formal/*.sv > "$declared"
+' rtl/*.sv dv/tb/*.sv dv/tb/*.svh $bound_checkers > "$declared"
 
 # one point a source position, hit when any instance in any test hit it
 summary=$data/summary.txt
