@@ -1663,13 +1663,13 @@ needs no change.
 Results
 -------
 
-The figures below were measured by ``make coverage-run`` from the 40 unit tests
-and 18 of the 20 top-level tests. ``tb-empty_between_full`` and ``tb-merges`` fail
-in the instrumented build and write no data, and ``meas-isolation`` fails there
-too, so ``make coverage-run`` fails although the report passes with five known
-misses. All three pass without coverage. ``tb-merges`` reports one merge fewer
-than the model in the readout record, ``meas-isolation`` one track fewer in its
-base run, and ``tb-empty_between_full`` a different word 19 in event 0.
+The figures below were measured by ``make coverage-run`` at commit ``c28b7d2``
+from the 41 unit tests, the 26 top-level tests and the three quick measurements
+on seeds 1 and 2, on six cores of an eight-core machine. Every run passed in the
+instrumented build except the two runs of ``meas-efficiency``, which miss their
+target as a listed known issue and still write their data. The report reads the
+data of seed 1 and passes with two known misses. ``gct_cand_buf.sv`` is measured
+again, since the match unit keeps its indices in range.
 
 .. list-table::
    :header-rows: 1
@@ -1690,8 +1690,8 @@ base run, and ``tb-empty_between_full`` a different word 19 in event 0.
      - 100 % (75 of 75)
      - 100 % (62 of 62)
    * - Projection and match
-     - 93.8 % (122 of 130)
-     - 98.4 % (120 of 122)
+     - 98.9 % (186 of 188)
+     - 97.6 % (166 of 170)
    * - Admission and duplicate removal
      - 100 % (57 of 57)
      - 100 % (60 of 60)
@@ -1711,36 +1711,23 @@ base run, and ``tb-empty_between_full`` a different word 19 in event 0.
      - 100 % (2 of 2)
      - 100 % (6 of 6)
    * - Total
-     - 98.8 % (714 of 723)
-     - 99.7 % (642 of 644)
+     - 99.6 % (778 of 781)
+     - 99.4 % (688 of 692)
 
-Every file with points reaches 90 % of its line and branch points except one.
-
-.. list-table::
-   :header-rows: 1
-
-   * - File
-     - Figure
-     - Points not hit
-   * - ``rtl/gct_match_arb.sv``
-     - Lines 87.9 % (58 of 66)
-     - Arms of the quotient and remainder functions for weights below 4 and their defaults (lines 72 to 75 and 81 to 84), and the full-engine limit of the eligible count (line 151)
+Every file with points reaches 90 % of its line and branch points. Two files
+miss single points: ``gct_match_arb.sv`` (lines 98.1 %, branches 94.9 %) and
+``gct_const_regs.sv`` (lines 98.9 %).
 
 Of the covers of the router checker that are not assumption covers,
 ``budget_refused`` is hit 5 times. ``follow_stored_last`` and ``follow_refused``
 are not hit, because the simulation follows one randomly picked link, arrival
 cycle and memory per event and no pick has yet landed on such a copy. Both are
 listed in the known misses, and the router cover proof reaches both. The RTL
-covers ``round_bound_reached`` (``gct_match_arb``) and
-``page_reused_during_replay`` (``gct_unpack``) are hit 6,618 and 4,810 times.
-
-The ``gct_match_arb.sv`` row predates a change to its two functions and the
-ranked grant issue. Verilator 5.052 loses the line counts of case arms that end
-in ``return``, so the functions now assign a result in each arm and return once.
-With both changes the five arbiter unit tests alone (``arb``, ``arb_n2``,
-``arb_sat``, ``arb_t11`` and ``arb_swap``, built with ``COVERAGE=1`` and merged by
-``make coverage``) hit 102 of 102 line points and 74 of 78 branch points of the
-file. The full instrumented run has not been repeated since.
+covers ``credit_clamped`` and ``round_bound_reached`` (``gct_match_arb``) and
+``page_reused_during_replay`` (``gct_unpack``) are hit 46, 6,800 and 5,395 times,
+and the cover point of every corner test is hit. The covers of the formal tops
+(``gct_router_formal.sv`` and ``gct_match_arb_formal.sv``) are built only by the
+proofs, and their cover jobs in ``make formal`` must reach them.
 
 Exclusions
 ----------
@@ -1969,7 +1956,7 @@ it.
    * - Candidate buffers take 448 of the 666 register files, at 25 % fill
      - Each copy must take a 1,776-bit row every cycle. A version in flops, which removes all 448 macros, passed ``unit-match`` but has not landed
    * - Coverage is not part of CI
-     - The instrumented tests take about 20 minutes on eight cores and about 40 on two. The figures in the section "Coverage" predate the last changes of the arbiter and the match unit, and the full run has not been repeated since
+     - The instrumented tests take about 13 minutes on six cores and about 40 on two, more than CI can hold. The figures in the section "Coverage" were measured at commit ``c28b7d2``
    * - Formal proofs at small sizes
      - The arbiter is proved at two requesters with sixteen match engines and with one. A proof at four requesters did not finish its induction step in 15 minutes. At two links the router never meets the limit of four copies per cycle, so port truncation is covered by ``unit-router`` only. A run on a copy without the credit cut, which should fail, did not finish within 600 s
    * - Four mutants survive as equivalent without a proof in the mutant run
