@@ -1956,7 +1956,7 @@ it.
    * - Candidate buffers take 448 of the 666 register files, at 25 % fill
      - Each copy must take a 1,776-bit row every cycle. A version in flops, which removes all 448 macros, passed ``unit-match`` but has not landed
    * - Coverage is not part of CI
-     - The instrumented tests took about 12 minutes on six cores and take about 40 on two, more than CI can hold. The figures in the section "Coverage" were measured at commit ``c28b7d2``
+     - The instrumented run took 5 minutes on six cores with a warm compiler cache, and an earlier run on two cores took about 40 minutes, more than CI can hold beside its other steps. The figures in the section "Coverage" were measured at commit ``c28b7d2``
    * - Formal proofs at small sizes
      - The arbiter is proved at two requesters with sixteen match engines and with one. A proof at four requesters did not finish its induction step in 15 minutes. At two links the router never meets the limit of four copies per cycle, so port truncation is covered by ``unit-router`` only. A run on a copy without the credit cut, which should fail, did not finish within 600 s
    * - Four mutants survive as equivalent without a proof in the mutant run
