@@ -505,33 +505,34 @@ missing tool, a step without its total line, a crash and a step stopped after
 ``STEP_TIMEOUT`` (3,600 s) count as failed, and the time of each step is printed
 after its results.
 
-.. list-table:: Run of ``.ci/run`` (``make ci``) on a fresh clone, two cores of a shared eight-core machine (``taskset -c 0,1``, load average 18 to 23)
+.. list-table:: Run of ``.ci/run`` (``make ci``) at commit ``c28b7d2`` on a fresh clone with an empty HOME, two cores of an eight-core machine (``taskset -c 0,1``)
    :header-rows: 1
 
    * - Step
      - Time (s)
      - Result
    * - Lint
-     - 76
+     - 42
      - Passed
    * - Elaboration
-     - 324
+     - 135
      - Passed
    * - Formal proofs
-     - 291
-     - 4 passed
+     - 169
+     - 6 passed
    * - Tests, seeds 1 and 2
-     - 1,780
-     - 122 passed, the 4 runs of ``meas-efficiency`` and ``meas-fit`` failed as known issues
+     - 849
+     - 138 passed, the 2 runs of ``meas-efficiency`` failed as a known issue
    * - Mutants
-     - 799
-     - 18 killed, 8 proved equivalent, 2 waived, 2 known survivors
+     - 577
+     - 22 killed, 9 proved equivalent, 2 waived, 4 known survivors
    * - Total
-     - 2,580
-     - 156 passed, 0 failed
+     - 1,426
+     - 179 passed, 0 failed
 
 Lint, elaboration and the proofs ran beside the tests, so the total is the sum of
-the tests and the mutants.
+the tests and the mutants. The other six cores ran synthesis jobs at a lower
+priority during the run. The same commit took 440 s on all eight cores.
 
 Measured results
 ================
@@ -1245,11 +1246,11 @@ and 11 seed types (16, 64 and 88 requesters).
      - ``make -C syn timing-gct_seed``
    * - Projection and match (``gct_match``)
      - ``NumMatchEngines`` = 1
-     - 244,550
-     - 16,280
+     - 246,478
+     - 17,155
      - 448
-     - 131,421
-     - 651
+     - 131,755
+     - 558
      - ``make -C syn timing-gct_match``
    * - Match arbiter (``gct_match_arb``)
      - ``NumTypes`` = 2 (16 requesters)
@@ -1322,9 +1323,10 @@ rebuilt on ranks computed once per event (architecture manual, section "Match
 arbiter"). The earlier issue loop over a token vector met 450 MHz at 16 and 64
 requesters but missed by 46 ps at 88, on a path from the token vector through the
 first-token search and the reduction of the one-hot position to a pass number.
-The other rows were measured before the last changes of the match unit and the
-sequencer, which add resets, table lookups limited to the built seed types and
-assertions, and were not measured again.
+The match unit row was measured after its last change, which added resets, table
+lookups limited to the built seed types and assertions. The other rows were
+measured before the last change of the sequencer, which adds one term to its
+alignment condition, and were not measured again.
 
 Cells and area are those of the mapped netlist before buffering. ``make -C syn
 timing-<unit>`` writes the reports of one row into ``build/timing/<unit>``, and

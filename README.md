@@ -114,6 +114,7 @@ OpenROAD-flow-scripts with ASAP7.
 | Timing of every unit at 450 MHz, ASAP7 slow corner, before placement | every unit met, worst slack 210 ps (`gct_ctrl`), arbiter 656, 479 and 590 ps at 16, 64 and 88 requesters | `make -C syn timing-all` |
 | Layout at 450 MHz, both corners | `gct_seed_calc` and one admission lane routed without DRC, antenna, setup or hold violations (worst setup 534.8 and 1,069.8 ps at WC, worst hold 9.9 and 10.1 ps at BC), ten units not laid out | `make -C syn pnr UNIT=<module>` |
 | Line and branch coverage of `rtl/` (target 90 % per file) | 99.6 % and 99.4 % in total, every file at 90 % or more | `make coverage-run` |
+| CI (`.ci/run`) on two cores of a fresh clone (target 45 minutes) | 1,426 s, 179 passed, 0 failed | `taskset -c 0,1 .ci/run` |
 | Register files of the ASAP7 build | 666 of 64x64, 448 of them in the candidate buffers at 25 % fill | `make -C syn macros` |
 
 `doc/verification.rst` gives every figure with its conditions, and its
