@@ -1286,11 +1286,11 @@ and 11 seed types (16, 64 and 88 requesters).
      - ``make -C syn timing-gct_dupr``
    * - Kalman fitter (``gct_kf``)
      - ``NumLanes`` = 1
-     - 260,443
+     - 260,988
      - 20,946
      - 16
-     - 37,324
-     - 400
+     - 37,385
+     - 471
      - ``make -C syn timing-gct_kf``
    * - Output formatter (``gct_format``)
      - Full size
@@ -1324,7 +1324,8 @@ arbiter"). The earlier issue loop over a token vector met 450 MHz at 16 and 64
 requesters but missed by 46 ps at 88, on a path from the token vector through the
 first-token search and the reduction of the one-hot position to a pass number.
 The match unit row was measured after its last change, which added resets, table
-lookups limited to the built seed types and assertions. The other rows were
+lookups limited to the built seed types and assertions, and the fitter row after
+the rounding terms of the prediction and commit stages. The other rows were
 measured before the last change of the sequencer, which adds one term to its
 alignment condition, and were not measured again.
 
