@@ -417,6 +417,21 @@ descriptor. The largest tables are listed below.
      - Most units
      - At the window start, or per fit pass (``var_phi``, ``var_z``)
 
+The constant tables stay in flops, although the requirements place the cuts,
+windows and fit tables in double-buffered SRAM. The two large tables are read
+every cycle by many engines at addresses of their own, and a register file gives
+one read per cycle, so each reader would need a copy of its own. The seeding
+engines would hold 16 copies of their row of ``gap_recip`` (64 words of 18 bits
+with both banks, one 64x64 register file each) and the Kalman lanes 8 copies of
+``fit_recip`` (512 words of 18 bits, four 128x64 register files each). That is
+48 register files at 28 % fill and 12,734 um² of macros inside the engine
+arrays. Both banks of the two tables in flops are 21,888 flops of 6,383 um²
+(footprint of ``DFFHQNx1``), to which the read multiplexers of the 24 readers
+are added. The saving would be small at best, so the tables were left in flops.
+The windows and the smaller tables are latched whole at a window start or read
+per fit pass, and a single read port would have to stream them in ahead of their
+use, so they stay in flops as well.
+
 Match arbiter
 =============
 
