@@ -1954,8 +1954,8 @@ it.
      - ``gct_seed_calc`` and one admission lane are laid out without violations. The other ten units have no layout figure, for the reasons given in the section "Units without a figure". The checks that a synthesized netlist passes a unit test and that the whole block leaves reset from X with known control outputs have not been run
    * - Full-design synthesis not run to the end
      - ``make synth`` reads the whole block flattened. The stub memories alone reached 1.5 million generic cells, beyond what the shared machine could give, so the unit runs of ``make -C syn timing-all`` stand in for it. Every timing figure is from before placement, with no wire load
-   * - Constant banks reach every unit whole
-     - Both banks are flops (2 x 16,298 bits) broadcast to every unit, and one seeding engine has 33,218 input ports, 31,430 of them unused. The layout flow removes unused inputs, and the top level must not route them. Moving the large tables into register files with local copies is planned in the architecture manual and not built
+   * - Constant tables are flops, not double-buffered SRAM
+     - The requirements place the cuts, windows and fit tables in SRAM. Both banks are flops (2 x 16,298 bits), because SRAM would need a copy per reader of the two large tables and take about as much area, as the architecture manual gives in the section "Memories". The banks reach every unit whole, so one seeding engine has 33,218 input ports, 31,430 of them unused. The layout flow removes unused inputs, and the top level must not route them
    * - Candidate buffers take 448 of the 666 register files, at 25 % fill
      - Each copy must take a 1,776-bit row every cycle. A version in flops, which removes all 448 macros, passed ``unit-match`` but has not landed
    * - Coverage is not part of CI
