@@ -1856,6 +1856,21 @@ builds.
      - 0:36
      - ``44ebe8e2a64e``
      - ``make -C syn pnr UNIT=gct_admit_lane``
+   * - Link unpacker (``gct_unpack``)
+     - ``NumLinks`` 2
+     - 11,363
+     - 6
+     - 3,015
+     - 49 %
+     - 688.5
+     - 40.3
+     - 1,168.1
+     - 7.9
+     - 0
+     - 0
+     - 0:45
+     - ``01a37bce7c09``
+     - ``make -C syn pnr UNIT=gct_unpack``
 
 The first layout of ``gct_seed_calc`` used a hold uncertainty of 50 ps and no
 hold margin and ended with 16 hold violations of a few picoseconds at BC, on
@@ -1872,6 +1887,15 @@ violating endpoints, down to -116.1 ps at WC on paths from the candidate inputs,
 because the port paths did not see the clock insertion delay, and reached its
 buffer limit after 1,828 buffers. Measured from a register clock pin, 9 endpoints
 violated hold after clock tree synthesis and were repaired with 9 buffers.
+
+The first layout of the link unpacker (commit ``58f14d81ee9c``) also measured the
+port delays from the ideal clock edge. It stopped in clock tree synthesis, where
+hold repair found 932 violating endpoints, down to -180.7 ps at WC on paths from
+the link inputs into the delay line, and reached its buffer limit after 2,301
+buffers. In the second layout, with the delays measured from a register clock
+pin, hold repair after clock tree synthesis found 424 violating endpoints, the
+worst of them (-43.7 ps) at the data inputs of the register files, and repaired
+them with 632 buffers.
 
 ``make -C syn reset-x`` simulates the routed netlist of ``gct_seed_calc`` in
 Icarus with the cell models of the PDK. Every register starts at X and every data
@@ -1893,10 +1917,6 @@ Units without a figure
      - One of the 16 engines, ``SeedType`` 0
      - The layout of commit ``d2b9e8a`` stopped at pin placement, because the 33,218 ports needed more than the 4,676 pin positions of its die. Synthesis gives 43,956 cells. The engine has not been laid out again with the unused inputs removed
      - ``make -C syn pnr UNIT=gct_seed_engine``
-   * - Link unpacker (``gct_unpack``)
-     - ``NumLinks`` 2
-     - The layout of commit ``58f14d81ee9c`` stopped in clock tree synthesis. Hold repair found 932 violating endpoints, down to -180.7 ps at WC on paths from the link inputs into the delay line, and reached its buffer limit after 2,301 buffers. The port delays were still measured from the ideal clock edge, and the clock insertion delay at WC, through a tree that also drives the six macros, is well above the input minimum delay of 100 ps. The unit has not been laid out again with the port delays measured from a register clock pin
-     - ``make -C syn pnr UNIT=gct_unpack``
    * - Match engine (``gct_match_engine``)
      - One of the 16 engines
      - Not laid out yet
@@ -1910,7 +1930,7 @@ Units without a figure
      - Not laid out yet. The lane has no size parameter
      - ``make -C syn pnr UNIT=gct_kf_lane``
    * - Output formatter (``gct_format``)
-     - ``NumLanes`` 2
+     - ``NumLanes`` 1
      - Not laid out yet
      - ``make -C syn pnr UNIT=gct_format``
    * - Duplicate removal (``gct_dup``)
@@ -1918,11 +1938,11 @@ Units without a figure
      - Not laid out yet
      - ``make -C syn pnr UNIT=gct_dup``
    * - Monitor (``gct_monitor``)
-     - ``NumLinks`` 2, ``NumRegions`` 2
+     - ``NumLinks`` 1, ``NumRegions`` 1
      - Not laid out yet
      - ``make -C syn pnr UNIT=gct_monitor``
    * - Stub memories (``gct_stubmem``)
-     - ``NumMems`` 2
+     - ``NumMems`` 1
      - Not laid out yet
      - ``make -C syn pnr UNIT=gct_stubmem``
    * - Control (``gct_ctrl``)

@@ -43,10 +43,14 @@ PNR_UNITS := gct_seed_engine gct_router gct_match_engine gct_kf_lane gct_unpack 
   gct_admit_lane gct_format gct_dup gct_ctrl gct_monitor gct_stubmem gct_seed_calc
 PNR_PARAMS_gct_unpack := NumLinks 2
 PNR_PARAMS_gct_router := NumLinks 2 NumRegions 1
-PNR_PARAMS_gct_format := NumLanes 2
+# The formatter, the monitor and the stub memories are built at their smallest
+# size. With two lanes, or two links and two regions, the first two synthesize to
+# 57,778 and 52,253 cells, and one stub memory alone gives 57,139. Near 60,000
+# cells a layout needs about 18 GB and well over an hour on four cores.
+PNR_PARAMS_gct_format := NumLanes 1
 PNR_PARAMS_gct_dup := NumRegions 2
-PNR_PARAMS_gct_monitor := NumLinks 2 NumRegions 2
-PNR_PARAMS_gct_stubmem := NumMems 2
+PNR_PARAMS_gct_monitor := NumLinks 1 NumRegions 1
+PNR_PARAMS_gct_stubmem := NumMems 1
 UNIT_PARAMS ?= $(PNR_PARAMS_$(UNIT))
 PNR_DIR = $(BUILD)/pnr/$(UNIT)
 
