@@ -52,6 +52,8 @@ cycle in which the block sees or presents it. Every test runs with
      - Closed-form rules of the interface specification for one event, from routing to the header, track words and readout record, written without the reference model
    * - ``dv/tb/tb_corner.svh``
      - Corner tests checked against those rules, their port capture and their cover points, included in ``tb_top``
+   * - ``dv/tb/tb_bad_link.svh``
+     - Bad-link tests, their port capture, link checks of the failing link and cover points, included in ``tb_top``
 
 Link drivers
 ------------
@@ -299,6 +301,79 @@ secondary inner stub and is always dropped as a guest. Output overflow needs mor
 than 64 tracks after the region caps, and the constants check keeps the caps at 64
 in total.
 
+Bad-link tests
+--------------
+
+The tests named ``bad_link_*`` check that a link failing in every event costs
+only its own stubs. Their events come from the event generator, 20 events of 8
+prompt tracks with pT between 2 and 50 GeV and pile-up filling every memory to 10
+of its 32 entries, drawn with ``SEED``. The generator sends the stubs of region
+``r`` on link ``3r`` (L1 and L3), ``3r + 1`` (L2 and L4) or ``3r + 2`` (L5 and
+L6), and these layer groups name the tests. The interface specification gives a
+link no layers, so the groups are those of the generator. The region of the
+failing link is drawn from the seed, and the log names the link.
+
+Each test runs the same events twice from reset, with the same random header bits
+31:12, trailer delays and idle insertion on every link. In run A the link fails in
+every event. In run B it sends no stub, and its header and trailer come in the
+cycles of run A's frame with the correct tag and CRC. The scoreboard compares both
+runs with the reference model as in every other test.
+
+.. list-table:: Failures
+   :header-rows: 1
+
+   * - Tests
+     - Link in run A
+     - Counter
+   * - ``bad_link_tag_l1l3``, ``_l2l4``, ``_l5l6``
+     - Wrong tag in every event
+     - Header (cause 0)
+   * - ``bad_link_crc_l1l3``, ``_l2l4``, ``_l5l6``
+     - Bad CRC in even events, corrupt last word in odd events
+     - CRC (cause 1)
+   * - ``bad_link_frame_l1l3``, ``_l2l4``, ``_l5l6``
+     - Missing trailer, spurious header, spurious trailer and stub after trailer in turn
+     - Frame (cause 2)
+
+A port monitor applies the link checks of the specification to the failing link.
+It must find the injected cause in every event of run A and no cause in run B.
+The link's three counters are read over APB in cycle 36 of every slot, from slot 0
+until 17 slots after the last event. In run A the counter of the injected cause
+must rise by exactly one between consecutive reads, in as many consecutive slots
+as there are events, and stay unchanged otherwise. In run B all three must read 0.
+The link error mask of every header and readout record must hold exactly the
+link's bit in run A and be zero in run B. The runs are then compared word for
+word. The headers and the first readout record words are compared with the
+link's error bit masked, and the track words and the other record words in full.
+Every counter except the link's own three, ``STATUS``, ``IRQ_STATUS`` and
+``EVENT_COUNT`` must also be equal after the outputs have drained.
+
+The interface specification has no per-link flag register and no interrupt for a
+link failure. The link's flag is therefore checked as its bit of the error mask in
+the header and readout record, and the interrupt status only as equal in both
+runs.
+
+A test fails as void when an event has no stub on the failing link, or when the
+reference model gives the same words for every event whether the link passes with
+its stubs or sends none. On seeds 1 and 2, between 18 and 20 of the 20 events
+change with the link's stubs.
+
+.. list-table:: Cover points of the bad-link tests
+   :header-rows: 1
+
+   * - Cover point
+     - Reached when
+   * - ``cover_bad_link_tag``
+     - A header leaves with the link's error bit, and the port monitor saw the link's wrong tag or missing header in that event
+   * - ``cover_bad_link_crc``
+     - The same with a CRC mismatch
+   * - ``cover_bad_link_frame``
+     - The same with a framing failure
+
+Every test counts the hits of its own cover point and fails unless every event
+of run A hits it. ``make bad-link-long`` runs the nine tests with 200 events each
+on ``SEED`` (1 by default), outside ``make test``.
+
 Running
 -------
 
@@ -421,6 +496,15 @@ The status gives the result on the design with seeds 1 and 2, as run by ``make t
      - Passes
    * - ``corner_swap_last_cycle``
      - A swap request completing in cycle 71, between banks that differ in ``gap_recip`` and carry zero initial covariance, so each track carries its seed helix. The events up to the next slot keep the old helix, and the event of the slot start after that takes the new one. Every word of each event is also compared with the rules of its bank
+     - Passes
+   * - ``bad_link_tag_l1l3``, ``_l2l4``, ``_l5l6``
+     - 20 generated events run with one link of the layer group failing on its tag in every event and again with the link sending empty frames. Equal words with the link's error bit masked, the bit set in every header and record, the header counter rising by one for every event
+     - Passes
+   * - ``bad_link_crc_l1l3``, ``_l2l4``, ``_l5l6``
+     - The same with the link failing on its CRC, by a bad trailer and by a corrupted last stub, and the CRC counter rising for every event
+     - Passes
+   * - ``bad_link_frame_l1l3``, ``_l2l4``, ``_l5l6``
+     - The same with the link failing on its framing, by a missing trailer, a spurious header, a spurious trailer or a stub after the trailer, and the frame counter rising for every event
      - Passes
 
 Unit tests

@@ -24,6 +24,36 @@ tb-%: | $(TB_SIM)
 
 tb-tests: $(addprefix tb-,$(TB_TESTS))
 
+# bad-link tests on events of the event generator, which gives each link a fixed pair of layers,
+# each test with its own copy of the same events, so parallel runs never share a file
+BAD_LINK_EVENTS ?= 20
+BAD_LINK_JOBS ?= 2
+BAD_LINK_DIR = $(TB_DIR)/bad_link/events$(BAD_LINK_EVENTS)
+BAD_LINK_GEN := python3 dv/gen/gen_events.py --tracks 8 --pt-min 2 --fill 0.3
+BAD_LINK_TESTS := $(patsubst bad_link_%,%,$(filter bad_link_%,$(TB_TESTS)))
+
+tb-bad_link_%: | $(TB_SIM)
+	@mkdir -p $(BAD_LINK_DIR) && rm -f $(BAD_LINK_DIR)/$*.seed$(SEED).*
+	$(BAD_LINK_GEN) $(BAD_LINK_DIR)/$*.seed$(SEED).stubs --events $(BAD_LINK_EVENTS) --seed $(SEED)
+	timeout -k 10 $(RUN_TIMEOUT) $(TB_SIM) $(TB_RUN_FLAGS) +TEST=bad_link_$* \
+	  +CASE=$(BAD_LINK_DIR)/$*.seed$(SEED).stubs $(if $(BAD_LINK_REGION),+REGION=$(BAD_LINK_REGION)) \
+	  > $(BAD_LINK_DIR)/$*.seed$(SEED).log 2>&1; rc=$$?; \
+	  tail -5 $(BAD_LINK_DIR)/$*.seed$(SEED).log; $(call run_result,$(BAD_LINK_DIR)/$*.seed$(SEED).log)
+
+# every bad-link test with 200 events on SEED, outside make test, on the links of region 0 unless
+# BAD_LINK_REGION is given, because link 0 decides the tag vote whenever it passes
+.PHONY: bad-link-long
+bad-link-long: | $(TB_SIM)
+	@mkdir -p $(TB_DIR)/bad_link
+	@$(MAKE) -s -k -j $(BAD_LINK_JOBS) $(addprefix tb-bad_link_,$(BAD_LINK_TESTS)) BAD_LINK_EVENTS=200 \
+	  BAD_LINK_REGION=$(or $(BAD_LINK_REGION),0) \
+	  > $(TB_DIR)/bad_link/long.seed$(SEED).log 2>&1; \
+	  failed=0; for test in $(BAD_LINK_TESTS); do \
+	    log=$(TB_DIR)/bad_link/events200/$$test.seed$(SEED).log; \
+	    if grep -q '^PASS' $$log 2> /dev/null; then echo "PASS  bad_link_$$test seed $(SEED)"; \
+	    else echo "FAIL  bad_link_$$test seed $(SEED) (log: $$log)"; failed=$$((failed + 1)); fi; \
+	  done; echo "$$(($(words $(BAD_LINK_TESTS)) - failed)) passed, $$failed failed"; [ $$failed -eq 0 ]
+
 # efficiency, fit accuracy and isolation from the logged track words of generated events
 MEAS_SIZE ?= quick
 ifeq ($(MEAS_SIZE),full)

@@ -1137,6 +1137,7 @@ module tb_top;
   endtask
 
   `include "tb/tb_corner.svh"
+  `include "tb/tb_bad_link.svh"
 
   // test selector
 
@@ -1178,6 +1179,15 @@ module tb_top;
       "corner_empty_between": test_corner_empty_between();
       "corner_crc_last_word": test_corner_crc_last_word();
       "corner_swap_last_cycle": test_corner_swap_last_cycle();
+      "bad_link_tag_l1l3": test_bad_link(BAD_TAG, 0);
+      "bad_link_tag_l2l4": test_bad_link(BAD_TAG, 1);
+      "bad_link_tag_l5l6": test_bad_link(BAD_TAG, 2);
+      "bad_link_crc_l1l3": test_bad_link(BAD_CRC, 0);
+      "bad_link_crc_l2l4": test_bad_link(BAD_CRC, 1);
+      "bad_link_crc_l5l6": test_bad_link(BAD_CRC, 2);
+      "bad_link_frame_l1l3": test_bad_link(BAD_FRAME, 0);
+      "bad_link_frame_l2l4": test_bad_link(BAD_FRAME, 1);
+      "bad_link_frame_l5l6": test_bad_link(BAD_FRAME, 2);
       "case": test_case();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
