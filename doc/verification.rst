@@ -311,7 +311,9 @@ of its 32 entries, drawn with ``SEED``. The generator sends the stubs of region
 ``r`` on link ``3r`` (L1 and L3), ``3r + 1`` (L2 and L4) or ``3r + 2`` (L5 and
 L6), and these layer groups name the tests. The interface specification gives a
 link no layers, so the groups are those of the generator. The region of the
-failing link is drawn from the seed, and the log names the link.
+failing link is drawn from the seed and moves by three from one group to the next,
+so seed 1 fails links 21, 7 and 17 and seed 2 links 15, 1 and 11. The plusarg
+``+REGION=<r>`` sets the region instead.
 
 Each test runs the same events twice from reset, with the same random header bits
 31:12, trailer delays and idle insertion on every link. In run A the link fails in
@@ -406,6 +408,8 @@ built only against the RTL.
      - Limits the chains of a generated event to ``n``
    * - ``+WATCHDOG=<n>``
      - Fails the test at cycle ``n``, 400,000 by default
+   * - ``+REGION=<r>``
+     - Region of the failing link in the bad-link tests
 
 Test plan
 =========
