@@ -374,7 +374,10 @@ change with the link's stubs.
 
 Every test counts the hits of its own cover point and fails unless every event
 of run A hits it. ``make bad-link-long`` runs the nine tests with 200 events each
-on ``SEED`` (1 by default), outside ``make test``.
+on ``SEED`` (1 by default) and the links of region 0 unless ``BAD_LINK_REGION``
+is given, outside ``make test``. Link 0 is the one whose tag decides the vote
+whenever it passes. On seed 1 it took 2,524 s with two tests at a time, and
+between 195 and 200 of the 200 events changed with the link's stubs.
 
 Running
 -------
@@ -688,6 +691,10 @@ not depend on the machine.
      - No bit of the 5,311 tracks of the other regions changed. Target met
      - The same events, with 128 copies in each of the minus-half L1 and L2 memories of region 5 (seed type 0)
      - ``make measure`` (``meas-isolation``)
+   * - Isolation from a failing link
+     - Every word and counter equal to those of a run with the link sending empty frames, the link's error bit masked. The bit is set and the counter of the cause rises by one in every event. 9 of 9 tests pass
+     - 200 events of 8 prompt tracks each, pile-up filling every memory to 10 of its 32 entries, links 0, 1 and 2 failing on their tag, CRC or framing in every event, seed 1
+     - ``make bad-link-long``
 
 The bench writes every header and track word it accepts to a file when it is
 given ``+TRACKS=<file>``, and ``dv/gen/measure.py`` compares these words with the
