@@ -318,7 +318,8 @@ so seed 1 fails links 21, 7 and 17 and seed 2 links 15, 1 and 11. The plusarg
 Each test runs the same events twice from reset, with the same random header bits
 31:12, trailer delays and idle insertion on every link. In run A the link fails in
 every event. In run B it sends no stub, and its header and trailer come in the
-cycles of run A's frame with the correct tag and CRC. The scoreboard compares both
+cycles that its frame would take without the failure, with the correct tag and
+CRC. The scoreboard compares both
 runs with the reference model as in every other test.
 
 .. list-table:: Failures
