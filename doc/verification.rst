@@ -1871,6 +1871,21 @@ builds.
      - 0:45
      - ``01a37bce7c09``
      - ``make -C syn pnr UNIT=gct_unpack``
+   * - Stub router (``gct_router``)
+     - ``NumLinks`` 2, ``NumRegions`` 1
+     - 17,972
+     - 0
+     - 2,372
+     - 53 %
+     - 862.8
+     - 42.3
+     - 1,166.7
+     - 8.4
+     - 0
+     - 0
+     - 0:52
+     - ``01a37bce7c09``
+     - ``make -C syn pnr UNIT=gct_router``
 
 The first layout of ``gct_seed_calc`` used a hold uncertainty of 50 ps and no
 hold margin and ended with 16 hold violations of a few picoseconds at BC, on
@@ -1921,29 +1936,25 @@ Units without a figure
      - One of the 16 engines
      - Not laid out yet
      - ``make -C syn pnr UNIT=gct_match_engine``
-   * - Stub router (``gct_router``)
-     - ``NumLinks`` 2, ``NumRegions`` 1
-     - Not laid out yet
-     - ``make -C syn pnr UNIT=gct_router``
    * - Kalman lane (``gct_kf_lane``)
      - One of the 8 lanes
      - Not laid out yet. The lane has no size parameter
      - ``make -C syn pnr UNIT=gct_kf_lane``
    * - Output formatter (``gct_format``)
      - ``NumLanes`` 1
-     - Not laid out yet
+     - Not laid out yet. The synthesis step of the flow gives 35,099 cells with one lane and 57,778 with two
      - ``make -C syn pnr UNIT=gct_format``
    * - Duplicate removal (``gct_dup``)
      - ``NumRegions`` 2
-     - Not laid out yet
+     - Not laid out yet. The synthesis step of the flow gives 23,093 cells
      - ``make -C syn pnr UNIT=gct_dup``
    * - Monitor (``gct_monitor``)
      - ``NumLinks`` 1, ``NumRegions`` 1
-     - Not laid out yet
+     - Not laid out yet. The synthesis step of the flow gives 41,276 cells at this size and 52,253 with two links and two regions. Most of them do not scale with the size, among them the readout buffer of 4,096 bits, which is built from flops
      - ``make -C syn pnr UNIT=gct_monitor``
    * - Stub memories (``gct_stubmem``)
      - ``NumMems`` 1
-     - Not laid out yet
+     - Not laid out yet. The synthesis step of the flow gives 57,139 cells for one memory, whose four banks are held twice, once for seeding and once for matching, in flops
      - ``make -C syn pnr UNIT=gct_stubmem``
    * - Control (``gct_ctrl``)
      - Full size
