@@ -42,59 +42,46 @@ module gct_cand_buf
   } cand_data_t;
 
   typedef cand_data_t [SeedsPerPass-1:0] cand_row_t;
-  localparam int unsigned DataW = $bits(cand_row_t);
 
   function automatic logic [RowAddrW-1:0] row_of(logic page, logic [TypeW-1:0] stype,
                                                  logic [PassW-1:0] pass);
     return RowAddrW'((32'(page) * NumTypes + 32'(stype)) * PassesPerType + 32'(pass));
   endfunction
 
-  // two passes of a region can finish in one cycle, so each write port has a copy of its own and
-  // a bit per row names the copy that holds the row
-  logic [     Rows-1:0]                copy_q;
-  logic [CandPages-1:0][Positions-1:0] valid_q;
-  logic [    DataW-1:0]                rd_row       [GrantsPerCycle];
+  // write rows and their addresses
+  cand_row_t                wr_row [GrantsPerCycle];
+  logic      [RowAddrW-1:0] wr_addr[GrantsPerCycle];
 
-  logic                                rd_in_range;
-  logic [  PosIdxW-1:0]                rd_pos_index;
-  logic [ RowAddrW-1:0]                rd_row_addr;
-  logic [    TypeW-1:0]                rd_stype;
-  logic [    PassW-1:0]                rd_pass;
-
-  assign rd_stype     = rd_i.pos[PassBitW+PassW+:TypeW];
-  assign rd_pass      = rd_i.pos[PassBitW+:PassW];
-  assign rd_in_range  = 32'(rd_i.pos) < Positions;
-  assign rd_pos_index = rd_in_range ? rd_i.pos[PosIdxW-1:0] : '0;
-  assign rd_row_addr  = row_of(rd_i.page, rd_stype, rd_pass);
-
-  for (genvar p = 0; p < GrantsPerCycle; p++) begin : g_copy
-    cand_row_t wr_row;
-
+  for (genvar p = 0; p < GrantsPerCycle; p++) begin : g_port
     for (genvar k = 0; k < SeedsPerPass; k++) begin : g_seed
-      assign wr_row[k].par  = wr_cand_i[p][k].par;
-      assign wr_row[k].hit  = wr_cand_i[p][k].hit;
-      assign wr_row[k].stub = wr_cand_i[p][k].stub;
+      assign wr_row[p][k].par  = wr_cand_i[p][k].par;
+      assign wr_row[p][k].hit  = wr_cand_i[p][k].hit;
+      assign wr_row[p][k].stub = wr_cand_i[p][k].stub;
     end
 
-    gct_ram_1r1w #(
-        .Width(DataW),
-        .Depth(Rows)
-    ) u_ram (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .we_i   (wr_valid_i[p]),
-        .waddr_i(row_of(wr_page_i[p], wr_stype_i[p], wr_pass_i[p])),
-        .wdata_i(wr_row),
-        .re_i   (rd_i.valid && rd_in_range),
-        .raddr_i(rd_row_addr),
-        .rdata_o(rd_row[p])
-    );
+    assign wr_addr[p] = row_of(wr_page_i[p], wr_stype_i[p], wr_pass_i[p]);
+  end
+
+  // Rows are kept in flops, one copy written by both ports. Two passes of the region can finish
+  // in one cycle, and a register file takes one write per cycle, so a macro array would need a
+  // copy per port at a quarter of its depth.
+  cand_row_t rows_q[Rows];
+
+  always_ff @(posedge clk_i) begin
+    for (int j = 0; j < Rows; j++) begin
+      for (int p = 0; p < GrantsPerCycle; p++) begin
+        if (wr_valid_i[p] && 32'(wr_addr[p]) == j) begin
+          rows_q[j] <= wr_row[p];
+        end
+      end
+    end
   end
 
   // valid bits, cleared for the page at the window start
+  logic [CandPages-1:0][Positions-1:0] valid_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      copy_q  <= '0;
       valid_q <= '0;
     end else begin
       if (clear_i) begin
@@ -102,7 +89,6 @@ module gct_cand_buf
       end
       for (int p = 0; p < GrantsPerCycle; p++) begin
         if (wr_valid_i[p]) begin
-          copy_q[row_of(wr_page_i[p], wr_stype_i[p], wr_pass_i[p])] <= p[0];
           for (int k = 0; k < SeedsPerPass; k++) begin
             if (wr_seeds_i[p][k]) begin
               valid_q[wr_page_i[p]][PosIdxW'({
@@ -116,38 +102,43 @@ module gct_cand_buf
   end
 
   // read, two cycles
-  logic                rd_valid_q;
-  logic                rd_copy_q;
-  logic [PassBitW-1:0] rd_seed_q;
-  logic [    PosW-1:0] rd_pos_q;
+  logic                rd_in_range;
+  logic [ PosIdxW-1:0] rd_pos_index;
+  logic [   TypeW-1:0] rd_stype;
+  logic [   PassW-1:0] rd_pass;
+  logic [PassBitW-1:0] rd_seed;
+  logic [RowAddrW-1:0] rd_row_addr;
+
+  assign rd_in_range  = 32'(rd_i.pos) < Positions;
+  assign rd_pos_index = rd_in_range ? rd_i.pos[PosIdxW-1:0] : '0;
+  assign rd_stype     = rd_i.pos[PassBitW+PassW+:TypeW];
+  assign rd_pass      = rd_i.pos[PassBitW+:PassW];
+  assign rd_seed      = rd_i.pos[PassBitW-1:0];
+  assign rd_row_addr  = row_of(rd_i.page, rd_stype, rd_pass);
+
+  logic                  rd_valid_q;
+  logic       [PosW-1:0] rd_pos_q;
+  cand_data_t            rd_cand_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rd_valid_q <= 1'b0;
+      rd_pos_q   <= '0;
     end else begin
       rd_valid_q <= rd_i.valid && rd_in_range && valid_q[rd_i.page][rd_pos_index];
+      rd_pos_q   <= rd_i.pos;
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rd_copy_q <= 1'b0;
-      rd_seed_q <= '0;
-      rd_pos_q  <= '0;
-    end else begin
-      rd_copy_q <= copy_q[rd_row_addr];
-      rd_seed_q <= rd_i.pos[PassBitW-1:0];
-      rd_pos_q  <= rd_i.pos;
+  // a read of a row being written returns the old row, as a RAM would
+  always_ff @(posedge clk_i) begin
+    if (rd_i.valid && rd_in_range) begin
+      rd_cand_q <= rows_q[rd_row_addr][rd_seed];
     end
   end
 
-  cand_row_t  row_sel;
-  cand_data_t data_sel;
-  cand_t      rd_word;
-  cand_t      rd_data_q;
-
-  assign row_sel  = rd_row[rd_copy_q];
-  assign data_sel = row_sel[rd_seed_q];
+  cand_t rd_word;
+  cand_t rd_data_q;
 
   // the word is built here and registered whole, because Verilator 5.052 with line coverage drops
   // the type field when the register takes its fields one by one (test case verilator_wide_field)
@@ -157,9 +148,9 @@ module gct_cand_buf
     rd_word.cid.region = RegionW'(Region);
     rd_word.cid.stype  = rd_pos_q[PassBitW+PassW+:TypeW];
     rd_word.cid.index  = rd_pos_q[SeedIdxW-1:0];
-    rd_word.par        = data_sel.par;
-    rd_word.hit        = data_sel.hit;
-    rd_word.stub       = data_sel.stub;
+    rd_word.par        = rd_cand_q.par;
+    rd_word.hit        = rd_cand_q.hit;
+    rd_word.stub       = rd_cand_q.stub;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -179,16 +170,15 @@ module gct_cand_buf
     `GCT_ASSERT(no_write_to_read_page, wr_valid_i[p] && rd_i.valid |-> wr_page_i[p] != rd_i.page)
     `GCT_ASSERT(no_write_to_cleared_page, wr_valid_i[p] && clear_i |-> wr_page_i[p] != clear_page_i)
     `GCT_ASSERT(write_known_type, wr_valid_i[p] |-> 32'(wr_stype_i[p]) < NumTypes)
-    `GCT_ASSERT(write_row_in_range,
-                wr_valid_i[p] |-> 32'(row_of(wr_page_i[p], wr_stype_i[p], wr_pass_i[p])) < Rows)
+    `GCT_ASSERT(write_row_in_range, wr_valid_i[p] |-> 32'(wr_addr[p]) < Rows)
   end
 
   `GCT_ASSERT(no_clear_of_read_page, clear_i && rd_i.valid |-> clear_page_i != rd_i.page)
-  `GCT_ASSERT(writes_on_two_rows, wr_valid_i[0] && wr_valid_i[GrantsPerCycle-1] |-> row_of(
-                                  wr_page_i[0], wr_stype_i[0], wr_pass_i[0]) != row_of(
-                                  wr_page_i[GrantsPerCycle-1], wr_stype_i[GrantsPerCycle-1],
-                                  wr_pass_i[GrantsPerCycle-1]))
+  `GCT_ASSERT(
+      writes_on_two_rows,
+      wr_valid_i[0] && wr_valid_i[GrantsPerCycle-1] |-> wr_addr[0] != wr_addr[GrantsPerCycle-1])
   `GCT_ASSERT(read_row_in_range, rd_i.valid && rd_in_range |-> 32'(rd_row_addr) < Rows)
+  `GCT_COVER(two_writes, wr_valid_i[0] && wr_valid_i[GrantsPerCycle-1])
   `GCT_ASSERT_INIT(types_fit_position, NumTypes * SeedsPerEngine <= 2 ** PosW)
 
 endmodule

@@ -1,0 +1,3 @@
+rtl/gct_pkg.sv
+rtl/gct_cand_buf.sv
+dv/unit/cand_buf/tb_cand_buf.sv

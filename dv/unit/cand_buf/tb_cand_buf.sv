@@ -1,0 +1,312 @@
+module tb_cand_buf;
+  import gct_pkg::*;
+
+  localparam int unsigned Types = 2;
+  localparam int unsigned Region = 5;
+  localparam int unsigned PassW = $clog2(SeedsPerEngine / SeedsPerPass);
+  localparam int unsigned PassesPerType = SeedsPerEngine / SeedsPerPass;
+  localparam int unsigned Positions = Types * SeedsPerEngine;
+  localparam int unsigned RowsPerPage = Types * PassesPerType;
+  localparam int unsigned NumEvents = 300;
+  localparam int unsigned EventCycles = 40;
+  localparam int unsigned Watchdog = (NumEvents + 4) * (EventCycles + 8) + 200;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #5 clk = ~clk;
+
+  // dut
+  logic                        clear;
+  logic                        clear_page;
+  logic                        wr_valid   [GrantsPerCycle];
+  logic                        wr_page    [GrantsPerCycle];
+  logic     [       TypeW-1:0] wr_stype   [GrantsPerCycle];
+  logic     [       PassW-1:0] wr_pass    [GrantsPerCycle];
+  logic     [SeedsPerPass-1:0] wr_seeds   [GrantsPerCycle];
+  cand_t    [SeedsPerPass-1:0] wr_cand    [GrantsPerCycle];
+  cand_rd_t                    rd;
+  cand_t                       rd_data;
+
+  gct_cand_buf #(
+      .NumTypes(Types),
+      .Region  (Region)
+  ) u_dut (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .clear_i     (clear),
+      .clear_page_i(clear_page),
+      .wr_valid_i  (wr_valid),
+      .wr_page_i   (wr_page),
+      .wr_stype_i  (wr_stype),
+      .wr_pass_i   (wr_pass),
+      .wr_seeds_i  (wr_seeds),
+      .wr_cand_i   (wr_cand),
+      .rd_i        (rd),
+      .rd_data_o   (rd_data)
+  );
+
+  // reference, the stored word of every position and its valid bit
+  cand_t ref_cand [CandPages][Positions];
+  logic  ref_valid[CandPages][Positions];
+
+  function automatic cand_t expected(cand_rd_t read);
+    cand_t want;
+    int unsigned pos;
+    want = '0;
+    pos  = 32'(read.pos);
+    if (read.valid && pos < Positions && ref_valid[read.page][pos]) begin
+      want            = ref_cand[read.page][pos];
+      want.valid      = 1'b1;
+      want.cid.region = RegionW'(Region);
+      want.cid.stype  = TypeW'(pos / SeedsPerEngine);
+      want.cid.index  = SeedIdxW'(pos % SeedsPerEngine);
+    end
+    return want;
+  endfunction
+
+  cand_t want_q [2];
+  logic  check_q[2] = '{1'b0, 1'b0};
+
+  always @(posedge clk) begin
+    want_q[0]  <= expected(rd);
+    want_q[1]  <= want_q[0];
+    check_q[0] <= rst_n;
+    check_q[1] <= check_q[0];
+    if (rst_n) begin
+      if (clear) begin
+        for (int i = 0; i < Positions; i++) begin
+          ref_valid[clear_page][i] = 1'b0;
+        end
+      end
+      for (int p = 0; p < GrantsPerCycle; p++) begin
+        if (wr_valid[p]) begin
+          for (int k = 0; k < SeedsPerPass; k++) begin
+            int unsigned pos;
+            pos = 32'(wr_stype[p]) * SeedsPerEngine + 32'(wr_pass[p]) * SeedsPerPass + k;
+            ref_cand[wr_page[p]][pos] = wr_cand[p][k];
+            if (wr_seeds[p][k]) begin
+              ref_valid[wr_page[p]][pos] = wr_cand[p][k].valid;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // checks
+  int unsigned reads_checked = 0;
+  int unsigned cands_seen = 0;
+  int unsigned double_writes = 0;
+  int unsigned same_row_reads = 0;
+
+  task automatic fail(input string what);
+    $display("FAIL %s", what);
+    $fatal(1, "FAIL %s", what);
+  endtask
+
+  function automatic string cand_text(cand_t cand);
+    return $sformatf(
+        "valid %0d cid %0d/%0d/%0d par %h hit %b stub %h",
+        cand.valid,
+        cand.cid.region,
+        cand.cid.stype,
+        cand.cid.index,
+        cand.par,
+        cand.hit,
+        cand.stub
+    );
+  endfunction
+
+  always @(negedge clk) begin
+    if (check_q[1]) begin
+      if (rd_data != want_q[1]) begin
+        $display("expected %s", cand_text(want_q[1]));
+        $display("seen     %s", cand_text(rd_data));
+        fail("read data");
+      end
+      reads_checked++;
+      cands_seen += 32'(want_q[1].valid);
+    end
+  end
+
+  // stimulus
+  function automatic cand_t random_cand();
+    logic [$bits(cand_t)-1:0] bits;
+    bits = '0;
+    for (int i = 0; i < $bits(cand_t); i += 32) begin
+      bits = (bits << 32) | $bits(cand_t)'($urandom());
+    end
+    return cand_t'(bits);
+  endfunction
+
+  task automatic idle_ports();
+    clear = 1'b0;
+    clear_page = 1'b0;
+    for (int p = 0; p < GrantsPerCycle; p++) begin
+      wr_valid[p] = 1'b0;
+      wr_page[p]  = 1'b0;
+      wr_stype[p] = '0;
+      wr_pass[p]  = '0;
+      wr_seeds[p] = '0;
+      for (int k = 0; k < SeedsPerPass; k++) begin
+        wr_cand[p][k] = '0;
+      end
+    end
+    rd = '0;
+  endtask
+
+  task automatic drive_write(int unsigned port, logic page, int unsigned row, logic [3:0] seeds);
+    wr_valid[port] = 1'b1;
+    wr_page[port]  = page;
+    wr_stype[port] = TypeW'(row / PassesPerType);
+    wr_pass[port]  = PassW'(row % PassesPerType);
+    wr_seeds[port] = seeds;
+    for (int k = 0; k < SeedsPerPass; k++) begin
+      wr_cand[port][k] = random_cand();
+    end
+  endtask
+
+  function automatic logic [3:0] random_seeds();
+    return ($urandom_range(0, 3) == 0) ? 4'($urandom()) : 4'hf;
+  endfunction
+
+  // Two rows of one page written in one cycle, a pass pair of one type and then the last pass
+  // of type 0 with the first of type 1, each read back in the two cycles after the writes.
+  task automatic directed();
+    @(negedge clk);
+    idle_ports();
+    clear = 1'b1;
+    clear_page = 1'b0;
+    @(negedge clk);
+    clear_page = 1'b1;
+    @(negedge clk);
+    idle_ports();
+    drive_write(0, 1'b0, 1, 4'hf);
+    drive_write(1, 1'b0, 2, 4'hf);
+    double_writes++;
+    @(negedge clk);
+    idle_ports();
+    rd = '{valid: 1'b1, page: 1'b0, pos: PosW'(1 * SeedsPerPass + 2)};
+    @(negedge clk);
+    rd = '{valid: 1'b1, page: 1'b0, pos: PosW'(2 * SeedsPerPass + 3)};
+    @(negedge clk);
+    idle_ports();
+    drive_write(0, 1'b0, PassesPerType - 1, 4'hf);
+    drive_write(1, 1'b0, PassesPerType, 4'hf);
+    double_writes++;
+    @(negedge clk);
+    idle_ports();
+    rd = '{valid: 1'b1, page: 1'b0, pos: PosW'((PassesPerType - 1) * SeedsPerPass)};
+    @(negedge clk);
+    rd = '{valid: 1'b1, page: 1'b0, pos: PosW'(PassesPerType * SeedsPerPass + 1)};
+    @(negedge clk);
+    rd = '0;
+    repeat (3) @(negedge clk);
+  endtask
+
+  // Each event clears its page, writes its rows in random order with zero, one or two writes a
+  // cycle, and reads the other page at random positions, in and out of range, meanwhile.
+  task automatic event_run(int unsigned number);
+    logic page;
+    int unsigned order[RowsPerPage];
+    int unsigned next;
+    int unsigned cycle;
+
+    page = 1'(number);
+    for (int i = 0; i < RowsPerPage; i++) begin
+      order[i] = i;
+    end
+    order.shuffle();
+    next = 0;
+
+    @(negedge clk);
+    idle_ports();
+    clear = 1'b1;
+    clear_page = page;
+    for (cycle = 0; cycle < EventCycles; cycle++) begin
+      int unsigned writes;
+      int unsigned pick;
+
+      if (cycle > 0) begin
+        @(negedge clk);
+        idle_ports();
+      end
+
+      // writes, from the cycle after the clear
+      writes = 0;
+      if (cycle > 0 && next < RowsPerPage) begin
+        pick   = $urandom_range(0, 9);
+        writes = (pick < 5) ? 2 : (pick < 8) ? 1 : 0;
+        if (writes > RowsPerPage - next) begin
+          writes = RowsPerPage - next;
+        end
+      end
+      if (writes == 2) begin
+        drive_write(0, page, order[next], random_seeds());
+        drive_write(1, page, order[next+1], random_seeds());
+        double_writes++;
+      end else if (writes == 1) begin
+        drive_write($urandom_range(0, GrantsPerCycle - 1), page, order[next], random_seeds());
+      end
+      next += writes;
+
+      // a read of the other page, at times on the row being written in this page
+      pick = $urandom_range(0, 9);
+      if (pick < 7) begin
+        rd = '{valid: 1'b1, page: !page, pos: PosW'($urandom_range(0, Positions - 1))};
+        if (writes > 0 && pick == 0) begin
+          rd.pos = PosW'(32'(wr_stype[0]) * SeedsPerEngine + 32'(wr_pass[0]) * SeedsPerPass
+                         + $urandom_range(0, SeedsPerPass - 1));
+          if (!wr_valid[0]) begin
+            rd.pos = PosW'(32'(wr_stype[1]) * SeedsPerEngine + 32'(wr_pass[1]) * SeedsPerPass);
+          end
+          same_row_reads++;
+        end
+      end else if (pick < 8) begin
+        rd = '{valid: 1'b1, page: !page, pos: PosW'($urandom_range(Positions, 2 ** PosW - 1))};
+      end
+    end
+    @(negedge clk);
+    idle_ports();
+  endtask
+
+  initial begin
+    repeat (Watchdog) @(posedge clk);
+    $display("FAIL watchdog");
+    $fatal(1);
+  end
+
+  initial begin
+    int unsigned seed;
+    if ($value$plusargs("SEED=%d", seed)) begin
+      void'($urandom(seed));
+    end
+    for (int pg = 0; pg < CandPages; pg++) begin
+      for (int i = 0; i < Positions; i++) begin
+        ref_valid[pg][i] = 1'b0;
+        ref_cand[pg][i]  = '0;
+      end
+    end
+    idle_ports();
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(negedge clk);
+
+    directed();
+    for (int e = 0; e < NumEvents; e++) begin
+      event_run(e);
+    end
+    repeat (4) @(negedge clk);
+
+    $display(
+        "reads checked %0d, candidates %0d, cycles with two writes %0d, reads of a row index being written %0d",
+        reads_checked, cands_seen, double_writes, same_row_reads);
+    if (double_writes == 0 || cands_seen == 0 || same_row_reads == 0) begin
+      fail("no cycle with two writes, no candidate or no read on a row index being written");
+    end
+    $display("PASS cand_buf");
+    $finish;
+  end
+
+endmodule
