@@ -3,8 +3,11 @@
 module gct_cand_buf
   import gct_pkg::*;
 #(
+    // verilator lint_off VARHIDDEN
+    // the buffers are built at reduced sizes from the same parameters
+    parameter int unsigned NumRegions = 8,
+    // verilator lint_on VARHIDDEN
     parameter int unsigned NumTypes = 2,
-    parameter int unsigned Region = 0,
     localparam int unsigned PassW = $clog2(SeedsPerEngine / SeedsPerPass)
 ) (
     input logic clk_i,
@@ -16,24 +19,36 @@ module gct_cand_buf
     input logic clear_i,
     input logic clear_page_i,
 
-    // pass writes, already filtered for this region
-    input logic                     wr_valid_i[GrantsPerCycle],
-    input logic                     wr_page_i [GrantsPerCycle],
-    input logic  [       TypeW-1:0] wr_stype_i[GrantsPerCycle],
-    input logic  [       PassW-1:0] wr_pass_i [GrantsPerCycle],
-    input logic  [SeedsPerPass-1:0] wr_seeds_i[GrantsPerCycle],
-    input cand_t [SeedsPerPass-1:0] wr_cand_i [GrantsPerCycle],
+    // pass writes
+    input logic                     wr_valid_i [GrantsPerCycle],
+    input logic  [     RegionW-1:0] wr_region_i[GrantsPerCycle],
+    input logic                     wr_page_i  [GrantsPerCycle],
+    input logic  [       TypeW-1:0] wr_stype_i [GrantsPerCycle],
+    input logic  [       PassW-1:0] wr_pass_i  [GrantsPerCycle],
+    input logic  [SeedsPerPass-1:0] wr_seeds_i [GrantsPerCycle],
+    input cand_t [SeedsPerPass-1:0] wr_cand_i  [GrantsPerCycle],
 
-    input  cand_rd_t rd_i,
-    output cand_t    rd_data_o
+    input  cand_rd_t rd_i     [NumRegions],
+    output cand_t    rd_data_o[NumRegions]
 );
 
   localparam int unsigned PassBitW = $clog2(SeedsPerPass);
   localparam int unsigned Positions = NumTypes * SeedsPerEngine;
   localparam int unsigned PosIdxW = $clog2(Positions);
   localparam int unsigned PassesPerType = SeedsPerEngine / SeedsPerPass;
-  localparam int unsigned Rows = CandPages * NumTypes * PassesPerType;
+  localparam int unsigned RowsPerEvent = NumTypes * PassesPerType;
+  localparam int unsigned Rows = CandPages * RowsPerEvent;
   localparam int unsigned RowAddrW = $clog2(Rows);
+
+  // A region writes one row per cycle. The second row of a cycle with two rows for one region
+  // waits in a queue shared by all regions, which never holds more than half the rows of one
+  // region and event.
+  localparam int unsigned QueueRows = RowsPerEvent / GrantsPerCycle;
+  localparam int unsigned SlotW = $clog2(QueueRows);
+
+  // 32x46 register files where the rows fill half of them, 64x64 above
+  localparam int unsigned MacroDepth = (Rows <= 32) ? 32 : 64;
+  localparam int unsigned MacroWidth = (Rows <= 32) ? 46 : 64;
 
   typedef struct packed {
     helix_t                par;
@@ -42,15 +57,17 @@ module gct_cand_buf
   } cand_data_t;
 
   typedef cand_data_t [SeedsPerPass-1:0] cand_row_t;
+  localparam int unsigned DataW = $bits(cand_row_t);
 
   function automatic logic [RowAddrW-1:0] row_of(logic page, logic [TypeW-1:0] stype,
                                                  logic [PassW-1:0] pass);
     return RowAddrW'((32'(page) * NumTypes + 32'(stype)) * PassesPerType + 32'(pass));
   endfunction
 
-  // write rows and their addresses
+  // rows and row addresses of the write ports
   cand_row_t                wr_row [GrantsPerCycle];
   logic      [RowAddrW-1:0] wr_addr[GrantsPerCycle];
+  logic                     wr_here[GrantsPerCycle] [NumRegions];
 
   for (genvar p = 0; p < GrantsPerCycle; p++) begin : g_port
     for (genvar k = 0; k < SeedsPerPass; k++) begin : g_seed
@@ -60,125 +77,248 @@ module gct_cand_buf
     end
 
     assign wr_addr[p] = row_of(wr_page_i[p], wr_stype_i[p], wr_pass_i[p]);
+
+    for (genvar r = 0; r < NumRegions; r++) begin : g_region
+      assign wr_here[p][r] = wr_valid_i[p] && wr_region_i[p] == RegionW'(r);
+    end
   end
 
-  // Rows are kept in flops, one copy written by both ports. Two passes of the region can finish
-  // in one cycle, and a register file takes one write per cycle, so a macro array would need a
-  // copy per port at a quarter of its depth.
-  cand_row_t rows_q[Rows];
+  // queue
+  logic                                    push;
+  logic      [QueueRows-1:0]               used_q;
+  logic      [QueueRows-1:0][ RegionW-1:0] slot_region_q;
+  logic      [QueueRows-1:0]               slot_page_q;
+  logic      [QueueRows-1:0][RowAddrW-1:0] slot_addr_q;
+  cand_row_t                               slot_row_q    [QueueRows];
+  logic      [QueueRows-1:0]               drained;
+  logic      [QueueRows-1:0]               free_now;
+  logic      [    SlotW-1:0]               alloc;
+  logic                                    alloc_found;
 
-  always_ff @(posedge clk_i) begin
-    for (int j = 0; j < Rows; j++) begin
-      for (int p = 0; p < GrantsPerCycle; p++) begin
-        if (wr_valid_i[p] && 32'(wr_addr[p]) == j) begin
-          rows_q[j] <= wr_row[p];
+  assign push = wr_valid_i[0] && wr_valid_i[1] && wr_region_i[0] == wr_region_i[1];
+
+  // each region without a new row takes its lowest queued row
+  logic [NumRegions-1:0] queued;
+  logic [     SlotW-1:0] pick   [NumRegions];
+
+  always_comb begin
+    drained = '0;
+    for (int r = 0; r < NumRegions; r++) begin
+      queued[r] = 1'b0;
+      pick[r]   = '0;
+      for (int s = QueueRows - 1; s >= 0; s--) begin
+        if (used_q[s] && slot_region_q[s] == RegionW'(r)) begin
+          queued[r] = 1'b1;
+          pick[r]   = SlotW'(s);
         end
+      end
+      if (queued[r] && !wr_here[0][r] && !wr_here[1][r]) begin
+        drained[pick[r]] = 1'b1;
       end
     end
   end
 
-  // valid bits, cleared for the page at the window start
-  logic [CandPages-1:0][Positions-1:0] valid_q;
+  // a slot drained in this cycle can take the new row
+  always_comb begin
+    free_now    = ~used_q | drained;
+    alloc       = '0;
+    alloc_found = 1'b0;
+    for (int s = QueueRows - 1; s >= 0; s--) begin
+      if (free_now[s]) begin
+        alloc       = SlotW'(s);
+        alloc_found = 1'b1;
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q <= '0;
+      used_q <= '0;
     end else begin
-      if (clear_i) begin
-        valid_q[clear_page_i] <= '0;
+      for (int s = 0; s < QueueRows; s++) begin
+        used_q[s] <= (used_q[s] && !drained[s]) || (push && alloc == SlotW'(s));
       end
-      for (int p = 0; p < GrantsPerCycle; p++) begin
-        if (wr_valid_i[p]) begin
-          for (int k = 0; k < SeedsPerPass; k++) begin
-            if (wr_seeds_i[p][k]) begin
-              valid_q[wr_page_i[p]][PosIdxW'({
-                wr_stype_i[p], wr_pass_i[p], PassBitW'(k)
-              })] <= wr_cand_i[p][k].valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (push) begin
+      slot_region_q[alloc] <= wr_region_i[1];
+      slot_page_q[alloc]   <= wr_page_i[1];
+      slot_addr_q[alloc]   <= wr_addr[1];
+      slot_row_q[alloc]    <= wr_row[1];
+    end
+  end
+
+  // regions
+  logic [CandPages-1:0][Positions-1:0] valid_q[NumRegions];
+
+  for (genvar r = 0; r < NumRegions; r++) begin : g_region
+    // write, a new row first and else a queued one
+    logic                     we;
+    logic                     wpage;
+    logic      [RowAddrW-1:0] waddr;
+    cand_row_t                wdata;
+
+    always_comb begin
+      we    = 1'b1;
+      wpage = slot_page_q[pick[r]];
+      waddr = slot_addr_q[pick[r]];
+      wdata = slot_row_q[pick[r]];
+      if (wr_here[0][r]) begin
+        wpage = wr_page_i[0];
+        waddr = wr_addr[0];
+        wdata = wr_row[0];
+      end else if (wr_here[1][r]) begin
+        wpage = wr_page_i[1];
+        waddr = wr_addr[1];
+        wdata = wr_row[1];
+      end else begin
+        we = queued[r];
+      end
+    end
+
+    // read, two cycles
+    logic                     rd_in_range;
+    logic      [ PosIdxW-1:0] rd_pos_index;
+    logic      [   TypeW-1:0] rd_stype;
+    logic      [   PassW-1:0] rd_pass;
+    logic      [RowAddrW-1:0] rd_row_addr;
+    cand_row_t                rd_row;
+
+    assign rd_in_range  = 32'(rd_i[r].pos) < Positions;
+    assign rd_pos_index = rd_in_range ? rd_i[r].pos[PosIdxW-1:0] : '0;
+    assign rd_stype     = rd_i[r].pos[PassBitW+PassW+:TypeW];
+    assign rd_pass      = rd_i[r].pos[PassBitW+:PassW];
+    assign rd_row_addr  = row_of(rd_i[r].page, rd_stype, rd_pass);
+
+    gct_ram_1r1w #(
+        .Width     (DataW),
+        .Depth     (Rows),
+        .MacroDepth(MacroDepth),
+        .MacroWidth(MacroWidth)
+    ) u_ram (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .we_i   (we),
+        .waddr_i(waddr),
+        .wdata_i(wdata),
+        .re_i   (rd_i[r].valid && rd_in_range),
+        .raddr_i(rd_row_addr),
+        .rdata_o(rd_row)
+    );
+
+    // valid bits, set as the rows arrive and cleared for the page at the window start
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        valid_q[r] <= '0;
+      end else begin
+        if (clear_i) begin
+          valid_q[r][clear_page_i] <= '0;
+        end
+        for (int p = 0; p < GrantsPerCycle; p++) begin
+          if (wr_here[p][r]) begin
+            for (int k = 0; k < SeedsPerPass; k++) begin
+              if (wr_seeds_i[p][k]) begin
+                valid_q[r][wr_page_i[p]][PosIdxW'({
+                  wr_stype_i[p], wr_pass_i[p], PassBitW'(k)
+                })] <= wr_cand_i[p][k].valid;
+              end
             end
           end
         end
       end
     end
-  end
 
-  // read, two cycles
-  logic                rd_in_range;
-  logic [ PosIdxW-1:0] rd_pos_index;
-  logic [   TypeW-1:0] rd_stype;
-  logic [   PassW-1:0] rd_pass;
-  logic [PassBitW-1:0] rd_seed;
-  logic [RowAddrW-1:0] rd_row_addr;
+    logic                rd_valid_q;
+    logic [PassBitW-1:0] rd_seed_q;
+    logic [    PosW-1:0] rd_pos_q;
 
-  assign rd_in_range  = 32'(rd_i.pos) < Positions;
-  assign rd_pos_index = rd_in_range ? rd_i.pos[PosIdxW-1:0] : '0;
-  assign rd_stype     = rd_i.pos[PassBitW+PassW+:TypeW];
-  assign rd_pass      = rd_i.pos[PassBitW+:PassW];
-  assign rd_seed      = rd_i.pos[PassBitW-1:0];
-  assign rd_row_addr  = row_of(rd_i.page, rd_stype, rd_pass);
-
-  logic                  rd_valid_q;
-  logic       [PosW-1:0] rd_pos_q;
-  cand_data_t            rd_cand_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rd_valid_q <= 1'b0;
-      rd_pos_q   <= '0;
-    end else begin
-      rd_valid_q <= rd_i.valid && rd_in_range && valid_q[rd_i.page][rd_pos_index];
-      rd_pos_q   <= rd_i.pos;
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        rd_valid_q <= 1'b0;
+        rd_seed_q  <= '0;
+        rd_pos_q   <= '0;
+      end else begin
+        rd_valid_q <= rd_i[r].valid && rd_in_range && valid_q[r][rd_i[r].page][rd_pos_index];
+        rd_seed_q  <= rd_i[r].pos[PassBitW-1:0];
+        rd_pos_q   <= rd_i[r].pos;
+      end
     end
-  end
 
-  // a read of a row being written returns the old row, as a RAM would
-  always_ff @(posedge clk_i) begin
-    if (rd_i.valid && rd_in_range) begin
-      rd_cand_q <= rows_q[rd_row_addr][rd_seed];
+    cand_data_t data_sel;
+    cand_t      rd_word;
+    cand_t      rd_data_q;
+
+    assign data_sel = rd_row[rd_seed_q];
+
+    // the word is built here and registered whole, because Verilator 5.052 with line
+    // coverage drops the type field when the register takes its fields one by one (test
+    // case verilator_wide_field)
+    always_comb begin
+      rd_word            = '0;
+      rd_word.valid      = 1'b1;
+      rd_word.cid.region = RegionW'(r);
+      rd_word.cid.stype  = rd_pos_q[PassBitW+PassW+:TypeW];
+      rd_word.cid.index  = rd_pos_q[SeedIdxW-1:0];
+      rd_word.par        = data_sel.par;
+      rd_word.hit        = data_sel.hit;
+      rd_word.stub       = data_sel.stub;
     end
-  end
 
-  cand_t rd_word;
-  cand_t rd_data_q;
-
-  // the word is built here and registered whole, because Verilator 5.052 with line coverage drops
-  // the type field when the register takes its fields one by one (test case verilator_wide_field)
-  always_comb begin
-    rd_word            = '0;
-    rd_word.valid      = 1'b1;
-    rd_word.cid.region = RegionW'(Region);
-    rd_word.cid.stype  = rd_pos_q[PassBitW+PassW+:TypeW];
-    rd_word.cid.index  = rd_pos_q[SeedIdxW-1:0];
-    rd_word.par        = rd_cand_q.par;
-    rd_word.hit        = rd_cand_q.hit;
-    rd_word.stub       = rd_cand_q.stub;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rd_data_q <= '0;
-    end else if (rd_valid_q) begin
-      rd_data_q <= rd_word;
-    end else begin
-      rd_data_q <= '0;
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        rd_data_q <= '0;
+      end else if (rd_valid_q) begin
+        rd_data_q <= rd_word;
+      end else begin
+        rd_data_q <= '0;
+      end
     end
+
+    assign rd_data_o[r] = rd_data_q;
+
+    // a page is written by one event and read by admission of an earlier one, and its queued
+    // rows are written before admission reads it
+    logic queued_read_page;
+
+    always_comb begin
+      queued_read_page = 1'b0;
+      for (int s = 0; s < QueueRows; s++) begin
+        if (used_q[s] && slot_region_q[s] == RegionW'(r) && slot_page_q[s] == rd_i[r].page) begin
+          queued_read_page = 1'b1;
+        end
+      end
+    end
+
+    `GCT_ASSERT(no_write_to_read_page, we && rd_i[r].valid |-> wpage != rd_i[r].page)
+    `GCT_ASSERT(no_read_of_queued_page, rd_i[r].valid |-> !queued_read_page)
+    `GCT_ASSERT(no_clear_of_read_page, clear_i && rd_i[r].valid |-> clear_page_i != rd_i[r].page)
+    `GCT_ASSERT(read_row_in_range, rd_i[r].valid && rd_in_range |-> 32'(rd_row_addr) < Rows)
   end
 
-  assign rd_data_o = rd_data_q;
-
-  // a page is written by one event and read by admission of an earlier one
+  // checks of the write ports and the queue
   for (genvar p = 0; p < GrantsPerCycle; p++) begin : g_check
-    `GCT_ASSERT(no_write_to_read_page, wr_valid_i[p] && rd_i.valid |-> wr_page_i[p] != rd_i.page)
     `GCT_ASSERT(no_write_to_cleared_page, wr_valid_i[p] && clear_i |-> wr_page_i[p] != clear_page_i)
+    `GCT_ASSERT(write_known_region, wr_valid_i[p] |-> 32'(wr_region_i[p]) < NumRegions)
     `GCT_ASSERT(write_known_type, wr_valid_i[p] |-> 32'(wr_stype_i[p]) < NumTypes)
     `GCT_ASSERT(write_row_in_range, wr_valid_i[p] |-> 32'(wr_addr[p]) < Rows)
   end
 
-  `GCT_ASSERT(no_clear_of_read_page, clear_i && rd_i.valid |-> clear_page_i != rd_i.page)
-  `GCT_ASSERT(
-      writes_on_two_rows,
-      wr_valid_i[0] && wr_valid_i[GrantsPerCycle-1] |-> wr_addr[0] != wr_addr[GrantsPerCycle-1])
-  `GCT_ASSERT(read_row_in_range, rd_i.valid && rd_in_range |-> 32'(rd_row_addr) < Rows)
-  `GCT_COVER(two_writes, wr_valid_i[0] && wr_valid_i[GrantsPerCycle-1])
+  for (genvar s = 0; s < QueueRows; s++) begin : g_check_slot
+    `GCT_ASSERT(queued_page_not_cleared, used_q[s] && clear_i |-> slot_page_q[s] != clear_page_i)
+    for (genvar p = 0; p < GrantsPerCycle; p++) begin : g_port
+      `GCT_ASSERT(queued_row_not_rewritten,
+                  used_q[s] && wr_valid_i[p] && wr_region_i[p] == slot_region_q[s] |->
+                  wr_addr[p] != slot_addr_q[s])
+    end
+  end
+
+  `GCT_ASSERT(writes_on_two_rows, push |-> wr_addr[0] != wr_addr[1])
+  `GCT_ASSERT(queue_has_room, push |-> alloc_found)
+  `GCT_COVER(queue_full, &used_q)
+  `GCT_COVER(push_into_drained_slot, push && drained[alloc])
+  `GCT_ASSERT_INIT(two_write_ports, GrantsPerCycle == 2)
   `GCT_ASSERT_INIT(types_fit_position, NumTypes * SeedsPerEngine <= 2 ** PosW)
 
 endmodule

@@ -152,31 +152,24 @@ module gct_match
   );
 
   // candidate buffers
-  for (genvar r = 0; r < NumRegions; r++) begin : g_region
-    logic wr_here[GrantsPerCycle];
-
-    for (genvar p = 0; p < GrantsPerCycle; p++) begin : g_port
-      assign wr_here[p] = wr_valid[p] && wr_region[p] == RegionW'(r);
-    end
-
-    gct_cand_buf #(
-        .NumTypes(NumTypes),
-        .Region  (r)
-    ) u_cand_buf (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .clear_i     (start),
-        .clear_page_i(page),
-        .wr_valid_i  (wr_here),
-        .wr_page_i   (wr_page),
-        .wr_stype_i  (wr_stype),
-        .wr_pass_i   (wr_pass),
-        .wr_seeds_i  (wr_seeds),
-        .wr_cand_i   (wr_cand),
-        .rd_i        (cb_rd_i[r]),
-        .rd_data_o   (cb_rd_data_o[r])
-    );
-  end
+  gct_cand_buf #(
+      .NumRegions(NumRegions),
+      .NumTypes  (NumTypes)
+  ) u_cand_buf (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (start),
+      .clear_page_i(page),
+      .wr_valid_i  (wr_valid),
+      .wr_region_i (wr_region),
+      .wr_page_i   (wr_page),
+      .wr_stype_i  (wr_stype),
+      .wr_pass_i   (wr_pass),
+      .wr_seeds_i  (wr_seeds),
+      .wr_cand_i   (wr_cand),
+      .rd_i        (cb_rd_i),
+      .rd_data_o   (cb_rd_data_o)
+  );
 
   `GCT_ASSERT(start_has_event, win_match_i.start |-> win_match_i.desc.valid)
 

@@ -1,8 +1,10 @@
 `include "gct_assert.svh"
 
 module gct_ram_1r1w #(
-    parameter  int unsigned Width = 32,
-    parameter  int unsigned Depth = 32,
+    parameter int unsigned Width = 32,
+    parameter int unsigned Depth = 32,
+    parameter int unsigned MacroDepth = 64,
+    parameter int unsigned MacroWidth = 64,
     localparam int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input  logic             clk_i,
@@ -25,8 +27,6 @@ module gct_ram_1r1w #(
   // same-address write
   if (UseMacro) begin : g_macro
 `ifdef GCT_ASAP7_MACROS
-    localparam int unsigned MacroDepth = 64;
-    localparam int unsigned MacroWidth = 64;
     localparam int unsigned Rows = (Depth + MacroDepth - 1) / MacroDepth;
     localparam int unsigned Cols = (Width + MacroWidth - 1) / MacroWidth;
     localparam int unsigned RowW = (Rows > 1) ? $clog2(Rows) : 1;
@@ -46,17 +46,51 @@ module gct_ram_1r1w #(
       assign row_re = re_i && (32'(raddr_i) / MacroDepth == row);
 
       for (genvar col = 0; col < Cols; col++) begin : g_col
-        fakeregfile_64x64 u_macro (
-            .rclk     (clk_i),
-            .wclk     (clk_i),
-            .ren_in   (row_re),
-            .wen_in   (row_we),
-            .raddr_in (LowW'(32'(raddr_i) % MacroDepth)),
-            .waddr_in (LowW'(32'(waddr_i) % MacroDepth)),
-            .wdata_in (wdata_wide[col*MacroWidth+:MacroWidth]),
-            .wmask_in ('1),
-            .rdata_out(row_data[row][col*MacroWidth+:MacroWidth])
-        );
+        logic [LowW-1:0] raddr;
+        logic [LowW-1:0] waddr;
+        logic [MacroWidth-1:0] rdata;
+
+        assign raddr = LowW'(32'(raddr_i) % MacroDepth);
+        assign waddr = LowW'(32'(waddr_i) % MacroDepth);
+        assign row_data[row][col*MacroWidth+:MacroWidth] = rdata;
+
+        if (MacroDepth == 32 && MacroWidth == 46) begin : g_32x46
+          fakeregfile_32x46 u_macro (
+              .rclk     (clk_i),
+              .wclk     (clk_i),
+              .ren_in   (row_re),
+              .wen_in   (row_we),
+              .raddr_in (raddr),
+              .waddr_in (waddr),
+              .wdata_in (wdata_wide[col*MacroWidth+:MacroWidth]),
+              .wmask_in ('1),
+              .rdata_out(rdata)
+          );
+        end else if (MacroDepth == 128 && MacroWidth == 64) begin : g_128x64
+          fakeregfile_128x64 u_macro (
+              .rclk     (clk_i),
+              .wclk     (clk_i),
+              .ren_in   (row_re),
+              .wen_in   (row_we),
+              .raddr_in (raddr),
+              .waddr_in (waddr),
+              .wdata_in (wdata_wide[col*MacroWidth+:MacroWidth]),
+              .wmask_in ('1),
+              .rdata_out(rdata)
+          );
+        end else begin : g_64x64
+          fakeregfile_64x64 u_macro (
+              .rclk     (clk_i),
+              .wclk     (clk_i),
+              .ren_in   (row_re),
+              .wen_in   (row_we),
+              .raddr_in (raddr),
+              .waddr_in (waddr),
+              .wdata_in (wdata_wide[col*MacroWidth+:MacroWidth]),
+              .wmask_in ('1),
+              .rdata_out(rdata)
+          );
+        end
       end
     end
 
@@ -87,6 +121,9 @@ module gct_ram_1r1w #(
   end
 
   `GCT_ASSERT(write_in_range, we_i |-> 32'(waddr_i) < Depth)
+  `GCT_ASSERT_INIT(
+      known_macro_shape,
+      (MacroDepth == 64 && MacroWidth == 64) || (MacroDepth == 32 && MacroWidth == 46) || (MacroDepth == 128 && MacroWidth == 64))
   `GCT_ASSERT(read_in_range, re_i |-> 32'(raddr_i) < Depth)
 
 endmodule

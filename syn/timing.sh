@@ -25,7 +25,7 @@ for name in AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 OA_RVT_SS_nldm_21112
   libs="$libs $out/../lib/$name.lib"
 done
 seq_lib=$lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
-macro_lib=$lib_dir/fakeregfile_64x64.lib
+macro_libs="$lib_dir/fakeregfile_64x64.lib $lib_dir/fakeregfile_32x46.lib"
 libs="$libs $seq_lib"
 lib_args=$(for lib in $libs; do printf -- '-liberty %s ' "$lib"; done)
 dont_use="-dont_use *x1p*_ASAP7* -dont_use *xp*_ASAP7* -dont_use SDF* -dont_use ICG*"
@@ -40,7 +40,7 @@ printf '%s\n' '&get -n' '&st' '&syn2' '&if -g -K 6' '&synch2' '&nf' '&put' 'buff
 # synthesis
 cd "$repo"
 yosys -q -l "$out/yosys.log" -p "
-  read_liberty -lib $macro_lib
+  $(for lib in $macro_libs; do echo "read_liberty -lib $lib;"; done)
   read_slang -Irtl -f rtl/gct_prompt.f --top $unit -D SYNTHESIS -D GCT_ASAP7_MACROS \
     --unroll-limit=1000000 $params
   hierarchy -check -top $unit
@@ -55,7 +55,7 @@ yosys -q -l "$out/yosys.log" -p "
   splitnets
   opt_clean -purge
   hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
-  tee -q -o $out/stat.txt stat $lib_args -liberty $macro_lib
+  tee -q -o $out/stat.txt stat $lib_args $(for lib in $macro_libs; do printf -- '-liberty %s ' "$lib"; done)
   write_verilog -noattr -noexpr -nohex -nodec $out/netlist.v
 " > /dev/null
 
@@ -63,8 +63,8 @@ yosys -q -l "$out/yosys.log" -p "
 # out because the reset is released through the synchronizer.
 lef_dir=${FLOW_HOME:-/opt/orfs/flow}/platforms/asap7/lef
 cat > "$out/sta.tcl" << EOF
-foreach lib {$libs $macro_lib} { read_liberty \$lib }
-foreach lef {asap7_tech_1x_201209 asap7sc7p5t_28_R_1x_220121a fakeregfile_64x64} {
+foreach lib {$libs $macro_libs} { read_liberty \$lib }
+foreach lef {asap7_tech_1x_201209 asap7sc7p5t_28_R_1x_220121a fakeregfile_64x64 fakeregfile_32x46} {
   read_lef $lef_dir/\$lef.lef
 }
 read_verilog $out/netlist.v

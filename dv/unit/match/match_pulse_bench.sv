@@ -81,33 +81,26 @@ module match_pulse_bench
 
   logic [CandPages-1:0][Positions-1:0] valid_bits[NumRegions];
 
-  for (genvar r = 0; r < NumRegions; r++) begin : g_region
-    logic wr_here[GrantsPerCycle];
+  gct_cand_buf #(
+      .NumRegions(NumRegions),
+      .NumTypes  (NumTypes)
+  ) u_cand_buf (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .clear_i     (clear),
+      .clear_page_i(clear_page),
+      .wr_valid_i  (wr_valid),
+      .wr_region_i (wr_region),
+      .wr_page_i   (wr_page),
+      .wr_stype_i  (wr_stype),
+      .wr_pass_i   (wr_pass),
+      .wr_seeds_i  (wr_seeds),
+      .wr_cand_i   (wr_cand),
+      .rd_i        (cb_rd),
+      .rd_data_o   (cb_rd_data)
+  );
 
-    for (genvar p = 0; p < GrantsPerCycle; p++) begin : g_port
-      assign wr_here[p] = wr_valid[p] && wr_region[p] == RegionW'(r);
-    end
-
-    gct_cand_buf #(
-        .NumTypes(NumTypes),
-        .Region  (r)
-    ) u_cand_buf (
-        .clk_i       (clk),
-        .rst_ni      (rst_n),
-        .clear_i     (clear),
-        .clear_page_i(clear_page),
-        .wr_valid_i  (wr_here),
-        .wr_page_i   (wr_page),
-        .wr_stype_i  (wr_stype),
-        .wr_pass_i   (wr_pass),
-        .wr_seeds_i  (wr_seeds),
-        .wr_cand_i   (wr_cand),
-        .rd_i        (cb_rd[r]),
-        .rd_data_o   (cb_rd_data[r])
-    );
-
-    assign valid_bits[r] = u_cand_buf.valid_q;
-  end
+  assign valid_bits = u_cand_buf.valid_q;
 
   // engine activity and loads, probed per instance
   logic [NumMatchEngines-1:0] busy;
