@@ -160,8 +160,9 @@ Every RAM is an instance of ``gct_ram_1r1w``, which reads one word and writes
 another in the same cycle. Read data follow the read enable by one cycle, and a
 read of the word being written returns the old word. Simulation builds keep every
 array in flops. The ASAP7 build (``GCT_ASAP7_MACROS``) tiles an array of more
-than 4,096 bits onto 64x64 register files, and smaller arrays stay in flops. The
-write mask of the register files is tied high.
+than 4,096 bits onto 64x64 register files, or onto the 32x46 or 128x64 shape that
+its parameters name, and smaller arrays stay in flops. The write mask of the
+register files is tied high.
 
 .. list-table:: Register files of the ASAP7 platform (1R1W)
    :header-rows: 1
@@ -242,14 +243,23 @@ that hold data.
      - 0
      - 
    * - Candidate buffer (``gct_cand_buf``)
-     - Rows of four candidates, one copy per write port and region
-     - 16
+     - Rows of four candidates of two pages, one copy per region
+     - 8
      - 16 x 1,776
      - 1R1W
-     - 454,656
-     - ``fakeregfile_64x64``, 1 x 28
-     - 448
-     - 25 %
+     - 227,328
+     - ``fakeregfile_32x46``, 1 x 39
+     - 312
+     - 50 %
+   * - Candidate queue (``gct_cand_buf``)
+     - Rows waiting for their region's write port
+     - 1
+     - 4 x 1,784
+     - 1R per region, 1W
+     - 7,136
+     - Flops
+     - 0
+     - 
    * - Fit input, fit part (``gct_kf_lane``)
      - Candidates of four pages for the lane
      - 8
@@ -368,17 +378,77 @@ that hold data.
      - 0
      - 
 
-The prompt build has 666 register files, all of them
-``fakeregfile_64x64`` (``make -C syn macros``).
+The prompt build has 530 register files, 218 ``fakeregfile_64x64`` and 312
+``fakeregfile_32x46`` (``make -C syn macros``).
 
-Two passes of a region can finish in the same cycle, each with a row of four
-candidates (1,776 bits), so the candidate buffer has a copy per write port and a
-bit per row that names the copy holding the row. Register files take one write
-per cycle, so a copy must be at least 28 macros wide to take a row in one cycle,
-and only 16 of the 64 words of each macro hold data. The eight regions take 448
-macros a quarter full, two thirds of the register files of the build.
-Kept once in flops and written by both ports, the buffers would hold 227,328
-bits and need no macro.
+Every pass takes the same number of cycles, so the two rows that reach the
+candidate buffer in one cycle belong to grants ``2c`` and ``2c + 1``, and the rows
+of an event arrive 20 to 75 cycles after its match window starts. Both grants of
+a cycle can belong to one region. While the other regions have no pass left, the
+pointer stays in the region and all eight passes of its two seed types follow
+each other, so the region takes two rows of four candidates (1,776 bits each) in
+each of four cycles. At eight seed types it takes 32 rows over 16 cycles in the
+same way. Admission reads a page no earlier than 96 cycles after the match window
+of its event starts, while the next event writes the other page, so a read and a write
+never meet on one row.
+
+A register file takes one write per cycle, so a region that takes two rows in
+one cycle needs two copies of its rows, 56 ``fakeregfile_64x64`` macros in which
+its 16 rows fill an eighth of the bits. The candidate buffer keeps one copy per
+region instead, and each region writes one row per cycle. When both rows of a
+cycle belong to one region, the row of port 0 is written and the row of port 1
+waits in a queue of four rows shared by the eight regions. A region without a new
+row writes its lowest queued row, and the place it frees can take a new row in
+the same cycle.
+
+The queue grows only in a cycle in which both rows belong to one region and no
+other region has a queued row, so it then holds rows of that region alone. A
+region writes a row in every cycle from its first row until none is left, and
+takes at most eight rows, two per cycle, so at most four of its rows wait at any
+time, and the queue never holds more than four. Every queued row is written
+within four cycles of the last row of the event, by cycle 79, long before
+admission reads the page. Assertions check that no row enters a full queue and
+that no queued row belongs to a page that is read or cleared.
+
+The 16 rows of a region (two pages, two seed types, four passes) are placed on 39
+``fakeregfile_32x46`` macros, which they fill to half. The table compares the
+organizations of the buffer for the eight regions. Each was synthesized alone as
+described in the verification manual, section "Synthesis and timing", and its
+area counts the Liberty area of the macros (82 µm² for a 32x46 and 229 µm² for a
+64x64 register file).
+
+.. list-table:: Candidate buffer organizations, eight regions
+   :header-rows: 1
+
+   * - Organization
+     - Register files
+     - Fill
+     - Area (µm²)
+     - Measured by
+   * - Two copies per region on ``fakeregfile_64x64``, the earlier organization
+     - 448
+     - 25 %
+     - 110,108
+     - ``make -C syn timing UNIT=gct_cand_buf`` at commit ``01a37bc``, one region, times eight
+   * - One copy per region in flops
+     - 0
+     - 
+     - 219,808
+     - ``make -C syn timing UNIT=gct_cand_buf`` at commit ``82545a8``, one region, times eight
+   * - One copy per region on ``fakeregfile_32x46`` with the queue
+     - 312
+     - 50 %
+     - 48,734
+     - ``make -C syn timing UNIT=gct_cand_buf``
+
+At eight seed types a region holds 64 rows, which fill 28 ``fakeregfile_64x64``
+macros to 99 %, 224 in all, and the queue holds 16 rows, half of the 32 rows a
+region takes in an event. Its last row is written by cycle 91. The row-wide word
+gives admission a row of four positions per cycle, which eight seed types need.
+The buffer then takes 117,668 µm², 51,369 µm² of them macros, with 519 ps of
+setup slack at the slow corner (``make -C syn timing UNIT=gct_cand_buf
+PARAMS="-G NumTypes=8"``). Two copies per region would
+take 448 register files at 50 % fill, whose Liberty area alone is 102,737 µm².
 
 The stub memories are flops because each copy holds only 1,952 bits. The four
 banks of a memory are written at different rows in the same cycle and its two

@@ -452,8 +452,8 @@ the cycle the specification gives.
      - ``seed``, ``seed_types``, ``seed_pulse_1x1``, ``_1x2``, ``_2x1``, ``_8x2``
      - 64 events at full size with the deadline, range edges and cuts at their limits, and 48 events of seed types 0 to 7
    * - Projection and match
-     - ``arb``, ``arb_sat``, ``arb_n2``, ``arb_t11``, ``arb_swap``, ``match``, ``match_n1``, ``match_n2``, ``match_n16``
-     - Grant sequence against the closed-form loop and the reference model over 400 to 1,000 events, bank swaps that lower a weight below the carried credit (``arb_swap``, two match engines), 400 match events with every corner reached
+     - ``arb``, ``arb_sat``, ``arb_n2``, ``arb_t11``, ``arb_swap``, ``match``, ``match_n1``, ``match_n2``, ``match_n16``, ``cand_buf``
+     - Grant sequence against the closed-form loop and the reference model over 400 to 1,000 events, bank swaps that lower a weight below the carried credit (``arb_swap``, two match engines), 400 match events with every corner reached. ``cand_buf`` writes two rows of one region in one cycle (a pass pair of one seed type, then the last pass of type 0 with the first of type 1 while the first queued row waits, then two rows of another region while the first drains), and then 300 events of the rows of all eight regions, zero to two a cycle, in random order or grouped by region so that the queue fills, while every region reads the other page at random positions, out of range ones included
    * - Admission and duplicate removal
      - ``admit``, ``dup``, ``dupr_n1``, ``dupr_n2``, ``dupr_n8``
      - Guests, merges, quotas, ties and chains of removals
@@ -1246,11 +1246,11 @@ and 11 seed types (16, 64 and 88 requesters).
      - ``make -C syn timing-gct_seed``
    * - Projection and match (``gct_match``)
      - ``NumMatchEngines`` = 1
-     - 246,478
-     - 17,155
-     - 448
-     - 131,755
-     - 558
+     - 218,014
+     - 17,019
+     - 312
+     - 52,250
+     - 569
      - ``make -C syn timing-gct_match``
    * - Match arbiter (``gct_match_arb``)
      - ``NumTypes`` = 2 (16 requesters)
@@ -1323,9 +1323,12 @@ rebuilt on ranks computed once per event (architecture manual, section "Match
 arbiter"). The earlier issue loop over a token vector met 450 MHz at 16 and 64
 requesters but missed by 46 ps at 88, on a path from the token vector through the
 first-token search and the reduction of the one-hot position to a pass number.
-The match unit row was measured after its last change, which added resets, table
-lookups limited to the built seed types and assertions, and the fitter row after
-the rounding terms of the prediction and commit stages. The other rows were
+The match unit row was measured after the candidate buffer moved to one copy per
+region on 32x46 register files, before which it had 448 macros, 131,755 µm² and
+558 ps of slack. With one match engine every candidate write comes on port 0, so
+synthesis removes the candidate queue, and the buffer alone at full size has 827
+ps of slack in 48,734 µm² (``make -C syn timing UNIT=gct_cand_buf``). The fitter
+row was measured after the rounding terms of the prediction and commit stages. The other rows were
 measured before the last change of the sequencer, which adds one term to its
 alignment condition, and were not measured again.
 
