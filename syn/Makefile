@@ -48,6 +48,14 @@ PNR_PARAMS_gct_dup := NumRegions 2
 PNR_PARAMS_gct_monitor := NumLinks 2 NumRegions 2
 PNR_PARAMS_gct_stubmem := NumMems 2
 UNIT_PARAMS ?= $(PNR_PARAMS_$(UNIT))
+
+# Sub-modules of the units too large to lay out whole. Their inputs come straight
+# from registers of the parent, so the input budget is a clock-to-output time, a
+# buffered route and a multiplexer (10 % of the period) rather than the 30 % of a
+# unit port.
+PNR_SUBMODULES := gct_kf_predict gct_kf_recip gct_kf_gain gct_kf_commit gct_match_lane
+$(foreach module,$(PNR_SUBMODULES),$(eval PNR_INPUT_SHARE_$(module) := 0.10))
+INPUT_MAX_SHARE ?= $(PNR_INPUT_SHARE_$(UNIT))
 PNR_DIR = $(BUILD)/pnr/$(UNIT)
 
 # one unit through the stock OpenROAD flow, ending with its table row
@@ -57,7 +65,8 @@ pnr:
 	cd $(REPO) && git describe --always --dirty --abbrev=12 > $(PNR_DIR)/commit.txt
 	cd $(PNR_DIR) && $(MAKE) -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(REPO)/syn/config.mk REPO=$(REPO) UNIT=$(UNIT) UNIT_F=$(UNIT_F) \
-	  UNIT_PARAMS="$(UNIT_PARAMS)" NUM_CORES=$(NUM_CORES) WORK_HOME=$(PNR_DIR)
+	  UNIT_PARAMS="$(UNIT_PARAMS)" INPUT_MAX_SHARE=$(INPUT_MAX_SHARE) \
+	  NUM_CORES=$(NUM_CORES) WORK_HOME=$(PNR_DIR)
 	set -o pipefail; python3 $(REPO)/syn/pnr_row.py $(PNR_DIR) $(UNIT) --params "$(UNIT_PARAMS)" \
 	  | tee $(PNR_DIR)/row.txt
 

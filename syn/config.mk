@@ -7,6 +7,7 @@ export VERILOG_INCLUDE_DIRS = $(REPO)/rtl
 export VERILOG_DEFINES = -D SYNTHESIS -D GCT_ASAP7_MACROS
 export VERILOG_TOP_PARAMS = $(UNIT_PARAMS)
 export SDC_FILE = $(REPO)/syn/constraints.sdc
+export INPUT_MAX_SHARE
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE :=

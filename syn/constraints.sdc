@@ -1,6 +1,12 @@
 # 450 MHz, in the platform's time unit (ps)
 set clock_period 2222
-set input_max [expr {0.30 * $clock_period}]
+# A sub-module laid out without its parent takes its inputs straight from registers
+# of the parent, so syn/Makefile may give it a smaller share of the period.
+set input_share 0.30
+if { [info exists ::env(INPUT_MAX_SHARE)] && $::env(INPUT_MAX_SHARE) ne "" } {
+  set input_share $::env(INPUT_MAX_SHARE)
+}
+set input_max [expr {$input_share * $clock_period}]
 set output_max [expr {0.30 * $clock_period}]
 # minimum port delays stand for the clock-to-output time of the neighbouring unit
 set input_min 100
