@@ -38,9 +38,11 @@ timing-all: $(addprefix timing-,$(TIMING_RUNS))
 	cat $(foreach run,$(TIMING_RUNS),$(BUILD)/timing/$(run)/summary.txt) \
 	  > $(BUILD)/timing/summary.txt
 
-# units in layout order, with the sizes of the reduced builds
-PNR_UNITS := gct_seed_engine gct_router gct_match_engine gct_kf_lane gct_unpack \
-  gct_admit_lane gct_format gct_dup gct_ctrl gct_monitor gct_stubmem gct_seed_calc
+# units in layout order, with the sizes of the reduced builds. The match engine, the
+# Kalman lane and control are too large to route whole, so only their sub-modules that
+# fit are laid out.
+PNR_UNITS := gct_seed_engine gct_router gct_match_lane gct_kf_predict gct_kf_recip gct_unpack \
+  gct_admit_lane gct_format gct_dup gct_seq gct_monitor gct_stubmem gct_seed_calc
 PNR_PARAMS_gct_unpack := NumLinks 2
 PNR_PARAMS_gct_router := NumLinks 2 NumRegions 1
 PNR_PARAMS_gct_format := NumLanes 2
