@@ -38,9 +38,11 @@ timing-all: $(addprefix timing-,$(TIMING_RUNS))
 	cat $(foreach run,$(TIMING_RUNS),$(BUILD)/timing/$(run)/summary.txt) \
 	  > $(BUILD)/timing/summary.txt
 
-# units in layout order, with the sizes of the reduced builds
-PNR_UNITS := gct_seed_engine gct_router gct_match_engine gct_kf_lane gct_unpack \
-  gct_admit_lane gct_format gct_dup gct_ctrl gct_monitor gct_stubmem gct_seed_calc
+# units in layout order, with the sizes of the reduced builds. The match engine, the
+# Kalman lane and control are too large to route whole, so only their sub-modules that
+# fit are laid out.
+PNR_UNITS := gct_seed_engine gct_router gct_match_lane gct_kf_predict gct_kf_recip gct_unpack \
+  gct_admit_lane gct_format gct_dup gct_seq gct_monitor gct_stubmem gct_seed_calc
 PNR_PARAMS_gct_unpack := NumLinks 2
 PNR_PARAMS_gct_router := NumLinks 2 NumRegions 1
 # The formatter, the monitor and the stub memories are built at their smallest
@@ -52,6 +54,14 @@ PNR_PARAMS_gct_dup := NumRegions 2
 PNR_PARAMS_gct_monitor := NumLinks 1 NumRegions 1
 PNR_PARAMS_gct_stubmem := NumMems 1
 UNIT_PARAMS ?= $(PNR_PARAMS_$(UNIT))
+
+# Sub-modules of the units too large to lay out whole. Their inputs come straight
+# from registers of the parent, so the input budget is a clock-to-output time, a
+# buffered route and a multiplexer (10 % of the period) rather than the 30 % of a
+# unit port.
+PNR_SUBMODULES := gct_kf_predict gct_kf_recip gct_kf_gain gct_kf_commit gct_match_lane
+$(foreach module,$(PNR_SUBMODULES),$(eval PNR_INPUT_SHARE_$(module) := 0.10))
+INPUT_MAX_SHARE ?= $(PNR_INPUT_SHARE_$(UNIT))
 PNR_DIR = $(BUILD)/pnr/$(UNIT)
 
 # one unit through the stock OpenROAD flow, ending with its table row
@@ -61,7 +71,8 @@ pnr:
 	cd $(REPO) && git describe --always --dirty --abbrev=12 > $(PNR_DIR)/commit.txt
 	cd $(PNR_DIR) && $(MAKE) -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(REPO)/syn/config.mk REPO=$(REPO) UNIT=$(UNIT) UNIT_F=$(UNIT_F) \
-	  UNIT_PARAMS="$(UNIT_PARAMS)" NUM_CORES=$(NUM_CORES) WORK_HOME=$(PNR_DIR)
+	  UNIT_PARAMS="$(UNIT_PARAMS)" INPUT_MAX_SHARE=$(INPUT_MAX_SHARE) \
+	  NUM_CORES=$(NUM_CORES) WORK_HOME=$(PNR_DIR)
 	set -o pipefail; python3 $(REPO)/syn/pnr_row.py $(PNR_DIR) $(UNIT) --params "$(UNIT_PARAMS)" \
 	  | tee $(PNR_DIR)/row.txt
 
