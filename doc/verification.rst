@@ -1886,6 +1886,21 @@ builds.
      - 0:52
      - ``01a37bce7c09``
      - ``make -C syn pnr UNIT=gct_router``
+   * - Duplicate removal (``gct_dup``)
+     - ``NumRegions`` 2
+     - 21,936
+     - 0
+     - 3,194
+     - 46 %
+     - 922.2
+     - 43.6
+     - 1,238.2
+     - 7.6
+     - 0
+     - 0
+     - 0:47
+     - ``01a37bce7c09``
+     - ``make -C syn pnr UNIT=gct_dup``
 
 The first layout of ``gct_seed_calc`` used a hold uncertainty of 50 ps and no
 hold margin and ended with 16 hold violations of a few picoseconds at BC, on
@@ -1944,10 +1959,6 @@ Units without a figure
      - ``NumLanes`` 1
      - Not laid out yet. The synthesis step of the flow gives 35,099 cells with one lane and 57,778 with two
      - ``make -C syn pnr UNIT=gct_format``
-   * - Duplicate removal (``gct_dup``)
-     - ``NumRegions`` 2
-     - Not laid out yet. The synthesis step of the flow gives 23,093 cells
-     - ``make -C syn pnr UNIT=gct_dup``
    * - Monitor (``gct_monitor``)
      - ``NumLinks`` 1, ``NumRegions`` 1
      - Not laid out yet. The synthesis step of the flow gives 41,276 cells at this size and 52,253 with two links and two regions. Most of them do not scale with the size, among them the readout buffer of 4,096 bits, which is built from flops
