@@ -2000,6 +2000,43 @@ builds.
      - 0:47
      - ``01a37bce7c09``
      - ``make -C syn pnr UNIT=gct_dup``
+   * - Control sequencer (``gct_seq``)
+     - None
+     - 9,854
+     - 0
+     - 1,181
+     - 49 %
+     - 496.8
+     - 56.9
+     - 686.6
+     - 13.4
+     - 0
+     - 0
+     - 0:52
+     - ``01a37bce7c09``
+     - ``make -C syn pnr UNIT=gct_seq``
+   * - Match lane (``gct_match_lane``)
+     - One of the 16 lanes of an engine
+     - 5,816
+     - 0
+     - 667
+     - 48 %
+     - 937.6
+     - 43.3
+     - 1,435.4
+     - 30.3
+     - 0
+     - 0
+     - 0:28
+     - ``0ee37dd795d1``
+     - ``make -C syn pnr UNIT=gct_match_lane``
+
+Units larger than about 60,000 cells are laid out by their sub-modules. A
+sub-module takes its inputs from registers of its parent, so its input maximum
+delay is 10 % of the period (222 ps) instead of the 30 % of a unit port
+(``PNR_SUBMODULES`` in ``syn/Makefile``). The match lane has 937.6 ps of setup
+slack, more than the 444 ps between the two budgets. The sequencer keeps the
+unit budget, because some of its inputs come from the link unpacker.
 
 The first layout of ``gct_seed_calc`` used a hold uncertainty of 50 ps and no
 hold margin and ended with 16 hold violations of a few picoseconds at BC, on
@@ -2044,16 +2081,16 @@ Units without a figure
      - Make target
    * - Seeding engine (``gct_seed_engine``)
      - One of the 16 engines, ``SeedType`` 0
-     - The layout of commit ``d2b9e8a`` stopped at pin placement, because the 33,218 ports needed more than the 4,676 pin positions of its die. Synthesis gives 43,956 cells. The engine has not been laid out again with the unused inputs removed
+     - With the unused inputs removed, 1,788 of the 33,218 ports are left and the layout of commit ``01a37bce7c09`` passed pin placement, placement, clock tree synthesis and global routing (44,367 cells, 5,839 µm², 47 % utilization, worst setup slack 152.1 ps at WC, no hold violation). About 21 minutes into detailed routing the router was ended by the out-of-memory killer of the shared machine, at 4.2 GB. The earlier layout of commit ``d2b9e8a`` had stopped at pin placement with all ports
      - ``make -C syn pnr UNIT=gct_seed_engine``
    * - Match engine (``gct_match_engine``)
      - One of the 16 engines
-     - Not laid out yet
-     - ``make -C syn pnr UNIT=gct_match_engine``
+     - 112,677 cells, too large to route whole. Its 16 lanes are laid out as ``gct_match_lane`` (4,709 cells each in the hierarchical synthesis). The engine's own 37,333 cells are in no laid-out module
+     - ``make -C syn pnr UNIT=gct_match_lane``
    * - Kalman lane (``gct_kf_lane``)
      - One of the 8 lanes
-     - Not laid out yet. The lane has no size parameter
-     - ``make -C syn pnr UNIT=gct_kf_lane``
+     - About 261,000 cells. Its stages ``gct_kf_gain`` (86,005 cells) and ``gct_kf_commit`` (88,499) are each too large to route alone and need to be split further. ``gct_kf_predict`` (34,938) and ``gct_kf_recip`` (34,960) fit but have no layout yet. The rest of the lane is 16,725 cells, of which 9,229 are in its four delay lines
+     - ``make -C syn pnr UNIT=gct_kf_recip``
    * - Output formatter (``gct_format``)
      - ``NumLanes`` 1
      - Not laid out yet. The synthesis step of the flow gives 35,099 cells with one lane and 57,778 with two
@@ -2068,8 +2105,8 @@ Units without a figure
      - ``make -C syn pnr UNIT=gct_stubmem``
    * - Control (``gct_ctrl``)
      - Full size
-     - Not laid out yet. The unit has no size parameter
-     - ``make -C syn pnr UNIT=gct_ctrl``
+     - About 214,700 cells, of which ``gct_const_regs`` with both constant banks holds 205,506 and is too large to route. The sequencer is laid out as ``gct_seq``, and the rest of the unit is 529 cells
+     - ``make -C syn pnr UNIT=gct_seq``
 
 Known issues
 ============
