@@ -77,6 +77,7 @@ unit-%: $(BUILD)/unit/%/sim
 unit-tests: $(addprefix unit-,$(UNIT_TESTS))
 
 -include dv/tb/tb.mk
+-include dv/gate/gate.mk
 -include dv/formal/formal.mk
 
 # seed 1 keeps the plain name that the coverage report reads

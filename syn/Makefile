@@ -22,9 +22,9 @@ PARAMS_gct_match_arb_t11 := -G NumTypes=11
 
 .PHONY: synth timing timing-all pnr pnr-all reset-x macros
 
-# full design
+# full design, one distinct module at a time
 synth:
-	./timing.sh gct_top $(BUILD)/synth
+	./synth_top.sh $(BUILD)/synth
 
 # one run of TIMING_RUNS, or any module with UNIT and PARAMS
 timing:
@@ -70,15 +70,53 @@ pnr-all:
 	cat $(foreach unit,$(PNR_UNITS),$(BUILD)/pnr/$(unit)/row.txt) 2>/dev/null; \
 	if [ -n "$$failed" ]; then echo "layout failed:$$failed"; exit 1; fi
 
-# routed tracklet pipeline from X through reset, with the PDK's cell models
+# One netlist from X through reset with the PDK's cell models, a routed unit by default and
+# the unit's netlist from make synth with SOURCE=synth. Inputs named in neither list read
+# as X, and a check names an output or one bit of it. The APB address is held low because
+# pready depends on it combinationally, through the counter window.
 CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v)
-RESET_X_NETLIST = $(BUILD)/pnr/gct_seed_calc/results/asap7/gct_seed_calc/base/6_final.v
+RESET_X_UNIT := $(if $(filter command line,$(origin UNIT)),$(UNIT),gct_seed_calc)
+SOURCE ?= pnr
+RESET_X_DIR = $(BUILD)/reset_x/$(SOURCE)/$(RESET_X_UNIT)
+ifeq ($(SOURCE),synth)
+RESET_X_NETLIST = $(RESET_X_DIR)/netlist.v
+else
+RESET_X_NETLIST ?= $(BUILD)/pnr/$(RESET_X_UNIT)/results/asap7/$(RESET_X_UNIT)/base/6_final.v
+endif
+
+RESET_X_LOW_gct_seed_calc := valid_i
+RESET_X_CHECK_gct_seed_calc := valid_o
+RESET_X_LOW_gct_top := link_stub_valid_i link_frame_valid_i psel_i penable_i paddr_i
+RESET_X_HIGH_gct_top := trk_tready_i ro_tready_i
+RESET_X_CHECK_gct_top := trk_tvalid_o trk_tlast_o ro_tvalid_o ro_tlast_o pready_o pslverr_o irq_o
+RESET_X_LOW_gct_ctrl := psel_i penable_i paddr_i vote_i lnk_rpt_valid_i mon_irq_i mon_rsp_i
+RESET_X_CHECK_gct_ctrl := pready_o pslverr_o irq_o mon_req_o[49] link_enable_o win_o
+RESET_X_LOW_gct_unpack := link_stub_valid_i link_frame_valid_i link_enable_i win_unpack_i \
+  win_route_i
+RESET_X_CHECK_gct_unpack := vote_o rpt_valid_o replay_valid_o
+RESET_X_LOW_gct_router := win_route_i replay_valid_i
+RESET_X_CHECK_gct_router := mem_cnt_valid_o rpt_valid_o
+RESET_X_LOW_gct_format := win_format_i win_emit_i keep_valid_i
+RESET_X_HIGH_gct_format := trk_tready_i
+RESET_X_CHECK_gct_format := trk_tvalid_o trk_tlast_o rpt_valid_o
+RESET_X_LOW_gct_dupr := win_admit_i win_dup_i
+RESET_X_CHECK_gct_dupr := keep_valid_o adm_rpt_valid_o dup_rpt_valid_o
+RESET_X_LOW_gct_monitor := win_unpack_i reg_req_i lnk_rpt_valid_i rtr_rpt_valid_i \
+  seed_rpt_valid_i match_rpt_valid_i adm_rpt_valid_i dup_rpt_valid_i fmt_rpt_valid_i
+RESET_X_HIGH_gct_monitor := ro_tready_i
+RESET_X_CHECK_gct_monitor := reg_rsp_o[33] reg_rsp_o[0] irq_o ro_tvalid_o ro_tlast_o
 
 reset-x:
-	@mkdir -p $(BUILD)/reset_x
-	iverilog -g2012 -o $(BUILD)/reset_x/sim reset_x_tb.v $(RESET_X_NETLIST) $(CELL_MODELS)
-	vvp -n $(BUILD)/reset_x/sim | tee $(BUILD)/reset_x/sim.log
-	grep -q '^PASS' $(BUILD)/reset_x/sim.log
+	@mkdir -p $(RESET_X_DIR)
+	$(if $(filter synth,$(SOURCE)),cat $$(./subtree.sh $(RESET_X_UNIT) $(BUILD)/synth) \
+	  > $(RESET_X_NETLIST))
+	python3 reset_x.py $(RESET_X_NETLIST) $(RESET_X_UNIT) --low $(RESET_X_LOW_$(RESET_X_UNIT)) \
+	  --high $(RESET_X_HIGH_$(RESET_X_UNIT)) --check $(RESET_X_CHECK_$(RESET_X_UNIT)) \
+	  > $(RESET_X_DIR)/reset_x_tb.v
+	iverilog -g2012 -o $(RESET_X_DIR)/sim $(RESET_X_DIR)/reset_x_tb.v $(RESET_X_NETLIST) \
+	  $(REPO)/dv/gate/fakeregfile_64x64.v $(CELL_MODELS)
+	vvp -n $(RESET_X_DIR)/sim | tee $(RESET_X_DIR)/sim.log
+	grep -q '^PASS' $(RESET_X_DIR)/sim.log
 
 # register files of the ASAP7 build, counted per shape over every unit of the prompt build
 MACROS := fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64

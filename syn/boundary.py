@@ -1,0 +1,162 @@
+#!/usr/bin/env python3
+# usage: boundary.py NETLIST.json TOP
+import json
+import sys
+import threading
+
+REGISTER = ('DFF', 'ASYNC_DFF', 'fakeregfile')
+CONSTANT = ('TIEHI', 'TIELO')
+REPEATER = ('BUF', 'INV', 'HB')
+
+
+def main(result):
+    design = json.load(open(sys.argv[1]))['modules']
+    top = sys.argv[2]
+    drivers = {}
+    cache = {}
+
+    def driver_map(name):
+        if name not in drivers:
+            table = {}
+            for cell_name, cell in design[name]['cells'].items():
+                directions = cell.get('port_directions', {})
+                for port, bits in cell['connections'].items():
+                    if directions.get(port) == 'output':
+                        for index, bit in enumerate(bits):
+                            table[bit] = (cell_name, cell['type'], port, index)
+            drivers[name] = table
+        return drivers[name]
+
+    def inputs(name):
+        found = {}
+        for port, info in design[name]['ports'].items():
+            if info['direction'] == 'input':
+                for index, bit in enumerate(info['bits']):
+                    found[bit] = (port, index)
+        return found
+
+    # kind of a net bit in a module: const, register, input port and bit, or logic. Buffers,
+    # inverters and submodule ports are followed, so a flop with an inverted output counts.
+    def is_module(cell_type):
+        return cell_type in design and not design[cell_type]['attributes'].get('blackbox')
+
+    def classify(name, bit):
+        if isinstance(bit, str):
+            return ('const',)
+        key = (name, bit)
+        if key in cache:
+            return cache[key]
+        port_bits = inputs(name)
+        if bit in port_bits:
+            result = ('input',) + port_bits[bit]
+        elif bit not in driver_map(name):
+            result = ('logic', 'undriven')
+        else:
+            cell_name, cell_type, port, index = driver_map(name)[bit]
+            if cell_type.startswith(REGISTER):
+                result = ('register',)
+            elif cell_type.startswith(CONSTANT):
+                result = ('const',)
+            elif cell_type.startswith(REPEATER):
+                cell = design[name]['cells'][cell_name]
+                (source,) = [bits[0] for pin, bits in cell['connections'].items()
+                             if cell['port_directions'][pin] == 'input']
+                result = classify(name, source)
+            elif is_module(cell_type):
+                inner = classify(cell_type, design[cell_type]['ports'][port]['bits'][index])
+                if inner[0] == 'input':
+                    outer = design[name]['cells'][cell_name]['connections'][inner[1]][inner[2]]
+                    result = classify(name, outer)
+                else:
+                    result = inner
+            else:
+                result = ('logic', cell_type)
+        cache[key] = result
+        return result
+
+    # input ports of a module that reach a net bit through logic only
+    reach = {}
+
+    def comb_inputs(name, bit):
+        if isinstance(bit, str):
+            return frozenset()
+        key = (name, bit)
+        if key in reach:
+            return reach[key]
+        reach[key] = frozenset()
+        port_bits = inputs(name)
+        if bit in port_bits:
+            result = frozenset([port_bits[bit][0]])
+        elif bit not in driver_map(name):
+            result = frozenset()
+        else:
+            cell_name, cell_type, port, index = driver_map(name)[bit]
+            cell = design[name]['cells'][cell_name]
+            if cell_type.startswith(REGISTER) or cell_type.startswith(CONSTANT):
+                result = frozenset()
+            elif is_module(cell_type):
+                found = set()
+                inner = design[cell_type]['ports'][port]['bits'][index]
+                for inner_port in comb_inputs(cell_type, inner):
+                    for outer in cell['connections'][inner_port]:
+                        found |= comb_inputs(name, outer)
+                result = frozenset(found)
+            else:
+                found = set()
+                for pin, bits in cell['connections'].items():
+                    if cell['port_directions'][pin] == 'input':
+                        for source in bits:
+                            found |= comb_inputs(name, source)
+                result = frozenset(found)
+        reach[key] = result
+        return result
+
+    failed = 0
+    others = [cell['type'] for cell in design[top]['cells'].values()
+              if not is_module(cell['type']) and not cell['type'].startswith(CONSTANT)]
+    if others:
+        print(f'FAIL {top} holds cells outside the units: {sorted(set(others))}')
+        failed += 1
+
+    checked = set()
+    for cell_name, cell in sorted(design[top]['cells'].items()):
+        unit = cell['type']
+        if not is_module(unit) or unit in checked:
+            continue
+        checked.add(unit)
+        counts = {'register': 0, 'const': 0, 'input': 0, 'logic': 0}
+        bad = {}
+        for port, info in design[unit]['ports'].items():
+            if info['direction'] != 'output':
+                continue
+            for index, bit in enumerate(info['bits']):
+                kind = classify(unit, bit)
+                counts[kind[0]] += 1
+                if kind[0] in ('logic', 'input'):
+                    bad.setdefault(port, []).append((index, kind))
+        print(f'{unit}\t{cell_name}\tregister {counts["register"]}\tconstant {counts["const"]}'
+              f'\tfrom input {counts["input"]}\tlogic {counts["logic"]}')
+        for port, bits in bad.items():
+            index, kind = bits[0]
+            sources = set()
+            for bit_index, _ in bits:
+                sources |= comb_inputs(unit, design[unit]['ports'][port]['bits'][bit_index])
+            through = ', '.join(sorted(sources)) if sources else 'no input'
+            print(f'  {port}: {len(bits)} bits, first [{index}] from {" ".join(map(str, kind))}, '
+                  f'logic reached from {through}')
+            failed += len(bits)
+
+    print('PASS every unit output is registered' if failed == 0
+          else f'FAIL {failed} unit output bits are not registered')
+    result.append(1 if failed else 0)
+
+
+if __name__ == '__main__':
+    # the cones of wide logic are followed by recursion
+    sys.setrecursionlimit(1000000)
+    threading.stack_size(1 << 30)
+    result = []
+    worker = threading.Thread(target=main, args=(result,))
+    worker.start()
+    worker.join()
+    sys.exit(result[0] if result else 1)

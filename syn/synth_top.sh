@@ -1,0 +1,223 @@
+#!/usr/bin/env bash
+# usage: synth_top.sh OUT_DIR
+set -euo pipefail
+
+out=$1
+repo=$(cd "$(dirname "$0")/.." && pwd)
+source "$repo/syn/flow.sh"
+parallel=${PARALLEL:-2}
+memory_kb=${MEMORY_KB:-10485760}
+top=gct_top
+
+mkdir -p "$out/modules"
+out=$(cd "$out" && pwd)
+rm -f "$out/summary.txt" "$out/modules.txt" "$out/subtree_cells.txt"
+flow_libs "$out/lib"
+cd "$repo"
+
+# peak memory and wall time of one step, from GNU time
+measure() {
+  local log=$1
+  shift
+  /usr/bin/time -v -o "$log.time" bash -c "ulimit -v $memory_kb; $*"
+}
+
+peak_mb() {
+  awk -F: '/Maximum resident/ { printf "%d", $2 / 1024 }' "$1.time"
+}
+
+# elaboration, one module an instance, then one module a distinct body
+[ "${REUSE:-0}" = 1 ] && [ -f "$out/distinct.il" ] || measure "$out/read.log" "yosys -q -l $out/read.log -p '
+  read_liberty -lib $macro_lib
+  read_slang -Irtl -f rtl/gct_prompt.f --top $top -D SYNTHESIS -D GCT_ASAP7_MACROS \
+    --keep-hierarchy --unroll-limit=1000000
+  hierarchy -check -top $top
+  write_rtlil $out/hier.il
+' > /dev/null"
+[ "${REUSE:-0}" = 1 ] && [ -f "$out/distinct.il" ] \
+  || python3 syn/distinct.py "$out/hier.il" "\\$top" "$out/distinct.il" "$out/modules.tsv" \
+  | tee "$out/distinct.txt"
+
+# rows of modules.tsv: name, module, instances, children as name*count, first instance
+mapfile -t names < <(awk -F'\t' '$2 != "fakeregfile_64x64" { print $1 }' "$out/modules.tsv")
+children_of() {
+  awk -F'\t' -v name="$1" '$1 == name && $4 != "-" {
+    n = split($4, kids, ","); for (i = 1; i <= n; i++) { sub(/\*.*/, "", kids[i]); print kids[i] } }' \
+    "$out/modules.tsv"
+}
+
+# The seed buffers of gct_seed are one array written by all 16 engines, and Yosys spent over
+# 25 minutes deciding write priorities between those ports before it was stopped. Their
+# memory is therefore mapped to flops straight after elaboration.
+early_map=" gct_seed "
+
+# every module mapped alone, its submodules as black boxes. REUSE=1 keeps the netlists of
+# an earlier run, for a new timing pass only.
+map_module() {
+  local name=$1 dir=$out/modules/$1 kids early=""
+  [[ $early_map == *" $name "* ]] && early="proc; opt_clean; memory_collect; memory_map"
+  [ "${REUSE:-0}" = 1 ] && [ -f "$dir/map.ok" ] && return 0
+  mkdir -p "$dir"
+  rm -f "$dir/map.ok"
+  flow_abc_files "$dir"
+  kids=$(children_of "$name" | { grep -v '^fakeregfile' || true; } | tr '\n' ' ')
+  measure "$dir/yosys.log" "yosys -q -l $dir/yosys.log -p '
+    read_liberty -lib $macro_lib
+    read_rtlil $out/distinct.il
+    ${kids:+blackbox $kids}
+    $early
+$(flow_map_commands "$name" "$dir")
+' > /dev/null" && touch "$dir/map.ok"
+}
+
+# Every module is timed with its submodules as the timing models written by their own
+# runs, so the modules are timed level by level from the leaves, and the whole design is
+# linked from the models of its units.
+time_module() {
+  local name=$1 dir=$out/modules/$1 kid
+  rm -f "$dir/sta.ok" "$dir/model.lib"
+  python3 syn/lef_stub.py "$dir/netlist.v" "$name" > "$dir/model.lef"
+  sta_models=""
+  for kid in $(children_of "$name" | { grep -v '^fakeregfile' || true; }); do
+    sta_models+=" $out/modules/$kid/model"
+  done
+  sta_model_out=$dir/model.lib flow_sta_script "$name" "$dir" "$dir/netlist.v" > "$dir/sta.tcl"
+  measure "$dir/sta.log" "openroad -no_init -exit $dir/sta.tcl > $dir/sta.log 2>&1" \
+    && [ -s "$dir/model.lib" ] && touch "$dir/sta.ok"
+}
+
+# depth of a module above its deepest leaf
+declare -A level
+level_of() {
+  local name=$1 kid depth=0 below
+  if [ -z "${level[$name]:-}" ]; then
+    for kid in $(children_of "$name" | { grep -v '^fakeregfile' || true; }); do
+      below=$(level_of "$kid")
+      [ "$below" -lt "$depth" ] || depth=$((below + 1))
+    done
+    level[$name]=$depth
+  fi
+  echo "${level[$name]}"
+}
+
+run_all() {
+  local step=$1 name
+  shift
+  for name in "$@"; do
+    while [ "$(jobs -rp | wc -l)" -ge "$parallel" ]; do wait -n || true; done
+    "$step" "$name" &
+  done
+  wait || true
+}
+
+run_all map_module "${names[@]}"
+
+# cells of a module and everything below it
+declare -A size
+subtree_cells() {
+  local name=$1 kid count total entry
+  if [ -z "${size[$name]:-}" ]; then
+    total=$(awk '$1 ~ /^[0-9]+$/ && $NF == "cells" { n = $1 } END { print n }' \
+      "$out/modules/$name/stat.txt")
+    for entry in $(awk -F'\t' -v name="$name" '$1 == name && $4 != "-" { gsub(/,/, " ", $4); print $4 }' \
+      "$out/modules.tsv"); do
+      kid=${entry%\**}
+      count=${entry#*\*}
+      [ "$kid" = fakeregfile_64x64 ] && continue
+      subtree_cells "$kid" > /dev/null
+      total=$((total - count + count * size[$kid]))
+    done
+    size[$name]=$total
+  fi
+  echo "${size[$name]}"
+}
+
+for name in "${names[@]}"; do
+  [ -f "$out/modules/$name/map.ok" ] || { echo "synth_top.sh: $name not mapped" >&2; exit 1; }
+  level_of "$name" > /dev/null
+  subtree_cells "$name" > /dev/null
+done
+depth=0
+while :; do
+  batch=()
+  for name in "${names[@]}"; do
+    [ "${level[$name]}" -eq "$depth" ] && batch+=("$name")
+  done
+  [ "${#batch[@]}" -gt 0 ] || break
+  run_all time_module "${batch[@]}"
+  depth=$((depth + 1))
+done
+
+# one row a module, its own cells and its subtree's slack
+status=0
+for name in "${names[@]}"; do
+  dir=$out/modules/$name
+  row=$(awk -F'\t' -v name="$name" '$1 == name { print $2 "\t" $3 }' "$out/modules.tsv")
+  if [ ! -f "$dir/map.ok" ]; then
+    echo "synth_top.sh: $name not mapped, see $dir/yosys.log" >&2
+    status=1
+    continue
+  fi
+  cells=$(awk '$1 ~ /^[0-9]+$/ && $NF == "cells" { n = $1 } END { print n }' "$dir/stat.txt")
+  own=$(awk '$1 ~ /^[0-9]+$/ && $3 ~ /^gct_/ { n += $1 } END { print n + 0 }' "$dir/stat.txt")
+  area=$(awk '/Chip area for module/ { a = $NF } END { print a }' "$dir/stat.txt")
+  flops=$(awk '$1 ~ /^[0-9]+$/ && $3 ~ /^DFF/ { n += $1 } END { print n + 0 }' "$dir/stat.txt")
+  macros=$(awk '$1 ~ /^[0-9]+$/ && $3 ~ /^fakeregfile/ { n += $1 } END { print n + 0 }' \
+    "$dir/stat.txt")
+  for value in "$cells" "$area" "$flops" "$macros"; do
+    [[ $value =~ ^[0-9.]+$ ]] || { echo "synth_top.sh: unparsed $dir/stat.txt" >&2; exit 1; }
+  done
+  cells=$((cells - own))
+  if [ -f "$dir/sta.ok" ]; then
+    timing=""
+    for key in worst_slack tns endpoints_failing; do
+      timing+="$(flow_field $key "$dir/sta.log")"$'\t'
+    done
+    for key in input_slack output_slack through_slack; do
+      value=$(awk -v key=$key '$1 == key { print $2 }' "$dir/sta.log")
+      [[ $value =~ ^(-?[0-9.]+|none)$ ]] || { echo "synth_top.sh: no $key in $dir/sta.log" >&2; exit 1; }
+      timing+="$value"$'\t'
+    done
+  else
+    timing=$(printf 'not timed\t-\t-\t-\t-\t-\t')
+    status=1
+  fi
+  printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s%s\t%s\n' "$name" "$row" "$(subtree_cells "$name")" "$cells" \
+    "$flops" "$macros" "$area" "$timing" "$(peak_mb "$dir/yosys.log")" "$(peak_mb "$dir/sta.log")" \
+    >> "$out/modules.txt"
+done
+[ "$status" -eq 0 ] || exit 1
+
+# totals of the whole hierarchy
+measure "$out/total.log" "yosys -q -l $out/total.log -p '
+  $(for lib in $libs $macro_lib; do printf 'read_liberty -lib %s; ' "$lib"; done)
+  $(for name in "${names[@]}"; do printf 'read_verilog %s; ' "$out/modules/$name/netlist.v"; done)
+  hierarchy -check -top $top
+  tee -q -o $out/stat.txt stat -top $top $lib_args -liberty $macro_lib
+  write_json $out/netlist.json
+' > /dev/null"
+
+# The whole design as linked from the unit models, and a bound from the units' own port
+# figures as a cross-check. A path between units leaves a register of the sender and ends
+# in one of the receiver, so its slack is at least the sender's output slack plus the
+# receiver's input slack less 838 ps, which is twice the 1,505 ps that a unit run leaves a
+# port path less the 2,172 ps of the cycle after uncertainty.
+units=$(awk -F'\t' -v top="$top" '$1 == top { gsub(/\*[0-9]+/, "", $4); gsub(/,/, " ", $4); print $4 }' \
+  "$out/modules.tsv")
+awk -F'\t' -v units=" $units " -v top="$top" '
+  index(units, " " $1 " ") && $1 != "gct_rst_sync" {
+    if ($12 == "none" || $13 == "none") next
+    if (in_min == "" || $12 < in_min) { in_min = $12; in_unit = $1 }
+    if (out_min == "" || $13 < out_min) { out_min = $13; out_unit = $1 }
+    if (worst == "" || $9 < worst) { worst = $9; worst_unit = $1 }
+  }
+  $1 == top { top_slack = $9; top_peak = $16 }
+  END {
+    printf "worst unit slack %s (%s)\n", worst, worst_unit
+    printf "worst input slack %s (%s), worst output slack %s (%s)\n", in_min, in_unit, out_min, out_unit
+    printf "between units at least %.1f\n", in_min + out_min - 838
+    printf "whole design worst slack %s, timing peak %s MB\n", top_slack, top_peak
+  }' "$out/modules.txt" | tee "$out/top_timing.txt"
+
+# the unit outputs, which the figure between units relies on
+python3 syn/boundary.py "$out/netlist.json" "$top" | tee "$out/boundary.txt"
