@@ -213,7 +213,8 @@ module gct_format_emit
   assign held         = head.word == '0 && head.page == hold_page_q && hold_q != '0;
   assign trk_tvalid_o = s_count_q != '0 && !held;
   assign trk_tdata_o  = head.data;
-  assign trk_tlast_o  = head.last;
+  // the stream buffer is not reset, so last is gated to stay known while nothing is valid
+  assign trk_tlast_o  = trk_tvalid_o && head.last;
 
   // word order on the stream
   logic [OutWordW-1:0] expect_word_q;

@@ -72,8 +72,9 @@ pnr-all:
 
 # One netlist from X through reset with the PDK's cell models, a routed unit by default and
 # the unit's netlist from make synth with SOURCE=synth. Inputs named in neither list read
-# as X, and a check names an output or one bit of it. The APB address is held low because
-# pready depends on it combinationally, through the counter window.
+# as X, and a check names an output or one bit of it. Configuration inputs are held low,
+# as the control unit resets its registers, and so is the APB address, because pready
+# depends on it combinationally through the counter window.
 CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v)
 RESET_X_UNIT := $(if $(filter command line,$(origin UNIT)),$(UNIT),gct_seed_calc)
 SOURCE ?= pnr
@@ -89,17 +90,19 @@ RESET_X_CHECK_gct_seed_calc := valid_o
 RESET_X_LOW_gct_top := link_stub_valid_i link_frame_valid_i psel_i penable_i paddr_i
 RESET_X_HIGH_gct_top := trk_tready_i ro_tready_i
 RESET_X_CHECK_gct_top := trk_tvalid_o trk_tlast_o ro_tvalid_o ro_tlast_o pready_o pslverr_o irq_o
+RESET_X_LOW_gct_seq := vote_i lnk_rpt_valid_i run_i loss_i
+RESET_X_CHECK_gct_seq := aligned_o slot_start_o event_start_o align_lost_o win_o
 RESET_X_LOW_gct_ctrl := psel_i penable_i paddr_i vote_i lnk_rpt_valid_i mon_irq_i mon_rsp_i
 RESET_X_CHECK_gct_ctrl := pready_o pslverr_o irq_o mon_req_o[49] link_enable_o win_o
 RESET_X_LOW_gct_unpack := link_stub_valid_i link_frame_valid_i link_enable_i win_unpack_i \
-  win_route_i
+  win_route_i align_threshold_i
 RESET_X_CHECK_gct_unpack := vote_o rpt_valid_o replay_valid_o
-RESET_X_LOW_gct_router := win_route_i replay_valid_i
+RESET_X_LOW_gct_router := win_route_i replay_valid_i cfg_i
 RESET_X_CHECK_gct_router := mem_cnt_valid_o rpt_valid_o
-RESET_X_LOW_gct_format := win_format_i win_emit_i keep_valid_i
+RESET_X_LOW_gct_format := win_format_i win_emit_i keep_valid_i cfg_i
 RESET_X_HIGH_gct_format := trk_tready_i
 RESET_X_CHECK_gct_format := trk_tvalid_o trk_tlast_o rpt_valid_o
-RESET_X_LOW_gct_dupr := win_admit_i win_dup_i
+RESET_X_LOW_gct_dupr := win_admit_i win_dup_i cfg_i
 RESET_X_CHECK_gct_dupr := keep_valid_o adm_rpt_valid_o dup_rpt_valid_o
 RESET_X_LOW_gct_monitor := win_unpack_i reg_req_i lnk_rpt_valid_i rtr_rpt_valid_i \
   seed_rpt_valid_i match_rpt_valid_i adm_rpt_valid_i dup_rpt_valid_i fmt_rpt_valid_i

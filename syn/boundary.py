@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
-# usage: boundary.py NETLIST.json TOP
+# usage: boundary.py MODULES_DIR TOP, with MODULES_DIR/<module>/netlist.json from make synth
 import json
+import os
 import sys
 import threading
 
@@ -9,19 +10,46 @@ CONSTANT = ('TIEHI', 'TIELO')
 REPEATER = ('BUF', 'INV', 'HB')
 
 
+class Modules(dict):
+    # each module's file is read when first needed, with the Liberty cells it names
+    def __init__(self, folder):
+        super().__init__()
+        self.folder = folder
+
+    def __missing__(self, name):
+        path = os.path.join(self.folder, name, 'netlist.json')
+        if not os.path.exists(path):
+            raise KeyError(name)
+        for module, body in json.load(open(path))['modules'].items():
+            if module == name or module not in self:
+                self[module] = body
+        return dict.__getitem__(self, name)
+
+    def __contains__(self, name):
+        try:
+            self[name]
+        except KeyError:
+            return False
+        return True
+
+
 def main(result):
-    design = json.load(open(sys.argv[1]))['modules']
+    design = Modules(sys.argv[1])
     top = sys.argv[2]
     drivers = {}
     cache = {}
+
+    def direction(cell, pin):
+        if pin in cell.get('port_directions', {}):
+            return cell['port_directions'][pin]
+        return design[cell['type']]['ports'][pin]['direction']
 
     def driver_map(name):
         if name not in drivers:
             table = {}
             for cell_name, cell in design[name]['cells'].items():
-                directions = cell.get('port_directions', {})
                 for port, bits in cell['connections'].items():
-                    if directions.get(port) == 'output':
+                    if direction(cell, port) == 'output':
                         for index, bit in enumerate(bits):
                             table[bit] = (cell_name, cell['type'], port, index)
             drivers[name] = table
@@ -60,7 +88,7 @@ def main(result):
             elif cell_type.startswith(REPEATER):
                 cell = design[name]['cells'][cell_name]
                 (source,) = [bits[0] for pin, bits in cell['connections'].items()
-                             if cell['port_directions'][pin] == 'input']
+                             if direction(cell, pin) == 'input']
                 result = classify(name, source)
             elif is_module(cell_type):
                 inner = classify(cell_type, design[cell_type]['ports'][port]['bits'][index])
@@ -104,7 +132,7 @@ def main(result):
             else:
                 found = set()
                 for pin, bits in cell['connections'].items():
-                    if cell['port_directions'][pin] == 'input':
+                    if direction(cell, pin) == 'input':
                         for source in bits:
                             found |= comb_inputs(name, source)
                 result = frozenset(found)

@@ -56,7 +56,8 @@ EOF
 # timing at the slow corner, setup only, after fanout buffering. Recovery checks are left
 # out because the reset is released through the synchronizer.
 # sta_models names the timing models and LEF stubs of submodules to read, sta_model_out
-# the file to write the unit's own timing model to
+# the file to write the unit's own timing model to, and sta_repair=0 leaves out the fanout
+# buffering
 flow_sta_script() {
   local unit=$1 out=$2 netlist model
   shift 2
@@ -79,7 +80,7 @@ read_sdc $repo/syn/constraints.sdc
 set sta_recovery_removal_checks_enabled 0
 set_dont_use [get_lib_cells {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}]
 set_max_fanout 16 [current_design]
-repair_design -pre_placement
+$([ "${sta_repair:-1}" = 1 ] && echo "repair_design -pre_placement")
 report_checks -path_delay max -group_path_count 10 -fields {fanout} -digits 1 > $out/paths.txt
 puts "worst_slack [format %.1f [worst_slack -max]]"
 puts "tns [format %.1f [total_negative_slack -max]]"

@@ -75,13 +75,21 @@ $(flow_map_commands "$name" "$dir")
 # linked from the models of its units.
 time_module() {
   local name=$1 dir=$out/modules/$1 kid
+  [ "${REUSE:-0}" = 1 ] && [ -f "$dir/sta.ok" ] && [ -s "$dir/model.lib" ] && return 0
   rm -f "$dir/sta.ok" "$dir/model.lib"
   python3 syn/lef_stub.py "$dir/netlist.v" "$name" > "$dir/model.lef"
   sta_models=""
   for kid in $(children_of "$name" | { grep -v '^fakeregfile' || true; }); do
     sta_models+=" $out/modules/$kid/model"
   done
-  sta_model_out=$dir/model.lib flow_sta_script "$name" "$dir" "$dir/netlist.v" > "$dir/sta.tcl"
+  # Above the leaves the fanout buffering is left out. Its first sizing round seeds the
+  # arrivals of every input port again and again, and with the 32,596 constant bank inputs
+  # of the router it had not ended after 18 minutes. Unbuffered nets only make the figure
+  # slower.
+  sta_repair=1
+  [ -z "$sta_models" ] || sta_repair=0
+  sta_repair=$sta_repair sta_model_out=$dir/model.lib flow_sta_script "$name" "$dir" \
+    "$dir/netlist.v" > "$dir/sta.tcl"
   measure "$dir/sta.log" "openroad -no_init -exit $dir/sta.tcl > $dir/sta.log 2>&1" \
     && [ -s "$dir/model.lib" ] && touch "$dir/sta.ok"
 }
@@ -164,6 +172,8 @@ for name in "${names[@]}"; do
   flops=$(awk '$1 ~ /^[0-9]+$/ && $3 ~ /^DFF/ { n += $1 } END { print n + 0 }' "$dir/stat.txt")
   macros=$(awk '$1 ~ /^[0-9]+$/ && $3 ~ /^fakeregfile/ { n += $1 } END { print n + 0 }' \
     "$dir/stat.txt")
+  # a module of submodules only has no area line of its own
+  [ -n "$area" ] || [ "$cells" != "$own" ] || area=0
   for value in "$cells" "$area" "$flops" "$macros"; do
     [[ $value =~ ^[0-9.]+$ ]] || { echo "synth_top.sh: unparsed $dir/stat.txt" >&2; exit 1; }
   done
@@ -188,14 +198,20 @@ for name in "${names[@]}"; do
 done
 [ "$status" -eq 0 ] || exit 1
 
-# totals of the whole hierarchy
-measure "$out/total.log" "yosys -q -l $out/total.log -p '
-  $(for lib in $libs $macro_lib; do printf 'read_liberty -lib %s; ' "$lib"; done)
-  $(for name in "${names[@]}"; do printf 'read_verilog %s; ' "$out/modules/$name/netlist.v"; done)
-  hierarchy -check -top $top
-  tee -q -o $out/stat.txt stat -top $top $lib_args -liberty $macro_lib
-  write_json $out/netlist.json
-' > /dev/null"
+# totals of the whole hierarchy, from each module's own figures times its instances
+awk -F'\t' '{ cells += $3 * $5; flops += $3 * $6; macros += $3 * $7; area += $3 * $8 }
+  END { printf "cells %d\nflops %d\nmacros %d\narea %.0f\n", cells, flops, macros, area }' \
+  "$out/modules.txt" | tee "$out/stat.txt"
+
+# one netlist file a module in Yosys JSON, with the cell pin directions from Liberty,
+# read once for all modules
+script="$(for lib in $libs $macro_lib; do printf 'read_liberty -lib %s; ' "$lib"; done)"
+script+=" design -save cells;"
+for name in "${names[@]}"; do
+  script+=" design -load cells; read_verilog $out/modules/$name/netlist.v;"
+  script+=" write_json $out/modules/$name/netlist.json;"
+done
+measure "$out/json.log" "yosys -q -l $out/json.log -p '$script' > /dev/null"
 
 # The whole design as linked from the unit models, and a bound from the units' own port
 # figures as a cross-check. A path between units leaves a register of the sender and ends
@@ -220,4 +236,4 @@ awk -F'\t' -v units=" $units " -v top="$top" '
   }' "$out/modules.txt" | tee "$out/top_timing.txt"
 
 # the unit outputs, which the figure between units relies on
-python3 syn/boundary.py "$out/netlist.json" "$top" | tee "$out/boundary.txt"
+python3 syn/boundary.py "$out/modules" "$top" | tee "$out/boundary.txt"
