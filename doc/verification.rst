@@ -1335,13 +1335,337 @@ timing-<unit>`` writes the reports of one row into ``build/timing/<unit>``, and
 when a report is missing or one of its figures cannot be read. ``make -C syn timing
 UNIT=<module> PARAMS="-G <name>=<value>"`` times any other module or size.
 
-``make synth`` runs the same script on ``gct_top`` at full size, and has not been
-run to the end. The stub memories build every bank of 4,096 bits or less from
-flops, and a run of ``syn/timing.sh`` on the whole stub memory unit had reached
-1,524,071 generic cells, 530,944 of them flops, when it was stopped after four
-minutes. The full design holds this unit beside the
-full router, seeding, match and fitter arrays, so it was not started on the shared
-machine that measured the table, and no full-design figure is given.
+Full design
+-----------
+
+``make synth`` synthesizes the prompt build at full size, one distinct module at a
+time (``syn/synth_top.sh``). With ``--keep-hierarchy``, read_slang elaborates one
+module for every instance and names it after the instance path, whether or not the
+instances differ, so the design reads as 1,236 modules. ``syn/distinct.py`` merges
+the modules whose bodies are the same once the automatic names are numbered in
+order of use and every submodule is named by its class. 76 distinct modules remain
+besides the register file macro, and ``build/synth/modules.tsv`` lists each with its
+instance count and first instance. Elements of a generate array stay apart only
+where a parameter changes the body. The eight candidate buffers differ in their
+``Region``, the seeding engines form two classes by ``SeedType``, ``gct_ram_1r1w``
+has nine classes (one a shape), ``gct_kf_delay`` ten and ``gct_monitor_sum`` five.
+The 64 router memories, 64 stub memory cells, 512 stub memory banks, 256 match
+lanes, 16 match engines, 16 tracklet pipelines and 8 Kalman lanes are one class
+each.
+
+Each class is mapped alone by the steps of the unit runs, with its submodules as
+black boxes. The design was read in 25 s with 861 MB, and no class took more than
+3,260 MB to map (``gct_seed``). Multiplying each class by its instances gives the
+whole design and its units:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Flops
+     - Macros
+     - Area (µm²)
+   * - Link unpacker (``gct_unpack``)
+     - 112,684
+     - 18,310
+     - 72
+     - 34,254
+   * - Stub router (``gct_router``)
+     - 905,368
+     - 40,696
+     - 0
+     - 90,968
+   * - Stub memories (``gct_stubmem``)
+     - 5,370,603
+     - 1,032,988
+     - 0
+     - 751,309
+   * - Seeding (``gct_seed``)
+     - 1,118,865
+     - 122,885
+     - 0
+     - 143,357
+   * - Projection and match (``gct_match``)
+     - 2,035,067
+     - 132,776
+     - 448
+     - 353,335
+   * - Admission and duplicate removal (``gct_dupr``)
+     - 176,324
+     - 30,673
+     - 0
+     - 25,871
+   * - Kalman fitter (``gct_kf``)
+     - 2,105,808
+     - 171,600
+     - 128
+     - 302,406
+   * - Output formatter (``gct_format``)
+     - 236,648
+     - 40,609
+     - 18
+     - 36,471
+   * - Control and constants (``gct_ctrl``)
+     - 214,664
+     - 33,862
+     - 0
+     - 27,894
+   * - Monitor and readout (``gct_monitor``)
+     - 102,272
+     - 13,927
+     - 0
+     - 13,685
+   * - Whole design (``gct_top``)
+     - 12,378,319
+     - 1,638,328
+     - 666
+     - 1,779,552
+
+The figures are from ``make synth`` on the RTL of commit ``01a37bc``, before
+buffering, and the whole design also holds the two flops of the reset synchronizer. The stub
+memories are 43 % of the cells and 42 % of the area. Their 512 banks are flops by
+design, 10,464 cells each.
+
+Each class is then timed in OpenROAD with its submodules replaced by the timing
+models that their own runs wrote (``write_timing_model``), and writes its own model
+in turn, so the classes are timed level by level from the leaves and the top level
+would be linked from the models of the ten units. A model carries the setup times
+of its inputs, its clock-to-output delays and its combinational arcs. OpenROAD
+needs a LEF macro to link an instance, so ``syn/lef_stub.py`` writes one with the
+model's pins. Every class is timed against the port delays of
+``syn/constraints.sdc``, which below a unit stand for a neighbour that may not be
+registered, so the figure of the unit above decides. For ``gct_link_lane`` the run
+with the model of its buffer gave the same worst slack (138.1 ps) as a run with the
+buffer's netlist.
+
+On the shared machine (load average about 24 on eight cores) the timing did not get
+far past the leaves. 42 classes were timed, the 40 leaves with ``gct_link_lane`` and
+``gct_stubmem_cell`` above them, which hold 9.3 million of the 12.4 million cells.
+Every one has positive slack and no failing endpoint. The worst figures are those
+of modules whose ports are not registered, where the port delays are pessimistic:
+``gct_link_lane`` 138.1 ps, ``gct_match_proj`` 188.1 ps, ``gct_kf_commit`` 193.1 ps
+and ``gct_const_regs`` 271.9 ps. The 512 stub memory banks give 1,127.2 ps, their 64
+cells the same, the 256 match lanes 732.0 ps, the 64 router memories 1,003.1 ps, the
+16 tracklet pipelines 583.0 ps and the arbiter 653.5 ps. No timing run took more
+than 1,357 MB. Four buffer classes built of register files alone have no flop, and
+their first runs failed to find a reference pin for the port delays.
+``syn/constraints.sdc`` now falls back to a register file clock pin, and they gave
+1,287.4 ps.
+
+The runs of the next level did not end. With fanout buffering, the router (64
+memory models and 32,596 constant bank inputs) was still in the first sizing round
+of ``repair_design`` after 18 minutes, seeding the arrival of every input port again
+at each step. Without buffering, which the script now leaves out above the leaves,
+its first arrival search had not ended after 31 minutes, and the time went
+into the search for the tags of the input delays. A run with the input delays set
+without a reference pin stopped in the same place. The seeding engines, which have
+the same constant bank inputs, behaved alike, and the runs were stopped at the end
+of the session. No full-size timing figure exists for any of the ten units, nor
+for the whole design, and the whole design was not linked flat. The unit figures of
+the table above (``make -C syn timing-<unit>``) stand in for them, six of them at
+full size.
+
+The architecture manual (section "Unit interfaces") states that every unit
+boundary carries registered signals only, so a path between units would run from
+a register to a register over wires. ``syn/boundary.py`` checks this on the
+netlist of ``make synth``. It follows every output bit of every unit back through
+buffers, inverters and submodule ports, counts it as registered when it reaches a
+flop, a register file macro or a constant, and for the other bits names the unit
+inputs that reach them through logic. The check ran on a part of the netlist only. Writing
+the 76 netlists in the JSON form that it reads had not passed ``gct_seed`` after 17
+minutes, so the run was stopped there, and the check was run by hand on the units
+already written (8 min 48 s, 943 MB):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Output bits registered
+     - Output bits through logic
+     - Inputs in the logic
+   * - Stub router (``gct_router``)
+     - 18,455
+     - 0
+     - None
+   * - Stub memories (``gct_stubmem``)
+     - 32,512
+     - 0
+     - None
+   * - Link unpacker (``gct_unpack``)
+     - 125
+     - 1,536 (``replay_stub_o``)
+     - None
+   * - Control and constants (``gct_ctrl``)
+     - 33,071, and 34 constant
+     - 36 (``prdata_o``, ``pready_o``, ``pslverr_o``, ``irq_o``), and 49 bits of the
+       monitor request taken straight from its APB inputs
+     - ``psel_i``, ``penable_i``, ``pwrite_i``, ``paddr_i``, ``pwdata_i``, ``mon_rsp_i``
+
+The replay stub of the unpacker is read from the register files of the link
+buffers, which are clocked, through the row select of ``gct_ram_1r1w``, so it is
+logic after a register with no input behind it. The APB response of the control
+unit is combinational by design and leaves the block. The monitor request is not
+registered, so a path from the APB inputs runs through the control unit into the
+registers of ``gct_monitor_counters``, and no timing run covers it from end to end.
+The claim of the architecture manual therefore holds for the router and the stub
+memories and not for the unpacker and the control unit. The seeding, match, fitter,
+admission, formatter and monitor units were not checked.
+
+``make synth`` fails when a class is not mapped or not timed, when a report is
+missing or a figure cannot be read, and when a unit output is not registered, so
+it does not pass at present. ``build/synth/modules.txt`` gives one row a class
+(own cells, flops, macros and area, worst slack, the slack of input-to-register,
+register-to-output and input-to-output paths, and the peak memory of mapping and
+timing), and ``stat.txt``, ``top_timing.txt`` and ``boundary.txt`` give the totals
+and the checks. ``REUSE=1`` keeps the elaboration and the netlists and models of an
+earlier run.
+
+The full-size run found one thing that the unit runs at reduced size hid. The
+seed buffers of ``gct_seed`` are one array written by all 16 engines. Yosys was
+stopped after 26 minutes in ``opt_mem_priority``, which decides the priority
+between the 16 write ports, because the single engine of the unit run has one
+port. ``syn/synth_top.sh`` maps this memory to flops straight after elaboration
+(``memory_collect`` and ``memory_map``), and ``gct_seed`` then mapped in 7 minutes
+with 3,260 MB, to 290,057 cells of its own. Writing the buffer as one array per
+engine would avoid the workaround.
+
+Netlist checks
+--------------
+
+``make gate-test GATE_UNIT=<unit>`` runs one top-level test (``GATE_TEST``,
+``smoke`` by default) with the netlist of ``make synth`` in place of the RTL of the
+unit and every module below it. ``dv/gate/gate_netlist.sh`` reads the unit's
+netlists, replaces every cell by the logic of its Liberty function and writes the
+result as assignments, which Verilator builds with less memory than cell instances.
+``dv/gate/gate_wrap.py`` puts a module with the unit's RTL ports around it, so the
+rest of the RTL connects to it unchanged, and ``dv/gate/fakeregfile_64x64.v``
+models the register file macro (the model in the PDK has other pins). The bench,
+model and flags are those of ``make tb-smoke``. With ``GATE_UNIT=gct_top`` the
+whole design is the netlist. The target is not part of ``make ci``.
+
+The smoke test passed on seed 1 with two units as netlists, each equal to the
+model word for word as the RTL build is. The figures are from ``make gate-test
+GATE_UNIT=<unit>`` with ``JOBS=2`` on the shared machine, on the netlists of the
+``make synth`` run above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Netlist in place of the RTL
+     - Cells
+     - Build time
+     - Build memory
+     - Run time
+     - Result
+   * - Output formatter (``gct_format``)
+     - 236,648
+     - 16 min 42 s
+     - 2,820 MB
+     - 110 s
+     - Pass
+   * - Link unpacker (``gct_unpack``)
+     - 112,684
+     - 15 min 22 s
+     - 2,142 MB
+     - 49 s
+     - Pass
+   * - Admission and duplicate removal (``gct_dupr``)
+     - 176,324
+     - 15 min 14 s
+     - 2,430 MB
+     - None
+     - Not built, Verilator was stopped by the machine running out of memory
+   * - Control and constants (``gct_ctrl``)
+     - 214,664
+     - 49 s
+     - 1,859 MB
+     - None
+     - Not built, a port connection of the netlist held more than the 40,000 tokens a line that Verilator reads. ``gate_netlist.sh`` now breaks such lines, and the rebuild was stopped by the machine running out of memory
+   * - Monitor and readout (``gct_monitor``)
+     - 102,272
+     - 10 min 36 s
+     - 2,109 MB
+     - None
+     - Not built, the C++ compiler rejected the stream of a two-dimensional port in the wrapper. ``gate_wrap.py`` now assigns such ports element by element, and the rebuild was stopped at the end of the session
+
+The whole design was not built. Between the two builds above the memory grows by
+about 5 kB a cell, so its 12.4 million cells would need some 60 GB, and
+``--hierarchical`` builds, which would compile each class once, were not tried.
+The router, stub memory, seeding, match and fitter units are each larger than
+900,000 cells and were not built either.
+
+``make -C syn reset-x UNIT=<unit>`` starts a netlist from X in Icarus with the
+PDK's cell models. The bench of ``syn/reset_x.py`` holds reset for four cycles and
+then requires the listed control outputs to be known in each of 64 cycles. Inputs
+that carry a valid, start or request bit, the configuration inputs and the APB
+address are held low, and the ready inputs high. Every other input is left open and
+reads as X. The configuration is held because the control unit resets it in the
+block, and the APB address because ``pready_o`` depends on it through the counter
+window. ``SOURCE=synth`` takes the unit's netlist from ``make synth``, and without
+it the routed netlist of the unit's layout is read (``RESET_X_NETLIST`` names
+another). The lists of each unit are in ``syn/Makefile``.
+
+The results are below. Those marked synthesized are the full-size netlists of the
+``make synth`` run above, the others the routed netlists of the unit layouts at
+commit ``01a37bce7c09``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Netlist
+     - Outputs checked
+     - Result
+     - Make target
+   * - Control (``gct_ctrl``), synthesized
+     - ``pready_o``, ``pslverr_o``, ``irq_o``, monitor request valid, ``link_enable_o``, ``win_o``
+     - Pass
+     - ``make -C syn reset-x UNIT=gct_ctrl SOURCE=synth``
+   * - Link unpacker (``gct_unpack``), synthesized
+     - ``vote_o``, ``rpt_valid_o``, ``replay_valid_o``
+     - Pass
+     - ``make -C syn reset-x UNIT=gct_unpack SOURCE=synth``
+   * - Admission and duplicate removal (``gct_dupr``), synthesized
+     - ``keep_valid_o``, ``adm_rpt_valid_o``, ``dup_rpt_valid_o``
+     - Pass
+     - ``make -C syn reset-x UNIT=gct_dupr SOURCE=synth``
+   * - Monitor and readout (``gct_monitor``), synthesized
+     - Register response ready and error, ``irq_o``, ``ro_tvalid_o``, ``ro_tlast_o``
+     - Pass
+     - ``make -C syn reset-x UNIT=gct_monitor SOURCE=synth``
+   * - Output formatter (``gct_format``), synthesized
+     - ``trk_tvalid_o``, ``trk_tlast_o``, ``rpt_valid_o``
+     - Fail, ``trk_tlast_o`` unknown in every cycle
+     - ``make -C syn reset-x UNIT=gct_format SOURCE=synth``
+   * - Link unpacker, routed, ``NumLinks`` 2
+     - As above
+     - Pass
+     - ``make -C syn reset-x UNIT=gct_unpack``
+   * - Stub router, routed, ``NumLinks`` 2, ``NumRegions`` 1
+     - ``mem_cnt_valid_o``, ``rpt_valid_o``
+     - Pass
+     - ``make -C syn reset-x UNIT=gct_router``
+   * - Sequencer of the control unit (``gct_seq``), routed
+     - ``aligned_o``, ``slot_start_o``, ``event_start_o``, ``align_lost_o``, ``win_o``
+     - Pass
+     - ``make -C syn reset-x UNIT=gct_seq``
+
+The formatter drove ``trk_tlast_o`` straight from its stream buffer, which is not
+reset, so the flag read X while no word was valid. ``gct_format_emit`` now drives it
+low unless ``trk_tvalid_o`` is high, and ``unit-format`` (seeds 1 and 2),
+``unit-format_n1``, ``unit-format_n2`` and ``unit-format_n8`` pass with the change.
+The same formatter synthesized again with the change (``make -C syn
+timing-gct_format``, whose timing was stopped before it ended) passes the check on
+all three outputs (``make -C syn reset-x UNIT=gct_format
+RESET_X_NETLIST=../build/timing/gct_format/netlist.v``).
+
+The first runs of the unpacker and the control unit left the alignment threshold
+and the APB address open, and ``vote_o`` and ``pready_o`` were X. Both depend on
+these inputs through logic, so the lists now hold them low. The whole design, the
+stub memories, the seeding unit, the match unit and the fitter were not run. Icarus
+took 2,788 MB for the 214,664 cells of the control unit, and each of these is larger
+than 900,000 cells. Reset of the whole block from X is therefore checked only unit
+by unit.
 
 Mutants
 =======

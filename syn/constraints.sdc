@@ -15,9 +15,10 @@ set_clock_uncertainty -hold 20 [get_clocks clk]
 # Port delays are taken from the clock pin of one register of the unit. The
 # neighbouring unit sits on the same balanced clock tree, so after clock tree
 # synthesis both ends of a port path see the insertion delay.
-# A module timed with its submodules as timing models may have no register of its own,
-# and then a model's clock pin stands in.
-set reference [lindex [concat [get_pins -hierarchical */CLK] [get_pins -hierarchical */clk_i]] 0]
+# A module timed with its submodules as timing models, or built of register files only,
+# may have no flop of its own, and then a model's or a register file's clock pin stands in.
+set reference [lindex [concat [get_pins -hierarchical */CLK] [get_pins -hierarchical */clk_i] \
+  [get_pins -hierarchical */rclk]] 0]
 
 # the reset is released through the synchronizer, so only its data pins are timed
 set data_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk_i]]

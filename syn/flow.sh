@@ -93,7 +93,8 @@ puts "through_slack [first_slack [find_timing_paths -from [all_inputs -no_clocks
 
 # Paths from the inputs to registers, then from registers to the outputs. Each time the
 # other ports get a delay that leaves their paths far from critical.
-set reference [lindex [concat [get_pins -hierarchical */CLK] [get_pins -hierarchical */clk_i]] 0]
+set reference [lindex [concat [get_pins -hierarchical */CLK] [get_pins -hierarchical */clk_i] \\
+  [get_pins -hierarchical */rclk]] 0]
 set far -100000
 set_output_delay -clock clk -max \$far -reference_pin \$reference [all_outputs]
 puts "input_slack [first_slack [find_timing_paths -from [all_inputs -no_clocks] -path_delay max]]"

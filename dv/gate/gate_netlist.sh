@@ -27,5 +27,9 @@ yosys -q -l "$out.log" -p "
   hierarchy -top $unit
   opt_clean -purge
   $rename
-  write_verilog -noattr $out
+  write_verilog -noattr $out.long
 " > /dev/null
+
+# Verilator reads at most 40,000 tokens a line, and a wide port connection can hold more
+awk '{ if (length($0) > 20000) gsub(/, /, ",\n  "); print }' "$out.long" > "$out"
+rm "$out.long"
