@@ -1544,7 +1544,7 @@ models the register file macro (the model in the PDK has other pins). The bench,
 model and flags are those of ``make tb-smoke``. With ``GATE_UNIT=gct_top`` the
 whole design is the netlist. The target is not part of ``make ci``.
 
-The smoke test passed on seed 1 with two units as netlists, each equal to the
+The smoke test passed on seed 1 with three units as netlists, each equal to the
 model word for word as the RTL build is. The figures are from ``make gate-test
 GATE_UNIT=<unit>`` with ``JOBS=2`` on the shared machine, on the netlists of the
 ``make synth`` run above.
@@ -1584,10 +1584,10 @@ GATE_UNIT=<unit>`` with ``JOBS=2`` on the shared machine, on the netlists of the
      - Not built, a port connection of the netlist held more than the 40,000 tokens a line that Verilator reads. ``gate_netlist.sh`` now breaks such lines, and the rebuild was stopped by the machine running out of memory
    * - Monitor and readout (``gct_monitor``)
      - 102,272
-     - 10 min 36 s
-     - 2,109 MB
-     - None
-     - Not built, the C++ compiler rejected the stream of a two-dimensional port in the wrapper. ``gate_wrap.py`` now assigns such ports element by element, and the rebuild was stopped at the end of the session
+     - Not measured
+     - Not measured
+     - 11 s
+     - Pass. The first build failed because the C++ compiler rejected the stream of a two-dimensional port in the wrapper, and ``gate_wrap.py`` now assigns such ports element by element. The second build was stopped during compilation and finished in a third run, so its time and memory were not measured
 
 The whole design was not built. Between the two builds above the memory grows by
 about 5 kB a cell, so its 12.4 million cells would need some 60 GB, and
