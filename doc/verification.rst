@@ -1589,7 +1589,7 @@ GATE_UNIT=<unit>`` with ``JOBS=2`` on the shared machine, on the netlists of the
      - 11 s
      - Pass. The first build failed because the C++ compiler rejected the stream of a two-dimensional port in the wrapper, and ``gate_wrap.py`` now assigns such ports element by element. The second build was stopped during compilation and finished in a third run, so its time and memory were not measured
 
-The whole design was not built. Between the two builds above the memory grows by
+The whole design was not built. Between the formatter and unpacker builds the memory grows by
 about 5 kB a cell, so its 12.4 million cells would need some 60 GB, and
 ``--hierarchical`` builds, which would compile each class once, were not tried.
 The router, stub memory, seeding, match and fitter units are each larger than
