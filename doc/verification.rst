@@ -2452,14 +2452,20 @@ it.
      - ``unit-arb_sat`` measures the grant shares over 1,000 saturated events. No top-level run measures them
    * - Admission reads one candidate position per cycle
      - Enough for the 32 positions of two seed types. Eight seed types need two positions per cycle and the displaced build four
-   * - Layout of two units only
-     - ``gct_seed_calc`` and one admission lane are laid out without violations. The other ten units have no layout figure, for the reasons given in the section "Units without a figure". The checks that a synthesized netlist passes a unit test and that the whole block leaves reset from X with known control outputs have not been run
-   * - Full-design synthesis not run to the end
-     - ``make synth`` reads the whole block flattened. The stub memories alone reached 1.5 million generic cells, beyond what the shared machine could give, so the unit runs of ``make -C syn timing-all`` stand in for it. Every timing figure is from before placement, with no wire load
+   * - Layout of seven units and sub-modules only
+     - The tracklet pipeline, one admission lane, the link unpacker, the stub router, duplicate removal, the control sequencer and one match lane are laid out without violations. The seeding engine, the formatter, the monitor, the stub memories, two stages of the Kalman lane and the constant banks have no layout figure, for the reasons given in the section "Units without a figure". Two stages of the Kalman lane and the constant banks are too large to lay out alone without a further split
+   * - Full-design timing not finished
+     - ``make synth`` maps every one of the 76 distinct modules at full size, but times only 42 of them, the leaves and two levels above. Timing runs of modules that take the 32,596 constant bank inputs did not end within 31 minutes, so no full-size slack exists for the ten units or the whole design, and ``make synth`` fails. The unit runs of ``make -C syn timing-all`` stand in, six of them at full size
+   * - Not every unit output is registered
+     - The architecture manual says that every unit boundary carries registered signals only. ``syn/boundary.py`` finds that the replay stubs of the link unpacker pass through the row multiplexer of its register files, and that 49 bits of the monitor request of the control unit come through logic from the APB inputs, so an APB-to-monitor path crosses two units and no timing run covers it whole. The router and the stub memories pass the check. The other six units were not checked
+   * - Netlist checks on some units only
+     - The synthesized netlists of the formatter, the link unpacker and the monitor each pass ``tb-smoke`` in place of their RTL (``make gate-test``). The builds for control and for admission and duplicate removal were stopped by the out-of-memory killer of the shared machine, and the whole design, at about 5 kB per cell in Verilator, was not built. Reset from X passes on the synthesized control, unpacker, admission and duplicate removal, monitor and formatter, and on the routed unpacker, router and sequencer. The seeding, match, fitter and stub memory units and the whole block were not run
+   * - Seed buffer mapped to flops before memory inference in ``make synth``
+     - The seed buffer of ``gct_seed`` is one array with 16 write ports, on which Yosys ran ``opt_mem_priority`` for 26 minutes without end. ``syn/synth_top.sh`` maps it to flops right after elaboration. One array per engine would remove the workaround
    * - Constant tables are flops, not double-buffered SRAM
      - The requirements place the cuts, windows and fit tables in SRAM. Both banks are flops (2 x 16,298 bits), because SRAM would need a copy per reader of the two large tables and take about as much area, as the architecture manual gives in the section "Memories". The banks reach every unit whole, so one seeding engine has 33,218 input ports, 31,430 of them unused. The layout flow removes unused inputs, and the top level must not route them
-   * - Candidate buffers take 448 of the 666 register files, at 25 % fill
-     - Each copy must take a 1,776-bit row every cycle. A version in flops, which removes all 448 macros, passed ``unit-match`` but has not landed
+   * - Candidate buffer queue bound checked in simulation only
+     - The second row that a region receives in one cycle waits in a queue of four rows. The bound rests on the schedule (every row written by cycle 79 of the match window, reads from cycle 96) and is checked by the assertions ``queue_has_room`` and ``no_read_of_queued_page``, not by a proof. The reduced match build of ``make -C syn timing-gct_match`` sends every write to one port, so synthesis removes the queue there. The buffer alone has 827 ps of slack (``make -C syn timing UNIT=gct_cand_buf``)
    * - Coverage is not part of CI
      - The instrumented run took 5 minutes on six cores with a warm compiler cache, and an earlier run on two cores took about 40 minutes, more than CI can hold beside its other steps. The figures in the section "Coverage" were measured at commit ``c28b7d2``
    * - Formal proofs at small sizes
@@ -2472,5 +2478,7 @@ it.
      - The record is written in cycle 729 of its event, and the scoreboard judges room in the FIFO at cycle 720. A wrong drop when the FIFO is full at cycle 720 but has room by cycle 729 would not be caught
    * - Unused arbiter bank input
      - ``gct_match_arb`` keeps its ``bank_i`` port, which the credit cut no longer needs
+   * - Bad-link tests rest on conventions outside the specification
+     - The specification gives the links no layer groups and has no per-link flag register or link interrupt. The bad-link tests take the layer groups of the event generator (link ``3r`` carries L1 and L3, ``3r + 1`` L2 and L4, ``3r + 2`` L5 and L6) and check the flag as the link's bit of the error mask in the event header and the readout record
    * - Simulator faults worked around
      - Verilator 5.052 drops a struct field of a wide register assigned field by field (``make repro-verilator_wide_field``, worked around in ``gct_cand_buf``), writes out-of-range packed indices into other bits (``make repro-verilator_packed_index``, no longer reachable because the match unit keeps its indices in range) and counts no hit for an ``if`` or ``case`` arm that ends in ``return`` (``dv/coverage/return_arm.sh``)
