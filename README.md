@@ -47,9 +47,13 @@ The displaced build and spy capture are not built yet.
 ## Release
 
 No release has been declared. The prompt build with seed types 0 and 1 is the
-candidate for release 1.0. It runs end to end and meets timing unit by unit before
-placement, but only two of its units are laid out, so it is not yet closed for
-layout. `doc/verification.rst` lists what is open under "Known issues".
+candidate for release 1.0. It runs end to end, meets timing unit by unit before
+placement and has line and branch coverage of 90 % or more in every file, but it is
+not yet closed for layout. Seven units and sub-modules are laid out, and the
+seeding engine, the formatter, the monitor, the stub memories, two stages of the
+Kalman lane and the constant banks are not. The whole design is mapped at full
+size but not timed to the end. `doc/verification.rst` lists what is open under
+"Known issues".
 
 ## Layout
 
@@ -87,6 +91,10 @@ targets run outside CI:
 | `make fit-split` | Fit accuracy split by arithmetic step, from the event generator's truth |
 | `make coverage-run` | Instrumented tests and the coverage report, failing below 90 % in any file |
 | `make -C syn timing-all` | Synthesis and slow-corner timing of every unit for ASAP7 |
+| `make synth` | Synthesis of the whole design at full size, one distinct module at a time, with timing level by level |
+| `make gate-test GATE_UNIT=<unit>` | `tb-smoke` with the synthesized netlist of one unit in place of its RTL |
+| `make -C syn reset-x UNIT=<unit>` | A routed or synthesized netlist from X through reset in Icarus, with every control output checked known |
+| `make bad-link-long` | The nine bad-link tests with 200 events each |
 | `make -C syn pnr UNIT=<module>` | One unit through the OpenROAD flow, ending with its table row |
 | `make pnr` | Every unit through the OpenROAD flow in turn |
 | `make -C syn macros` | Register files of the ASAP7 build, per shape |
@@ -101,9 +109,10 @@ OpenROAD-flow-scripts with ASAP7.
 | Result | Value | Measured by |
 |---|---|---|
 | Latency of the first word of every event, TREADY high | 1,024 cycles | `make tb-random` and the other top-level tests |
-| Top-level tests equal to the reference model word for word, seeds 1 and 2 | 26 of 26 | `make test` |
+| Top-level tests equal to the reference model word for word, seeds 1 and 2 | 35 of 35 | `make test` |
 | Corner tests against rules written from the specification without the model | 5 of 5 | `make tb-corner_<name>` |
-| Unit tests passing, seeds 1 and 2 | 41 of 41 | `make test` |
+| Unit tests passing, seeds 1 and 2 | 42 of 42 | `make test` |
+| Bad-link isolation, a link of each layer group failing its tag, CRC or framing in every event | track stream, readout records and counters equal to those of a run in which the link sends empty frames, its error bit aside, with the bit set and the cause counter rising in every event: 18 of 18 runs of 20 events on seeds 1 and 2, 9 of 9 runs of 200 events | `make test` (`tb-bad_link_*`), `make bad-link-long` |
 | Formal proofs (router at 2 links, arbiter at 2 requesters with 16 and with 1 match engine, unbounded) | 3 of 3 proved, every cover reached | `make formal` |
 | Efficiency, 60 % pile-up (target 98 %) | 95.3 %, missed | `make measure` |
 | Fit accuracy, RMS against truth of the chip over that of a double-precision fit, 500 events (target 1.05) | rinv 1.010, phi0 1.014, tanl 1.000, z0 1.000, all met | `make measure` (`meas-fit`) |
@@ -112,8 +121,10 @@ OpenROAD-flow-scripts with ASAP7.
 | Arbiter shares under saturation, 1,000 events | equal to the weights | `make unit-arb_sat` |
 | Mutants (37 rows) | 22 killed, 9 proved equivalent by eqy, 2 waived, 4 equivalent survivors listed | `make mutants` |
 | Timing of every unit at 450 MHz, ASAP7 slow corner, before placement | every unit met, worst slack 210 ps (`gct_ctrl`), arbiter 656, 479 and 590 ps at 16, 64 and 88 requesters | `make -C syn timing-all` |
-| Layout at 450 MHz, both corners | `gct_seed_calc` and one admission lane routed without DRC, antenna, setup or hold violations (worst setup 534.8 and 1,069.8 ps at WC, worst hold 9.9 and 10.1 ps at BC), ten units not laid out | `make -C syn pnr UNIT=<module>` |
-| Line and branch coverage of `rtl/` (target 90 % per file) | 99.6 % and 99.4 % in total, every file at 90 % or more | `make coverage-run` |
+| Layout at 450 MHz, both corners | tracklet pipeline, one admission lane, link unpacker (2 links), stub router (2 links, 1 region), duplicate removal (2 regions), control sequencer and one match lane routed without DRC, antenna, setup or hold violations, worst setup slack 496.8 ps at WC and worst hold slack 7.6 ps at BC; seeding engine, formatter, monitor, stub memories, two Kalman stages and the constant banks not laid out | `make -C syn pnr UNIT=<module>` |
+| Whole design at full size, mapped before buffering | 12,378,319 cells, 1,638,328 flops, 666 register files, 1,779,552 µm², measured before the candidate buffers moved to 32x46 register files; timed only for 42 of its 76 distinct modules, all with positive slack | `make synth` |
+| Synthesized netlists in place of the RTL | `tb-smoke` passes with the formatter, the link unpacker or the monitor as a netlist | `make gate-test GATE_UNIT=<unit>` |
+| Netlists from X through reset | control outputs known for the synthesized control, unpacker, admission and duplicate removal, monitor and formatter, and for the routed unpacker, router and sequencer | `make -C syn reset-x UNIT=<unit>` || Line and branch coverage of `rtl/` (target 90 % per file) | 99.6 % and 99.4 % in total, every file at 90 % or more | `make coverage-run` |
 | CI (`.ci/run`) on two cores of a fresh clone (target 45 minutes) | 1,426 s, 179 passed, 0 failed | `taskset -c 0,1 .ci/run` |
 | Register files of the ASAP7 build | 666 of 64x64, 448 of them in the candidate buffers at 25 % fill | `make -C syn macros` |
 
