@@ -126,7 +126,7 @@ OpenROAD-flow-scripts with ASAP7.
 | Synthesized netlists in place of the RTL | `tb-smoke` passes with the formatter, the link unpacker or the monitor as a netlist | `make gate-test GATE_UNIT=<unit>` |
 | Netlists from X through reset | control outputs known for the synthesized control, unpacker, admission and duplicate removal, monitor and formatter, and for the routed unpacker, router and sequencer | `make -C syn reset-x UNIT=<unit>` || Line and branch coverage of `rtl/` (target 90 % per file) | 99.6 % and 99.4 % in total, every file at 90 % or more | `make coverage-run` |
 | CI (`.ci/run`) on two cores of a fresh clone (target 45 minutes) | 1,426 s, 179 passed, 0 failed | `taskset -c 0,1 .ci/run` |
-| Register files of the ASAP7 build | 666 of 64x64, 448 of them in the candidate buffers at 25 % fill | `make -C syn macros` |
+| Register files of the ASAP7 build | 530, of which 312 are 32x46 in the candidate buffers at 50 % fill and 218 are 64x64 | `make -C syn macros` |
 
 `doc/verification.rst` gives every figure with its conditions, and its
 known-issues list says what is missing or failing.
