@@ -2354,6 +2354,29 @@ builds.
      - 0:28
      - ``0ee37dd795d1``
      - ``make -C syn pnr UNIT=gct_match_lane``
+   * - Seeding engine (``gct_seed_engine``)
+     - One of the 16 engines, ``SeedType`` 0
+     - 44,226
+     - 0
+     - 5,839
+     - 47 %
+     - 190.0
+     - 43.1
+     - 905.1
+     - 8.7
+     - 0
+     - 0
+     - 1:25
+     - ``01a37bce7c09``
+     - ``make -C syn pnr UNIT=gct_seed_engine``
+
+The seeding engine was laid out with its unused constant bank inputs removed, which
+leaves 1,788 of its 33,218 ports. Its first layout with them removed passed pin
+placement, placement, clock tree synthesis and global routing, and was ended in
+detailed routing by the out-of-memory killer of the shared machine at 4.2 GB. The
+second run resumed from global routing and peaked at 12.7 GB in detailed routing.
+The earlier layout of commit ``d2b9e8a`` had stopped at pin placement with all
+ports.
 
 Units larger than about 60,000 cells are laid out by their sub-modules. A
 sub-module takes its inputs from registers of its parent, so its input maximum
@@ -2403,17 +2426,13 @@ Units without a figure
      - Build laid out by ``make pnr``
      - Reason
      - Make target
-   * - Seeding engine (``gct_seed_engine``)
-     - One of the 16 engines, ``SeedType`` 0
-     - With the unused inputs removed, 1,788 of the 33,218 ports are left and the layout of commit ``01a37bce7c09`` passed pin placement, placement, clock tree synthesis and global routing (44,367 cells, 5,839 µm², 47 % utilization, worst setup slack 152.1 ps at WC, no hold violation). About 21 minutes into detailed routing the router was ended by the out-of-memory killer of the shared machine, at 4.2 GB. The earlier layout of commit ``d2b9e8a`` had stopped at pin placement with all ports
-     - ``make -C syn pnr UNIT=gct_seed_engine``
    * - Match engine (``gct_match_engine``)
      - One of the 16 engines
      - 112,677 cells, too large to route whole. Its 16 lanes are laid out as ``gct_match_lane`` (4,709 cells each in the hierarchical synthesis). The engine's own 37,333 cells are in no laid-out module
      - ``make -C syn pnr UNIT=gct_match_lane``
    * - Kalman lane (``gct_kf_lane``)
      - One of the 8 lanes
-     - About 261,000 cells. Its stages ``gct_kf_gain`` (86,005 cells) and ``gct_kf_commit`` (88,499) are each too large to route alone and need to be split further. ``gct_kf_predict`` (34,938) and ``gct_kf_recip`` (34,960) fit but have no layout yet. The rest of the lane is 16,725 cells, of which 9,229 are in its four delay lines
+     - About 261,000 cells. Its stages ``gct_kf_gain`` (86,005 cells) and ``gct_kf_commit`` (88,499) are each too large to route alone and need to be split further. ``gct_kf_predict`` (34,938) has no layout yet. ``gct_kf_recip`` (34,960) has 9,393 ports, and its layouts at 45 % and at 8 % core utilization stopped at pin placement for lack of pin positions. The rest of the lane is 16,725 cells, of which 9,229 are in its four delay lines
      - ``make -C syn pnr UNIT=gct_kf_recip``
    * - Output formatter (``gct_format``)
      - ``NumLanes`` 1
@@ -2452,8 +2471,8 @@ it.
      - ``unit-arb_sat`` measures the grant shares over 1,000 saturated events. No top-level run measures them
    * - Admission reads one candidate position per cycle
      - Enough for the 32 positions of two seed types. Eight seed types need two positions per cycle and the displaced build four
-   * - Layout of seven units and sub-modules only
-     - The tracklet pipeline, one admission lane, the link unpacker, the stub router, duplicate removal, the control sequencer and one match lane are laid out without violations. The seeding engine, the formatter, the monitor, the stub memories, two stages of the Kalman lane and the constant banks have no layout figure, for the reasons given in the section "Units without a figure". Two stages of the Kalman lane and the constant banks are too large to lay out alone without a further split
+   * - Layout of eight units and sub-modules only
+     - The seeding engine, the tracklet pipeline, one admission lane, the link unpacker, the stub router, duplicate removal, the control sequencer and one match lane are laid out without violations. The formatter, the monitor, the stub memories, the four large stages of the Kalman lane and the constant banks have no layout figure, for the reasons given in the section "Units without a figure". Two stages of the Kalman lane and the constant banks are too large to lay out alone without a further split
    * - Full-design timing not finished
      - ``make synth`` maps every one of the 76 distinct modules at full size, but times only 42 of them, the leaves and two levels above. Timing runs of modules that take the 32,596 constant bank inputs did not end within 31 minutes, so no full-size slack exists for the ten units or the whole design, and ``make synth`` fails. The unit runs of ``make -C syn timing-all`` stand in, six of them at full size
    * - Not every unit output is registered

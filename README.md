@@ -49,10 +49,10 @@ The displaced build and spy capture are not built yet.
 No release has been declared. The prompt build with seed types 0 and 1 is the
 candidate for release 1.0. It runs end to end, meets timing unit by unit before
 placement and has line and branch coverage of 90 % or more in every file, but it is
-not yet closed for layout. Seven units and sub-modules are laid out, and the
-seeding engine, the formatter, the monitor, the stub memories, two stages of the
-Kalman lane and the constant banks are not. The whole design is mapped at full
-size but not timed to the end. `doc/verification.rst` lists what is open under
+not yet closed for layout. Eight units and sub-modules are laid out, and the
+formatter, the monitor, the stub memories, the stages of the Kalman lane and the
+constant banks are not. The whole design is mapped at full size but not timed to
+the end. `doc/verification.rst` lists what is open under
 "Known issues".
 
 ## Layout
@@ -121,7 +121,7 @@ OpenROAD-flow-scripts with ASAP7.
 | Arbiter shares under saturation, 1,000 events | equal to the weights | `make unit-arb_sat` |
 | Mutants (37 rows) | 22 killed, 9 proved equivalent by eqy, 2 waived, 4 equivalent survivors listed | `make mutants` |
 | Timing of every unit at 450 MHz, ASAP7 slow corner, before placement | every unit met, worst slack 210 ps (`gct_ctrl`), arbiter 656, 479 and 590 ps at 16, 64 and 88 requesters | `make -C syn timing-all` |
-| Layout at 450 MHz, both corners | tracklet pipeline, one admission lane, link unpacker (2 links), stub router (2 links, 1 region), duplicate removal (2 regions), control sequencer and one match lane routed without DRC, antenna, setup or hold violations, worst setup slack 496.8 ps at WC and worst hold slack 7.6 ps at BC; seeding engine, formatter, monitor, stub memories, two Kalman stages and the constant banks not laid out | `make -C syn pnr UNIT=<module>` |
+| Layout at 450 MHz, both corners | one seeding engine, tracklet pipeline, one admission lane, link unpacker (2 links), stub router (2 links, 1 region), duplicate removal (2 regions), control sequencer and one match lane routed without DRC, antenna, setup or hold violations, worst setup slack 190.0 ps at WC and worst hold slack 7.6 ps at BC; formatter, monitor, stub memories, the stages of the Kalman lane and the constant banks not laid out | `make -C syn pnr UNIT=<module>` |
 | Whole design at full size, mapped before buffering | 12,378,319 cells, 1,638,328 flops, 666 register files, 1,779,552 µm², measured before the candidate buffers moved to 32x46 register files; timed only for 42 of its 76 distinct modules, all with positive slack | `make synth` |
 | Synthesized netlists in place of the RTL | `tb-smoke` passes with the formatter, the link unpacker or the monitor as a netlist | `make gate-test GATE_UNIT=<unit>` |
 | Netlists from X through reset | control outputs known for the synthesized control, unpacker, admission and duplicate removal, monitor and formatter, and for the routed unpacker, router and sequencer | `make -C syn reset-x UNIT=<unit>` || Line and branch coverage of `rtl/` (target 90 % per file) | 99.6 % and 99.4 % in total, every file at 90 % or more | `make coverage-run` |
