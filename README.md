@@ -48,8 +48,9 @@ The displaced build and spy capture are not built yet.
 
 No release has been declared. The prompt build with seed types 0 and 1 is the
 candidate for release 1.0. It runs end to end, meets timing unit by unit before
-placement and has line and branch coverage of 90 % or more in every file, but it is
-not yet closed for layout. Eight units and sub-modules are laid out, and the
+placement and had line and branch coverage of 90 % or more in every file at its
+last coverage run (commit `c28b7d2`, before the candidate buffer was rebuilt), but
+it is not yet closed for layout. Eight units and sub-modules are laid out, and the
 formatter, the monitor, the stub memories, the stages of the Kalman lane and the
 constant banks are not. The whole design is mapped at full size but not timed to
 the end. `doc/verification.rst` lists what is open under
