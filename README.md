@@ -125,7 +125,8 @@ OpenROAD-flow-scripts with ASAP7.
 | Layout at 450 MHz, both corners | one seeding engine, tracklet pipeline, one admission lane, link unpacker (2 links), stub router (2 links, 1 region), duplicate removal (2 regions), control sequencer and one match lane routed without DRC, antenna, setup or hold violations, worst setup slack 190.0 ps at WC and worst hold slack 7.6 ps at BC; formatter, monitor, stub memories, the stages of the Kalman lane and the constant banks not laid out | `make -C syn pnr UNIT=<module>` |
 | Whole design at full size, mapped before buffering | 12,378,319 cells, 1,638,328 flops, 666 register files, 1,779,552 µm², measured before the candidate buffers moved to 32x46 register files; timed only for 42 of its 76 distinct modules, all with positive slack | `make synth` |
 | Synthesized netlists in place of the RTL | `tb-smoke` passes with the formatter, the link unpacker or the monitor as a netlist | `make gate-test GATE_UNIT=<unit>` |
-| Netlists from X through reset | control outputs known for the synthesized control, unpacker, admission and duplicate removal, monitor and formatter, and for the routed unpacker, router and sequencer | `make -C syn reset-x UNIT=<unit>` || Line and branch coverage of `rtl/` (target 90 % per file) | 99.6 % and 99.4 % in total, every file at 90 % or more | `make coverage-run` |
+| Netlists from X through reset | control outputs known for the synthesized control, unpacker, admission and duplicate removal, monitor and formatter, and for the routed unpacker, router and sequencer | `make -C syn reset-x UNIT=<unit>` |
+| Line and branch coverage of `rtl/` (target 90 % per file), commit `c28b7d2` | 99.6 % and 99.4 % in total, every file at 90 % or more | `make coverage-run` |
 | CI (`.ci/run`) on a fresh clone | 713 s on eight cores shared with three layouts, 199 passed, 0 failed, at commit `b50200e` | `.ci/run` |
 | CI on two cores (target 45 minutes) | 1,426 s at commit `c28b7d2`, before the ten unit and top-level tests added since; not measured again | `taskset -c 0,1 .ci/run` |
 | Register files of the ASAP7 build | 530, of which 312 are 32x46 in the candidate buffers at 50 % fill and 218 are 64x64 | `make -C syn macros` |
