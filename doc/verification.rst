@@ -597,34 +597,36 @@ missing tool, a step without its total line, a crash and a step stopped after
 ``STEP_TIMEOUT`` (3,600 s) count as failed, and the time of each step is printed
 after its results.
 
-.. list-table:: Run of ``.ci/run`` (``make ci``) at commit ``c28b7d2`` on a fresh clone with an empty HOME, two cores of an eight-core machine (``taskset -c 0,1``)
+.. list-table:: Run of ``.ci/run`` (``make ci``) at commit ``906ab7d`` on a fresh clone with an empty HOME, two cores of an eight-core machine (``taskset -c 0,1``)
    :header-rows: 1
 
    * - Step
      - Time (s)
      - Result
    * - Lint
-     - 42
+     - 25
      - Passed
    * - Elaboration
-     - 135
+     - 96
      - Passed
    * - Formal proofs
-     - 169
+     - 118
      - 6 passed
    * - Tests, seeds 1 and 2
-     - 849
-     - 138 passed, the 2 runs of ``meas-efficiency`` failed as a known issue
+     - 1,005
+     - 158 passed, the 2 runs of ``meas-efficiency`` failed as a known issue
    * - Mutants
-     - 577
+     - 405
      - 22 killed, 9 proved equivalent, 2 waived, 4 known survivors
    * - Total
-     - 1,426
-     - 179 passed, 0 failed
+     - 1,410
+     - 199 passed, 0 failed
 
 Lint, elaboration and the proofs ran beside the tests, so the total is the sum of
-the tests and the mutants. The other six cores ran synthesis jobs at a lower
-priority during the run. The same commit took 440 s on all eight cores.
+the tests and the mutants. Three layouts ran on the other cores during the run, and
+they share the two cores of the run as well, because the layouts are not bound to
+cores. A run of the same tree on all eight cores, shared with the same layouts,
+took 713 s.
 
 Measured results
 ================

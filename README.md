@@ -128,7 +128,7 @@ OpenROAD-flow-scripts with ASAP7.
 | Netlists from X through reset | control outputs known for the synthesized control, unpacker, admission and duplicate removal, monitor and formatter, and for the routed unpacker, router and sequencer | `make -C syn reset-x UNIT=<unit>` |
 | Line and branch coverage of `rtl/` (target 90 % per file), commit `c28b7d2` | 99.6 % and 99.4 % in total, every file at 90 % or more | `make coverage-run` |
 | CI (`.ci/run`) on a fresh clone | 713 s on eight cores shared with three layouts, 199 passed, 0 failed, at commit `b50200e` | `.ci/run` |
-| CI on two cores (target 45 minutes) | 1,426 s at commit `c28b7d2`, before the ten unit and top-level tests added since; not measured again | `taskset -c 0,1 .ci/run` |
+| CI on two cores (target 45 minutes) | 1,410 s, 199 passed, 0 failed, at commit `906ab7d` | `taskset -c 0,1 .ci/run` |
 | Register files of the ASAP7 build | 530, of which 312 are 32x46 in the candidate buffers at 50 % fill and 218 are 64x64 | `make -C syn macros` |
 
 `doc/verification.rst` gives every figure with its conditions, and its
