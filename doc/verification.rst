@@ -625,7 +625,8 @@ after its results.
 Lint, elaboration and the proofs ran beside the tests, so the total is the sum of
 the tests and the mutants. Three layouts ran on the other cores during the run, and
 they share the two cores of the run as well, because the layouts are not bound to
-cores. A run of the same tree on all eight cores, shared with the same layouts,
+cores. A run of commit ``b50200e``, whose RTL and tests are the same, on all eight
+cores shared with the same layouts,
 took 713 s.
 
 Measured results
