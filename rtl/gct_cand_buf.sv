@@ -97,6 +97,17 @@ module gct_cand_buf
 
   assign push = wr_valid_i[0] && wr_valid_i[1] && wr_region_i[0] == wr_region_i[1];
 
+  // queued rows of each region
+  logic [QueueRows-1:0] region_slots[NumRegions];
+
+  always_comb begin
+    for (int r = 0; r < NumRegions; r++) begin
+      for (int s = 0; s < QueueRows; s++) begin
+        region_slots[r][s] = used_q[s] && slot_region_q[s] == RegionW'(r);
+      end
+    end
+  end
+
   // each region without a new row takes its lowest queued row
   logic [NumRegions-1:0] queued;
   logic [     SlotW-1:0] pick   [NumRegions];
@@ -104,12 +115,11 @@ module gct_cand_buf
   always_comb begin
     drained = '0;
     for (int r = 0; r < NumRegions; r++) begin
-      queued[r] = 1'b0;
+      queued[r] = |region_slots[r];
       pick[r]   = '0;
       for (int s = QueueRows - 1; s >= 0; s--) begin
-        if (used_q[s] && slot_region_q[s] == RegionW'(r)) begin
-          queued[r] = 1'b1;
-          pick[r]   = SlotW'(s);
+        if (region_slots[r][s]) begin
+          pick[r] = SlotW'(s);
         end
       end
       if (queued[r] && !wr_here[0][r] && !wr_here[1][r]) begin
@@ -285,7 +295,7 @@ module gct_cand_buf
     always_comb begin
       queued_read_page = 1'b0;
       for (int s = 0; s < QueueRows; s++) begin
-        if (used_q[s] && slot_region_q[s] == RegionW'(r) && slot_page_q[s] == rd_i[r].page) begin
+        if (region_slots[r][s] && slot_page_q[s] == rd_i[r].page) begin
           queued_read_page = 1'b1;
         end
       end
