@@ -3,7 +3,8 @@ lib_dir=${FLOW_HOME:-/opt/orfs/flow}/platforms/asap7/lib/NLDM
 lef_dir=${FLOW_HOME:-/opt/orfs/flow}/platforms/asap7/lef
 seq_lib=$lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
 macro_libs="$lib_dir/fakeregfile_64x64.lib $lib_dir/fakeregfile_32x46.lib"
-macro_read="read_liberty -lib $lib_dir/fakeregfile_64x64.lib; read_liberty -lib $lib_dir/fakeregfile_32x46.lib"
+macro_read=$(for lib in $macro_libs; do printf 'read_liberty -lib %s; ' "$lib"; done)
+macro_args=$(for lib in $macro_libs; do printf -- '-liberty %s ' "$lib"; done)
 dont_use="-dont_use *x1p*_ASAP7* -dont_use *xp*_ASAP7* -dont_use SDF* -dont_use ICG*"
 export TMPDIR=/tmp
 
@@ -49,7 +50,7 @@ flow_map_commands() {
   splitnets
   opt_clean -purge
   hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
-  tee -q -o $out/stat.txt stat $lib_args $(for lib in $macro_libs; do printf -- '-liberty %s ' "$lib"; done)
+  tee -q -o $out/stat.txt stat $lib_args $macro_args
   write_verilog -noattr -noexpr -nohex -nodec $out/netlist.v
 EOF
 }
