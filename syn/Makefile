@@ -132,7 +132,7 @@ reset-x:
 	  --high $(RESET_X_HIGH_$(RESET_X_UNIT)) --check $(RESET_X_CHECK_$(RESET_X_UNIT)) \
 	  > $(RESET_X_DIR)/reset_x_tb.v
 	iverilog -g2012 -o $(RESET_X_DIR)/sim $(RESET_X_DIR)/reset_x_tb.v $(RESET_X_NETLIST) \
-	  $(REPO)/dv/gate/fakeregfile_64x64.v $(REPO)/dv/gate/fakeregfile_32x46.v $(CELL_MODELS)
+	  $(REPO)/dv/gate/fakeregfile.v $(CELL_MODELS)
 	vvp -n $(RESET_X_DIR)/sim | tee $(RESET_X_DIR)/sim.log
 	grep -q '^PASS' $(RESET_X_DIR)/sim.log
 

@@ -22,9 +22,9 @@ $(GATE_DIR)/wrapper.sv: rtl/$(GATE_UNIT).sv dv/gate/gate_wrap.py
 	python3 dv/gate/gate_wrap.py $< $(GATE_UNIT) $(GATE_UNIT)_gate > $@
 
 # the bench sets the Build parameter, which the netlist of the whole design no longer has
-$(GATE_DIR)/sim: $(GATE_NETLIST) $(GATE_WRAPPER) $(TB_DEPS) dv/gate/fakeregfile_64x64.v dv/gate/fakeregfile_32x46.v
+$(GATE_DIR)/sim: $(GATE_NETLIST) $(GATE_WRAPPER) $(TB_DEPS) dv/gate/fakeregfile.v
 	$(VERILATOR) $(TB_FLAGS) -Wno-PINNOTFOUND $(GATE_RTL) $(GATE_NETLIST) $(GATE_WRAPPER) \
-	  dv/gate/fakeregfile_64x64.v dv/gate/fakeregfile_32x46.v dv/model/gct_model_pkg.sv -f dv/tb/tb_files.f \
+	  dv/gate/fakeregfile.v dv/model/gct_model_pkg.sv -f dv/tb/tb_files.f \
 	  --top-module tb_top --Mdir $(GATE_DIR) -o sim > $(GATE_DIR)/build.log 2>&1 \
 	  || { tail -30 $(GATE_DIR)/build.log; exit 1; }
 
