@@ -438,7 +438,7 @@ area counts the Liberty area of the macros (82 µm² for a 32x46 and 229 µm² f
    * - One copy per region on ``fakeregfile_32x46`` with the queue
      - 312
      - 50 %
-     - 48,734
+     - 48,947
      - ``make -C syn timing UNIT=gct_cand_buf``
 
 At eight seed types a region holds 64 rows, which fill 28 ``fakeregfile_64x64``

@@ -1425,8 +1425,8 @@ first-token search and the reduction of the one-hot position to a pass number.
 The match unit row was measured after the candidate buffer moved to one copy per
 region on 32x46 register files, before which it had 448 macros, 131,755 µm² and
 558 ps of slack. With one match engine every candidate write comes on port 0, so
-synthesis removes the candidate queue, and the buffer alone at full size has 827
-ps of slack in 48,734 µm² (``make -C syn timing UNIT=gct_cand_buf``). The fitter
+synthesis removes the candidate queue, and the buffer alone at full size has 815
+ps of slack in 48,947 µm² (``make -C syn timing UNIT=gct_cand_buf``). The fitter
 row was measured after the rounding terms of the prediction and commit stages. The other rows were
 measured before the last change of the sequencer, which adds one term to its
 alignment condition, and were not measured again.
@@ -1641,8 +1641,8 @@ unit and every module below it. ``dv/gate/gate_netlist.sh`` reads the unit's
 netlists, replaces every cell by the logic of its Liberty function and writes the
 result as assignments, which Verilator builds with less memory than cell instances.
 ``dv/gate/gate_wrap.py`` puts a module with the unit's RTL ports around it, so the
-rest of the RTL connects to it unchanged, and ``dv/gate/fakeregfile_64x64.v``
-models the register file macro (the model in the PDK has other pins). The bench,
+rest of the RTL connects to it unchanged, and ``dv/gate/fakeregfile.v``
+models the register file macros (the models in the PDK have other pins). The bench,
 model and flags are those of ``make tb-smoke``. With ``GATE_UNIT=gct_top`` the
 whole design is the netlist. The target is not part of ``make ci``.
 
@@ -2487,7 +2487,7 @@ it.
    * - Constant tables are flops, not double-buffered SRAM
      - The requirements place the cuts, windows and fit tables in SRAM. Both banks are flops (2 x 16,298 bits), because SRAM would need a copy per reader of the two large tables and take about as much area, as the architecture manual gives in the section "Memories". The banks reach every unit whole, so one seeding engine has 33,218 input ports, 31,430 of them unused. The layout flow removes unused inputs, and the top level must not route them
    * - Candidate buffer queue bound checked in simulation only
-     - The second row that a region receives in one cycle waits in a queue of four rows. The bound rests on the schedule (every row written by cycle 79 of the match window, reads from cycle 96) and is checked by the assertions ``queue_has_room`` and ``no_read_of_queued_page``, not by a proof. The reduced match build of ``make -C syn timing-gct_match`` sends every write to one port, so synthesis removes the queue there. The buffer alone has 827 ps of slack (``make -C syn timing UNIT=gct_cand_buf``)
+     - The second row that a region receives in one cycle waits in a queue of four rows. The bound rests on the schedule (every row written by cycle 79 of the match window, reads from cycle 96) and is checked by the assertions ``queue_has_room`` and ``no_read_of_queued_page``, not by a proof. The reduced match build of ``make -C syn timing-gct_match`` sends every write to one port, so synthesis removes the queue there. The buffer alone has 815 ps of slack (``make -C syn timing UNIT=gct_cand_buf``)
    * - Coverage is not part of CI
      - The instrumented run took 5 minutes on six cores with a warm compiler cache, and an earlier run on two cores took about 40 minutes, more than CI can hold beside its other steps. The figures in the section "Coverage" were measured at commit ``c28b7d2``
    * - Formal proofs at small sizes
