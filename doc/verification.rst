@@ -2357,6 +2357,21 @@ builds.
      - 0:28
      - ``0ee37dd795d1``
      - ``make -C syn pnr UNIT=gct_match_lane``
+   * - Output formatter (``gct_format``)
+     - ``NumLanes`` 1
+     - 35,987
+     - 18
+     - 9,351
+     - 46 %
+     - 586.0
+     - 46.4
+     - 1,085.0
+     - 10.9
+     - 0
+     - 0
+     - 1:31
+     - ``9d25ffba6647``
+     - ``make -C syn pnr UNIT=gct_format``
    * - Seeding engine (``gct_seed_engine``)
      - One of the 16 engines, ``SeedType`` 0
      - 44,226
@@ -2380,6 +2395,12 @@ detailed routing by the out-of-memory killer of the shared machine at 4.2 GB. Th
 second run resumed from global routing and peaked at 12.7 GB in detailed routing.
 The earlier layout of commit ``d2b9e8a`` had stopped at pin placement with all
 ports.
+
+The formatter was laid out from commit ``9d25ffb``. Since then its stream output
+``trk_tlast_o`` is gated by ``trk_tvalid_o`` (one AND gate), and no later layout was
+run. Its 18 register files (64x64, nine rows of two) hold the output buffer of the
+track stream. Its detailed routing was ended once by the end of a session and resumed from
+global routing, so the run time counts the second routing only.
 
 Units larger than about 60,000 cells are laid out by their sub-modules. A
 sub-module takes its inputs from registers of its parent, so its input maximum
@@ -2437,10 +2458,6 @@ Units without a figure
      - One of the 8 lanes
      - About 261,000 cells. Its stages ``gct_kf_gain`` (86,005 cells) and ``gct_kf_commit`` (88,499) are each too large to route alone and need to be split further. ``gct_kf_predict`` (34,938) has no layout yet. ``gct_kf_recip`` (34,960) has 9,393 ports, and its layouts at 45 % and at 8 % core utilization stopped at pin placement for lack of pin positions. The rest of the lane is 16,725 cells, of which 9,229 are in its four delay lines
      - ``make -C syn pnr UNIT=gct_kf_recip``
-   * - Output formatter (``gct_format``)
-     - ``NumLanes`` 1
-     - Not laid out yet. The synthesis step of the flow gives 35,099 cells with one lane and 57,778 with two
-     - ``make -C syn pnr UNIT=gct_format``
    * - Monitor (``gct_monitor``)
      - ``NumLinks`` 1, ``NumRegions`` 1
      - Not laid out yet. The synthesis step of the flow gives 41,276 cells at this size and 52,253 with two links and two regions. Most of them do not scale with the size, among them the readout buffer of 4,096 bits, which is built from flops
