@@ -20,7 +20,7 @@ PARAMS_gct_match_arb_t8 := -G NumTypes=8
 UNIT_gct_match_arb_t11 := gct_match_arb
 PARAMS_gct_match_arb_t11 := -G NumTypes=11
 
-.PHONY: synth timing timing-all pnr pnr-all reset-x macros
+.PHONY: synth timing timing-all pnr pnr-all reset-x macros boundary
 
 # full design, one distinct module at a time
 synth:
@@ -37,6 +37,26 @@ timing-%:
 timing-all: $(addprefix timing-,$(TIMING_RUNS))
 	cat $(foreach run,$(TIMING_RUNS),$(BUILD)/timing/$(run)/summary.txt) \
 	  > $(BUILD)/timing/summary.txt
+
+# Every unit's outputs traced back to registers, on a generic netlist of the unit alone.
+# The match, fitter and monitor units are built at reduced sizes to stay within 3 GB.
+BOUNDARY_UNITS := gct_ctrl gct_unpack gct_router gct_stubmem gct_seed gct_match gct_kf gct_dupr \
+  gct_format gct_monitor
+BOUNDARY_PARAMS_gct_router := -G NumLinks=2 -G NumRegions=1
+BOUNDARY_PARAMS_gct_stubmem := -G NumMems=1
+BOUNDARY_PARAMS_gct_seed := -G NumRegions=1
+BOUNDARY_PARAMS_gct_match := -G NumMatchEngines=1
+BOUNDARY_PARAMS_gct_kf := -G NumLanes=1
+BOUNDARY_PARAMS_gct_dupr := -G NumRegions=2
+BOUNDARY_PARAMS_gct_format := -G NumLanes=2
+BOUNDARY_PARAMS_gct_monitor := -G NumLinks=2 -G NumRegions=2
+
+boundary:
+	@mkdir -p $(BUILD)/boundary
+	@status=0; $(foreach unit,$(BOUNDARY_UNITS),./boundary_unit.sh $(unit) \
+	  $(BUILD)/boundary/$(unit) $(BOUNDARY_PARAMS_$(unit)) || status=1;) \
+	  cat $(foreach unit,$(BOUNDARY_UNITS),$(BUILD)/boundary/$(unit)/boundary.txt) \
+	  > $(BUILD)/boundary/summary.txt || status=1; exit $$status
 
 # units in layout order, with the sizes of the reduced builds. The match engine, the
 # Kalman lane and control are too large to route whole, so only their sub-modules that

@@ -1,13 +1,19 @@
 #!/usr/bin/env python3
-# usage: boundary.py MODULES_DIR TOP, with MODULES_DIR/<module>/netlist.json from make synth
+# usage: boundary.py MODULES_DIR TOP, with MODULES_DIR/<module>/netlist.json from make synth,
+#        or boundary.py --unit NETLIST.json UNIT for the outputs of one unit's own netlist
 import json
 import os
 import sys
 import threading
 
-REGISTER = ('DFF', 'ASYNC_DFF', 'fakeregfile')
+# Liberty cells of the ASAP7 netlists, then the gate cells of a generic Yosys netlist
+REGISTER = ('DFF', 'ASYNC_DFF', 'fakeregfile', '$_DFF', '$_SDFF', '$_ALDFF')
 CONSTANT = ('TIEHI', 'TIELO')
-REPEATER = ('BUF', 'INV', 'HB')
+REPEATER = ('BUF', 'INV', 'HB', '$_BUF_', '$_NOT_')
+
+# The APB response leaves the block and, as the protocol expects of a slave, is decoded from
+# the access in the same cycle. It reaches no other unit, so it is counted apart.
+EXTERNAL = {'gct_ctrl': ('prdata_o', 'pready_o', 'pslverr_o')}
 
 
 class Modules(dict):
@@ -33,9 +39,24 @@ class Modules(dict):
         return True
 
 
+class Netlist(dict):
+    # every module of one netlist file
+    def __init__(self, path):
+        super().__init__(json.load(open(path))['modules'])
+
+
 def main(result):
-    design = Modules(sys.argv[1])
-    top = sys.argv[2]
+    unit_mode = sys.argv[1] == '--unit'
+    if unit_mode:
+        design = Netlist(sys.argv[2])
+        top = sys.argv[3]
+        if top not in design:
+            print(f'FAIL no module {top} in {sys.argv[2]}')
+            result.append(1)
+            return
+    else:
+        design = Modules(sys.argv[1])
+        top = sys.argv[2]
     drivers = {}
     cache = {}
 
@@ -140,30 +161,39 @@ def main(result):
         return result
 
     failed = 0
-    others = [cell['type'] for cell in design[top]['cells'].values()
-              if not is_module(cell['type']) and not cell['type'].startswith(CONSTANT)]
-    if others:
-        print(f'FAIL {top} holds cells outside the units: {sorted(set(others))}')
-        failed += 1
+    if unit_mode:
+        units = [(top, top)]
+    else:
+        others = [cell['type'] for cell in design[top]['cells'].values()
+                  if not is_module(cell['type']) and not cell['type'].startswith(CONSTANT)]
+        if others:
+            print(f'FAIL {top} holds cells outside the units: {sorted(set(others))}')
+            failed += 1
+        units = []
+        for cell_name, cell in sorted(design[top]['cells'].items()):
+            if is_module(cell['type']) and cell['type'] not in [unit for unit, _ in units]:
+                units.append((cell['type'], cell_name))
 
-    checked = set()
-    for cell_name, cell in sorted(design[top]['cells'].items()):
-        unit = cell['type']
-        if not is_module(unit) or unit in checked:
-            continue
-        checked.add(unit)
+    for unit, cell_name in units:
         counts = {'register': 0, 'const': 0, 'input': 0, 'logic': 0}
         bad = {}
+        external = {}
         for port, info in design[unit]['ports'].items():
             if info['direction'] != 'output':
                 continue
             for index, bit in enumerate(info['bits']):
                 kind = classify(unit, bit)
+                if kind[0] in ('logic', 'input') and port in EXTERNAL.get(unit, ()):
+                    external[port] = external.get(port, 0) + 1
+                    continue
                 counts[kind[0]] += 1
                 if kind[0] in ('logic', 'input'):
                     bad.setdefault(port, []).append((index, kind))
         print(f'{unit}\t{cell_name}\tregister {counts["register"]}\tconstant {counts["const"]}'
-              f'\tfrom input {counts["input"]}\tlogic {counts["logic"]}')
+              f'\tfrom input {counts["input"]}\tlogic {counts["logic"]}'
+              f'\tblock outputs through logic {sum(external.values())}')
+        for port, count in external.items():
+            print(f'  {port}: {count} bits through logic, leaving the block')
         for port, bits in bad.items():
             index, kind = bits[0]
             sources = set()
