@@ -29,7 +29,10 @@ module gct_link_lane
     // verdict of the last finished slot
     output link_err_t err_o,
 
-    // replay
+    // replay, the buffer read one cycle ahead of the position
+    input  logic                    buf_re_i,
+    input  logic                    buf_page_i,
+    input  logic       [CycleW-1:0] buf_cycle_i,
     input  logic                    rd_en_i,
     input  logic                    rd_page_i,
     input  logic       [CycleW-1:0] rd_cycle_i,
@@ -213,16 +216,17 @@ module gct_link_lane
   // stub buffer, valid bits in flops
   // A valid bit is rewritten in every cycle of a slot instead of clearing the page at the slot
   // start, because the replay of event n can still be reading the page when event n + 2 starts.
-  logic [LinkPages-1:0][SlotCycles-1:0] stub_seen_q;
-  logic                                 buf_we;
-  logic [ BufAddrW-1:0]                 buf_waddr;
-  logic [ BufAddrW-1:0]                 buf_raddr;
+  logic       [LinkPages-1:0][SlotCycles-1:0] stub_seen_q;
+  logic                                       buf_we;
+  logic       [ BufAddrW-1:0]                 buf_waddr;
+  logic       [ BufAddrW-1:0]                 buf_raddr;
+  stub_word_t                                 buf_rdata;
 
   assign buf_we = slot_active_i && enabled && stub_valid_i;
   assign buf_waddr = slot_page_i ? BufAddrW'(slot_cycle_i) + BufAddrW'(SlotCycles) :
                                    BufAddrW'(slot_cycle_i);
-  assign buf_raddr = rd_page_i ? BufAddrW'(rd_cycle_i) + BufAddrW'(SlotCycles) :
-                                 BufAddrW'(rd_cycle_i);
+  assign buf_raddr = buf_page_i ? BufAddrW'(buf_cycle_i) + BufAddrW'(SlotCycles) :
+                                  BufAddrW'(buf_cycle_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -241,13 +245,14 @@ module gct_link_lane
       .we_i   (buf_we),
       .waddr_i(buf_waddr),
       .wdata_i(stub_i),
-      .re_i   (rd_en_i),
+      .re_i   (buf_re_i),
       .raddr_i(buf_raddr),
-      .rdata_o(replay_stub_o)
+      .rdata_o(buf_rdata)
   );
 
-  // replay valid, aligned with the buffer read data
-  logic replay_valid_q;
+  // replay outputs, the stub registered after the row select of the buffer
+  logic       replay_valid_q;
+  stub_word_t replay_stub_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -257,10 +262,19 @@ module gct_link_lane
     end
   end
 
+  always_ff @(posedge clk_i) begin
+    if (rd_en_i) begin
+      replay_stub_q <= buf_rdata;
+    end
+  end
+
   assign replay_valid_o = replay_valid_q;
+  assign replay_stub_o  = replay_stub_q;
 
   `GCT_ASSERT(cycle_in_slot, slot_active_i |-> 32'(slot_cycle_i) < SlotCycles)
   `GCT_ASSERT(replay_cycle_in_slot, rd_en_i |-> 32'(rd_cycle_i) < SlotCycles)
+  `GCT_ASSERT(buffer_read_ahead, rd_en_i |-> $past(buf_re_i) && $past(buf_cycle_i)
+                                 == rd_cycle_i && $past(buf_page_i) == rd_page_i)
   `GCT_ASSERT(first_is_cycle_zero, slot_active_i && slot_first_i |-> slot_cycle_i == '0)
   `GCT_ASSERT(disabled_never_fails, crc2_valid_q && crc2_last_q && !crc2_enabled_q |=> err_q == '0)
 

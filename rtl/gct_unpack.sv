@@ -140,10 +140,29 @@ module gct_unpack
   end
 
   // replay read position
+  // The buffers are read one cycle ahead of the position, from its next value, so that the
+  // stub can be registered at the lane output without adding to the replay latency.
+  logic              rd_active_d;
   logic              rd_active_q;
+  logic              rd_page_d;
   logic              rd_page_q;
+  logic [CycleW-1:0] rd_cycle_d;
   logic [CycleW-1:0] rd_cycle_q;
   logic [CycleW-1:0] replay_cycle_q;
+
+  always_comb begin
+    rd_active_d = rd_active_q;
+    rd_page_d   = rd_page_q;
+    rd_cycle_d  = rd_cycle_q;
+    if (win_route_i.start) begin
+      rd_active_d = 1'b1;
+      rd_page_d   = win_route_i.desc.number[0];
+      rd_cycle_d  = '0;
+    end else if (rd_active_q) begin
+      rd_active_d = 32'(rd_cycle_q) != SlotCycles - 1;
+      rd_cycle_d  = rd_cycle_q + CycleW'(1);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -152,14 +171,9 @@ module gct_unpack
       rd_cycle_q     <= '0;
       replay_cycle_q <= '0;
     end else begin
-      if (win_route_i.start) begin
-        rd_active_q <= 1'b1;
-        rd_page_q   <= win_route_i.desc.number[0];
-        rd_cycle_q  <= '0;
-      end else if (rd_active_q) begin
-        rd_active_q <= 32'(rd_cycle_q) != SlotCycles - 1;
-        rd_cycle_q  <= rd_cycle_q + CycleW'(1);
-      end
+      rd_active_q    <= rd_active_d;
+      rd_page_q      <= rd_page_d;
+      rd_cycle_q     <= rd_cycle_d;
       replay_cycle_q <= rd_cycle_q;
     end
   end
@@ -184,6 +198,9 @@ module gct_unpack
         .slot_page_i   (slot_number[0]),
         .slot_tag_i    (slot_tag),
         .err_o         (rpt_err_o[l]),
+        .buf_re_i      (rd_active_d),
+        .buf_page_i    (rd_page_d),
+        .buf_cycle_i   (rd_cycle_d),
         .rd_en_i       (rd_active_q),
         .rd_page_i     (rd_page_q),
         .rd_cycle_i    (rd_cycle_q),
@@ -222,7 +239,7 @@ module gct_unpack
   `GCT_ASSERT(replay_start_between_reads,
               win_route_i.start |-> !rd_active_q || 32'(rd_cycle_q) == SlotCycles - 1)
   // event n + 2 writes cycle c of the page in cycle t0 + 148 + c and the replay of event n reads
-  // it in cycle t0 + 89 + c, so every address is read before it is written again
+  // it in cycle t0 + 88 + c, so every address is read before it is written again
   `GCT_ASSERT(replay_reads_before_overwrite,
               slot_active && rd_active_q && slot_number[0] == rd_page_q |-> slot_cycle < rd_cycle_q)
   `GCT_COVER(page_reused_during_replay, slot_active && rd_active_q && slot_number[0] == rd_page_q)
