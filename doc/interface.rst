@@ -727,7 +727,7 @@ Registers
 =========
 
 Every register is 32 bits. Register and table accesses complete in the first
-cycle of the access phase. Counter accesses take one wait state. An access to an unmapped address, a write to a
+cycle of the access phase. Counter accesses take two wait states. An access to an unmapped address, a write to a
 read-only register and a write to a constant bank in use complete with
 ``pslverr_o`` and have no effect. Reads of unmapped addresses return 0.
 

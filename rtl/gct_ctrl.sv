@@ -8,7 +8,7 @@ module gct_ctrl
 ) (
     input logic clk_i,
     // verilator lint_off SYNCASYNCNET
-    // the reset also gates pready and the monitor request, it is released synchronously
+    // the reset also gates pready, it is released synchronously
     input logic rst_ni,
     // verilator lint_on SYNCASYNCNET
 
@@ -83,42 +83,47 @@ module gct_ctrl
     logic                aligned;
   } status_t;
 
-  logic                   run_q;
-  logic    [NumLinks-1:0] link_en_q;
-  logic    [   LinkW-1:0] threshold_q;
-  logic    [   LossW-1:0] loss_q;
-  logic    [ NumIrqs-1:0] irq_status_q;
-  logic    [ NumIrqs-1:0] irq_enable_q;
-  logic    [ApbDataW-1:0] event_count_q;
+  logic                    run_q;
+  logic     [NumLinks-1:0] link_en_q;
+  logic     [   LinkW-1:0] threshold_q;
+  logic     [   LossW-1:0] loss_q;
+  logic     [ NumIrqs-1:0] irq_status_q;
+  logic     [ NumIrqs-1:0] irq_enable_q;
+  logic     [ApbDataW-1:0] event_count_q;
+  reg_req_t                mon_req_q;
+  logic                    irq_q;
 
-  logic                   access;
-  logic                   reg_window;
-  logic                   counter_window;
-  logic                   table_window;
-  logic                   ready;
-  logic                   complete;
-  logic                   reg_write;
-  logic                   reg_err;
-  logic    [ApbDataW-1:0] reg_rdata;
-  logic                   table_err;
-  logic    [ApbDataW-1:0] table_rdata;
-  logic                   swap_req;
-  logic    [ NumIrqs-1:0] irq_set;
-  logic    [ NumIrqs-1:0] irq_clear;
-  status_t                status;
+  logic                    access;
+  logic                    reg_window;
+  logic                    counter_window;
+  logic                    table_window;
+  logic                    ready;
+  logic                    complete;
+  logic                    reg_write;
+  logic                    reg_err;
+  logic     [ApbDataW-1:0] reg_rdata;
+  logic                    table_err;
+  logic     [ApbDataW-1:0] table_rdata;
+  logic                    swap_req;
+  logic     [ NumIrqs-1:0] irq_set;
+  logic     [ NumIrqs-1:0] irq_clear;
+  logic     [ NumIrqs-1:0] irq_status_d;
+  logic     [ NumIrqs-1:0] irq_enable_d;
+  logic                    mon_issue;
+  status_t                 status;
 
-  logic                   aligned;
-  logic                   slot_start;
-  logic                   event_start;
-  logic                   align_lost;
-  logic    [         1:0] bank_busy;
-  logic                   active_bank;
-  logic                   event_bank;
-  logic                   swap_pending;
-  logic                   shadow_writable;
-  logic    [         3:0] check_code;
-  logic                   swap_done;
-  logic                   swap_refused;
+  logic                    aligned;
+  logic                    slot_start;
+  logic                    event_start;
+  logic                    align_lost;
+  logic     [         1:0] bank_busy;
+  logic                    active_bank;
+  logic                    event_bank;
+  logic                    swap_pending;
+  logic                    shadow_writable;
+  logic     [         3:0] check_code;
+  logic                    swap_done;
+  logic                    swap_refused;
 
   // apb decode
   assign access = psel_i & penable_i;
@@ -131,10 +136,20 @@ module gct_ctrl
   assign complete = access & ready;
   assign reg_write = complete & pwrite_i & reg_window & !reg_err;
 
-  assign mon_req_o.valid = rst_ni & access & counter_window;
-  assign mon_req_o.write = pwrite_i;
-  assign mon_req_o.addr = paddr_i;
-  assign mon_req_o.wdata = pwdata_i;
+  // monitor request, registered, so a counter access takes two wait states
+  assign mon_issue = access & counter_window & !mon_req_q.valid;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mon_req_q <= '0;
+    end else if (mon_issue) begin
+      mon_req_q <= '{valid: 1'b1, write: pwrite_i, addr: paddr_i, wdata: pwdata_i};
+    end else if (mon_rsp_i.ready) begin
+      mon_req_q.valid <= 1'b0;
+    end
+  end
+
+  assign mon_req_o = mon_req_q;
 
   assign status = '{
           zero: '0,
@@ -211,6 +226,15 @@ module gct_ctrl
     irq_set[IrqReadoutDrop] = mon_irq_i;
   end
 
+  // interrupt status and its output, registered from the next values
+  always_comb begin
+    irq_status_d = (irq_status_q & ~irq_clear) | irq_set;
+    irq_enable_d = irq_enable_q;
+    if (reg_write && paddr_i == RegIrqEnable) begin
+      irq_enable_d = pwdata_i[NumIrqs-1:0];
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       run_q         <= 1'b0;
@@ -219,23 +243,25 @@ module gct_ctrl
       loss_q        <= LossReset;
       irq_status_q  <= '0;
       irq_enable_q  <= '0;
+      irq_q         <= 1'b0;
       event_count_q <= '0;
     end else begin
       if (reg_write) begin
         unique case (paddr_i)
-          RegCtrl:      run_q <= pwdata_i[0];
-          RegLinkEn:    link_en_q <= pwdata_i[NumLinks-1:0];
+          RegCtrl:   run_q <= pwdata_i[0];
+          RegLinkEn: link_en_q <= pwdata_i[NumLinks-1:0];
           RegAlignCfg: begin
             threshold_q <= pwdata_i[LinkW-1:0];
             loss_q      <= pwdata_i[LossLsb+:LossW];
           end
-          RegIrqEnable: irq_enable_q <= pwdata_i[NumIrqs-1:0];
-          default:      ;
+          default:   ;
         endcase
       end
 
       // a bit set in the cycle of its clear stays set
-      irq_status_q <= (irq_status_q & ~irq_clear) | irq_set;
+      irq_status_q <= irq_status_d;
+      irq_enable_q <= irq_enable_d;
+      irq_q        <= |(irq_status_d & irq_enable_d);
 
       if (event_start) begin
         event_count_q <= event_count_q + 1'b1;
@@ -243,7 +269,7 @@ module gct_ctrl
     end
   end
 
-  assign irq_o = |(irq_status_q & irq_enable_q);
+  assign irq_o = irq_q;
   assign link_enable_o = link_en_q;
   assign align_threshold_o = threshold_q;
 
@@ -301,6 +327,8 @@ module gct_ctrl
   `GCT_ASSERT(mon_valid_held, mon_req_o.valid && !mon_rsp_i.ready |=> mon_req_o.valid && $stable
                               (mon_req_o.addr) && $stable(mon_req_o.write))
   `GCT_ASSERT(mon_ready_only_on_request, mon_rsp_i.ready |-> mon_req_o.valid)
+  `GCT_ASSERT(mon_request_in_access, mon_req_o.valid |-> access && counter_window)
+  `GCT_ASSERT(irq_follows_status, irq_o == |(irq_status_q & irq_enable_q))
   `GCT_ASSERT(apb_stable_in_access, psel_i && !penable_i |=> !psel_i || $stable(paddr_i))
 
 endmodule

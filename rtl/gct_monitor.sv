@@ -67,6 +67,7 @@ module gct_monitor
   logic [ReadoutW-1:0] rec         [ReadoutRecordWords];
   logic                rec_written;
   logic                rec_dropped;
+  logic                irq_q;
 
   gct_monitor_counters #(
       .NumLinks  (NumLinks),
@@ -158,7 +159,16 @@ module gct_monitor
       .ro_tlast_o (ro_tlast_o)
   );
 
-  assign irq_o = rec_dropped;
+  // drop interrupt, one cycle after the drop
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      irq_q <= 1'b0;
+    end else begin
+      irq_q <= rec_dropped;
+    end
+  end
+
+  assign irq_o = irq_q;
 
   `GCT_ASSERT(irq_is_pulse, irq_o |=> !irq_o)
 

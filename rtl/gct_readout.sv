@@ -49,6 +49,11 @@ module gct_readout
   logic                  queue_head_q;
   logic [    QueueW-1:0] queue_count_q;
 
+  // stream outputs, loaded with the queue head of the next cycle
+  logic                  out_valid_q;
+  logic [  ReadoutW-1:0] out_data_q;
+  logic                  out_last_q;
+
   logic                  accept;
   logic                  drop;
   logic                  pop;
@@ -56,6 +61,9 @@ module gct_readout
   logic                  ram_re;
   logic [  ReadoutW-1:0] ram_rdata;
   logic                  queue_tail;
+  logic                  head_d;
+  logic [    QueueW-1:0] count_d;
+  logic                  head_from_ram;
 
   assign accept = rec_valid_i & !busy_q & (used_q <= AcceptLimit);
   assign drop = rec_valid_i & !accept;
@@ -112,6 +120,9 @@ module gct_readout
                 & ((QueueW + 1)'(queue_count_q) + (QueueW + 1)'(read_pending_q)
                    <= (QueueW + 1)'(pop) + (QueueW + 1)'(1));
   assign queue_tail = queue_head_q ^ (queue_count_q != '0);
+  assign head_d = queue_head_q ^ pop;
+  assign count_d = queue_count_q + QueueW'(read_pending_q) - QueueW'(pop);
+  assign head_from_ram = read_pending_q && queue_tail == head_d;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -121,6 +132,8 @@ module gct_readout
       queue_head_q   <= 1'b0;
       queue_count_q  <= '0;
       queue_last_q   <= '0;
+      out_valid_q    <= 1'b0;
+      out_last_q     <= 1'b0;
     end else begin
       read_pending_q <= ram_re;
       if (ram_re) begin
@@ -130,10 +143,10 @@ module gct_readout
       if (read_pending_q) begin
         queue_last_q[queue_tail] <= read_last_q;
       end
-      if (pop) begin
-        queue_head_q <= !queue_head_q;
-      end
-      queue_count_q <= queue_count_q + QueueW'(read_pending_q) - QueueW'(pop);
+      queue_head_q  <= head_d;
+      queue_count_q <= count_d;
+      out_valid_q   <= count_d != '0;
+      out_last_q    <= head_from_ram ? read_last_q : queue_last_q[head_d];
     end
   end
 
@@ -141,17 +154,21 @@ module gct_readout
     if (read_pending_q) begin
       queue_data_q[queue_tail] <= ram_rdata;
     end
+    out_data_q <= head_from_ram ? ram_rdata : queue_data_q[head_d];
   end
 
-  assign ro_tvalid_o = queue_count_q != '0;
-  assign ro_tdata_o  = queue_data_q[queue_head_q];
-  assign ro_tlast_o  = queue_last_q[queue_head_q];
+  assign ro_tvalid_o = out_valid_q;
+  assign ro_tdata_o  = out_data_q;
+  assign ro_tlast_o  = out_last_q;
   assign written_o   = accept;
   assign dropped_o   = drop;
 
   `GCT_ASSERT(used_bounded, used_q <= UsedW'(Depth))
   `GCT_ASSERT(ram_never_overflows, (wptr_q - rptr_q) <= (PtrW + 1)'(Depth))
   `GCT_ASSERT(queue_bounded, queue_count_q <= QueueW'(QueueDepth))
+  `GCT_ASSERT(output_valid, ro_tvalid_o == (queue_count_q != '0))
+  `GCT_ASSERT(output_data, ro_tvalid_o |-> ro_tdata_o == queue_data_q[queue_head_q])
+  `GCT_ASSERT(output_last, ro_tvalid_o |-> ro_tlast_o == queue_last_q[queue_head_q])
   `GCT_ASSERT(no_record_while_writing, rec_valid_i |-> !busy_q)
   `GCT_ASSERT(stream_hold, ro_tvalid_o && !ro_tready_i |=> ro_tvalid_o && $stable(ro_tdata_o)
                            && $stable(ro_tlast_o))

@@ -320,7 +320,7 @@ module tb_ctrl_apb;
         release_cycle = u_apb.cycle + 1;
       end
     join
-    if (u_apb.done_cycle != release_cycle + 1 || rdata !== '0 || err) begin
+    if (u_apb.done_cycle != release_cycle + 2 || rdata !== '0 || err) begin
       fail($sformatf(
            "counter access waiting in reset: done %0d, reset ends %0d",
            u_apb.done_cycle,
@@ -404,13 +404,13 @@ module tb_ctrl_apb;
     write_check(16'hFFFC, 32'h1, 1'b1);
     read_check(AddrLinkEn, link_en_expected, 1'b0);
 
-    // counters go through the monitor with one wait state
+    // counters go through the monitor with two wait states
     read_check(16'h0100, '0, 1'b0);
-    if (u_apb.waits != 1) fail($sformatf("counter read took %0d wait states", u_apb.waits));
+    if (u_apb.waits != 2) fail($sformatf("counter read took %0d wait states", u_apb.waits));
     read_check(16'h0E90, '0, 1'b0);
     write_check(16'h0400, 32'h1, 1'b1);
     write_check(AddrCounterClear, 32'h1, 1'b0);
-    if (u_apb.waits != 1) fail("counter clear wait states");
+    if (u_apb.waits != 2) fail("counter clear wait states");
     read_check(AddrCounterClear, '0, 1'b0);
     read_check(16'h010C, '0, 1'b1);
     read_check(16'h0280, '0, 1'b1);
