@@ -57,20 +57,30 @@ module gct_admit
   end
 
   // candidate reads in canonical order
-  logic               read_phase;
-  logic [   PosW-1:0] read_pos;
   logic               data_phase;
   logic [  TypeW-1:0] data_type;
   logic               fill_phase;
   logic [ThreadW-1:0] fill_slot;
 
   always_comb begin
-    read_phase = active_q && 32'(phase_q) >= 1 && 32'(phase_q) <= NumPos;
-    read_pos   = PosW'(phase_q - 1'b1);
     data_phase = active_q && 32'(phase_q) >= DataPhase && 32'(phase_q) < DataPhase + NumPos;
     data_type  = TypeW'((32'(phase_q) - DataPhase) >> SeedIdxW);
     fill_phase = active_q && 32'(phase_q) >= FillPhase && 32'(phase_q) < ReportPhase;
     fill_slot  = ThreadW'(32'(phase_q) - FillPhase);
+  end
+
+  // read request, counted in its own register so that it leaves the unit registered
+  cand_rd_t cb_rd_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cb_rd_q <= '0;
+    end else if (win_admit_i.start) begin
+      cb_rd_q <= '{valid: 1'b1, page: win_admit_i.desc.number[0], pos: '0};
+    end else if (cb_rd_q.valid) begin
+      cb_rd_q.valid <= 32'(cb_rd_q.pos) != NumPos - 1;
+      cb_rd_q.pos   <= cb_rd_q.pos + 1'b1;
+    end
   end
 
   // regions
@@ -85,7 +95,7 @@ module gct_admit
       assign rpt_fit_trunc_o[r][s] = trunc[r][s];
     end
 
-    assign cb_rd_o[r] = '{valid: read_phase, page: number_q[0], pos: read_pos};
+    assign cb_rd_o[r] = cb_rd_q;
 
     gct_admit_lane #(
         .NumTypes(NumTypes)
@@ -129,6 +139,10 @@ module gct_admit
   `GCT_ASSERT_INIT(reads_fit_deadline, NumPos <= ReadDeadline)
   `GCT_ASSERT_INIT(report_fits_window, ReportPhase < WriteDeadline)
   `GCT_ASSERT(start_while_idle, win_admit_i.start |-> !active_q)
+  `GCT_ASSERT(read_in_phase,
+              cb_rd_q.valid == (active_q && 32'(phase_q) >= 1 && 32'(phase_q) <= NumPos))
+  `GCT_ASSERT(read_position,
+              cb_rd_q.valid |-> cb_rd_q.pos == PosW'(phase_q - 1'b1) && cb_rd_q.page == number_q[0])
   // verilator lint_on SYNCASYNCNET
 
 endmodule

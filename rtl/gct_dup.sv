@@ -55,20 +55,30 @@ module gct_dup
   end
 
   // fitted-track reads, one slot of every lane per cycle
-  logic               read_phase;
-  logic [ThreadW-1:0] read_slot;
   logic               data_phase;
   logic [ThreadW-1:0] data_slot;
 
   always_comb begin
-    read_phase = active_q && 32'(phase_q) >= 1 && 32'(phase_q) <= NumSlots;
-    read_slot  = ThreadW'(phase_q - 1'b1);
     data_phase = active_q && 32'(phase_q) >= DataPhase && 32'(phase_q) < ComparePhase;
     data_slot  = ThreadW'(32'(phase_q) - DataPhase);
   end
 
+  // read request, counted in its own register so that it leaves the unit registered
+  fit_rd_t ft_rd_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ft_rd_q <= '0;
+    end else if (win_dup_i.start) begin
+      ft_rd_q <= '{valid: 1'b1, page: win_dup_i.desc.number[1:0], slot: '0};
+    end else if (ft_rd_q.valid) begin
+      ft_rd_q.valid <= 32'(ft_rd_q.slot) != NumSlots - 1;
+      ft_rd_q.slot  <= ft_rd_q.slot + 1'b1;
+    end
+  end
+
   for (genvar r = 0; r < NumRegions; r++) begin : g_read
-    assign ft_rd_o[r] = '{valid: read_phase, page: number_q[1:0], slot: read_slot};
+    assign ft_rd_o[r] = ft_rd_q;
   end
 
   // track store
@@ -187,6 +197,11 @@ module gct_dup
   `GCT_ASSERT_INIT(rows_divide_tracks, NumTracks % NumRows == 0)
   `GCT_ASSERT_INIT(keep_fits_window, KeepPhase < KeepDeadline)
   `GCT_ASSERT(start_while_idle, win_dup_i.start |-> !active_q)
+  `GCT_ASSERT(read_in_phase,
+              ft_rd_q.valid == (active_q && 32'(phase_q) >= 1 && 32'(phase_q) <= NumSlots))
+  `GCT_ASSERT(
+      read_position,
+      ft_rd_q.valid |-> ft_rd_q.slot == ThreadW'(phase_q - 1'b1) && ft_rd_q.page == number_q[1:0])
   `GCT_ASSERT(rows_finish_in_window, |row_done |-> active_q)
   // verilator lint_on SYNCASYNCNET
 

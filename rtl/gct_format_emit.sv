@@ -116,18 +116,29 @@ module gct_format_emit
   end
 
   // the newest header waits for the emission lead
-  logic [HoldW-1:0]    hold_q;
+  logic [   HoldW-1:0] hold_d;
+  logic [   HoldW-1:0] hold_q;
+  logic [OutPageW-1:0] hold_page_d;
   logic [OutPageW-1:0] hold_page_q;
+
+  always_comb begin
+    hold_d      = hold_q;
+    hold_page_d = hold_page_q;
+    if (emit_push) begin
+      hold_d      = HoldW'(EmitLead - 1);
+      hold_page_d = emit_page;
+    end else if (hold_q != '0) begin
+      hold_d = hold_q - 1'b1;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       hold_q      <= '0;
       hold_page_q <= '0;
-    end else if (emit_push) begin
-      hold_q      <= HoldW'(EmitLead - 1);
-      hold_page_q <= emit_page;
-    end else if (hold_q != '0) begin
-      hold_q <= hold_q - 1'b1;
+    end else begin
+      hold_q      <= hold_d;
+      hold_page_q <= hold_page_d;
     end
   end
 
@@ -185,6 +196,12 @@ module gct_format_emit
   end
 
   // stream buffer and handshake
+  logic [StreamPtrW-1:0] s_rd_d;
+  logic [  StreamPtrW:0] s_count_d;
+
+  assign s_rd_d    = s_rd_q + StreamPtrW'(accept);
+  assign s_count_d = s_count_q + (StreamPtrW + 1)'(inflight_q) - (StreamPtrW + 1)'(accept);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s_wr_q    <= '0;
@@ -192,8 +209,8 @@ module gct_format_emit
       s_count_q <= '0;
     end else begin
       s_wr_q    <= s_wr_q + StreamPtrW'(inflight_q);
-      s_rd_q    <= s_rd_q + StreamPtrW'(accept);
-      s_count_q <= s_count_q + (StreamPtrW + 1)'(inflight_q) - (StreamPtrW + 1)'(accept);
+      s_rd_q    <= s_rd_d;
+      s_count_q <= s_count_d;
     end
   end
 
@@ -208,13 +225,44 @@ module gct_format_emit
     end
   end
 
+  // Stream outputs, registered from the head of the next cycle. A word written in this
+  // cycle is taken straight from the buffer read when it becomes the head.
+  beat_t head_d;
   logic held;
+  logic held_d;
+  logic valid_d;
+  logic out_valid_q;
+  logic out_last_q;
+  logic [TrackW-1:0] out_data_q;
 
-  assign held         = head.word == '0 && head.page == hold_page_q && hold_q != '0;
-  assign trk_tvalid_o = s_count_q != '0 && !held;
-  assign trk_tdata_o  = head.data;
-  // the stream buffer is not reset, so last is gated to stay known while nothing is valid
-  assign trk_tlast_o  = trk_tvalid_o && head.last;
+  always_comb begin
+    head_d = stream_q[s_rd_d];
+    if (inflight_q && s_wr_q == s_rd_d) begin
+      head_d = '{data: ob_rdata_i, page: fl_page_q, word: fl_word_q, last: fl_last_q};
+    end
+    held    = head.word == '0 && head.page == hold_page_q && hold_q != '0;
+    held_d  = head_d.word == '0 && head_d.page == hold_page_d && hold_d != '0;
+    valid_d = s_count_d != '0 && !held_d;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q <= 1'b0;
+      out_last_q  <= 1'b0;
+    end else begin
+      out_valid_q <= valid_d;
+      // the stream buffer is not reset, so last is gated to stay known while nothing is valid
+      out_last_q  <= valid_d && head_d.last;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    out_data_q <= head_d.data;
+  end
+
+  assign trk_tvalid_o = out_valid_q;
+  assign trk_tdata_o  = out_data_q;
+  assign trk_tlast_o  = out_last_q;
 
   // word order on the stream
   logic [OutWordW-1:0] expect_word_q;
@@ -240,6 +288,8 @@ module gct_format_emit
   `GCT_ASSERT(last_word_is_last, accept |-> head.last == (head.word == last_q[head.page]))
   `GCT_ASSERT(queue_no_overflow, emit_push |-> 32'(q_count_q) < OutPages)
   `GCT_ASSERT(stream_no_overflow, 32'(s_count_q) <= StreamDepth)
+  `GCT_ASSERT(output_valid, trk_tvalid_o == (s_count_q != '0 && !held))
+  `GCT_ASSERT(output_word, trk_tvalid_o |-> trk_tdata_o == head.data && trk_tlast_o == head.last)
   // verilator lint_on SYNCASYNCNET
 
 endmodule

@@ -63,16 +63,26 @@ module gct_format_load
     end
   end
 
-  logic               read_phase;
-  logic [ThreadW-1:0] read_slot;
   logic               data_phase;
   logic [ThreadW-1:0] data_slot;
 
   always_comb begin
-    read_phase = active_q && 32'(phase_q) >= 1 && 32'(phase_q) <= NumSlots;
-    read_slot  = ThreadW'(phase_q - 1'b1);
     data_phase = active_q && 32'(phase_q) >= DataPhase && 32'(phase_q) < ReadyPhase;
     data_slot  = ThreadW'(32'(phase_q) - DataPhase);
+  end
+
+  // read request, counted in its own register so that it leaves the unit registered
+  fit_rd_t ft_rd_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ft_rd_q <= '0;
+    end else if (start_i) begin
+      ft_rd_q <= '{valid: 1'b1, page: page_i, slot: '0};
+    end else if (ft_rd_q.valid) begin
+      ft_rd_q.valid <= 32'(ft_rd_q.slot) != NumSlots - 1;
+      ft_rd_q.slot  <= ft_rd_q.slot + 1'b1;
+    end
   end
 
   // keys, quality bits and staging of the track words
@@ -147,7 +157,7 @@ module gct_format_load
   end
 
   for (genvar r = 0; r < NumLanes; r++) begin : g_lane
-    assign ft_rd_o[r] = '{valid: read_phase, page: page_q, slot: read_slot};
+    assign ft_rd_o[r] = ft_rd_q;
 
     gct_ram_1r1w #(
         .Width($bits(track_word_t)),
@@ -181,6 +191,10 @@ module gct_format_load
   // verilator lint_off SYNCASYNCNET
   // the assertions sample the asynchronous reset through disable iff
   `GCT_ASSERT(start_while_idle, start_i |-> !active_q)
+  `GCT_ASSERT(read_in_phase,
+              ft_rd_q.valid == (active_q && 32'(phase_q) >= 1 && 32'(phase_q) <= NumSlots))
+  `GCT_ASSERT(read_position,
+              ft_rd_q.valid |-> ft_rd_q.slot == ThreadW'(phase_q - 1'b1) && ft_rd_q.page == page_q)
   `GCT_ASSERT(read_lane_in_range, st_re_i |-> 32'(st_lane_i) < NumLanes)
   // verilator lint_on SYNCASYNCNET
 
