@@ -30,40 +30,42 @@ module gct_readout
   localparam logic [WordW-1:0] LastWord = WordW'(ReadoutRecordWords - 1);
 
   // words reserved by accepted records and not yet taken by the stream
-  logic [     UsedW-1:0] used_q;
+  logic [     UsedW-1:0]               used_q;
 
   // record being written
-  logic                  busy_q;
-  logic [     WordW-1:0] word_q;
-  logic [  ReadoutW-1:0] rec_q          [ReadoutRecordWords];
+  logic                                busy_q;
+  logic [     WordW-1:0]               word_q;
+  logic [  ReadoutW-1:0]               rec_q          [ReadoutRecordWords];
 
   // fifo pointers, one extra bit to tell full from empty
-  logic [        PtrW:0] wptr_q;
-  logic [        PtrW:0] rptr_q;
+  logic [        PtrW:0]               wptr_q;
+  logic [        PtrW:0]               rptr_q;
 
   // two-entry output queue behind the one-cycle ram read
-  logic                  read_pending_q;
-  logic                  read_last_q;
-  logic [  ReadoutW-1:0] queue_data_q   [        QueueDepth];
-  logic [QueueDepth-1:0] queue_last_q;
-  logic                  queue_head_q;
-  logic [    QueueW-1:0] queue_count_q;
+  logic                                read_pending_q;
+  logic                                read_last_q;
+  logic [QueueDepth-1:0]               queue_last_q;
+  logic                                queue_head_q;
+  logic [    QueueW-1:0]               queue_count_q;
+
+  // packed, so that synthesis keeps the output register apart from the queue
+  logic [QueueDepth-1:0][ReadoutW-1:0] queue_data_q;
 
   // stream outputs, loaded with the queue head of the next cycle
-  logic                  out_valid_q;
-  logic [  ReadoutW-1:0] out_data_q;
-  logic                  out_last_q;
+  logic                                out_valid_q;
+  logic [  ReadoutW-1:0]               out_data_q;
+  logic                                out_last_q;
 
-  logic                  accept;
-  logic                  drop;
-  logic                  pop;
-  logic                  ram_we;
-  logic                  ram_re;
-  logic [  ReadoutW-1:0] ram_rdata;
-  logic                  queue_tail;
-  logic                  head_d;
-  logic [    QueueW-1:0] count_d;
-  logic                  head_from_ram;
+  logic                                accept;
+  logic                                drop;
+  logic                                pop;
+  logic                                ram_we;
+  logic                                ram_re;
+  logic [  ReadoutW-1:0]               ram_rdata;
+  logic                                queue_tail;
+  logic                                head_d;
+  logic [    QueueW-1:0]               count_d;
+  logic                                head_from_ram;
 
   assign accept = rec_valid_i & !busy_q & (used_q <= AcceptLimit);
   assign drop = rec_valid_i & !accept;
