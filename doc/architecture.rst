@@ -114,7 +114,20 @@ Unit interfaces
 
 Every unit boundary carries registered signals only. The fixed latencies at the
 boundaries are part of the shared package (``ReplayLatency``,
-``MemReadLatency`` and ``ReadLatency``).
+``MemReadLatency`` and ``ReadLatency``). Where an output is read from a memory,
+the unit registers it after the row select of the register files and starts the
+read one cycle earlier, so the latency stays the same. The link unpacker reads its
+link buffers in the cycle of the route window start, from the next value of its
+replay position, and the replay leaves it two cycles after the start as before.
+A read request to another unit's buffer is counted in a register of its own.
+
+The control unit registers its request to the monitor, and a counter access
+therefore takes two wait states. The APB response (``prdata_o``, ``pready_o`` and
+``pslverr_o``) is the one exception to the rule. It is decoded from the access in
+the same cycle, as APB expects of a slave, and it leaves the block without reaching
+another unit. The interrupt, the track stream and the readout stream leave the
+block from registers. The interrupt of a dropped readout record reaches the control
+unit one cycle after the drop.
 
 .. list-table::
    :header-rows: 1
@@ -152,6 +165,12 @@ boundaries are part of the shared package (``ReplayLatency``,
    * - Every step
      - Monitor
      - A count report per event
+   * - Control
+     - Monitor
+     - Counter access, one request at a time, answered after one cycle
+   * - Monitor
+     - Control
+     - Counter response, interrupt of a dropped readout record
 
 Memories
 ========
