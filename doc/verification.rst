@@ -1570,53 +1570,119 @@ full size.
 
 The architecture manual (section "Unit interfaces") states that every unit
 boundary carries registered signals only, so a path between units would run from
-a register to a register over wires. ``syn/boundary.py`` checks this on the
-netlist of ``make synth``. It follows every output bit of every unit back through
-buffers, inverters and submodule ports, counts it as registered when it reaches a
-flop, a register file macro or a constant, and for the other bits names the unit
-inputs that reach them through logic. The check ran on a part of the netlist only. Writing
-the 76 netlists in the JSON form that it reads had not passed ``gct_seed`` after 17
-minutes, so the run was stopped there, and the check was run by hand on the units
-already written (8 min 48 s, 943 MB):
+a register to a register over wires. ``syn/boundary.py`` checks this. It follows
+every output bit of a unit back through buffers, inverters and submodule ports,
+counts it as registered when it reaches a flop, a register file macro or a
+constant, and for the other bits names the unit inputs that reach them through
+logic. ``make synth`` runs it on the full-size netlists. Its first run, on commit
+``01a37bc``, wrote the JSON netlists of the router, the stub memories, the link
+unpacker and the control unit before it was stopped, and found 1,536 bits of the
+unpacker's replay stub behind the row select of its register files and 49 bits of
+the control unit's monitor request taken straight from its APB inputs.
+
+``make -C syn boundary`` checks every unit without the full synthesis.
+``syn/boundary_unit.sh`` reads one unit with its register files as black boxes,
+maps it to generic gates and flops with ``synth -flatten -noabc`` and runs
+``syn/boundary.py`` on the result. The target fails when a netlist is missing or
+any unit output is not registered. Before the fixes below it found, besides the
+two faults above, the monitor's interrupt and readout stream, the formatter's
+track stream and the fitted-track read requests of the formatter and of duplicate
+removal, and the candidate read requests of admission, all driven through logic.
+Every output is now registered. The APB response of the control unit
+(``prdata_o``, ``pready_o``, ``pslverr_o``) is the one exception that the
+architecture manual names, and the check counts it apart. The figures are from
+``make -C syn boundary`` (8 min 44 s, at most 1,191 MB):
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
+     - Size built
      - Output bits registered
+     - Output bits constant
      - Output bits through logic
-     - Inputs in the logic
-   * - Stub router (``gct_router``)
-     - 18,455
-     - 0
-     - None
-   * - Stub memories (``gct_stubmem``)
-     - 32,512
-     - 0
-     - None
+     - Peak memory
    * - Link unpacker (``gct_unpack``)
-     - 125
-     - 1,536 (``replay_stub_o``)
-     - None
+     - Full
+     - 1,661
+     - 0
+     - 0
+     - 448 MB
+   * - Stub router (``gct_router``)
+     - 2 links, 1 region
+     - 2,199
+     - 128
+     - 0
+     - 163 MB
+   * - Stub memories (``gct_stubmem``)
+     - 1 memory
+     - 508
+     - 0
+     - 0
+     - 85 MB
+   * - Seeding (``gct_seed``)
+     - 1 region
+     - 729
+     - 0
+     - 0
+     - 513 MB
+   * - Projection and match (``gct_match``)
+     - 1 match engine
+     - 3,733
+     - 30
+     - 0
+     - 1,163 MB
+   * - Kalman fitter (``gct_kf``)
+     - 1 lane
+     - 500
+     - 0
+     - 0
+     - 1,064 MB
+   * - Admission and duplicate removal (``gct_dupr``)
+     - 2 regions
+     - 1,063
+     - 6
+     - 0
+     - 234 MB
+   * - Output formatter (``gct_format``)
+     - 2 lanes
+     - 188
+     - 2
+     - 0
+     - 395 MB
    * - Control and constants (``gct_ctrl``)
-     - 33,071, and 34 constant
-     - 36 (``prdata_o``, ``pready_o``, ``pslverr_o``, ``irq_o``), and 49 bits of the
-       monitor request taken straight from its APB inputs
-     - ``psel_i``, ``penable_i``, ``pwrite_i``, ``paddr_i``, ``pwdata_i``, ``mon_rsp_i``
+     - Full
+     - 33,122
+     - 34
+     - 34, the APB response
+     - 437 MB
+   * - Monitor and readout (``gct_monitor``)
+     - 2 links, 2 regions
+     - 90
+     - 17
+     - 0
+     - 195 MB
 
-The replay stub of the unpacker is read from the register files of the link
-buffers, which are clocked, through the row select of ``gct_ram_1r1w``, so it is
-logic after a register with no input behind it. The APB response of the control
-unit is combinational by design and leaves the block. The monitor request is not
-registered, so a path from the APB inputs runs through the control unit into the
-registers of ``gct_monitor_counters``, and no timing run covers it from end to end.
-The claim of the architecture manual therefore holds for the router and the stub
-memories and not for the unpacker and the control unit. The seeding, match, fitter,
-admission, formatter and monitor units were not checked.
+The sizes keep every run under 1.2 GB. The links, regions, lanes and engines of a
+unit are copies of one module, so the copies left out have the outputs of those
+built, but an output whose logic depends on the size itself is seen at the built
+size only.
+
+The unpacker now registers the replay stub after the row select and reads its link
+buffers one cycle earlier, from the next value of the replay position, so the
+replay latency (``ReplayLatency``) is unchanged. The control unit registers the
+monitor request, so a counter access takes two wait states instead of one, and
+registers its interrupt from the next value of the interrupt status, so the
+interrupt keeps its timing. The monitor delays its drop interrupt by one cycle.
+The readout FIFO and the formatter load their stream outputs from the next head
+of their output queues, so the streams keep their timing word for word. The read
+requests of admission, duplicate removal and the formatter are counted in
+registers of their own, and assertions tie them to the phase counters that drove
+them before.
 
 ``make synth`` fails when a class is not mapped or not timed, when a report is
-missing or a figure cannot be read, and when a unit output is not registered, so
-it does not pass at present. ``build/synth/modules.txt`` gives one row a class
+missing or a figure cannot be read, and when a unit output is not registered. It
+does not pass at present, because the timing runs above the leaves do not end. ``build/synth/modules.txt`` gives one row a class
 (own cells, flops, macros and area, worst slack, the slack of input-to-register,
 register-to-output and input-to-output paths, and the peak memory of mapping and
 timing), and ``stat.txt``, ``top_timing.txt`` and ``boundary.txt`` give the totals
