@@ -132,7 +132,7 @@ the next cycle, and the bus changes at falling edges, so a transfer requested at
 the edge that completes the previous one follows it without an idle cycle.
 ``PSTRB`` and ``PPROT`` carry random values. Every access is checked against the
 ``PSLVERR`` the test expects and against its wait states, none for registers and
-constant tables and one for counters.
+constant tables and two for counters.
 
 Stream sinks
 ------------

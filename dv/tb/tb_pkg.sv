@@ -134,7 +134,7 @@ package tb_pkg;
   // wait states of an access, -1 where the specification gives none
   function automatic int expected_waits(logic [ApbAddrW-1:0] address);
     /* verilator no_inline_task */
-    if (address >= CounterFirst && address <= CntReadoutWritten) return 1;
+    if (address >= CounterFirst && address <= CntReadoutWritten) return 2;
     if (address <= RegEventCount || address >= BankBase) return 0;
     return -1;
   endfunction
