@@ -1578,7 +1578,8 @@ logic. ``make synth`` runs it on the full-size netlists. Its first run, on commi
 ``01a37bc``, wrote the JSON netlists of the router, the stub memories, the link
 unpacker and the control unit before it was stopped, and found 1,536 bits of the
 unpacker's replay stub behind the row select of its register files and 49 bits of
-the control unit's monitor request taken straight from its APB inputs.
+the control unit's monitor request taken straight from its APB inputs. ``make
+synth`` was not run again after the fixes below.
 
 ``make -C syn boundary`` checks every unit without the full synthesis.
 ``syn/boundary_unit.sh`` reads one unit with its register files as black boxes,
@@ -1591,7 +1592,7 @@ removal, and the candidate read requests of admission, all driven through logic.
 Every output is now registered. The APB response of the control unit
 (``prdata_o``, ``pready_o``, ``pslverr_o``) is the one exception that the
 architecture manual names, and the check counts it apart. The figures are from
-``make -C syn boundary`` (8 min 44 s, at most 1,191 MB):
+``make -C syn boundary`` (16 min 6 s, at most 1,969 MB):
 
 .. list-table::
    :header-rows: 1
@@ -1607,66 +1608,67 @@ architecture manual names, and the check counts it apart. The figures are from
      - 1,661
      - 0
      - 0
-     - 448 MB
+     - 436 MB
    * - Stub router (``gct_router``)
-     - 2 links, 1 region
-     - 2,199
-     - 128
+     - 4 links, 2 regions
+     - 4,439
+     - 192
      - 0
-     - 163 MB
+     - 290 MB
    * - Stub memories (``gct_stubmem``)
-     - 1 memory
-     - 508
+     - 2 memories
+     - 1,016
      - 0
      - 0
-     - 85 MB
+     - 145 MB
    * - Seeding (``gct_seed``)
-     - 1 region
-     - 729
-     - 0
-     - 0
-     - 513 MB
-   * - Projection and match (``gct_match``)
-     - 1 match engine
-     - 3,733
-     - 30
-     - 0
-     - 1,163 MB
-   * - Kalman fitter (``gct_kf``)
-     - 1 lane
-     - 500
-     - 0
-     - 0
-     - 1,064 MB
-   * - Admission and duplicate removal (``gct_dupr``)
      - 2 regions
-     - 1,063
-     - 6
+     - 793
      - 0
-     - 234 MB
-   * - Output formatter (``gct_format``)
+     - 0
+     - 944 MB
+   * - Projection and match (``gct_match``)
+     - 2 regions, 2 match engines
+     - 948
+     - 19
+     - 0
+     - 1,449 MB
+   * - Kalman fitter (``gct_kf``)
      - 2 lanes
-     - 188
-     - 2
+     - 1,000
      - 0
-     - 395 MB
+     - 0
+     - 1,923 MB
+   * - Admission and duplicate removal (``gct_dupr``)
+     - Full
+     - 4,171
+     - 24
+     - 0
+     - 586 MB
+   * - Output formatter (``gct_format``)
+     - Full
+     - 274
+     - 0
+     - 0
+     - 460 MB
    * - Control and constants (``gct_ctrl``)
      - Full
      - 33,122
      - 34
      - 34, the APB response
-     - 437 MB
+     - 435 MB
    * - Monitor and readout (``gct_monitor``)
-     - 2 links, 2 regions
+     - Full
      - 90
      - 17
      - 0
-     - 195 MB
+     - 417 MB
 
-The sizes keep every run under 1.2 GB. The links, regions, lanes and engines of a
-unit are copies of one module, so the copies left out have the outputs of those
-built, but an output whose logic depends on the size itself is seen at the built
-size only.
+The full router, stub memories, seeding, match and fitter units need more than the
+3 GB a run may take here, so they are built with two of each copied part (four
+links for the router). The copies are instances of one module, so the copies left
+out have the outputs of those built, but an output whose logic depends on the size
+itself is seen at the built size only.
 
 The unpacker now registers the replay stub after the row select and reads its link
 buffers one cycle earlier, from the next value of the replay position, so the
@@ -1675,14 +1677,19 @@ monitor request, so a counter access takes two wait states instead of one, and
 registers its interrupt from the next value of the interrupt status, so the
 interrupt keeps its timing. The monitor delays its drop interrupt by one cycle.
 The readout FIFO and the formatter load their stream outputs from the next head
-of their output queues, so the streams keep their timing word for word. The read
+of their output queues, so the streams keep their timing word for word. The
+first version of the readout FIFO still left 64 bits through logic, because Yosys
+took its two-word queue for a memory and moved the output register to the read
+address. The queue is now a packed array, which Yosys does not infer as a memory.
+The read
 requests of admission, duplicate removal and the formatter are counted in
 registers of their own, and assertions tie them to the phase counters that drove
 them before.
 
 ``make synth`` fails when a class is not mapped or not timed, when a report is
 missing or a figure cannot be read, and when a unit output is not registered. It
-does not pass at present, because the timing runs above the leaves do not end. ``build/synth/modules.txt`` gives one row a class
+does not pass at present, because the timing runs above the leaves do not end.
+``build/synth/modules.txt`` gives one row a class
 (own cells, flops, macros and area, worst slack, the slack of input-to-register,
 register-to-output and input-to-output paths, and the peak memory of mapping and
 timing), and ``stat.txt``, ``top_timing.txt`` and ``boundary.txt`` give the totals

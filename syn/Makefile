@@ -39,17 +39,14 @@ timing-all: $(addprefix timing-,$(TIMING_RUNS))
 	  > $(BUILD)/timing/summary.txt
 
 # Every unit's outputs traced back to registers, on a generic netlist of the unit alone.
-# The match, fitter and monitor units are built at reduced sizes to stay within 3 GB.
+# Units too large for 2 GB are built with at least two of each copied part.
 BOUNDARY_UNITS := gct_ctrl gct_unpack gct_router gct_stubmem gct_seed gct_match gct_kf gct_dupr \
   gct_format gct_monitor
-BOUNDARY_PARAMS_gct_router := -G NumLinks=2 -G NumRegions=1
-BOUNDARY_PARAMS_gct_stubmem := -G NumMems=1
-BOUNDARY_PARAMS_gct_seed := -G NumRegions=1
-BOUNDARY_PARAMS_gct_match := -G NumMatchEngines=1
-BOUNDARY_PARAMS_gct_kf := -G NumLanes=1
-BOUNDARY_PARAMS_gct_dupr := -G NumRegions=2
-BOUNDARY_PARAMS_gct_format := -G NumLanes=2
-BOUNDARY_PARAMS_gct_monitor := -G NumLinks=2 -G NumRegions=2
+BOUNDARY_PARAMS_gct_router := -G NumLinks=4 -G NumRegions=2
+BOUNDARY_PARAMS_gct_stubmem := -G NumMems=2
+BOUNDARY_PARAMS_gct_seed := -G NumRegions=2
+BOUNDARY_PARAMS_gct_match := -G NumMatchEngines=2 -G NumRegions=2
+BOUNDARY_PARAMS_gct_kf := -G NumLanes=2
 
 boundary:
 	@mkdir -p $(BUILD)/boundary
