@@ -114,12 +114,12 @@ Unit interfaces
 
 Every unit boundary carries registered signals only. The fixed latencies at the
 boundaries are part of the shared package (``ReplayLatency``,
-``MemReadLatency`` and ``ReadLatency``). Where an output is read from a memory,
-the unit registers it after the row select of the register files and starts the
-read one cycle earlier, so the latency stays the same. The link unpacker reads its
-link buffers in the cycle of the route window start, from the next value of its
-replay position, and the replay leaves it two cycles after the start as before.
-A read request to another unit's buffer is counted in a register of its own.
+``MemReadLatency`` and ``ReadLatency``). The link unpacker registers the replay
+stub after the row select of its register files. It reads its link buffers one
+cycle ahead of the replay position, from the position's next value, so the replay
+still leaves it ``ReplayLatency`` cycles after the route window start. A read
+request to another unit's buffer is counted in a register of its own, and a
+stream is loaded into its output register from the next head of its queue.
 
 The control unit registers its request to the monitor, and a counter access
 therefore takes two wait states. The APB response (``prdata_o``, ``pready_o`` and
