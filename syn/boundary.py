@@ -48,6 +48,10 @@ class Netlist(dict):
 def main(result):
     unit_mode = sys.argv[1] == '--unit'
     if unit_mode:
+        if not os.path.exists(sys.argv[2]):
+            print(f'FAIL no netlist {sys.argv[2]}')
+            result.append(1)
+            return
         design = Netlist(sys.argv[2])
         top = sys.argv[3]
         if top not in design:
