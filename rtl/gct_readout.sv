@@ -30,32 +30,42 @@ module gct_readout
   localparam logic [WordW-1:0] LastWord = WordW'(ReadoutRecordWords - 1);
 
   // words reserved by accepted records and not yet taken by the stream
-  logic [     UsedW-1:0] used_q;
+  logic [     UsedW-1:0]               used_q;
 
   // record being written
-  logic                  busy_q;
-  logic [     WordW-1:0] word_q;
-  logic [  ReadoutW-1:0] rec_q          [ReadoutRecordWords];
+  logic                                busy_q;
+  logic [     WordW-1:0]               word_q;
+  logic [  ReadoutW-1:0]               rec_q          [ReadoutRecordWords];
 
   // fifo pointers, one extra bit to tell full from empty
-  logic [        PtrW:0] wptr_q;
-  logic [        PtrW:0] rptr_q;
+  logic [        PtrW:0]               wptr_q;
+  logic [        PtrW:0]               rptr_q;
 
   // two-entry output queue behind the one-cycle ram read
-  logic                  read_pending_q;
-  logic                  read_last_q;
-  logic [  ReadoutW-1:0] queue_data_q   [        QueueDepth];
-  logic [QueueDepth-1:0] queue_last_q;
-  logic                  queue_head_q;
-  logic [    QueueW-1:0] queue_count_q;
+  logic                                read_pending_q;
+  logic                                read_last_q;
+  logic [QueueDepth-1:0]               queue_last_q;
+  logic                                queue_head_q;
+  logic [    QueueW-1:0]               queue_count_q;
 
-  logic                  accept;
-  logic                  drop;
-  logic                  pop;
-  logic                  ram_we;
-  logic                  ram_re;
-  logic [  ReadoutW-1:0] ram_rdata;
-  logic                  queue_tail;
+  // packed, so that synthesis keeps the output register apart from the queue
+  logic [QueueDepth-1:0][ReadoutW-1:0] queue_data_q;
+
+  // stream outputs, loaded with the queue head of the next cycle
+  logic                                out_valid_q;
+  logic [  ReadoutW-1:0]               out_data_q;
+  logic                                out_last_q;
+
+  logic                                accept;
+  logic                                drop;
+  logic                                pop;
+  logic                                ram_we;
+  logic                                ram_re;
+  logic [  ReadoutW-1:0]               ram_rdata;
+  logic                                queue_tail;
+  logic                                head_d;
+  logic [    QueueW-1:0]               count_d;
+  logic                                head_from_ram;
 
   assign accept = rec_valid_i & !busy_q & (used_q <= AcceptLimit);
   assign drop = rec_valid_i & !accept;
@@ -112,6 +122,9 @@ module gct_readout
                 & ((QueueW + 1)'(queue_count_q) + (QueueW + 1)'(read_pending_q)
                    <= (QueueW + 1)'(pop) + (QueueW + 1)'(1));
   assign queue_tail = queue_head_q ^ (queue_count_q != '0);
+  assign head_d = queue_head_q ^ pop;
+  assign count_d = queue_count_q + QueueW'(read_pending_q) - QueueW'(pop);
+  assign head_from_ram = read_pending_q && queue_tail == head_d;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -121,6 +134,8 @@ module gct_readout
       queue_head_q   <= 1'b0;
       queue_count_q  <= '0;
       queue_last_q   <= '0;
+      out_valid_q    <= 1'b0;
+      out_last_q     <= 1'b0;
     end else begin
       read_pending_q <= ram_re;
       if (ram_re) begin
@@ -130,10 +145,10 @@ module gct_readout
       if (read_pending_q) begin
         queue_last_q[queue_tail] <= read_last_q;
       end
-      if (pop) begin
-        queue_head_q <= !queue_head_q;
-      end
-      queue_count_q <= queue_count_q + QueueW'(read_pending_q) - QueueW'(pop);
+      queue_head_q  <= head_d;
+      queue_count_q <= count_d;
+      out_valid_q   <= count_d != '0;
+      out_last_q    <= head_from_ram ? read_last_q : queue_last_q[head_d];
     end
   end
 
@@ -141,17 +156,21 @@ module gct_readout
     if (read_pending_q) begin
       queue_data_q[queue_tail] <= ram_rdata;
     end
+    out_data_q <= head_from_ram ? ram_rdata : queue_data_q[head_d];
   end
 
-  assign ro_tvalid_o = queue_count_q != '0;
-  assign ro_tdata_o  = queue_data_q[queue_head_q];
-  assign ro_tlast_o  = queue_last_q[queue_head_q];
+  assign ro_tvalid_o = out_valid_q;
+  assign ro_tdata_o  = out_data_q;
+  assign ro_tlast_o  = out_last_q;
   assign written_o   = accept;
   assign dropped_o   = drop;
 
   `GCT_ASSERT(used_bounded, used_q <= UsedW'(Depth))
   `GCT_ASSERT(ram_never_overflows, (wptr_q - rptr_q) <= (PtrW + 1)'(Depth))
   `GCT_ASSERT(queue_bounded, queue_count_q <= QueueW'(QueueDepth))
+  `GCT_ASSERT(output_valid, ro_tvalid_o == (queue_count_q != '0))
+  `GCT_ASSERT(output_data, ro_tvalid_o |-> ro_tdata_o == queue_data_q[queue_head_q])
+  `GCT_ASSERT(output_last, ro_tvalid_o |-> ro_tlast_o == queue_last_q[queue_head_q])
   `GCT_ASSERT(no_record_while_writing, rec_valid_i |-> !busy_q)
   `GCT_ASSERT(stream_hold, ro_tvalid_o && !ro_tready_i |=> ro_tvalid_o && $stable(ro_tdata_o)
                            && $stable(ro_tlast_o))
