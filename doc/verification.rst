@@ -2568,8 +2568,8 @@ it.
      - The seeding engine, the tracklet pipeline, one admission lane, the link unpacker, the stub router, duplicate removal, the control sequencer and one match lane are laid out without violations. The formatter, the monitor, the stub memories, the four large stages of the Kalman lane and the constant banks have no layout figure, for the reasons given in the section "Units without a figure". Two stages of the Kalman lane and the constant banks are too large to lay out alone without a further split
    * - Full-design timing not finished
      - ``make synth`` maps every one of the 76 distinct modules at full size, but times only 42 of them, the leaves and two levels above. Timing runs of modules that take the 32,596 constant bank inputs did not end within 31 minutes, so no full-size slack exists for the ten units or the whole design, and ``make synth`` fails. The unit runs of ``make -C syn timing-all`` stand in, six of them at full size
-   * - Not every unit output is registered
-     - The architecture manual says that every unit boundary carries registered signals only. ``syn/boundary.py`` finds that the replay stubs of the link unpacker pass through the row multiplexer of its register files, and that 49 bits of the monitor request of the control unit come through logic from the APB inputs, so an APB-to-monitor path crosses two units and no timing run covers it whole. The router and the stub memories pass the check. The other six units were not checked
+   * - Unit boundary check at reduced size
+     - ``make -C syn boundary`` finds every unit output registered, apart from the 34-bit APB response that the architecture manual names. The router (4 links, 2 regions), the stub memories (2), seeding (2 regions), match (2 regions, 2 engines) and the fitter (2 lanes) are checked at reduced size, so an output whose logic depends on the full size would not be seen. ``make synth`` has not run its full-size check since the fixes
    * - Netlist checks on some units only
      - The synthesized netlists of the formatter, the link unpacker and the monitor each pass ``tb-smoke`` in place of their RTL (``make gate-test``). The builds for control and for admission and duplicate removal were stopped by the out-of-memory killer of the shared machine, and the whole design, at about 5 kB per cell in Verilator, was not built. Reset from X passes on the synthesized control, unpacker, admission and duplicate removal, monitor and formatter, and on the routed unpacker, router and sequencer. The seeding, match, fitter and stub memory units and the whole block were not run
    * - Seed buffer mapped to flops before memory inference in ``make synth``

@@ -94,6 +94,7 @@ targets run outside CI:
 | `make -C syn timing-all` | Synthesis and slow-corner timing of every unit for ASAP7 |
 | `make synth` | Synthesis of the whole design at full size, one distinct module at a time, with timing level by level |
 | `make gate-test GATE_UNIT=<unit>` | `tb-smoke` with the synthesized netlist of one unit in place of its RTL |
+| `make -C syn boundary` | Every unit's outputs traced to registers on a generic netlist of the unit alone |
 | `make -C syn reset-x UNIT=<unit>` | A routed or synthesized netlist from X through reset in Icarus, with every control output checked known |
 | `make bad-link-long` | The nine bad-link tests with 200 events each |
 | `make -C syn pnr UNIT=<module>` | One unit through the OpenROAD flow, ending with its table row |
