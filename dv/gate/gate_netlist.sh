@@ -8,19 +8,16 @@ set -euo pipefail
 unit=$1
 synth=$2
 out=$3
-lib_dir=${FLOW_HOME:-/opt/orfs/flow}/platforms/asap7/lib/NLDM
-export TMPDIR=/tmp
+source syn/flow.sh
+flow_libs "$synth/lib"
 
 netlists=$(syn/subtree.sh "$unit" "$synth" | tr '\n' ' ')
 rename=""
 [ "$unit" = gct_top ] || rename="rename $unit ${unit}_gate"
 
 yosys -q -l "$out.log" -p "
-  read_liberty -ignore_miss_func $synth/lib/AO_RVT_SS_nldm_211120.lib \
-    $synth/lib/INVBUF_RVT_SS_nldm_220122.lib $synth/lib/OA_RVT_SS_nldm_211120.lib \
-    $synth/lib/SIMPLE_RVT_SS_nldm_211120.lib $lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
-  read_liberty -lib $lib_dir/fakeregfile_64x64.lib
-  read_liberty -lib $lib_dir/fakeregfile_32x46.lib
+  read_liberty -ignore_miss_func $libs
+  $macro_read
   read_verilog $netlists
   hierarchy -check -top $unit
   setattr -mod -set keep_hierarchy 1 gct_*
