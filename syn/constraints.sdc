@@ -27,8 +27,13 @@ set reference [lindex [concat [get_pins -hierarchical */CLK] [get_pins -hierarch
   [get_pins -hierarchical */rclk]] 0]
 
 # the reset is released through the synchronizer, so only its data pins are timed
-set data_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk_i]]
-set_input_delay -clock clk -max $input_max -reference_pin $reference $data_inputs
-set_input_delay -clock clk -min $input_min -reference_pin $reference $data_inputs
+# A timing run may set data_inputs beforehand and give the other inputs delays of its own.
+if { ![info exists data_inputs] } {
+  set data_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk_i]]
+}
+if { [llength $data_inputs] > 0 } {
+  set_input_delay -clock clk -max $input_max -reference_pin $reference $data_inputs
+  set_input_delay -clock clk -min $input_min -reference_pin $reference $data_inputs
+}
 set_output_delay -clock clk -max $output_max -reference_pin $reference [all_outputs]
 set_output_delay -clock clk -min $output_min -reference_pin $reference [all_outputs]

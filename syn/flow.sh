@@ -57,18 +57,20 @@ EOF
 
 # timing at the slow corner, setup only, after fanout buffering. Recovery checks are left
 # out because the reset is released through the synchronizer.
-# sta_models names the timing models and LEF stubs of submodules to read, sta_model_out
-# the file to write the unit's own timing model to, and sta_repair=0 leaves out the fanout
-# buffering
+# sta_models names the timing models and LEF stubs of submodules to read, and sta_model_out
+# the file to write the unit's own timing model to
 flow_sta_script() {
-  local unit=$1 out=$2 netlist model
+  local unit=$1 out=$2 netlist model lef
   shift 2
   cat << EOF
 foreach lib {$libs $macro_libs} { read_liberty \$lib }
-foreach lef {asap7_tech_1x_201209 asap7sc7p5t_28_R_1x_220121a fakeregfile_64x64 fakeregfile_32x46} {
-  read_lef $lef_dir/\$lef.lef
-}
+read_lef $lef_dir/asap7_tech_1x_201209.lef
+read_lef $lef_dir/asap7sc7p5t_28_R_1x_220121a.lef
 EOF
+  for lef in $macro_libs; do
+    lef=${lef##*/}
+    echo "read_lef $lef_dir/${lef%.lib}.lef"
+  done
   for model in ${sta_models:-}; do
     echo "read_liberty $model.lib"
     echo "read_lef $model.lef"
@@ -78,11 +80,58 @@ EOF
   done
   cat << EOF
 link_design $unit
+# Input delays are set only on the ports that reach a timing arc. Every input delay seeds a
+# tag of its own, and OpenSTA hashes these tags alike, so each arrival search took time
+# quadratic in the number of delays and did not end within 31 minutes for the 32,596
+# constant bank inputs of the router. A port whose loads have no arc (a model pin has none
+# where the submodule leaves the input unused) starts no path, so no figure changes. The
+# list is made before the constraints are read, because repair_design crashed after
+# unset_input_delay.
+proc live_input {port} {
+  foreach wire [get_timing_edges -from \$port] {
+    set pin [get_property \$wire to_pin]
+    if { [get_property \$pin is_port]
+         || [llength [get_timing_edges -from \$pin]] > 0
+         || [llength [get_timing_edges -to \$pin]] > 1 } {
+      return 1
+    }
+  }
+  return 0
+}
+set live_inputs {}
+set idle_inputs 0
+foreach port [all_inputs] {
+  if { [get_full_name \$port] ne "clk_i" && [live_input \$port] } {
+    lappend live_inputs \$port
+  } else {
+    incr idle_inputs
+  }
+}
+set data_inputs {}
 read_sdc $repo/syn/constraints.sdc
+puts "inputs_timed [llength \$live_inputs] idle \$idle_inputs"
+
+# The tags of the delays of one clock still share a bucket, so the live inputs are spread
+# over virtual clocks of the same waveform as clk, 256 ports to a clock. The clocks are
+# ideal, so the reference pin of the constraints would add no latency and is left out.
+set input_groups {}
+for {set first 0} {\$first < [llength \$live_inputs]} {incr first 256} {
+  set clock clk_in[expr {\$first / 256}]
+  create_clock -name \$clock -period [get_property [get_clocks clk] period]
+  lappend input_groups \$clock [lrange \$live_inputs \$first [expr {\$first + 255}]]
+}
+proc input_delays {min_max delay} {
+  foreach {clock ports} \$::input_groups {
+    set_input_delay -clock \$clock \$min_max \$delay \$ports
+  }
+}
+input_delays -max \$input_max
+input_delays -min \$input_min
+
 set sta_recovery_removal_checks_enabled 0
 set_dont_use [get_lib_cells {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}]
 set_max_fanout 16 [current_design]
-$([ "${sta_repair:-1}" = 1 ] && echo "repair_design -pre_placement")
+repair_design -pre_placement
 report_checks -path_delay max -group_path_count 10 -fields {fanout} -digits 1 > $out/paths.txt
 puts "worst_slack [format %.1f [worst_slack -max]]"
 puts "tns [format %.1f [total_negative_slack -max]]"
@@ -91,23 +140,32 @@ proc first_slack {paths} {
   if {[llength \$paths] == 0} { return none }
   return [format %.1f [get_property [lindex \$paths 0] slack]]
 }
-puts "through_slack [first_slack [find_timing_paths -from [all_inputs -no_clocks] -to [all_outputs] -path_delay max]]"
+proc port_slack {args} {
+  if { [llength \$::live_inputs] == 0 } { return none }
+  return [first_slack [find_timing_paths -from \$::live_inputs {*}\$args -path_delay max]]
+}
+puts "through_slack [port_slack -to [all_outputs]]"
 
-# Paths from the inputs to registers, then from registers to the outputs. Each time the
-# other ports get a delay that leaves their paths far from critical.
+# Paths from the inputs to registers, then from registers to the outputs, then between
+# registers. Each time the other ports get a delay that leaves their paths far from
+# critical.
 set reference [lindex [concat [get_pins -hierarchical */CLK] [get_pins -hierarchical */clk_i] \\
   [get_pins -hierarchical */rclk]] 0]
 set far -100000
-set_output_delay -clock clk -max \$far -reference_pin \$reference [all_outputs]
-puts "input_slack [first_slack [find_timing_paths -from [all_inputs -no_clocks] -path_delay max]]"
-set_output_delay -clock clk -max [expr {0.30 * 2222}] -reference_pin \$reference [all_outputs]
-set_input_delay -clock clk -max \$far -reference_pin \$reference [all_inputs -no_clocks]
+proc port_delays {input output} {
+  input_delays -max \$input
+  set_output_delay -clock clk -max \$output -reference_pin \$::reference [all_outputs]
+}
+port_delays \$input_max \$far
+puts "input_slack [port_slack]"
+port_delays \$far \$output_max
 puts "output_slack [first_slack [find_timing_paths -to [all_outputs] -path_delay max]]"
-set_input_delay -clock clk -max [expr {0.30 * 2222}] -reference_pin \$reference [all_inputs -no_clocks]
+port_delays \$far \$far
+set internal [worst_slack -max]
+puts "internal_slack [expr {\$internal > -\$far / 2 ? "none" : [format %.1f \$internal]}]"
+port_delays \$input_max \$output_max
 EOF
   [ -z "${sta_model_out:-}" ] || echo "write_timing_model -library_name ${unit}_model $sta_model_out"
-  cat << EOF
-EOF
 }
 
 # one figure of the timing log, or an error

@@ -26,6 +26,17 @@ peak_mb() {
   awk -F: '/Maximum resident/ { printf "%d", $2 / 1024 }' "$1.time"
 }
 
+wall_s() {
+  awk '/Elapsed \(wall clock\)/ { n = split($NF, part, ":"); s = 0
+    for (i = 1; i <= n; i++) s = s * 60 + part[i]; printf "%d", s }' "$1.time"
+}
+
+# the lower of two slacks, where none stands for no path
+min_slack() {
+  awk -v a="$1" -v b="$2" 'BEGIN { if (a == "none") print b; else if (b == "none" || a + 0 <= b + 0) print a
+    else print b }'
+}
+
 # elaboration, one module an instance, then one module a distinct body
 [ "${REUSE:-0}" = 1 ] && [ -f "$out/distinct.il" ] || measure "$out/read.log" "yosys -q -l $out/read.log -p '
   $macro_read
@@ -75,23 +86,18 @@ $(flow_map_commands "$name" "$dir")
 # linked from the models of its units.
 time_module() {
   local name=$1 dir=$out/modules/$1 kid
-  [ "${REUSE:-0}" = 1 ] && [ -f "$dir/sta.ok" ] && [ -s "$dir/model.lib" ] && return 0
-  rm -f "$dir/sta.ok" "$dir/model.lib"
-  python3 syn/lef_stub.py "$dir/netlist.v" "$name" > "$dir/model.lef"
+  [ "${REUSE:-0}" = 1 ] && [ -f "$dir/sta.ok" ] && [ -s "$dir/$name.lib" ] && return 0
+  rm -f "$dir/sta.ok" "$dir/$name.lib"
+  # OpenROAD names a LEF library after its file, and a second file of the same name is
+  # dropped, so each stub is named after its module
+  python3 syn/lef_stub.py "$dir/netlist.v" "$name" > "$dir/$name.lef"
   sta_models=""
   for kid in $(children_of "$name" | { grep -v '^fakeregfile' || true; }); do
-    sta_models+=" $out/modules/$kid/model"
+    sta_models+=" $out/modules/$kid/$kid"
   done
-  # Above the leaves the fanout buffering is left out. Its first sizing round seeds the
-  # arrivals of every input port again and again, and with the 32,596 constant bank inputs
-  # of the router it had not ended after 18 minutes. Unbuffered nets only make the figure
-  # slower.
-  sta_repair=1
-  [ -z "$sta_models" ] || sta_repair=0
-  sta_repair=$sta_repair sta_model_out=$dir/model.lib flow_sta_script "$name" "$dir" \
-    "$dir/netlist.v" > "$dir/sta.tcl"
+  sta_model_out=$dir/$name.lib flow_sta_script "$name" "$dir" "$dir/netlist.v" > "$dir/sta.tcl"
   measure "$dir/sta.log" "openroad -no_init -exit $dir/sta.tcl > $dir/sta.log 2>&1" \
-    && [ -s "$dir/model.lib" ] && touch "$dir/sta.ok"
+    && [ -s "$dir/$name.lib" ] && touch "$dir/sta.ok"
 }
 
 # depth of a module above its deepest leaf
@@ -156,8 +162,11 @@ while :; do
   depth=$((depth + 1))
 done
 
-# one row a module, its own cells and its subtree's slack
+# One row a module, its own cells and the slack of its own run and of its subtree. A run
+# sees the paths between registers below it only through the timing models, so the
+# subtree adds the slack between registers of every module below.
 status=0
+declare -A internal
 for name in "${names[@]}"; do
   dir=$out/modules/$name
   row=$(awk -F'\t' -v name="$name" '$1 == name { print $2 "\t" $3 }' "$out/modules.tsv")
@@ -167,10 +176,10 @@ for name in "${names[@]}"; do
     continue
   fi
   cells=$(awk '$1 ~ /^[0-9]+$/ && $NF == "cells" { n = $1 } END { print n }' "$dir/stat.txt")
-  own=$(awk '$1 ~ /^[0-9]+$/ && $3 ~ /^gct_/ { n += $1 } END { print n + 0 }' "$dir/stat.txt")
+  own=$(awk '$1 ~ /^[0-9]+$/ && $NF ~ /^gct_/ { n += $1 } END { print n + 0 }' "$dir/stat.txt")
   area=$(awk '/Chip area for module/ { a = $NF } END { print a }' "$dir/stat.txt")
-  flops=$(awk '$1 ~ /^[0-9]+$/ && $3 ~ /^DFF/ { n += $1 } END { print n + 0 }' "$dir/stat.txt")
-  macros=$(awk '$1 ~ /^[0-9]+$/ && $3 ~ /^fakeregfile/ { n += $1 } END { print n + 0 }' \
+  flops=$(awk '$1 ~ /^[0-9]+$/ && $NF ~ /^DFF/ { n += $1 } END { print n + 0 }' "$dir/stat.txt")
+  macros=$(awk '$1 ~ /^[0-9]+$/ && $NF ~ /^fakeregfile/ { n += $1 } END { print n + 0 }' \
     "$dir/stat.txt")
   # a module of submodules only has no area line of its own
   [ -n "$area" ] || [ "$cells" != "$own" ] || area=0
@@ -183,18 +192,29 @@ for name in "${names[@]}"; do
     for key in worst_slack tns endpoints_failing; do
       timing+="$(flow_field $key "$dir/sta.log")"$'\t'
     done
-    for key in input_slack output_slack through_slack; do
+    for key in input_slack output_slack through_slack internal_slack; do
       value=$(awk -v key=$key '$1 == key { print $2 }' "$dir/sta.log")
       [[ $value =~ ^(-?[0-9.]+|none)$ ]] || { echo "synth_top.sh: no $key in $dir/sta.log" >&2; exit 1; }
       timing+="$value"$'\t'
     done
+    internal[$name]=$value
+    subtree=$(flow_field worst_slack "$dir/sta.log")
+    for kid in $(children_of "$name" | { grep -v '^fakeregfile' || true; }); do
+      [ -n "${internal[$kid]:-}" ] || { subtree="not timed"; break; }
+      internal[$name]=$(min_slack "${internal[$name]}" "${internal[$kid]}")
+      subtree=$(min_slack "$subtree" "${internal[$kid]}")
+    done
+    [ "$subtree" != "not timed" ] || status=1
+    timing+="$subtree"$'\t'
+    sta_figures="$(peak_mb "$dir/sta.log")"$'\t'"$(wall_s "$dir/sta.log")"
   else
-    timing=$(printf 'not timed\t-\t-\t-\t-\t-\t')
+    timing=$(printf 'not timed\t-\t-\t-\t-\t-\t-\t-\t')
+    sta_figures=$(printf -- '-\t-')
     status=1
   fi
-  printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s%s\t%s\n' "$name" "$row" "$(subtree_cells "$name")" "$cells" \
-    "$flops" "$macros" "$area" "$timing" "$(peak_mb "$dir/yosys.log")" "$(peak_mb "$dir/sta.log")" \
-    >> "$out/modules.txt"
+  printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s%s\t%s\t%s\n' "$name" "$row" "$(subtree_cells "$name")" \
+    "$cells" "$flops" "$macros" "$area" "$timing" "$(peak_mb "$dir/yosys.log")" \
+    "$(wall_s "$dir/yosys.log")" "$sta_figures" >> "$out/modules.txt"
 done
 [ "$status" -eq 0 ] || exit 1
 
@@ -203,15 +223,23 @@ awk -F'\t' '{ cells += $3 * $5; flops += $3 * $6; macros += $3 * $7; area += $3 
   END { printf "cells %d\nflops %d\nmacros %d\narea %.0f\n", cells, flops, macros, area }' \
   "$out/modules.txt" | tee "$out/stat.txt"
 
-# one netlist file a module in Yosys JSON, with the cell pin directions from Liberty,
-# read once for all modules
-script="$(for lib in $libs $macro_libs; do printf 'read_liberty -lib %s; ' "$lib"; done)"
-script+=" design -save cells;"
+# One netlist file a module in Yosys JSON, with the cell pin directions from Liberty. Each
+# module is converted by a run of its own, because a single run for all modules had not
+# passed gct_seed after 17 minutes, where a run of its own takes under a minute.
+json_module() {
+  local name=$1 dir=$out/modules/$1
+  [ "${REUSE:-0}" = 1 ] && [ -f "$dir/json.ok" ] && return 0
+  rm -f "$dir/json.ok"
+  measure "$dir/json.log" "yosys -q -l $dir/json.log -p '
+    $(for lib in $libs $macro_libs; do printf 'read_liberty -lib %s; ' "$lib"; done)
+    read_verilog $dir/netlist.v
+    write_json $dir/netlist.json
+' > /dev/null" && touch "$dir/json.ok"
+}
+run_all json_module "${names[@]}"
 for name in "${names[@]}"; do
-  script+=" design -load cells; read_verilog $out/modules/$name/netlist.v;"
-  script+=" write_json $out/modules/$name/netlist.json;"
+  [ -f "$out/modules/$name/json.ok" ] || { echo "synth_top.sh: no JSON netlist of $name" >&2; exit 1; }
 done
-measure "$out/json.log" "yosys -q -l $out/json.log -p '$script' > /dev/null"
 
 # The whole design as linked from the unit models, and a bound from the units' own port
 # figures as a cross-check. A path between units leaves a register of the sender and ends
@@ -221,19 +249,24 @@ measure "$out/json.log" "yosys -q -l $out/json.log -p '$script' > /dev/null"
 units=$(awk -F'\t' -v top="$top" '$1 == top { gsub(/\*[0-9]+/, "", $4); gsub(/,/, " ", $4); print $4 }' \
   "$out/modules.tsv")
 awk -F'\t' -v units=" $units " -v top="$top" '
-  index(units, " " $1 " ") && $1 != "gct_rst_sync" {
-    if ($12 == "none" || $13 == "none") next
+  index(units, " " $1 " ") {
+    printf "%s\t%d\t%s\t%s\t%s\t%s\n", $1, $4, $9, $16, $19, $20 > units_file
+    if ($1 == "gct_rst_sync" || $12 == "none" || $13 == "none") next
     if (in_min == "" || $12 < in_min) { in_min = $12; in_unit = $1 }
     if (out_min == "" || $13 < out_min) { out_min = $13; out_unit = $1 }
-    if (worst == "" || $9 < worst) { worst = $9; worst_unit = $1 }
+    if (worst == "" || $16 < worst) { worst = $16; worst_unit = $1 }
   }
-  $1 == top { top_slack = $9; top_peak = $16 }
+  $1 == top { top_own = $9; top_slack = $16; top_cells = $4; top_peak = $19; top_time = $20 }
+  { peak = $19 > peak ? $19 : peak; map_peak = $17 > map_peak ? $17 : map_peak
+    map_time += $18; sta_time += $20 }
   END {
     printf "worst unit slack %s (%s)\n", worst, worst_unit
     printf "worst input slack %s (%s), worst output slack %s (%s)\n", in_min, in_unit, out_min, out_unit
     printf "between units at least %.1f\n", in_min + out_min - 838
-    printf "whole design worst slack %s, timing peak %s MB\n", top_slack, top_peak
-  }' "$out/modules.txt" | tee "$out/top_timing.txt"
+    printf "whole design worst slack %s, top level %s, %d cells\n", top_slack, top_own, top_cells
+    printf "top level timing %d s, %s MB\n", top_time, top_peak
+    printf "mapping %d s, peak %d MB, timing %d s, peak %d MB\n", map_time, map_peak, sta_time, peak
+  }' units_file="$out/units.txt" "$out/modules.txt" | tee "$out/top_timing.txt"
 
 # the unit outputs, which the figure between units relies on
 python3 syn/boundary.py "$out/modules" "$top" | tee "$out/boundary.txt"
