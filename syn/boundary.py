@@ -11,7 +11,9 @@ REPEATER = ('BUF', 'INV', 'HB')
 
 
 class Modules(dict):
-    # each module's file is read when first needed, with the Liberty cells it names
+    # Each module's file is read when first needed, with the Liberty cells it names. Only
+    # the ports and the cell connections are kept, because the net names of gct_seed alone
+    # take over a gigabyte.
     def __init__(self, folder):
         super().__init__()
         self.folder = folder
@@ -20,9 +22,18 @@ class Modules(dict):
         path = os.path.join(self.folder, name, 'netlist.json')
         if not os.path.exists(path):
             raise KeyError(name)
-        for module, body in json.load(open(path))['modules'].items():
+        with open(path) as netlist:
+            modules = json.load(netlist)['modules']
+        for module in list(modules):
+            body = modules.pop(module)
             if module == name or module not in self:
-                self[module] = body
+                self[module] = {
+                    'attributes': body.get('attributes', {}),
+                    'ports': body['ports'],
+                    'cells': {cell_name: {key: cell[key] for key in
+                                          ('type', 'connections', 'port_directions') if key in cell}
+                              for cell_name, cell in body.get('cells', {}).items()},
+                }
         return dict.__getitem__(self, name)
 
     def __contains__(self, name):
@@ -146,12 +157,17 @@ def main(result):
         print(f'FAIL {top} holds cells outside the units: {sorted(set(others))}')
         failed += 1
 
+    # one unit at a time, with the netlists of the one before dropped
     checked = set()
     for cell_name, cell in sorted(design[top]['cells'].items()):
         unit = cell['type']
         if not is_module(unit) or unit in checked:
             continue
         checked.add(unit)
+        for table in (drivers, cache, reach):
+            table.clear()
+        for name in [name for name in design if name != top]:
+            del design[name]
         counts = {'register': 0, 'const': 0, 'input': 0, 'logic': 0}
         bad = {}
         for port, info in design[unit]['ports'].items():
