@@ -1443,21 +1443,20 @@ Full design
 ``make synth`` synthesizes the prompt build at full size, one distinct module at a
 time (``syn/synth_top.sh``). With ``--keep-hierarchy``, read_slang elaborates one
 module for every instance and names it after the instance path, whether or not the
-instances differ, so the design reads as 1,236 modules. ``syn/distinct.py`` merges
+instances differ, so the design reads as 1,223 modules. ``syn/distinct.py`` merges
 the modules whose bodies are the same once the automatic names are numbered in
-order of use and every submodule is named by its class. 76 distinct modules remain
-besides the register file macro, and ``build/synth/modules.tsv`` lists each with its
-instance count and first instance. Elements of a generate array stay apart only
-where a parameter changes the body. The eight candidate buffers differ in their
-``Region``, the seeding engines form two classes by ``SeedType``, ``gct_ram_1r1w``
-has nine classes (one a shape), ``gct_kf_delay`` ten and ``gct_monitor_sum`` five.
-The 64 router memories, 64 stub memory cells, 512 stub memory banks, 256 match
-lanes, 16 match engines, 16 tracklet pipelines and 8 Kalman lanes are one class
-each.
+order of use and every submodule is named by its class. 69 distinct modules remain
+besides the two register file macros, and ``build/synth/modules.tsv`` lists each
+with its instance count and first instance. Elements of a generate array stay apart
+only where a parameter changes the body. The seeding engines form two classes by
+``SeedType``, ``gct_ram_1r1w`` has nine classes (one a shape), ``gct_kf_delay`` ten
+and ``gct_monitor_sum`` five. The 64 router memories, 64 stub memory cells, 512 stub
+memory banks, 256 match lanes, 16 match engines, 16 tracklet pipelines and 8 Kalman
+lanes are one class each.
 
 Each class is mapped alone by the steps of the unit runs, with its submodules as
-black boxes. The design was read in 25 s with 861 MB, and no class took more than
-3,260 MB to map (``gct_seed``). Multiplying each class by its instances gives the
+black boxes. The design was read in 11 s with 871 MB, and no class took more than
+3,232 MB to map (``gct_seed``). Multiplying each class by its instances gives the
 whole design and its units:
 
 .. list-table::
@@ -1484,27 +1483,27 @@ whole design and its units:
      - 0
      - 751,309
    * - Seeding (``gct_seed``)
-     - 1,118,865
+     - 1,120,037
      - 122,885
      - 0
-     - 143,357
+     - 143,432
    * - Projection and match (``gct_match``)
-     - 2,035,067
-     - 132,776
-     - 448
-     - 353,335
+     - 2,179,650
+     - 139,776
+     - 312
+     - 291,698
    * - Admission and duplicate removal (``gct_dupr``)
-     - 176,324
+     - 176,322
      - 30,673
      - 0
      - 25,871
    * - Kalman fitter (``gct_kf``)
-     - 2,105,808
+     - 2,100,312
      - 171,600
      - 128
-     - 302,406
+     - 301,929
    * - Output formatter (``gct_format``)
-     - 236,648
+     - 236,649
      - 40,609
      - 18
      - 36,471
@@ -1514,59 +1513,133 @@ whole design and its units:
      - 0
      - 27,894
    * - Monitor and readout (``gct_monitor``)
-     - 102,272
+     - 102,220
      - 13,927
      - 0
-     - 13,685
+     - 13,687
    * - Whole design (``gct_top``)
-     - 12,378,319
-     - 1,638,328
-     - 666
-     - 1,779,552
+     - 12,518,514
+     - 1,645,328
+     - 530
+     - 1,717,515
 
-The figures are from ``make synth`` on the RTL of commit ``01a37bc``, before
-buffering, and the whole design also holds the two flops of the reset synchronizer. The stub
-memories are 43 % of the cells and 42 % of the area. Their 512 banks are flops by
-design, 10,464 cells each.
+The figures are from ``make synth`` on the RTL of commit ``a6e3bfd``, before
+buffering, and the whole design also holds the two flops of the reset synchronizer.
+The stub memories are 43 % of the cells and 44 % of the area. Their 512 banks are
+flops by design, 10,464 cells each.
 
-Each class is then timed in OpenROAD with its submodules replaced by the timing
-models that their own runs wrote (``write_timing_model``), and writes its own model
-in turn, so the classes are timed level by level from the leaves and the top level
-would be linked from the models of the ten units. A model carries the setup times
-of its inputs, its clock-to-output delays and its combinational arcs. OpenROAD
-needs a LEF macro to link an instance, so ``syn/lef_stub.py`` writes one with the
-model's pins. Every class is timed against the port delays of
-``syn/constraints.sdc``, which below a unit stand for a neighbour that may not be
-registered, so the figure of the unit above decides. For ``gct_link_lane`` the run
-with the model of its buffer gave the same worst slack (138.1 ps) as a run with the
-buffer's netlist.
+Each class is then timed in OpenROAD at the slow corner with its submodules replaced
+by the timing models that their own runs wrote (``write_timing_model``), and writes
+its own model in turn. The classes are therefore timed level by level from the
+leaves, and the top level is linked from the models of the ten units and the reset
+synchronizer. A model carries the setup times of its inputs, its clock-to-output
+delays and its combinational arcs. OpenROAD needs a LEF macro to link an instance,
+so ``syn/lef_stub.py`` writes one with the model's pins, in a file named after the
+module because OpenROAD drops a second LEF library of the same name. Every run
+buffers its fanout with ``repair_design`` before it is timed, and is timed against
+the port delays of ``syn/constraints.sdc``. Below a unit these delays stand for a
+neighbour that may not be registered, so the run of the module above decides.
 
-On the shared machine (load average about 24 on eight cores) the timing did not get
-far past the leaves. 42 classes were timed, the 40 leaves with ``gct_link_lane`` and
-``gct_stubmem_cell`` above them, which hold 9.3 million of the 12.4 million cells.
-Every one has positive slack and no failing endpoint. The worst figures are those
-of modules whose ports are not registered, where the port delays are pessimistic:
-``gct_link_lane`` 138.1 ps, ``gct_match_proj`` 188.1 ps, ``gct_kf_commit`` 193.1 ps
-and ``gct_const_regs`` 271.9 ps. The 512 stub memory banks give 1,127.2 ps, their 64
-cells the same, the 256 match lanes 732.0 ps, the 64 router memories 1,003.1 ps, the
-16 tracklet pipelines 583.0 ps and the arbiter 653.5 ps. No timing run took more
-than 1,357 MB. Four buffer classes built of register files alone have no flop, and
-their first runs failed to find a reference pin for the port delays.
-``syn/constraints.sdc`` now falls back to a register file clock pin, and they gave
-1,287.4 ps.
+Input delays are set only on the input ports that reach a timing arc. OpenSTA makes
+a tag for every input delay and leaves the delay out of the tag's hash, so the tags
+of one clock share a hash bucket and each arrival search takes time quadratic in
+their number. A profile of the router run showed 74 % of the time in ``Tag::cmp``
+and ``ClkInfo::cmp``, and with all 32,596 constant bank inputs delayed the run had
+not ended after 31 minutes. Most of these inputs drive nothing, or only a model pin
+without an arc where the submodule leaves the field unused, and such a port starts
+no path. Of the router's 34,213 inputs, 1,344 are timed. The timed inputs are
+spread over virtual clocks of the waveform of ``clk``, 256 ports to a clock, so
+that their tags fall in separate buckets. The clocks are ideal, so the reference
+pin of the constraints would add no latency and is left out. The list of inputs is
+made before the constraints are read, because ``repair_design`` crashed (signal 11)
+after ``unset_input_delay``. Both steps leave the figures unchanged. With all 38,341
+inputs delayed, ``gct_dupr`` gave the same worst, input, output and register slacks
+as with its 4,643 live inputs, in 15 min 9 s instead of 1 min 43 s, and
+``gct_dup_row`` gave the same figures with one clock (2 min 8 s) and with 40 (34 s).
+For ``gct_link_lane`` the run with the model of its buffer gave the same worst slack
+(138.1 ps) as a run with the buffer's netlist. For ``gct_match_engine`` a run with
+the netlists of its 16 lanes gave the same worst, input and output slacks as the run
+with their models (814.7, 814.7 and 977.8 ps), and 1,269.2 ps between registers
+where the models give 1,278.2 ps.
 
-The runs of the next level did not end. With fanout buffering, the router (64
-memory models and 32,596 constant bank inputs) was still in the first sizing round
-of ``repair_design`` after 18 minutes, seeding the arrival of every input port again
-at each step. Without buffering, which the script now leaves out above the leaves,
-its first arrival search had not ended after 31 minutes, and the time went
-into the search for the tags of the input delays. A run with the input delays set
-without a reference pin stopped in the same place. The seeding engines, which have
-the same constant bank inputs, behaved alike, and the runs were stopped at the end
-of the session. No full-size timing figure exists for any of the ten units, nor
-for the whole design, and the whole design was not linked flat. The unit figures of
-the table above (``make -C syn timing-<unit>``) stand in for them, six of them at
-full size.
+A run sees the register-to-register paths below it only through the models. Each
+run therefore also reports its slack between registers, with both port delays made
+harmless, and the slack of a unit is the lower of its own worst slack and the slack
+between registers of every class below it. Every class was timed:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Worst slack of the unit's run (ps)
+     - Worst slack with the classes below (ps)
+     - Timing run of the unit
+   * - Link unpacker (``gct_unpack``)
+     - 662.7
+     - 632.8
+     - 11 s, 355 MB
+   * - Stub router (``gct_router``)
+     - 1,025.4
+     - 1,025.4
+     - 2 min 6 s, 635 MB
+   * - Stub memories (``gct_stubmem``)
+     - 1,112.8
+     - 1,112.8
+     - 5 min 23 s, 573 MB
+   * - Seeding (``gct_seed``)
+     - 489.9
+     - 489.9
+     - 4 min 9 s, 2,696 MB
+   * - Projection and match (``gct_match``)
+     - 758.4
+     - 665.5
+     - 7 min 25 s, 614 MB
+   * - Admission and duplicate removal (``gct_dupr``)
+     - 1,095.2
+     - 1,095.2
+     - 1 min 43 s, 539 MB
+   * - Kalman fitter (``gct_kf``)
+     - 1,156.1
+     - 465.4
+     - 1 min 25 s, 928 MB
+   * - Output formatter (``gct_format``)
+     - 917.6
+     - 917.6
+     - 51 s, 385 MB
+   * - Control and constants (``gct_ctrl``)
+     - 195.6
+     - 195.6
+     - 9 s, 572 MB
+   * - Monitor and readout (``gct_monitor``)
+     - 773.3
+     - 773.3
+     - 2 s, 238 MB
+   * - Whole design (``gct_top``)
+     - 195.6
+     - 195.6
+     - 30 s, 1,415 MB
+
+No unit run and no run of the top level has a failing endpoint. The worst figure of
+the whole design is the APB response of the top level, from ``paddr_i`` through the
+control unit to ``pslverr_o``, which is combinational by design and is charged with
+both port delays of the constraints. Between registers the top level has 580.7 ps,
+and no class has less than 465.4 ps (``gct_kf_predict``). The worst figures below
+the units are those of modules whose inputs are not registered, where the port
+delays are pessimistic: ``gct_kf_predict`` has -39.3 ps (5 endpoints) and
+``gct_kf_update`` the same path (2 endpoints), an input that passes through 1.5 ns
+of logic before its first register, and ``gct_kf_commit`` 135.2 ps, ``gct_link_lane``
+138.1 ps and ``gct_match_proj`` 188.1 ps. In the Kalman lane, where that input comes
+from a register, the path has 526.1 ps. The cross-check from the units' port
+figures bounds every path between units at 208.3 ps or more.
+
+The figures are from ``make synth`` on the RTL of commit ``a6e3bfd``, with one or
+two jobs at a time. The runs were restarted
+several times on the shared machine, where the out-of-memory killer stopped the
+mapping of ``gct_seed`` twice and its first timing run once, and each class kept
+the result of its last complete run. Mapping took 22 min 16 s and timing 53 min 4 s
+when summed over the classes, and no timing run took more than 2,696 MB
+(``gct_seed``). Several leaves were timed before the inputs were spread over
+virtual clocks, so a new run takes less (``gct_stubmem`` 5 min 23 s then).
 
 The architecture manual (section "Unit interfaces") states that every unit
 boundary carries registered signals only, so a path between units would run from
@@ -1574,10 +1647,10 @@ a register to a register over wires. ``syn/boundary.py`` checks this on the
 netlist of ``make synth``. It follows every output bit of every unit back through
 buffers, inverters and submodule ports, counts it as registered when it reaches a
 flop, a register file macro or a constant, and for the other bits names the unit
-inputs that reach them through logic. The check ran on a part of the netlist only. Writing
-the 76 netlists in the JSON form that it reads had not passed ``gct_seed`` after 17
-minutes, so the run was stopped there, and the check was run by hand on the units
-already written (8 min 48 s, 943 MB):
+inputs that reach them through logic. Each netlist is written as Yosys JSON by a run
+of its own (22 s and 2,500 MB for ``gct_seed``), and the check keeps only the ports
+and cell connections of one unit at a time. The check of all ten units took
+3 min 37 s with 1,154 MB:
 
 .. list-table::
    :header-rows: 1
@@ -1586,6 +1659,10 @@ already written (8 min 48 s, 943 MB):
      - Output bits registered
      - Output bits through logic
      - Inputs in the logic
+   * - Link unpacker (``gct_unpack``)
+     - 125
+     - 1,536 (``replay_stub_o``)
+     - None
    * - Stub router (``gct_router``)
      - 18,455
      - 0
@@ -1594,42 +1671,70 @@ already written (8 min 48 s, 943 MB):
      - 32,512
      - 0
      - None
-   * - Link unpacker (``gct_unpack``)
-     - 125
-     - 1,536 (``replay_stub_o``)
+   * - Seeding (``gct_seed``)
+     - 1,177
+     - 0
+     - None
+   * - Projection and match (``gct_match``)
+     - 3,741, and 22 constant
+     - 0
+     - None
+   * - Admission and duplicate removal (``gct_dupr``)
+     - 4,083, and 16 constant
+     - 96 (``cb_rd_o``, ``ft_rd_o``)
+     - None
+   * - Kalman fitter (``gct_kf``)
+     - 4,000
+     - 0
+     - None
+   * - Output formatter (``gct_format``)
+     - 112
+     - 162 (``trk_tvalid_o``, ``trk_tdata_o``, ``trk_tlast_o``, ``ft_rd_o``)
      - None
    * - Control and constants (``gct_ctrl``)
      - 33,071, and 34 constant
-     - 36 (``prdata_o``, ``pready_o``, ``pslverr_o``, ``irq_o``), and 49 bits of the
-       monitor request taken straight from its APB inputs
-     - ``psel_i``, ``penable_i``, ``pwrite_i``, ``paddr_i``, ``pwdata_i``, ``mon_rsp_i``
+     - 36 (``prdata_o``, ``pready_o``, ``pslverr_o``, ``irq_o`` and one bit of
+       ``mon_req_o``), and 49 bits of ``mon_req_o`` taken straight from its APB
+       inputs
+     - ``psel_i``, ``penable_i``, ``pwrite_i``, ``paddr_i``, ``pwdata_i``,
+       ``mon_rsp_i``
+   * - Monitor and readout (``gct_monitor``)
+     - 23, and 17 constant
+     - 67 (``ro_tvalid_o``, ``ro_tdata_o``, ``ro_tlast_o``, ``irq_o``)
+     - None
 
-The replay stub of the unpacker is read from the register files of the link
-buffers, which are clocked, through the row select of ``gct_ram_1r1w``, so it is
-logic after a register with no input behind it. The APB response of the control
-unit is combinational by design and leaves the block. The monitor request is not
-registered, so a path from the APB inputs runs through the control unit into the
-registers of ``gct_monitor_counters``, and no timing run covers it from end to end.
-The claim of the architecture manual therefore holds for the router and the stub
-memories and not for the unpacker and the control unit. The seeding, match, fitter,
-admission, formatter and monitor units were not checked.
+The router, the stub memories, the seeding, match and fitter units pass. In the
+unpacker, admission and duplicate removal, formatter and monitor, the outputs
+through logic have no unit input behind them. They are logic after a register, such
+as the replay stub read through the row select of ``gct_ram_1r1w``, the read
+requests to the candidate and fit buffers, and the stream outputs, so the paths
+that start there are timed at the top level through the clock-to-output arcs of the
+models. The APB response of the control unit is combinational by design and leaves
+the block. The monitor request is not registered, so a path from the APB inputs runs
+through the control unit into the registers of ``gct_monitor_counters``. The top
+level times it through both models, and no path from a top-level input to a
+register has less than 282.9 ps. The claim of the architecture manual therefore
+holds for five units, and ``make synth`` fails on the other five (1,946 output
+bits).
 
 ``make synth`` fails when a class is not mapped or not timed, when a report is
 missing or a figure cannot be read, and when a unit output is not registered, so
 it does not pass at present. ``build/synth/modules.txt`` gives one row a class
-(own cells, flops, macros and area, worst slack, the slack of input-to-register,
-register-to-output and input-to-output paths, and the peak memory of mapping and
-timing), and ``stat.txt``, ``top_timing.txt`` and ``boundary.txt`` give the totals
-and the checks. ``REUSE=1`` keeps the elaboration and the netlists and models of an
-earlier run.
+(instances, cells of the subtree, own cells, flops, macros and area, worst slack,
+total negative slack and failing endpoints, the slack of input-to-register,
+register-to-output, input-to-output and register-to-register paths, the worst slack
+with the classes below, and the peak memory and time of mapping and timing).
+``units.txt``, ``stat.txt``, ``top_timing.txt`` and ``boundary.txt`` give the units,
+the totals and the checks. ``REUSE=1`` keeps the elaboration and the netlists,
+models and JSON files of an earlier run.
 
 The full-size run found one thing that the unit runs at reduced size hid. The
 seed buffers of ``gct_seed`` are one array written by all 16 engines. Yosys was
 stopped after 26 minutes in ``opt_mem_priority``, which decides the priority
 between the 16 write ports, because the single engine of the unit run has one
 port. ``syn/synth_top.sh`` maps this memory to flops straight after elaboration
-(``memory_collect`` and ``memory_map``), and ``gct_seed`` then mapped in 7 minutes
-with 3,260 MB, to 290,057 cells of its own. Writing the buffer as one array per
+(``memory_collect`` and ``memory_map``), and ``gct_seed`` then mapped in 2 min 40 s
+with 3,232 MB, to 291,213 cells of its own. Writing the buffer as one array per
 engine would avoid the workaround.
 
 Netlist checks
