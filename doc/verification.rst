@@ -1577,39 +1577,39 @@ between registers of every class below it. Every class was timed:
    * - Link unpacker (``gct_unpack``)
      - 662.7
      - 632.8
-     - 11 s, 355 MB
+     - 8 s, 355 MB
    * - Stub router (``gct_router``)
      - 1,025.4
      - 1,025.4
-     - 2 min 6 s, 635 MB
+     - 2 min 18 s, 619 MB
    * - Stub memories (``gct_stubmem``)
      - 1,112.8
      - 1,112.8
-     - 5 min 23 s, 573 MB
+     - 1 min 14 s, 593 MB
    * - Seeding (``gct_seed``)
      - 489.9
      - 489.9
-     - 4 min 9 s, 2,696 MB
+     - 4 min 39 s, 2,695 MB
    * - Projection and match (``gct_match``)
      - 758.4
      - 665.5
-     - 7 min 25 s, 614 MB
+     - 2 min 30 s, 645 MB
    * - Admission and duplicate removal (``gct_dupr``)
      - 1,095.2
      - 1,095.2
-     - 1 min 43 s, 539 MB
+     - 1 min 48 s, 539 MB
    * - Kalman fitter (``gct_kf``)
      - 1,156.1
      - 465.4
-     - 1 min 25 s, 928 MB
+     - 1 min 47 s, 928 MB
    * - Output formatter (``gct_format``)
      - 917.6
      - 917.6
-     - 51 s, 385 MB
+     - 1 min 5 s, 385 MB
    * - Control and constants (``gct_ctrl``)
      - 195.6
      - 195.6
-     - 9 s, 572 MB
+     - 10 s, 545 MB
    * - Monitor and readout (``gct_monitor``)
      - 773.3
      - 773.3
@@ -1617,7 +1617,7 @@ between registers of every class below it. Every class was timed:
    * - Whole design (``gct_top``)
      - 195.6
      - 195.6
-     - 30 s, 1,415 MB
+     - 24 s, 1,415 MB
 
 No unit run and no run of the top level has a failing endpoint. The worst figure of
 the whole design is the APB response of the top level, from ``paddr_i`` through the
@@ -1632,14 +1632,14 @@ of logic before its first register, and ``gct_kf_commit`` 135.2 ps, ``gct_link_l
 from a register, the path has 526.1 ps. The cross-check from the units' port
 figures bounds every path between units at 208.3 ps or more.
 
-The figures are from ``make synth`` on the RTL of commit ``a6e3bfd``, with one or
-two jobs at a time. The runs were restarted
-several times on the shared machine, where the out-of-memory killer stopped the
-mapping of ``gct_seed`` twice and its first timing run once, and each class kept
-the result of its last complete run. Mapping took 22 min 16 s and timing 53 min 4 s
-when summed over the classes, and no timing run took more than 2,696 MB
-(``gct_seed``). Several leaves were timed before the inputs were spread over
-virtual clocks, so a new run takes less (``gct_stubmem`` 5 min 23 s then).
+The figures are from ``make synth`` on the RTL of commit ``a6e3bfd``. On the shared
+machine the out-of-memory killer stopped the mapping of ``gct_seed`` twice, so the
+mapping was resumed with ``REUSE=1`` and took 22 min 16 s summed over the classes.
+The timing of all 69 classes was then run again from those netlists with
+``REUSE=1 PARALLEL=2`` and gave the same figures for every class as the first
+pass. It took 21 min 10 s, 37 min 16 s summed over the classes, and the whole run
+with the boundary check 25 min 9 s with at most 2,760 MB in one process (the timing
+of ``gct_seed``).
 
 The architecture manual (section "Unit interfaces") states that every unit
 boundary carries registered signals only, so a path between units would run from
