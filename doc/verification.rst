@@ -1753,8 +1753,8 @@ whole design is the netlist. The target is not part of ``make ci``.
 
 The smoke test passed on seed 1 with three units as netlists, each equal to the
 model word for word as the RTL build is. The figures are from ``make gate-test
-GATE_UNIT=<unit>`` with ``JOBS=2`` on the shared machine, on the netlists of the
-``make synth`` run above.
+GATE_UNIT=<unit>`` with ``JOBS=2`` on the shared machine, on the netlists of a
+``make synth`` run on the RTL of commit ``01a37bc``.
 
 .. list-table::
    :header-rows: 1
@@ -1813,9 +1813,9 @@ window. ``SOURCE=synth`` takes the unit's netlist from ``make synth``, and witho
 it the routed netlist of the unit's layout is read (``RESET_X_NETLIST`` names
 another). The lists of each unit are in ``syn/Makefile``.
 
-The results are below. Those marked synthesized are the full-size netlists of the
-``make synth`` run above, the others the routed netlists of the unit layouts at
-commit ``01a37bce7c09``.
+The results are below. Those marked synthesized are the full-size netlists of a
+``make synth`` run on the RTL of commit ``01a37bc``, the others the routed netlists
+of the unit layouts at commit ``01a37bce7c09``.
 
 .. list-table::
    :header-rows: 1
