@@ -1443,21 +1443,20 @@ Full design
 ``make synth`` synthesizes the prompt build at full size, one distinct module at a
 time (``syn/synth_top.sh``). With ``--keep-hierarchy``, read_slang elaborates one
 module for every instance and names it after the instance path, whether or not the
-instances differ, so the design reads as 1,236 modules. ``syn/distinct.py`` merges
+instances differ, so the design reads as 1,223 modules. ``syn/distinct.py`` merges
 the modules whose bodies are the same once the automatic names are numbered in
-order of use and every submodule is named by its class. 76 distinct modules remain
-besides the register file macro, and ``build/synth/modules.tsv`` lists each with its
-instance count and first instance. Elements of a generate array stay apart only
-where a parameter changes the body. The eight candidate buffers differ in their
-``Region``, the seeding engines form two classes by ``SeedType``, ``gct_ram_1r1w``
-has nine classes (one a shape), ``gct_kf_delay`` ten and ``gct_monitor_sum`` five.
-The 64 router memories, 64 stub memory cells, 512 stub memory banks, 256 match
-lanes, 16 match engines, 16 tracklet pipelines and 8 Kalman lanes are one class
-each.
+order of use and every submodule is named by its class. 69 distinct modules remain
+besides the two register file macros, and ``build/synth/modules.tsv`` lists each
+with its instance count and first instance. Elements of a generate array stay apart
+only where a parameter changes the body. The seeding engines form two classes by
+``SeedType``, ``gct_ram_1r1w`` has nine classes (one a shape), ``gct_kf_delay`` ten
+and ``gct_monitor_sum`` five. The 64 router memories, 64 stub memory cells, 512 stub
+memory banks, 256 match lanes, 16 match engines, 16 tracklet pipelines and 8 Kalman
+lanes are one class each.
 
 Each class is mapped alone by the steps of the unit runs, with its submodules as
-black boxes. The design was read in 25 s with 861 MB, and no class took more than
-3,260 MB to map (``gct_seed``). Multiplying each class by its instances gives the
+black boxes. The design was read in 11 s with 871 MB, and no class took more than
+3,232 MB to map (``gct_seed``). Multiplying each class by its instances gives the
 whole design and its units:
 
 .. list-table::
@@ -1484,27 +1483,27 @@ whole design and its units:
      - 0
      - 751,309
    * - Seeding (``gct_seed``)
-     - 1,118,865
+     - 1,120,037
      - 122,885
      - 0
-     - 143,357
+     - 143,432
    * - Projection and match (``gct_match``)
-     - 2,035,067
-     - 132,776
-     - 448
-     - 353,335
+     - 2,179,650
+     - 139,776
+     - 312
+     - 291,698
    * - Admission and duplicate removal (``gct_dupr``)
-     - 176,324
+     - 176,322
      - 30,673
      - 0
      - 25,871
    * - Kalman fitter (``gct_kf``)
-     - 2,105,808
+     - 2,100,312
      - 171,600
      - 128
-     - 302,406
+     - 301,929
    * - Output formatter (``gct_format``)
-     - 236,648
+     - 236,649
      - 40,609
      - 18
      - 36,471
@@ -1514,59 +1513,133 @@ whole design and its units:
      - 0
      - 27,894
    * - Monitor and readout (``gct_monitor``)
-     - 102,272
+     - 102,220
      - 13,927
      - 0
-     - 13,685
+     - 13,687
    * - Whole design (``gct_top``)
-     - 12,378,319
-     - 1,638,328
-     - 666
-     - 1,779,552
+     - 12,518,514
+     - 1,645,328
+     - 530
+     - 1,717,515
 
-The figures are from ``make synth`` on the RTL of commit ``01a37bc``, before
-buffering, and the whole design also holds the two flops of the reset synchronizer. The stub
-memories are 43 % of the cells and 42 % of the area. Their 512 banks are flops by
-design, 10,464 cells each.
+The figures are from ``make synth`` on the RTL of commit ``a6e3bfd``, before
+buffering, and the whole design also holds the two flops of the reset synchronizer.
+The stub memories are 43 % of the cells and 44 % of the area. Their 512 banks are
+flops by design, 10,464 cells each.
 
-Each class is then timed in OpenROAD with its submodules replaced by the timing
-models that their own runs wrote (``write_timing_model``), and writes its own model
-in turn, so the classes are timed level by level from the leaves and the top level
-would be linked from the models of the ten units. A model carries the setup times
-of its inputs, its clock-to-output delays and its combinational arcs. OpenROAD
-needs a LEF macro to link an instance, so ``syn/lef_stub.py`` writes one with the
-model's pins. Every class is timed against the port delays of
-``syn/constraints.sdc``, which below a unit stand for a neighbour that may not be
-registered, so the figure of the unit above decides. For ``gct_link_lane`` the run
-with the model of its buffer gave the same worst slack (138.1 ps) as a run with the
-buffer's netlist.
+Each class is then timed in OpenROAD at the slow corner with its submodules replaced
+by the timing models that their own runs wrote (``write_timing_model``), and writes
+its own model in turn. The classes are therefore timed level by level from the
+leaves, and the top level is linked from the models of the ten units and the reset
+synchronizer. A model carries the setup times of its inputs, its clock-to-output
+delays and its combinational arcs. OpenROAD needs a LEF macro to link an instance,
+so ``syn/lef_stub.py`` writes one with the model's pins, in a file named after the
+module because OpenROAD drops a second LEF library of the same name. Every run
+buffers its fanout with ``repair_design`` before it is timed, and is timed against
+the port delays of ``syn/constraints.sdc``. Below a unit these delays stand for a
+neighbour that may not be registered, so the run of the module above decides.
 
-On the shared machine (load average about 24 on eight cores) the timing did not get
-far past the leaves. 42 classes were timed, the 40 leaves with ``gct_link_lane`` and
-``gct_stubmem_cell`` above them, which hold 9.3 million of the 12.4 million cells.
-Every one has positive slack and no failing endpoint. The worst figures are those
-of modules whose ports are not registered, where the port delays are pessimistic:
-``gct_link_lane`` 138.1 ps, ``gct_match_proj`` 188.1 ps, ``gct_kf_commit`` 193.1 ps
-and ``gct_const_regs`` 271.9 ps. The 512 stub memory banks give 1,127.2 ps, their 64
-cells the same, the 256 match lanes 732.0 ps, the 64 router memories 1,003.1 ps, the
-16 tracklet pipelines 583.0 ps and the arbiter 653.5 ps. No timing run took more
-than 1,357 MB. Four buffer classes built of register files alone have no flop, and
-their first runs failed to find a reference pin for the port delays.
-``syn/constraints.sdc`` now falls back to a register file clock pin, and they gave
-1,287.4 ps.
+Input delays are set only on the input ports that reach a timing arc. OpenSTA makes
+a tag for every input delay and leaves the delay out of the tag's hash, so the tags
+of one clock share a hash bucket and each arrival search takes time quadratic in
+their number. A profile of the router run showed 74 % of the time in ``Tag::cmp``
+and ``ClkInfo::cmp``, and with all 32,596 constant bank inputs delayed the run had
+not ended after 31 minutes. Most of these inputs drive nothing, or only a model pin
+without an arc where the submodule leaves the field unused, and such a port starts
+no path. Of the router's 34,213 inputs, 1,344 are timed. The timed inputs are
+spread over virtual clocks of the waveform of ``clk``, 256 ports to a clock, so
+that their tags fall in separate buckets. The clocks are ideal, so the reference
+pin of the constraints would add no latency and is left out. The list of inputs is
+made before the constraints are read, because ``repair_design`` crashed (signal 11)
+after ``unset_input_delay``. Both steps leave the figures unchanged. With all 38,341
+inputs delayed, ``gct_dupr`` gave the same worst, input, output and register slacks
+as with its 4,643 live inputs, in 15 min 9 s instead of 1 min 43 s, and
+``gct_dup_row`` gave the same figures with one clock (2 min 8 s) and with 40 (34 s).
+For ``gct_link_lane`` the run with the model of its buffer gave the same worst slack
+(138.1 ps) as a run with the buffer's netlist. For ``gct_match_engine`` a run with
+the netlists of its 16 lanes gave the same worst, input and output slacks as the run
+with their models (814.7, 814.7 and 977.8 ps), and 1,269.2 ps between registers
+where the models give 1,278.2 ps.
 
-The runs of the next level did not end. With fanout buffering, the router (64
-memory models and 32,596 constant bank inputs) was still in the first sizing round
-of ``repair_design`` after 18 minutes, seeding the arrival of every input port again
-at each step. Without buffering, which the script now leaves out above the leaves,
-its first arrival search had not ended after 31 minutes, and the time went
-into the search for the tags of the input delays. A run with the input delays set
-without a reference pin stopped in the same place. The seeding engines, which have
-the same constant bank inputs, behaved alike, and the runs were stopped at the end
-of the session. No full-size timing figure exists for any of the ten units, nor
-for the whole design, and the whole design was not linked flat. The unit figures of
-the table above (``make -C syn timing-<unit>``) stand in for them, six of them at
-full size.
+A run sees the register-to-register paths below it only through the models. Each
+run therefore also reports its slack between registers, with both port delays made
+harmless, and the slack of a unit is the lower of its own worst slack and the slack
+between registers of every class below it. Every class was timed:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Worst slack of the unit's run (ps)
+     - Worst slack with the classes below (ps)
+     - Timing run of the unit
+   * - Link unpacker (``gct_unpack``)
+     - 662.7
+     - 632.8
+     - 8 s, 355 MB
+   * - Stub router (``gct_router``)
+     - 1,025.4
+     - 1,025.4
+     - 2 min 18 s, 619 MB
+   * - Stub memories (``gct_stubmem``)
+     - 1,112.8
+     - 1,112.8
+     - 1 min 14 s, 593 MB
+   * - Seeding (``gct_seed``)
+     - 489.9
+     - 489.9
+     - 4 min 39 s, 2,695 MB
+   * - Projection and match (``gct_match``)
+     - 758.4
+     - 665.5
+     - 2 min 30 s, 645 MB
+   * - Admission and duplicate removal (``gct_dupr``)
+     - 1,095.2
+     - 1,095.2
+     - 1 min 48 s, 539 MB
+   * - Kalman fitter (``gct_kf``)
+     - 1,156.1
+     - 465.4
+     - 1 min 47 s, 928 MB
+   * - Output formatter (``gct_format``)
+     - 917.6
+     - 917.6
+     - 1 min 5 s, 385 MB
+   * - Control and constants (``gct_ctrl``)
+     - 195.6
+     - 195.6
+     - 10 s, 545 MB
+   * - Monitor and readout (``gct_monitor``)
+     - 773.3
+     - 773.3
+     - 2 s, 238 MB
+   * - Whole design (``gct_top``)
+     - 195.6
+     - 195.6
+     - 24 s, 1,415 MB
+
+No unit run and no run of the top level has a failing endpoint. The worst figure of
+the whole design is the APB response of the top level, from ``paddr_i`` through the
+control unit to ``pslverr_o``, which is combinational by design and is charged with
+both port delays of the constraints. Between registers the top level has 580.7 ps,
+and no class has less than 465.4 ps (``gct_kf_predict``). The worst figures below
+the units are those of modules whose inputs are not registered, where the port
+delays are pessimistic: ``gct_kf_predict`` has -39.3 ps (5 endpoints) and
+``gct_kf_update`` the same path (2 endpoints), an input that passes through 1.5 ns
+of logic before its first register, and ``gct_kf_commit`` 135.2 ps, ``gct_link_lane``
+138.1 ps and ``gct_match_proj`` 188.1 ps. In the Kalman lane, where that input comes
+from a register, the path has 526.1 ps. The cross-check from the units' port
+figures bounds every path between units at 208.3 ps or more.
+
+The figures are from ``make synth`` on the RTL of commit ``a6e3bfd``. On the shared
+machine the out-of-memory killer stopped the mapping of ``gct_seed`` twice, so the
+mapping was resumed with ``REUSE=1`` and took 22 min 16 s summed over the classes.
+The timing of all 69 classes was then run again from those netlists with
+``REUSE=1 PARALLEL=2`` and gave the same figures for every class as the first
+pass. It took 21 min 10 s, 37 min 16 s summed over the classes, and the whole run
+with the boundary check 25 min 9 s with at most 2,760 MB in one process (the timing
+of ``gct_seed``).
 
 The architecture manual (section "Unit interfaces") states that every unit
 boundary carries registered signals only, so a path between units would run from
@@ -1574,12 +1647,14 @@ a register to a register over wires. ``syn/boundary.py`` checks this. It follows
 every output bit of a unit back through buffers, inverters and submodule ports,
 counts it as registered when it reaches a flop, a register file macro or a
 constant, and for the other bits names the unit inputs that reach them through
-logic. ``make synth`` runs it on the full-size netlists. Its first run, on commit
-``01a37bc``, wrote the JSON netlists of the router, the stub memories, the link
-unpacker and the control unit before it was stopped, and found 1,536 bits of the
-unpacker's replay stub behind the row select of its register files and 49 bits of
-the control unit's monitor request taken straight from its APB inputs. ``make
-synth`` was not run again after the fixes below.
+logic. ``make synth`` runs it on the full-size netlists, each written as Yosys JSON
+by a run of its own, one unit at a time. On commit ``a6e3bfd``, before the fixes
+below, it checked all ten units in 3 min 37 s with 1,154 MB. It found 1,946 output
+bits through logic in five units: 1,536 bits of the unpacker's replay stub behind
+the row select of its register files, 49 bits of the control unit's monitor
+request taken straight from its APB inputs, and the stream outputs and buffer read
+requests of the monitor, the formatter and admission and duplicate removal, which
+had no unit input behind them.
 
 ``make -C syn boundary`` checks every unit without the full synthesis.
 ``syn/boundary_unit.sh`` reads one unit with its register files as black boxes,
@@ -1687,22 +1762,23 @@ registers of their own, and assertions tie them to the phase counters that drove
 them before.
 
 ``make synth`` fails when a class is not mapped or not timed, when a report is
-missing or a figure cannot be read, and when a unit output is not registered. It
-does not pass at present, because the timing runs above the leaves do not end.
-``build/synth/modules.txt`` gives one row a class
-(own cells, flops, macros and area, worst slack, the slack of input-to-register,
-register-to-output and input-to-output paths, and the peak memory of mapping and
-timing), and ``stat.txt``, ``top_timing.txt`` and ``boundary.txt`` give the totals
-and the checks. ``REUSE=1`` keeps the elaboration and the netlists and models of an
-earlier run.
+missing or a figure cannot be read, and when a unit output is not registered. On
+commit ``a6e3bfd`` it failed on the unregistered outputs only. ``build/synth/modules.txt`` gives one row a class
+(instances, cells of the subtree, own cells, flops, macros and area, worst slack,
+total negative slack and failing endpoints, the slack of input-to-register,
+register-to-output, input-to-output and register-to-register paths, the worst slack
+with the classes below, and the peak memory and time of mapping and timing).
+``units.txt``, ``stat.txt``, ``top_timing.txt`` and ``boundary.txt`` give the units,
+the totals and the checks. ``REUSE=1`` keeps the elaboration and the netlists,
+models and JSON files of an earlier run.
 
 The full-size run found one thing that the unit runs at reduced size hid. The
 seed buffers of ``gct_seed`` are one array written by all 16 engines. Yosys was
 stopped after 26 minutes in ``opt_mem_priority``, which decides the priority
 between the 16 write ports, because the single engine of the unit run has one
 port. ``syn/synth_top.sh`` maps this memory to flops straight after elaboration
-(``memory_collect`` and ``memory_map``), and ``gct_seed`` then mapped in 7 minutes
-with 3,260 MB, to 290,057 cells of its own. Writing the buffer as one array per
+(``memory_collect`` and ``memory_map``), and ``gct_seed`` then mapped in 2 min 40 s
+with 3,232 MB, to 291,213 cells of its own. Writing the buffer as one array per
 engine would avoid the workaround.
 
 Netlist checks
@@ -1721,8 +1797,8 @@ whole design is the netlist. The target is not part of ``make ci``.
 
 The smoke test passed on seed 1 with three units as netlists, each equal to the
 model word for word as the RTL build is. The figures are from ``make gate-test
-GATE_UNIT=<unit>`` with ``JOBS=2`` on the shared machine, on the netlists of the
-``make synth`` run above.
+GATE_UNIT=<unit>`` with ``JOBS=2`` on the shared machine, on the netlists of a
+``make synth`` run on the RTL of commit ``01a37bc``.
 
 .. list-table::
    :header-rows: 1
@@ -1781,9 +1857,9 @@ window. ``SOURCE=synth`` takes the unit's netlist from ``make synth``, and witho
 it the routed netlist of the unit's layout is read (``RESET_X_NETLIST`` names
 another). The lists of each unit are in ``syn/Makefile``.
 
-The results are below. Those marked synthesized are the full-size netlists of the
-``make synth`` run above, the others the routed netlists of the unit layouts at
-commit ``01a37bce7c09``.
+The results are below. Those marked synthesized are the full-size netlists of a
+``make synth`` run on the RTL of commit ``01a37bc``, the others the routed netlists
+of the unit layouts at commit ``01a37bce7c09``.
 
 .. list-table::
    :header-rows: 1
@@ -2566,8 +2642,10 @@ it.
      - Enough for the 32 positions of two seed types. Eight seed types need two positions per cycle and the displaced build four
    * - Layout of eight units and sub-modules only
      - The seeding engine, the tracklet pipeline, one admission lane, the link unpacker, the stub router, duplicate removal, the control sequencer and one match lane are laid out without violations. The formatter, the monitor, the stub memories, the four large stages of the Kalman lane and the constant banks have no layout figure, for the reasons given in the section "Units without a figure". Two stages of the Kalman lane and the constant banks are too large to lay out alone without a further split
-   * - Full-design timing not finished
-     - ``make synth`` maps every one of the 76 distinct modules at full size, but times only 42 of them, the leaves and two levels above. Timing runs of modules that take the 32,596 constant bank inputs did not end within 31 minutes, so no full-size slack exists for the ten units or the whole design, and ``make synth`` fails. The unit runs of ``make -C syn timing-all`` stand in, six of them at full size
+   * - Full-design timing rests on two workarounds of OpenSTA
+     - OpenSTA keeps one tag for every input delay and leaves the delay out of the tag hash, so the arrival search of a module with thousands of delayed inputs did not end. ``make synth`` delays only the inputs that reach a timing arc and spreads them over ideal virtual clocks of the clock's waveform, 256 inputs to a clock. Both are exact for ideal clocks, and ``gct_dupr`` (all 38,341 inputs delayed) and ``gct_dup_row`` (one clock) gave the same slacks with and without them
+   * - Negative slack of two Kalman stages in their own runs
+     - ``gct_kf_predict`` (-39.3 ps, 5 endpoints) and ``gct_kf_update`` (2 endpoints) fail against the generic input delay of 30 % of the period on an input that passes through 1.5 ns of logic before its first register. In the Kalman lane that input comes from a register and the path has 526.1 ps
    * - Unit boundary check at reduced size
      - ``make -C syn boundary`` finds every unit output registered, apart from the 34-bit APB response that the architecture manual names. The router (4 links, 2 regions), the stub memories (2), seeding (2 regions), match (2 regions, 2 engines) and the fitter (2 lanes) are checked at reduced size, so an output whose logic depends on the full size would not be seen. ``make synth`` has not run its full-size check since the fixes
    * - Netlist checks on some units only

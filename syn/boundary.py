@@ -17,7 +17,9 @@ EXTERNAL = {'gct_ctrl': ('prdata_o', 'pready_o', 'pslverr_o')}
 
 
 class Modules(dict):
-    # each module's file is read when first needed, with the Liberty cells it names
+    # Each module's file is read when first needed, with the Liberty cells it names. Only
+    # the ports and the cell connections are kept, because the net names of gct_seed alone
+    # take over a gigabyte.
     def __init__(self, folder):
         super().__init__()
         self.folder = folder
@@ -26,9 +28,18 @@ class Modules(dict):
         path = os.path.join(self.folder, name, 'netlist.json')
         if not os.path.exists(path):
             raise KeyError(name)
-        for module, body in json.load(open(path))['modules'].items():
+        with open(path) as netlist:
+            modules = json.load(netlist)['modules']
+        for module in list(modules):
+            body = modules.pop(module)
             if module == name or module not in self:
-                self[module] = body
+                self[module] = {
+                    'attributes': body.get('attributes', {}),
+                    'ports': body['ports'],
+                    'cells': {cell_name: {key: cell[key] for key in
+                                          ('type', 'connections', 'port_directions') if key in cell}
+                              for cell_name, cell in body.get('cells', {}).items()},
+                }
         return dict.__getitem__(self, name)
 
     def __contains__(self, name):
@@ -178,7 +189,13 @@ def main(result):
             if is_module(cell['type']) and cell['type'] not in [unit for unit, _ in units]:
                 units.append((cell['type'], cell_name))
 
+    # one unit at a time, with the netlists of the one before dropped
     for unit, cell_name in units:
+        for table in (drivers, cache, reach):
+            table.clear()
+        if not unit_mode:
+            for name in [name for name in design if name != top]:
+                del design[name]
         counts = {'register': 0, 'const': 0, 'input': 0, 'logic': 0}
         bad = {}
         external = {}
