@@ -747,8 +747,8 @@ read-only register and a write to a constant bank in use complete with
    * - 0x0004
      - ``BUILD``
      - RO
-     - 0x00010200
-     - Bit 0 displaced build, bits 15:8 seed types per region, bits 23:16 version
+     - 0x00100200
+     - Bit 0 displaced build, bits 15:8 seed types per region, bits 23:20 release major, bits 19:16 release minor
    * - 0x0008
      - ``CTRL``
      - RW

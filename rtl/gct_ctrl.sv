@@ -61,7 +61,7 @@ module gct_ctrl
   localparam logic [1:0] TableWindow = 2'b01;
 
   localparam logic [ApbDataW-1:0] BlockId = 32'h4743_5446;
-  localparam logic [7:0] BuildVersion = 8'd1;
+  localparam logic [7:0] BuildVersion = 8'h10;
 
   // field layout
   localparam int unsigned LossW = 4;

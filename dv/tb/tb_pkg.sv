@@ -18,7 +18,7 @@ package tb_pkg;
   localparam logic [ApbAddrW-1:0] RegCounterClear = 16'h0F00;
 
   localparam logic [ApbDataW-1:0] IdValue = 32'h4743_5446;
-  localparam logic [ApbDataW-1:0] BuildValue = 32'h0001_0200;
+  localparam logic [ApbDataW-1:0] BuildValue = 32'h0010_0200;
   localparam logic [ApbDataW-1:0] LinkEnReset = 32'h00FF_FFFF;
   localparam logic [ApbDataW-1:0] AlignCfgReset = 32'h0000_040D;
 

@@ -18,7 +18,7 @@ package ctrl_check_pkg;
   localparam logic [15:0] BankStride = 16'h2000;
 
   localparam logic [31:0] IdValue = 32'h4743_5446;
-  localparam logic [31:0] BuildValue = 32'h0001_0200;
+  localparam logic [31:0] BuildValue = 32'h0010_0200;
   localparam logic [31:0] LinkEnReset = 32'h00FF_FFFF;
   localparam logic [31:0] AlignCfgReset = 32'h0000_040D;
 
