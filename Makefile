@@ -83,8 +83,8 @@ unit-tests: $(addprefix unit-,$(UNIT_TESTS))
 # seed 1 keeps the plain name that the coverage report reads
 COV_NAME = $(1)$(if $(filter-out 1,$(SEED)),.seed$(SEED)).dat
 ifeq ($(COVERAGE),1)
-unit-%: private RUN_FLAGS += +verilator+coverage+file+$(COV_DIR)/$(call COV_NAME,unit-$*)
-tb-%: private TB_RUN_FLAGS += +verilator+coverage+file+$(COV_DIR)/$(call COV_NAME,tb-$*)
+unit-%: private RUN_FLAGS += +verilator+coverage+file+$(COV_DIR)/$(call COV_NAME,$@)
+tb-%: private TB_RUN_FLAGS += +verilator+coverage+file+$(COV_DIR)/$(call COV_NAME,$@)
 meas-%: private TB_RUN_FLAGS += +verilator+coverage+file+$(COV_DIR)/$(call COV_NAME,$@)
 endif
 

@@ -192,6 +192,20 @@ module tb_cand_buf;
     rd[region] = '{valid: 1'b1, page: 1'b0, pos: PosW'(row * SeedsPerPass + seed)};
   endtask
 
+  // every position of both pages reads empty between reset and the first clear
+  task automatic reset_reads();
+    for (int pg = 0; pg < CandPages; pg++) begin
+      for (int i = 0; i < Positions; i++) begin
+        @(negedge clk);
+        for (int r = 0; r < Regions; r++) begin
+          rd[r] = '{valid: 1'b1, page: 1'(pg), pos: PosW'((i + r) % Positions)};
+        end
+      end
+    end
+    @(negedge clk);
+    idle_ports();
+  endtask
+
   // Two rows of one region in one cycle, a pass pair of one seed type and then the last pass of
   // type 0 with the first of type 1 while the first queued row still waits, then two rows of
   // another region while the first region drains. Every row is read back after the drain.
@@ -364,6 +378,7 @@ module tb_cand_buf;
     rst_n = 1'b1;
     repeat (2) @(negedge clk);
 
+    reset_reads();
     directed();
     for (int e = 0; e < NumEvents; e++) begin
       event_run(e);

@@ -366,6 +366,10 @@ module tb_format;
       if (held && !(tvalid && tdata == held_data && tlast == held_last)) begin
         fail($sformatf("stalled word changed or withdrawn in cycle %0d", cycle));
       end
+      // the stream buffer is not reset, so the last flag must be gated to stay known
+      if (!tvalid && tlast) begin
+        fail($sformatf("last flag high without a word in cycle %0d", cycle));
+      end
       if (exp_word.size() == 0) begin
         if (tvalid) begin
           fail($sformatf("unexpected word in cycle %0d", cycle));
