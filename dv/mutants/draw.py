@@ -37,9 +37,20 @@ SKIP = re.compile(r"^\s*(//|`|localparam|parameter|import|input|output|logic|typ
                   r"end|begin|assign\s+\w+\s*=\s*'0;)|GCT_|\$(error|fatal|display)")
 
 
-def candidates(files):
+def changed_lines(name, since):
+    diff = subprocess.run(["git", "diff", "-U0", since, "--", name], text=True,
+                          capture_output=True, check=True).stdout
+    numbers = set()
+    for start, count in re.findall(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.M):
+        first = int(start)
+        numbers.update(range(first, first + (1 if count == "" else int(count))))
+    return numbers
+
+
+def candidates(files, since=None):
     lines = []
     for name in files:
+        changed = changed_lines(name, since) if since else None
         in_module = False
         depth = 0
         for number, text in enumerate(pathlib.Path(name).read_text().splitlines(), 1):
@@ -50,6 +61,8 @@ def candidates(files):
                 depth += text.count("(") - text.count(")")
                 continue
             if not in_module or SKIP.search(text) or "rst_ni" in text or "genvar" in text:
+                continue
+            if changed is not None and number not in changed:
                 continue
             if any(re.search(pattern, text) for pattern, _ in OPERATORS):
                 kind = "control" if CONTROL.search(text) else "data"
@@ -82,6 +95,7 @@ def main():
     parser.add_argument("--control", type=int, required=True)
     parser.add_argument("--data", type=int, required=True)
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--since", help="draw only lines changed since this commit")
     parser.add_argument("files", nargs="+")
     args = parser.parse_args()
 
@@ -92,7 +106,7 @@ def main():
 
     wanted = {"control": args.control, "data": args.data}
     added = []
-    for name, number, text, kind in shuffled(candidates(args.files), args.seed):
+    for name, number, text, kind in shuffled(candidates(args.files, args.since), args.seed):
         if wanted[kind] == 0 or (name, str(number)) in taken:
             continue
         new = mutate(text, number)

@@ -247,6 +247,38 @@ module tb_cand_buf;
     repeat (3) @(negedge clk);
   endtask
 
+  // Rows of both pages wait for one region at once. The page 0 row holds the lowest slot and
+  // is written first, so page 0 can be read while the page 1 row still waits.
+  task automatic two_page_queue();
+    @(negedge clk);
+    idle_ports();
+    clear = 1'b1;
+    clear_page = 1'b0;
+    @(negedge clk);
+    clear_page = 1'b1;
+    @(negedge clk);
+    idle_ports();
+    drive_write(0, 3, 1'b0, 0, 4'hf);
+    drive_write(1, 3, 1'b0, 1, 4'hf);
+    @(negedge clk);
+    idle_ports();
+    drive_write(0, 3, 1'b1, 0, 4'hf);
+    drive_write(1, 3, 1'b1, 1, 4'hf);
+    double_writes += 2;
+    @(negedge clk);
+    idle_ports();
+    @(negedge clk);
+    read(3, 1, 0);
+    @(negedge clk);
+    read(3, 1, 3);
+    @(negedge clk);
+    idle_ports();
+    rd[3] = '{valid: 1'b1, page: 1'b1, pos: PosW'(SeedsPerPass + 2)};
+    @(negedge clk);
+    idle_ports();
+    repeat (3) @(negedge clk);
+  endtask
+
   // Each event clears its page and writes the rows of every region once, zero, one or two a
   // cycle, in random order or grouped by region so that one region takes two rows in many
   // cycles in a row. Every region reads the other page at random positions meanwhile, in and
@@ -380,6 +412,7 @@ module tb_cand_buf;
 
     reset_reads();
     directed();
+    two_page_queue();
     for (int e = 0; e < NumEvents; e++) begin
       event_run(e);
     end
