@@ -1772,13 +1772,30 @@ by unit.
 Mutants
 =======
 
-The mutant table ``dv/mutants/mutants.tsv`` holds 37 one-line faults, drawn by
+The mutant table ``dv/mutants/mutants.tsv`` holds 49 one-line faults, drawn by
 ``dv/mutants/draw.py`` with ``shuf`` from a fixed random source. The first draw
 took 30 rows over the RTL of every unit, 15 in control logic and 15 in data
 paths. A second draw (``--seed 2``) added M31 to M37 over the lines of the units
 changed since, the arbiter, the fitter's prediction and commit stages, the
 tracklet pipeline, the monitor counters, the match unit and the sequencer, four
-in control logic and three in data paths. A row keeps its line when edits above it
+in control logic and three in data paths.
+
+A third draw (``--seed 3``) added M38 to M49. With ``--since`` a draw takes only
+the lines that ``git diff`` shows as changed since the given commit, here the
+commit of each unit's last draw. The candidate buffer was rebuilt after the match
+unit's draw and got eight rows (``--since dec146f``), three in control logic and
+five in data paths, over its region copies, its shared queue and the search of
+the queued rows of each region. The formatter's last flag got one control row
+(``--since 5131b0c``). The gain, reciprocal, update and commit stages of the
+fitter changed after its first draw, and the second draw had taken the
+prediction stage only, so three data rows were drawn over them (``--since
+5131b0c``), all of which fell in the commit stage. The other lines changed since
+a unit's last draw have no row. Those of ``gct_match.sv`` only connect the buffer,
+those of ``gct_router.sv`` declare a parameter, and the changed line of
+``gct_ram_1r1w.sv`` lies in the register file branch, which is built only for
+ASAP7 and never simulated.
+
+A row keeps its line when edits above it
 move it or Verible realigns it, and leaves the table only when its line is gone or
 it does not build. These are deliberate test
 bugs, applied by ``make mutants`` to a copy of the tree, never to the product.
@@ -1820,44 +1837,52 @@ against a gate with a real change in the same cone, and eqy rejected every one.
    * - M12
      - ``gct_seq``, alignment loss output, slot timing amended
      - abc pdr
-     - 104
+     - 22
    * - M15
      - ``gct_monitor_totals``, outputs of the ten sum trees
      - k-induction
-     - 30
+     - 6
    * - M16
      - ``gct_monitor_totals``, the twelve totals rings
      - abc pdr
-     - 346
+     - 69
    * - M18
      - ``gct_match``, registers of the event constants
      - k-induction
-     - 68
+     - 66
    * - M21
      - ``gct_kf_recip``, registers of the Newton step
      - k-induction
-     - 35
+     - 7
    * - M22
      - ``gct_kf_lane``, registers loaded from the ring entry
      - k-induction
-     - 174
+     - 61
    * - M23
      - ``gct_kf_gain``, gain and w registers
      - k-induction
-     - 28
+     - 45
    * - M26
      - ``gct_dup_row`` at 96 tracks, whole module
      - k-induction
-     - 55
+     - 19
    * - M05
      - ``gct_router_mem`` through ``gct_router_mem_stored``, write words
      - abc pdr
-     - 38
+     - 54
+   * - M49
+     - ``gct_kf_commit``, quadratic form register
+     - k-induction
+     - 2
 
-The times are from one run of ``make mutants`` (``dv/mutants/run.sh`` with
-``MUTANT_UNITS`` set to the units of these rows, four rows at a time) on a shared
-eight-core machine under load, and they cover eqy only. The time of M05 is from a
-run of the router rows alone.
+The times are from the run of ``make mutants`` at commit ``764ebd6``, two rows at a
+time on an eight-core machine shared with two layouts, and they cover eqy only.
+
+M49 turns the arithmetic shift of the quadratic form into a logical one. The sum
+is taken one bit wider than its products and cut to the width of the register
+after the shift, which drops exactly the top bits in which the two shifts differ.
+The proof cuts the half products to free inputs, and it was also run against a
+gate that shifts by one bit less, which eqy rejected.
 
 M05 resets the pick register of ``gct_router_mem`` to ones. The first write word
 after reset then carries the stub of another link with its enable low, so the
@@ -1887,6 +1912,82 @@ a gate that inverts the loaded valid bit, which eqy rejected. K-induction to dep
 
    cd build/mutants/M27
    eqy -j 2 -d eqy_long -f dv/mutants/eqy/M27_long.eqy
+
+Results
+-------
+
+``make mutants`` ran the 49 rows at commit ``764ebd6``, two at a time on an
+eight-core machine shared with two layouts, in 1,040 s, and ended with
+``44 passed, 0 failed``. Of the rows, 32 were killed, 10 were proved equivalent by
+eqy and 2 are waived. M27, M31, M35, M36 and M38 survive as equivalent and are
+listed in ``known_survivors.txt``. Every kill came on seed 1.
+
+The rows of the third draw gave these results.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Change
+     - Result
+   * - M38
+     - ``gct_cand_buf``, pick of a region without a queued row set to the last slot
+     - Survivor, equivalent, because that pick is read only with the write enable low
+   * - M39
+     - ``gct_cand_buf``, read word set to ones when no candidate is read
+     - Killed by ``unit-cand_buf``
+   * - M40
+     - ``gct_cand_buf``, queue written when the two rows belong to different regions
+     - Killed by ``unit-cand_buf``
+   * - M41
+     - ``gct_cand_buf``, search of the queued rows runs one slot past the last
+     - Killed by ``unit-cand_buf`` (assertion ``no_write_to_read_page``) through a simulator fault, equivalent in SystemVerilog
+   * - M42
+     - ``gct_cand_buf``, drain pick never takes slot 0 while a higher slot is queued
+     - Killed by ``unit-cand_buf`` (assertion ``no_write_to_read_page``)
+   * - M43
+     - ``gct_cand_buf``, page compare of the queued-read check inverted
+     - Killed by ``unit-cand_buf`` (assertion ``no_read_of_queued_page``)
+   * - M44
+     - ``gct_cand_buf``, valid bits set at reset
+     - Killed by ``unit-cand_buf``
+   * - M45
+     - ``gct_cand_buf``, read valid no longer needs a stored candidate
+     - Killed by ``unit-cand_buf``
+   * - M46
+     - ``gct_format_emit``, last flag driven while no word is valid
+     - Killed by ``unit-format``
+   * - M47
+     - ``gct_kf_commit``, low half of a covariance column taken as negative
+     - Killed by ``unit-kf``
+   * - M48
+     - ``gct_kf_commit``, rounding constant of the state correction subtracted
+     - Killed by ``unit-kf``
+   * - M49
+     - ``gct_kf_commit``, logical shift of the quadratic form
+     - Equivalent, proved by eqy
+
+Two of the kills needed checks that ``unit-cand_buf`` did not make before. M44
+passed the earlier bench on both seeds, and was killed once the bench read every
+position of both pages between reset and the first clear. M42 survived the first
+run and was killed once the bench queued rows of both pages for one region at once
+and read page 0 as soon as its row had been written. The lowest queued row must go
+first, so the row of page 1 still waits in that cycle. The match unit itself never
+queues rows of two pages at once, because every row of an event is written by
+cycle 79 of its match window and the rows of the next event arrive later.
+
+The formatter bench now also requires the last flag to be low while no word is
+valid. The interface leaves the flag free in that state, but the stream buffer is
+not reset, so the flag is gated to stay known from reset, and this check is the
+simulation twin of the reset-from-X check of the formatter netlist. M46 does not
+need it, because the mutated flag is high on every valid word and the earlier
+bench killed it on both seeds as well.
+
+M41 reads ``used_q`` and writes ``region_slots`` one index past the last slot. In
+SystemVerilog the extra iteration changes nothing that is read, so the mutant is
+equivalent. With that iteration guarded by ``s < QueueRows`` the mutant passes both
+seeds, so its kill rests on the way Verilator 5.052 handles an index past the end,
+the fault that ``make repro-verilator_packed_index`` shows for writes.
 
 Formal proofs
 =============
@@ -2054,8 +2155,8 @@ fails the report.
      - Hits
    * - ``reset_released``
      - ``gct_formal_reset``
-     - ``router``, ``arb``, ``arb_n2``, ``arb_sat``, ``arb_t11``
-     - 214,844
+     - ``router``, ``arb``, ``arb_n2``, ``arb_sat``, ``arb_swap``, ``arb_t11``
+     - 260,460
    * - ``start_back_to_back``
      - ``gct_router_check``
      - ``router``
@@ -2066,12 +2167,12 @@ fails the report.
      - 17
    * - ``start_back_to_back``
      - ``gct_match_arb_check``
-     - ``arb``, ``arb_n2``, ``arb_sat``, ``arb_t11``
-     - 2,342
+     - ``arb``, ``arb_n2``, ``arb_sat``, ``arb_swap``, ``arb_t11``
+     - 2,830
    * - ``weight_one``
      - ``gct_match_arb_check``
-     - ``arb``, ``arb_n2``, ``arb_sat``, ``arb_t11``
-     - 388
+     - ``arb``, ``arb_n2``, ``arb_sat``, ``arb_swap``, ``arb_t11``
+     - 737
 
 Return counting fault
 ---------------------
@@ -2092,13 +2193,14 @@ needs no change.
 Results
 -------
 
-The figures below were measured by ``make coverage-run`` at commit ``c28b7d2``
-from the 41 unit tests, the 26 top-level tests and the three quick measurements
-on seeds 1 and 2, on six cores of an eight-core machine. Every run passed in the
-instrumented build except the two runs of ``meas-efficiency``, which miss their
-target as a listed known issue and still write their data. The report reads the
-data of seed 1 and passes with two known misses. ``gct_cand_buf.sv`` is measured
-again, since the match unit keeps its indices in range.
+The figures below were measured by ``make coverage-run`` at commit ``1b9b250``
+from the 42 unit tests, the 35 top-level tests and the three quick measurements
+on seeds 1 and 2, two at a time on an eight-core machine shared with two layouts.
+The run took 1,411 s. Every run passed in the instrumented build except the two
+runs of ``meas-efficiency``, which miss their target as a listed known issue and
+still write their data. The report reads the data of seed 1 and passes with two
+known misses. ``gct_cand_buf.sv``, with its region copies and shared queue, is
+measured through ``unit-cand_buf``, the match benches and every top-level test.
 
 .. list-table::
    :header-rows: 1
@@ -2119,8 +2221,8 @@ again, since the match unit keeps its indices in range.
      - 100 % (75 of 75)
      - 100 % (62 of 62)
    * - Projection and match
-     - 98.9 % (186 of 188)
-     - 97.6 % (166 of 170)
+     - 100 % (202 of 202)
+     - 97.8 % (176 of 180)
    * - Admission and duplicate removal
      - 100 % (57 of 57)
      - 100 % (60 of 60)
@@ -2131,7 +2233,7 @@ again, since the match unit keeps its indices in range.
      - 100 % (74 of 74)
      - 100 % (98 of 98)
    * - Constants and control
-     - 99.3 % (133 of 134)
+     - 100 % (133 of 133)
      - 100 % (62 of 62)
    * - Monitor and readout
      - 100 % (63 of 63)
@@ -2140,21 +2242,35 @@ again, since the match unit keeps its indices in range.
      - 100 % (2 of 2)
      - 100 % (6 of 6)
    * - Total
-     - 99.6 % (778 of 781)
-     - 99.4 % (688 of 692)
+     - 100 % (794 of 794)
+     - 99.4 % (698 of 702)
 
-Every file with points reaches 90 % of its line and branch points. Two files
-miss single points: ``gct_match_arb.sv`` (lines 98.1 %, branches 94.9 %) and
-``gct_const_regs.sv`` (lines 98.9 %).
+Every file with points reaches 90 % of its line and branch points, and every
+file but one reaches 100 %. ``gct_match_arb.sv`` has 94.9 % of its branch points
+(74 of 78). Two of the four missed arms replace a zero weight by 1 (lines 153 and
+626), and the constants check refuses a bank with a zero weight, so they are not
+reached in the product. The other two belong to conditions that are constant at
+every size the benches build, a block position past the last requester (line 245)
+and a build with a single match engine (line 482).
+
+The first run of this kind, at commit ``3f36c80``, passed every test, but its
+report failed on an exclusion that named the line after the table write arm. The
+range was moved to the arm and the run repeated. An earlier run at commit
+``a6e3bfd`` found that the nine bad-link tests wrote their data under the stem of
+their make rule (``tb-tag_l1l3.dat`` for ``tb-bad_link_tag_l1l3``), so the report
+failed on nine missing data files and three unhit covers. The Makefile now names
+every data file after the make target of its test.
 
 Of the covers of the router checker that are not assumption covers,
 ``budget_refused`` is hit 5 times. ``follow_stored_last`` and ``follow_refused``
 are not hit, because the simulation follows one randomly picked link, arrival
 cycle and memory per event and no pick has yet landed on such a copy. Both are
 listed in the known misses, and the router cover proof reaches both. The RTL
-covers ``credit_clamped`` and ``round_bound_reached`` (``gct_match_arb``) and
-``page_reused_during_replay`` (``gct_unpack``) are hit 46, 6,800 and 5,395 times,
-and the cover point of every corner test is hit. The covers of the formal tops
+covers ``queue_full`` and ``push_into_drained_slot`` (``gct_cand_buf``),
+``credit_clamped`` and ``round_bound_reached`` (``gct_match_arb``) and
+``page_reused_during_replay`` (``gct_unpack``) are hit 369, 5,423, 46, 7,148 and
+9,607 times. The cover point of every corner test and of every kind of bad-link
+test is hit. The covers of the formal tops
 (``gct_router_formal.sv`` and ``gct_match_arb_formal.sv``) are built only by the
 proofs, and their cover jobs in ``make formal`` must reach them.
 
@@ -2172,8 +2288,14 @@ the range is updated. The cover point inside an excluded range is still reported
    * - File
      - Lines
      - Reason
+   * - ``rtl/gct_const_regs.sv``
+     - 340
+     - Default arm of the table write, reached only by ``TBL_NONE``, whose access sets ``err_o`` and so never enables a write
    * - ``rtl/gct_match_arb.sv``
-     - 696 to 759
+     - 77 to 83
+     - Constant function of the requester types, evaluated at elaboration and never at run time
+   * - ``rtl/gct_match_arb.sv``
+     - 707 to 770
      - Checker state of the round-bound assertion, inside ``ifndef SYNTHESIS``
    * - ``rtl/gct_match_array.sv``
      - 47 to 54, 59 to 71
