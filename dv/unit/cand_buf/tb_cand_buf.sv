@@ -192,6 +192,20 @@ module tb_cand_buf;
     rd[region] = '{valid: 1'b1, page: 1'b0, pos: PosW'(row * SeedsPerPass + seed)};
   endtask
 
+  // every position of both pages reads empty between reset and the first clear
+  task automatic reset_reads();
+    for (int pg = 0; pg < CandPages; pg++) begin
+      for (int i = 0; i < Positions; i++) begin
+        @(negedge clk);
+        for (int r = 0; r < Regions; r++) begin
+          rd[r] = '{valid: 1'b1, page: 1'(pg), pos: PosW'((i + r) % Positions)};
+        end
+      end
+    end
+    @(negedge clk);
+    idle_ports();
+  endtask
+
   // Two rows of one region in one cycle, a pass pair of one seed type and then the last pass of
   // type 0 with the first of type 1 while the first queued row still waits, then two rows of
   // another region while the first region drains. Every row is read back after the drain.
@@ -228,6 +242,38 @@ module tb_cand_buf;
     read(2, PassesPerType - 1, 0);
     @(negedge clk);
     read(2, PassesPerType, 1);
+    @(negedge clk);
+    idle_ports();
+    repeat (3) @(negedge clk);
+  endtask
+
+  // Rows of both pages wait for one region at once. The page 0 row holds the lowest slot and
+  // is written first, so page 0 can be read while the page 1 row still waits.
+  task automatic two_page_queue();
+    @(negedge clk);
+    idle_ports();
+    clear = 1'b1;
+    clear_page = 1'b0;
+    @(negedge clk);
+    clear_page = 1'b1;
+    @(negedge clk);
+    idle_ports();
+    drive_write(0, 3, 1'b0, 0, 4'hf);
+    drive_write(1, 3, 1'b0, 1, 4'hf);
+    @(negedge clk);
+    idle_ports();
+    drive_write(0, 3, 1'b1, 0, 4'hf);
+    drive_write(1, 3, 1'b1, 1, 4'hf);
+    double_writes += 2;
+    @(negedge clk);
+    idle_ports();
+    @(negedge clk);
+    read(3, 1, 0);
+    @(negedge clk);
+    read(3, 1, 3);
+    @(negedge clk);
+    idle_ports();
+    rd[3] = '{valid: 1'b1, page: 1'b1, pos: PosW'(SeedsPerPass + 2)};
     @(negedge clk);
     idle_ports();
     repeat (3) @(negedge clk);
@@ -364,7 +410,9 @@ module tb_cand_buf;
     rst_n = 1'b1;
     repeat (2) @(negedge clk);
 
+    reset_reads();
     directed();
+    two_page_queue();
     for (int e = 0; e < NumEvents; e++) begin
       event_run(e);
     end
