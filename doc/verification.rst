@@ -2779,11 +2779,11 @@ it.
    * - Candidate buffer queue bound checked in simulation only
      - The second row that a region receives in one cycle waits in a queue of four rows. The bound rests on the schedule (every row written by cycle 79 of the match window, reads from cycle 96) and is checked by the assertions ``queue_has_room`` and ``no_read_of_queued_page``, not by a proof. The reduced match build of ``make -C syn timing-gct_match`` sends every write to one port, so synthesis removes the queue there. The buffer alone has 815 ps of slack (``make -C syn timing UNIT=gct_cand_buf``)
    * - Coverage is not part of CI
-     - The instrumented run took 5 minutes on six cores with a warm compiler cache, and an earlier run on two cores took about 40 minutes, more than CI can hold beside its other steps. The figures in the section "Coverage" were measured at commit ``c28b7d2``
+     - The instrumented run took 5 minutes on six cores with a warm compiler cache, and an earlier run on two cores took about 40 minutes, more than CI can hold beside its other steps. The figures in the section "Coverage" were measured at commit ``1b9b250``, in 1,411 s with two parallel jobs on the shared machine
    * - Formal proofs at small sizes
      - The arbiter is proved at two requesters with sixteen match engines and with one. A proof at four requesters did not finish its induction step in 15 minutes. At two links the router never meets the limit of four copies per cycle, so port truncation is covered by ``unit-router`` only. A run on a copy without the credit cut, which should fail, did not finish within 600 s
-   * - Four mutants survive as equivalent without a proof in the mutant run
-     - M27 is proved equivalent by ``dv/mutants/eqy/M27_long.eqy`` in about 20 minutes, beyond the 15-minute limit of the run. M31, M35 and M36 are equivalent by the arguments in ``known_survivors.txt``, and an eqy proof of M31 was rejected because it also passed a real change. Two further rows are waived
+   * - Five mutants survive as equivalent without a proof in the mutant run
+     - M27 is proved equivalent by ``dv/mutants/eqy/M27_long.eqy`` in about 20 minutes, beyond the 15-minute limit of the run. M31, M35, M36 and M38 are equivalent by the arguments in ``known_survivors.txt``, and an eqy proof of M31 was rejected because it also passed a real change. No eqy proof of M38 was tried. Two further rows are waived
    * - Unit benches whose stimulus does not follow the seed
      - The arbiter, match and seeding benches reseed from a parameter, and the router, stub memory and unpacker benches use their own generator, so their seeds change only the random initial values
    * - Readout record write cycle not specified
@@ -2793,4 +2793,4 @@ it.
    * - Bad-link tests rest on conventions outside the specification
      - The specification gives the links no layer groups and has no per-link flag register or link interrupt. The bad-link tests take the layer groups of the event generator (link ``3r`` carries L1 and L3, ``3r + 1`` L2 and L4, ``3r + 2`` L5 and L6) and check the flag as the link's bit of the error mask in the event header and the readout record
    * - Simulator faults worked around
-     - Verilator 5.052 drops a struct field of a wide register assigned field by field (``make repro-verilator_wide_field``, worked around in ``gct_cand_buf``), writes out-of-range packed indices into other bits (``make repro-verilator_packed_index``, no longer reachable because the match unit keeps its indices in range) and counts no hit for an ``if`` or ``case`` arm that ends in ``return`` (``dv/coverage/return_arm.sh``)
+     - Verilator 5.052 drops a struct field of a wide register assigned field by field (``make repro-verilator_wide_field``, worked around in ``gct_cand_buf``), writes out-of-range packed indices into other bits (``make repro-verilator_packed_index``, no longer reachable because the match unit keeps its indices in range) and counts no hit for an ``if`` or ``case`` arm that ends in ``return`` (``dv/coverage/return_arm.sh``). The kill of mutant M41 rests on how Verilator handles an index past the end of a vector; in SystemVerilog the mutant is equivalent, and the table counts it as killed
