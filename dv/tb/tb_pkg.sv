@@ -362,13 +362,21 @@ package tb_pkg;
   // readout record of an event, with the page drop applied
   function automatic void expected_record(tb_expect item,
                                           output logic [ReadoutW-1:0] words[ReadoutRecordWords]);
-    readout_head_t head;
+    readout_head_t   head;
+    readout_counts_t counts;
     foreach (words[index]) words[index] = item.out.record[index];
     if (!item.dropped) return;
+
+    // a dropped event has no track, cap or overflow counts, so its output flag is clear too
     head = words[0];
     head.count = '0;
+    head.flags.output_cap = 1'b0;
     words[0] = head;
-    words[ReadoutRecordWords-1][0] = 1'b1;
+    counts = {words[1], words[2], words[3]};
+    counts.region_cap = '0;
+    counts.overflow = '0;
+    counts.page_drop = 1'b1;
+    {words[1], words[2], words[3]} = counts;
   endfunction
 
   // registers, counters, banks and slot timing of the block around the reference model
@@ -647,6 +655,19 @@ package tb_pkg;
       return finish_slot();
     endfunction
 
+    // the cap and overflow counts of an event dropped by the page rule, taken back
+    function void remove_output_counts(slot_out out);
+      for (int unsigned region = 0; region < NumRegions; region++) begin
+        take_back(CntCapBase + 4 * region, out.region_cap[region]);
+      end
+      take_back(CntOverflow, out.overflow);
+    endfunction
+
+    // nothing is taken back from a counter cleared after the increment
+    function void take_back(int unsigned address, int unsigned value);
+      if (counts.exists(address) && counts[address] >= value) counts[address] -= value;
+    endfunction
+
     // output pages at the formatter window start, a dropped event leaves the queue
     function void decide_pages(ref tb_expect waiting[$], input tb_expect freed = null);
       for (int index = 0; index < waiting.size(); index++) begin
@@ -661,6 +682,7 @@ package tb_pkg;
         if (owner != null && !owner.done && owner != freed) begin
           item.dropped = 1'b1;
           add(CntPageDrop, 1);
+          remove_output_counts(item.out);
           if (verbose)
             $display("%0d: event %0d dropped, page %0d busy", now, item.out.number, page);
           waiting.delete(index);

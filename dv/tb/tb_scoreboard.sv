@@ -189,6 +189,17 @@ module tb_scoreboard
     if (occupancy(item.start + LatencyCycles) > int'(ReadoutFifoWords - ReadoutRecordWords))
       fail($sformatf("readout record of event %0d written into a full fifo", head.number));
     expected_record(item, words);
+
+    // the whole record goes to the log before the first differing word fails the test
+    foreach (words[index]) begin
+      if (record_words[index] !== words[index]) begin
+        foreach (words[shown]) begin
+          $display("record of event %0d word %0d: expected %016h, seen %016h", head.number, shown,
+                   words[shown], record_words[shown]);
+        end
+        break;
+      end
+    end
     foreach (words[index]) begin
       if (record_words[index] !== words[index])
         fail($sformatf(
