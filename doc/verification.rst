@@ -54,6 +54,8 @@ cycle in which the block sees or presents it. Every test runs with
      - Corner tests checked against those rules, their port capture and their cover points, included in ``tb_top``
    * - ``dv/tb/tb_bad_link.svh``
      - Bad-link tests, their port capture, link checks of the failing link and cover points, included in ``tb_top``
+   * - ``dv/tb/tb_probe.svh``
+     - Tests of the register map, the constants check, the limits, stream patterns, interrupts, link enables, the run bit, reset values, swap positions and the counter clear, included in ``tb_top``
 
 Link drivers
 ------------
@@ -152,6 +154,8 @@ Stream sinks
      - Held low
    * - Windows
      - High only in listed cycle ranges
+   * - Periodic
+     - Low in the first cycles of every period, counted from a given cycle
 
 Each sink asserts that TVALID, TDATA and TLAST hold while a word waits.
 
@@ -180,8 +184,11 @@ whole test, every header must appear in cycle 1024.
 The page of event ``n`` is checked in its cycle 720. The page is still occupied
 when the last event that took page ``n mod 8`` has a word that was not accepted
 before cycle 720, so a last word accepted in cycle 720 itself makes event ``n``
-a page drop. A dropped event is removed from the expected stream and counted, and
-its readout record is expected with tracks sent 0 and the page drop bit set.
+a page drop. A dropped event is removed from the expected stream and counted. Its
+readout record is expected with tracks sent 0, no region-cap drops or overflow, the
+output truncation flag clear and the page drop bit set, and its region-cap drops
+and overflow are not added to the counters, because the report of a dropped event
+has no cap or overflow counts.
 
 Readout records are compared word by word, in event order, with ``TLAST`` on word
 3 only. A record that never arrives, because the next record belongs to a later
@@ -513,6 +520,39 @@ The status gives the result on the design with seeds 1 and 2, as run by ``make t
      - Passes
    * - ``bad_link_frame_l1l3``, ``_l2l4``, ``_l5l6``
      - The same with the link failing on its framing, by a missing trailer, a spurious header, a spurious trailer or a stub after the trailer, and the frame counter rising for every event
+     - Passes
+   * - ``apb_map``
+     - Every address from 0x0000 to 0x0FFC after reset, after writes to every read-only and unmapped address of that range, and while events run, against the register tables: reset values, wait states, ``PSLVERR`` and a zero read at unmapped addresses (cause 3 of each link, seed types 11 to 15, 0x0E94 to 0x0EFC and one address in 128 above), counters of the seed types that are not built reading 0, and a write of 0 to ``COUNTER_CLEAR``
+     - Passes
+   * - ``apb_tables``
+     - Every offset of bank 0 after reset, with ``PSLVERR`` at the offsets that hold no entry, every entry of bank 1 written with ones and read back at its width after all writes, bank 0 refusing writes while active, and both banks read while events run
+     - Passes
+   * - ``const_check``
+     - Seventeen swap requests with the run bit clear, each rule of the constants check at and one over its limit (fit quotas summing to 12 and 13, ``NumRegions * sum(weight)`` of 112 and 120, a zero weight, caps summing to 64, 65 and 127), quotas and weights of seed types that are not built, and the lowest code of several failing rules, with the bank, pending bit, code, ``SWAP``, interrupt status and ``irq_o`` after each request
+     - Passes
+   * - ``limits``
+     - Two events at and one over the port limit (four copies for one memory in a cycle, edge copies among them, and z-band stubs that copy to both halves), the budget of 32, the pair issue deadline (47 and 48 pairs) and the seed buffer (16 and 17 seeds), then two events at and one over a fit quota, a region cap and a match quota of 5 set in bank 1 before the run. The model's counts must show each event at its limit
+     - Passes
+   * - ``stream_patterns``
+     - Track and readout TREADY low in every other cycle under events of 40 chains, low in cycle 1024 of every slot, low for 30 of every 73 cycles, and held low for 20 slots before a slow drain, with page drops of events that carry region-cap drops
+     - Passes
+   * - ``irq_run``
+     - Alignment lost after two empty slots in a row and not after one (``ALIGN_CFG`` loss of 2), writes of zeros and of unused bits to ``IRQ_STATUS``, each bit cleared alone, swap done, swap refused and readout drop while events run, and ``irq_o`` against the status and enables at every read
+     - Passes
+   * - ``link_enable``
+     - Enables and threshold changed between events: link 0 disabled with a wrong tag and another disabled link with a bad CRC, twelve links against a threshold of 13, a threshold of 0 with a different tag on every link, a threshold of 24 with one header missing, and the lowest twelve links disabled
+     - Passes
+   * - ``run_restart``
+     - The run bit cleared in cycle 31 of a slot while events run, set again while events are in flight, so that the new alignment waits for their release, then a swap with the run bit clear and the run bit set again
+     - Fails, see the known issues
+   * - ``reset_state``
+     - Reset with a swap pending, both banks changed and bank 1 active, then every register, every entry of bank 0 and a sample of bank 1 at its reset value, and events after it
+     - Passes
+   * - ``swap_positions``
+     - Twenty swap requests completing at distinct random cycles of the slot while events run, between banks that differ in every quality bit, each taken at the first slot start at least three cycles after it
+     - Passes
+   * - ``counter_clear``
+     - A write of 0 and of every bit but bit 0 to ``COUNTER_CLEAR`` that clears nothing, a clear after a burst of busy events with link faults, then a clear at a random cycle inside a burst, after which each counter lies between the sums of the events wholly after the clear and of those with any step after it
      - Passes
 
 Unit tests

@@ -65,7 +65,8 @@ package tb_pkg;
     SINK_RANDOM,
     SINK_STRETCH,
     SINK_LOW,
-    SINK_WINDOWS
+    SINK_WINDOWS,
+    SINK_PERIODIC
   } sink_mode_e;
 
   // link faults, one bit each

@@ -20,6 +20,9 @@ module tb_stream_sink
   int unsigned low_max = 2000;
   int unsigned high_min = 20;
   int unsigned high_max = 400;
+  int unsigned period = 2;
+  int unsigned low_count = 1;
+  longint unsigned phase;
   int unsigned left;
   bit level = 1'b1;
   bit always_high = 1'b1;
@@ -39,6 +42,14 @@ module tb_stream_sink
     low_max  = low_max_value;
     high_min = high_min_value;
     high_max = high_max_value;
+  endfunction
+
+  // low in the first low_count cycles of every period, counted from cycle phase
+  function automatic void set_periodic(int unsigned period_value, int unsigned low_value,
+                                       longint unsigned phase_value);
+    period = period_value;
+    low_count = low_value;
+    phase = phase_value;
   endfunction
 
   // high in the given cycles only
@@ -63,6 +74,7 @@ module tb_stream_sink
       SINK_RANDOM: tready_o <= urange(0, 99) < percent;
       SINK_LOW: tready_o <= 1'b0;
       SINK_WINDOWS: tready_o <= in_window(cycle + 1);
+      SINK_PERIODIC: tready_o <= (cycle + 1 + period - phase % period) % period >= low_count;
       SINK_STRETCH: begin
         if (left == 0) begin
           level = !level;

@@ -1138,6 +1138,7 @@ module tb_top;
 
   `include "tb/tb_corner.svh"
   `include "tb/tb_bad_link.svh"
+  `include "tb/tb_probe.svh"
 
   // test selector
 
@@ -1188,6 +1189,17 @@ module tb_top;
       "bad_link_frame_l1l3": test_bad_link(BAD_FRAME, 0);
       "bad_link_frame_l2l4": test_bad_link(BAD_FRAME, 1);
       "bad_link_frame_l5l6": test_bad_link(BAD_FRAME, 2);
+      "apb_map": test_apb_map();
+      "apb_tables": test_apb_tables();
+      "const_check": test_const_check();
+      "limits": test_limits();
+      "stream_patterns": test_stream_patterns();
+      "irq_run": test_irq_run();
+      "link_enable": test_link_enable();
+      "run_restart": test_run_restart();
+      "reset_state": test_reset_state();
+      "swap_positions": test_swap_positions();
+      "counter_clear": test_counter_clear();
       "case": test_case();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
