@@ -197,7 +197,13 @@ counts slots, valid or empty, from 0 at alignment and wraps at 256. After
 set (at the first empty slot when ``loss`` is 0). Slot timing continues unchanged. Clearing the run bit stops new events from
 starting and clears the alignment. Events in flight complete. Setting the run bit
 again starts a new search for alignment once no event is in flight, and the event
-number restarts from 0.
+number restarts from 0. For this rule an event is in flight until its emission
+strobe (cycle 1016), which is later than the constants release that frees its
+bank, so the search starts in the cycle after the emission strobe of the last
+event. The
+windows of the events still in flight follow the slot timing of the old alignment,
+and a new alignment before their last window would move the windows of new events
+onto theirs.
 
 Link checks
 -----------

@@ -543,8 +543,8 @@ The status gives the result on the design with seeds 1 and 2, as run by ``make t
      - Enables and threshold changed between events: link 0 disabled with a wrong tag and another disabled link with a bad CRC, twelve links against a threshold of 13, a threshold of 0 with a different tag on every link, a threshold of 24 with one header missing, and the lowest twelve links disabled
      - Passes
    * - ``run_restart``
-     - The run bit cleared in cycle 31 of a slot while events run, set again while events are in flight, so that the new alignment waits for their release, then a swap with the run bit clear and the run bit set again
-     - Fails, see the known issues
+     - The run bit cleared in cycle 31 of a slot while events run, set again while events are in flight, so that the new alignment waits for the emission strobe of the last event, then a swap with the run bit clear and the run bit set again
+     - Passes. Its first version found that the specification did not say until when an event counts as in flight for this rule, and took the constants release, while the block waits for the emission strobe. The specification (section "Alignment and slots") now names the emission strobe, and the scoreboard follows it
    * - ``reset_state``
      - Reset with a swap pending, both banks changed and bank 1 active, then every register, every entry of bank 0 and a sample of bank 1 at its reset value, and events after it
      - Passes

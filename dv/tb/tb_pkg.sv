@@ -415,6 +415,7 @@ package tb_pkg;
     int unsigned empty_run;
     flight_t flights[$];
     longint unsigned last_event_start;
+    longint unsigned drain_end;
     int unsigned events_seen;
     int unsigned slots_seen;
     tb_expect page_owner[OutPages];
@@ -444,6 +445,7 @@ package tb_pkg;
       capturing = 1'b0;
       empty_run = 0;
       flights.delete();
+      drain_end = 0;
       foreach (page_owner[page]) page_owner[page] = null;
     endfunction
 
@@ -608,6 +610,7 @@ package tb_pkg;
       event_count++;
       events_seen++;
       last_event_start = slot_start;
+      drain_end = slot_start + WinEmit;
       add_increments(out);
       history.push_back(out);
       item = new();
@@ -638,7 +641,7 @@ package tb_pkg;
           if (run) start_slot(line);
           else aligned = 1'b0;
         end
-      end else if (run && flights.size() == 0) begin
+      end else if (run && flights.size() == 0 && now > drain_end) begin
         logic [TagW-1:0] tag;
         if (vote(line, enable, threshold, tag)) begin
           aligned = 1'b1;

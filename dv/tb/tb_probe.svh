@@ -836,11 +836,11 @@
     if (value[0] !== 1'b0)
       fail($sformatf("aligned a slot after the run bit was cleared, STATUS %08h", value));
 
-    // set again while the last events are in flight, the new search waits for their release
+    // set again while the last events are in flight, the new search waits for their emission
     reg_write(RegCtrl, 32'h1);
     wait_events(4);
-    if (sb.state.align_cycle < last_start + WinRelease)
-      fail("bench aligned before the events in flight were released");
+    if (sb.state.align_cycle <= last_start + WinEmit)
+      fail("bench aligned before the emission strobe of the events in flight");
     wait_cycles(urange(100, 300));
 
     // a swap while the run bit is clear takes effect three cycles after its request
