@@ -2826,6 +2826,8 @@ it.
      - M27 is proved equivalent by ``dv/mutants/eqy/M27_long.eqy`` in about 20 minutes, beyond the 15-minute limit of the run. M31, M35, M36 and M38 are equivalent by the arguments in ``known_survivors.txt``, and an eqy proof of M31 was rejected because it also passed a real change. No eqy proof of M38 was tried. Two further rows are waived
    * - Unit benches whose stimulus does not follow the seed
      - The arbiter, match and seeding benches reseed from a parameter, and the router, stub memory and unpacker benches use their own generator, so their seeds change only the random initial values
+   * - Register timings that the specification leaves open
+     - The specification does not say what a change of ``LINK_EN`` or ``ALIGN_CFG`` means in the middle of a slot with traffic, nor the cycle in which alignment lost is set or a refused swap shows its code. The top-level tests change those registers only between events and read the status far from slot edges, so a fault at those edges would not be caught. The limit of 112 match passes cannot be reached with two seed types (16 requesters of at most four passes) and is checked by the arbiter benches only
    * - Readout record write cycle not specified
      - The record is written in cycle 729 of its event, and the scoreboard judges room in the FIFO at cycle 720. A wrong drop when the FIFO is full at cycle 720 but has room by cycle 729 would not be caught
    * - Unused arbiter bank input
