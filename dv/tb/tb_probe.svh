@@ -125,7 +125,7 @@
       ADDR_REGISTER, ADDR_COUNTER: begin
         if (error)
           probe_mismatch($sformatf("read of %s at %04h completes with pslverr", name, address));
-        if (waits != (kind == ADDR_COUNTER ? 1 : 0))
+        if (waits != (kind == ADDR_COUNTER ? 2 : 0))
           probe_mismatch($sformatf("read of %s at %04h takes %0d wait states", name, address, waits
                          ));
       end
