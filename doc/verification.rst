@@ -2683,6 +2683,21 @@ builds.
      - 1:31
      - ``9d25ffba6647``
      - ``make -C syn pnr UNIT=gct_format``
+   * - Kalman prediction stage (``gct_kf_predict``)
+     - One of the 8 lanes
+     - 35,846
+     - 0
+     - 4,747
+     - 46 %
+     - 178.4
+     - 42.4
+     - 1,090.9
+     - 9.4
+     - 0
+     - 0
+     - 1:19
+     - ``2fa8cc51f68f``
+     - ``make -C syn pnr UNIT=gct_kf_predict``
    * - Seeding engine (``gct_seed_engine``)
      - One of the 16 engines, ``SeedType`` 0
      - 44,226
@@ -2767,7 +2782,7 @@ Units without a figure
      - ``make -C syn pnr UNIT=gct_match_lane``
    * - Kalman lane (``gct_kf_lane``)
      - One of the 8 lanes
-     - About 261,000 cells. Its stages ``gct_kf_gain`` (86,005 cells) and ``gct_kf_commit`` (88,499) are each too large to route alone and need to be split further. ``gct_kf_predict`` (34,938) has no layout yet. ``gct_kf_recip`` (34,960) has 9,393 ports, and its layouts at 45 % and at 8 % core utilization stopped at pin placement for lack of pin positions. The rest of the lane is 16,725 cells, of which 9,229 are in its four delay lines
+     - About 261,000 cells. Its prediction stage ``gct_kf_predict`` is laid out. The stages ``gct_kf_gain`` (86,005 cells) and ``gct_kf_commit`` (88,499) are each too large to route alone on this machine and were not tried. ``gct_kf_recip`` (34,960 cells) has 9,393 ports. Its layouts at 45 % and at 8 % core utilization stopped at pin placement for lack of pin positions, and a third at 6 % passed placement, clock tree synthesis and global routing, and was stopped by the out-of-memory killer in detailed routing at 21.1 GB, because the die that the ports need gives a large routing grid. The rest of the lane is 16,725 cells, of which 9,229 are in its four delay lines
      - ``make -C syn pnr UNIT=gct_kf_recip``
    * - Monitor (``gct_monitor``)
      - ``NumLinks`` 1, ``NumRegions`` 1
