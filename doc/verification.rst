@@ -2790,7 +2790,7 @@ Units without a figure
      - ``make -C syn pnr UNIT=gct_monitor``
    * - Stub memories (``gct_stubmem``)
      - ``NumMems`` 1
-     - Not laid out yet. The synthesis step of the flow gives 57,139 cells for one memory, whose four banks are held twice, once for seeding and once for matching, in flops
+     - Not laid out. The synthesis step of the flow gives 57,139 cells for one memory, whose four banks are held twice, once for seeding and once for matching, in flops. Layouts near 60,000 cells took about 18 GB in detailed routing here, and the machine's 24 GB were shared with the other layouts and builds, so the run was not started
      - ``make -C syn pnr UNIT=gct_stubmem``
    * - Control (``gct_ctrl``)
      - Full size
@@ -2817,8 +2817,8 @@ it.
      - ``unit-arb_sat`` measures the grant shares over 1,000 saturated events. No top-level run measures them
    * - Admission reads one candidate position per cycle
      - Enough for the 32 positions of two seed types. Eight seed types need two positions per cycle and the displaced build four
-   * - Layout of eight units and sub-modules only
-     - The seeding engine, the tracklet pipeline, one admission lane, the link unpacker, the stub router, duplicate removal, the control sequencer and one match lane are laid out without violations. The formatter, the monitor, the stub memories, the four large stages of the Kalman lane and the constant banks have no layout figure, for the reasons given in the section "Units without a figure". Two stages of the Kalman lane and the constant banks are too large to lay out alone without a further split
+   * - Layout of eleven units and sub-modules only
+     - The seeding engine, the tracklet pipeline, one admission lane, the link unpacker, the stub router, duplicate removal, the control sequencer, one match lane, the formatter, the monitor and the Kalman prediction stage are laid out without violations. The stub memories, three large stages of the Kalman lane, the match engine's own logic and the constant banks have no layout figure, for the reasons given in the section "Units without a figure"
    * - Full-design timing rests on two workarounds of OpenSTA
      - OpenSTA keeps one tag for every input delay and leaves the delay out of the tag hash, so the arrival search of a module with thousands of delayed inputs did not end. ``make synth`` delays only the inputs that reach a timing arc and spreads them over ideal virtual clocks of the clock's waveform, 256 inputs to a clock. Both are exact for ideal clocks, and ``gct_dupr`` (all 38,341 inputs delayed) and ``gct_dup_row`` (one clock) gave the same slacks with and without them
    * - Negative slack of two Kalman stages in their own runs
