@@ -1615,71 +1615,72 @@ between registers of every class below it. Every class was timed:
      - Worst slack with the classes below (ps)
      - Timing run of the unit
    * - Link unpacker (``gct_unpack``)
-     - 662.7
-     - 632.8
+     - 619.0
+     - 619.0
      - 8 s, 355 MB
    * - Stub router (``gct_router``)
      - 1,025.4
      - 1,025.4
-     - 2 min 18 s, 619 MB
+     - 2 min 21 s, 619 MB
    * - Stub memories (``gct_stubmem``)
      - 1,112.8
      - 1,112.8
-     - 1 min 14 s, 593 MB
+     - 1 min 8 s, 593 MB
    * - Seeding (``gct_seed``)
      - 489.9
      - 489.9
-     - 4 min 39 s, 2,695 MB
+     - 4 min 21 s, 2,696 MB
    * - Projection and match (``gct_match``)
-     - 758.4
-     - 665.5
-     - 2 min 30 s, 645 MB
+     - 750.7
+     - 652.2
+     - 2 min 19 s, 646 MB
    * - Admission and duplicate removal (``gct_dupr``)
-     - 1,095.2
-     - 1,095.2
-     - 1 min 48 s, 539 MB
+     - 1,188.8
+     - 1,188.8
+     - 1 min 46 s, 540 MB
    * - Kalman fitter (``gct_kf``)
      - 1,156.1
      - 465.4
-     - 1 min 47 s, 928 MB
+     - 1 min 54 s, 928 MB
    * - Output formatter (``gct_format``)
-     - 917.6
-     - 917.6
-     - 1 min 5 s, 385 MB
+     - 864.3
+     - 864.3
+     - 1 min 4 s, 385 MB
    * - Control and constants (``gct_ctrl``)
-     - 195.6
-     - 195.6
-     - 10 s, 545 MB
+     - 155.9
+     - 155.9
+     - 10 s, 548 MB
    * - Monitor and readout (``gct_monitor``)
      - 773.3
      - 773.3
      - 2 s, 238 MB
    * - Whole design (``gct_top``)
-     - 195.6
-     - 195.6
-     - 24 s, 1,415 MB
+     - 155.9
+     - 155.9
+     - 27 s, 1,415 MB
 
 No unit run and no run of the top level has a failing endpoint. The worst figure of
 the whole design is the APB response of the top level, from ``paddr_i`` through the
 control unit to ``pslverr_o``, which is combinational by design and is charged with
-both port delays of the constraints. Between registers the top level has 580.7 ps,
+both port delays of the constraints. Between registers the top level has 615.8 ps,
 and no class has less than 465.4 ps (``gct_kf_predict``). The worst figures below
 the units are those of modules whose inputs are not registered, where the port
 delays are pessimistic: ``gct_kf_predict`` has -39.3 ps (5 endpoints) and
 ``gct_kf_update`` the same path (2 endpoints), an input that passes through 1.5 ns
-of logic before its first register, and ``gct_kf_commit`` 135.2 ps, ``gct_link_lane``
-138.1 ps and ``gct_match_proj`` 188.1 ps. In the Kalman lane, where that input comes
+of logic before its first register, and ``gct_link_lane`` 94.3 ps, ``gct_kf_commit``
+130.1 ps and ``gct_match_proj`` 174.9 ps. In the Kalman lane, where that input comes
 from a register, the path has 526.1 ps. The cross-check from the units' port
-figures bounds every path between units at 208.3 ps or more.
+figures bounds every path between units at 175.7 ps or more.
 
-The figures are from ``make synth`` on the RTL of commit ``a6e3bfd``. On the shared
-machine the out-of-memory killer stopped the mapping of ``gct_seed`` twice, so the
-mapping was resumed with ``REUSE=1`` and took 22 min 16 s summed over the classes.
-The timing of all 69 classes was then run again from those netlists with
-``REUSE=1 PARALLEL=2`` and gave the same figures for every class as the first
-pass. It took 21 min 10 s, 37 min 16 s summed over the classes, and the whole run
-with the boundary check 25 min 9 s with at most 2,760 MB in one process (the timing
-of ``gct_seed``).
+The figures are from ``make synth`` on the RTL of commit ``0dd9ec6``, after the
+unit outputs were registered, in one run from scratch on the shared machine with
+``PARALLEL=2``: 71 classes, mapping 1,231 s summed over the classes with at most
+3,252 MB, timing 2,151 s summed with at most 2,696 MB (``gct_seed``). The run passes.
+The whole design is 12,530,267 cells, 1,647,131 flops, 530 register files and
+1,719,062 µm² before buffering. The first full timing, on commit ``a6e3bfd`` before
+the outputs were registered, gave 195.6 ps for the control unit and the whole
+design, and a second timing pass from the same netlists gave the same figures for
+every class.
 
 The architecture manual (section "Unit interfaces") states that every unit
 boundary carries registered signals only, so a path between units would run from

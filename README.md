@@ -46,15 +46,17 @@ The displaced build and spy capture are not built yet.
 
 ## Release
 
-No release has been declared. The prompt build with seed types 0 and 1 is the
-candidate for release 1.0. It runs end to end, meets timing unit by unit before
-placement and had line and branch coverage of 90 % or more in every file at its
-last coverage run (commit `c28b7d2`, before the candidate buffer was rebuilt), but
-it is not yet closed for layout. Eight units and sub-modules are laid out, and the
-formatter, the monitor, the stub memories, the stages of the Kalman lane and the
-constant banks are not. The whole design is mapped at full size but not timed to
-the end. `doc/verification.rst` lists what is open under
-"Known issues".
+This is release 1.0, the prompt build with seed types 0 and 1 in every region.
+The `BUILD` register reads 0x00100200 (version 1.0, two seed types per region, prompt build).
+The release is closed for timing, layout, coverage and mutants as far as the
+table below shows. Every unit and the whole design meet 450 MHz at the slow
+corner after synthesis at full size. Eleven units and sub-modules are laid out
+without violations, and the stub memories, three stages of the Kalman lane, the
+match engine's own logic and the constant banks have no layout, for the reasons
+in `doc/verification.rst` (section "Units without a figure"). The efficiency
+target of 98 % is missed with two seed types. The eight seed types, the fairness
+measurement at the top level and the displaced build belong to the next releases.
+`doc/verification.rst` lists what is open under "Known issues".
 
 ## Layout
 
