@@ -2824,8 +2824,6 @@ it.
      - OpenSTA keeps one tag for every input delay and leaves the delay out of the tag hash, so the arrival search of a module with thousands of delayed inputs did not end. ``make synth`` delays only the inputs that reach a timing arc and spreads them over ideal virtual clocks of the clock's waveform, 256 inputs to a clock. Both are exact for ideal clocks, and ``gct_dupr`` (all 38,341 inputs delayed) and ``gct_dup_row`` (one clock) gave the same slacks with and without them
    * - Negative slack of two Kalman stages in their own runs
      - ``gct_kf_predict`` (-39.3 ps, 5 endpoints) and ``gct_kf_update`` (2 endpoints) fail against the generic input delay of 30 % of the period on an input that passes through 1.5 ns of logic before its first register. In the Kalman lane that input comes from a register and the path has 526.1 ps
-   * - Unit boundary check at reduced size
-     - ``make -C syn boundary`` finds every unit output registered, apart from the 34-bit APB response that the architecture manual names. The router (4 links, 2 regions), the stub memories (2), seeding (2 regions), match (2 regions, 2 engines) and the fitter (2 lanes) are checked at reduced size, so an output whose logic depends on the full size would not be seen. ``make synth`` has not run its full-size check since the fixes
    * - Netlist checks on some units only
      - The synthesized netlists of the formatter, the link unpacker and the monitor each pass ``tb-smoke`` in place of their RTL (``make gate-test``). The builds for control and for admission and duplicate removal were stopped by the out-of-memory killer of the shared machine, and the whole design, at about 5 kB per cell in Verilator, was not built. Reset from X passes on the synthesized control, unpacker, admission and duplicate removal, monitor and formatter, and on the routed unpacker, router and sequencer. The seeding, match, fitter and stub memory units and the whole block were not run
    * - Seed buffer mapped to flops before memory inference in ``make synth``
