@@ -299,6 +299,12 @@ module tb_format;
   logic                      held_last;
   bit                        held = 1'b0;
 
+  // fitted-track read runs
+  int                        windows_seen = 0;
+  logic         [       1:0] window_page = '0;
+  int                        runs_seen          [      Lanes];
+  int                        run_next           [      Lanes];
+
   function automatic int window_of(input int k);
     return FirstWindow + SlotCycles * k;
   endfunction
@@ -313,6 +319,10 @@ module tb_format;
     for (int k = 0; k < n_run; k++) begin
       reported[k] = 0;
       drop_of[k]  = 1'b0;
+    end
+    for (int r = 0; r < n_lanes; r++) begin
+      runs_seen[r] = 0;
+      run_next[r]  = 0;
     end
     win_format = '0;
     win_emit = '0;
@@ -337,6 +347,39 @@ module tb_format;
         if (ft_rd[r].valid && 32'(ft_rd[r].slot) >= NumSlots) begin
           fail("fitted-track read beyond the lane");
         end
+
+        // A window reads slots 0 to NumSlots - 1 of its page on consecutive cycles, and a
+        // window whose output page is taken reads nothing.
+        if (ft_rd[r].valid && run_next[r] == 0) begin
+          runs_seen[r]++;
+          if (runs_seen[r] > windows_seen) begin
+            fail($sformatf("lane %0d fitted-track read without a window in cycle %0d", r, cycle));
+          end
+          if (ft_rd[r].page != window_page) begin
+            fail($sformatf(
+                 "lane %0d fitted-track read of page %0d, expected %0d in cycle %0d",
+                 r,
+                 ft_rd[r].page,
+                 window_page,
+                 cycle
+                 ));
+          end
+        end
+        if (ft_rd[r].valid && int'(ft_rd[r].slot) != run_next[r]) begin
+          fail($sformatf(
+               "lane %0d fitted-track read of slot %0d, expected %0d in cycle %0d",
+               r,
+               ft_rd[r].slot,
+               run_next[r],
+               cycle
+               ));
+        end
+        if (!ft_rd[r].valid && run_next[r] != 0) begin
+          fail($sformatf(
+               "lane %0d fitted-track reads stopped at slot %0d in cycle %0d", r, run_next[r], cycle
+               ));
+        end
+        run_next[r] = ft_rd[r].valid && run_next[r] < n_slots - 1 ? run_next[r] + 1 : 0;
       end
 
       // summary flags answer the event presented one cycle before
@@ -475,6 +518,8 @@ module tb_format;
           end
         end
         if (cycle == window_of(k)) begin
+          windows_seen++;
+          window_page = 2'(number_of(k));
           win_format.start = 1'b1;
           win_format.desc.valid = 1'b1;
           win_format.desc.number = EvtW'(number_of(k));
