@@ -1921,7 +1921,7 @@ by unit.
 Mutants
 =======
 
-The mutant table ``dv/mutants/mutants.tsv`` holds 49 one-line faults, drawn by
+The mutant table ``dv/mutants/mutants.tsv`` holds 59 one-line faults, drawn by
 ``dv/mutants/draw.py`` with ``shuf`` from a fixed random source. The first draw
 took 30 rows over the RTL of every unit, 15 in control logic and 15 in data
 paths. A second draw (``--seed 2``) added M31 to M37 over the lines of the units
@@ -1943,6 +1943,20 @@ a unit's last draw have no row. Those of ``gct_match.sv`` only connect the buffe
 those of ``gct_router.sv`` declare a parameter, and the changed line of
 ``gct_ram_1r1w.sv`` lies in the register file branch, which is built only for
 ASAP7 and never simulated.
+
+A fourth draw (``--seed 4``) added M50 to M59 over the lines changed since commit
+``a6e3bfd``, where six units were given registered outputs. Each unit was drawn
+on its own: two data rows in the link unpacker, one control and one data row each
+in the control unit (tested by ``unit-ctrl_apb``), in the monitor and readout and
+in the formatter, and one control row each in admission and in duplicate removal.
+Both rows of the monitor fell in ``gct_readout.sv``, so the registered drop
+interrupt of ``gct_monitor.sv`` has no row. The formatter's draw was run as
+follows.
+
+.. code-block:: text
+
+   dv/mutants/draw.py --seed 4 --since a6e3bfd --control 1 --data 1 format format \
+     rtl/gct_format_emit.sv rtl/gct_format_load.sv
 
 A row keeps its line when edits above it
 move it or Verible realigns it, and leaves the table only when its line is gone or
@@ -1986,46 +2000,48 @@ against a gate with a real change in the same cone, and eqy rejected every one.
    * - M12
      - ``gct_seq``, alignment loss output, slot timing amended
      - abc pdr
-     - 22
+     - 7
    * - M15
      - ``gct_monitor_totals``, outputs of the ten sum trees
      - k-induction
-     - 6
+     - 2
    * - M16
      - ``gct_monitor_totals``, the twelve totals rings
      - abc pdr
-     - 69
+     - 25
    * - M18
      - ``gct_match``, registers of the event constants
      - k-induction
-     - 66
+     - 16
    * - M21
      - ``gct_kf_recip``, registers of the Newton step
      - k-induction
-     - 7
+     - 3
    * - M22
      - ``gct_kf_lane``, registers loaded from the ring entry
      - k-induction
-     - 61
+     - 15
    * - M23
      - ``gct_kf_gain``, gain and w registers
      - k-induction
-     - 45
+     - 3
    * - M26
      - ``gct_dup_row`` at 96 tracks, whole module
      - k-induction
-     - 19
+     - 7
    * - M05
      - ``gct_router_mem`` through ``gct_router_mem_stored``, write words
      - abc pdr
-     - 54
+     - 15
    * - M49
      - ``gct_kf_commit``, quadratic form register
      - k-induction
-     - 2
+     - 1
 
-The times are from the run of ``make mutants`` at commit ``764ebd6``, two rows at a
-time on an eight-core machine shared with two layouts, and they cover eqy only.
+The times are from the run of ``make mutants`` at commit ``7f5421c``, two rows at a
+time on an eight-core machine shared with other jobs, and they cover eqy only. The
+run at commit ``764ebd6``, beside two layouts, took between 2 and 69 s for the
+same proofs.
 
 M49 turns the arithmetic shift of the quadratic form into a logical one. The sum
 is taken one bit wider than its products and cut to the width of the register
@@ -2065,11 +2081,13 @@ a gate that inverts the loaded valid bit, which eqy rejected. K-induction to dep
 Results
 -------
 
-``make mutants`` ran the 49 rows at commit ``764ebd6``, two at a time on an
-eight-core machine shared with two layouts, in 1,040 s, and ended with
-``44 passed, 0 failed``. Of the rows, 32 were killed, 10 were proved equivalent by
+``make mutants`` ran the 59 rows at commit ``7f5421c``, two at a time on an
+eight-core machine shared with other jobs, in 208 s, and ended with
+``54 passed, 0 failed``. Of the rows, 42 were killed, 10 were proved equivalent by
 eqy and 2 are waived. M27, M31, M35, M36 and M38 survive as equivalent and are
-listed in ``known_survivors.txt``. Every kill came on seed 1.
+listed in ``known_survivors.txt``. Every kill came on seed 1. The earlier run of
+the 49 rows at commit ``764ebd6``, beside two layouts, took 1,040 s and gave the
+same result for each of them.
 
 The rows of the third draw gave these results.
 
@@ -2137,6 +2155,57 @@ SystemVerilog the extra iteration changes nothing that is read, so the mutant is
 equivalent. With that iteration guarded by ``s < QueueRows`` the mutant passes both
 seeds, so its kill rests on the way Verilator 5.052 handles an index past the end,
 the fault that ``make repro-verilator_packed_index`` shows for writes.
+
+The rows of the fourth draw gave these results.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Change
+     - Result
+   * - M50
+     - ``gct_link_lane``, page 1 of the link buffer read below the buffer instead of above page 0
+     - Killed by ``unit-unpack`` (assertion ``read_in_range`` of ``gct_ram_1r1w``)
+   * - M51
+     - ``gct_unpack``, replay read position stops after its first cycle
+     - Killed by ``unit-unpack``
+   * - M52
+     - ``gct_ctrl``, monitor request kept valid after its response
+     - Killed by ``unit-ctrl_apb`` (assertion ``mon_request_in_access``)
+   * - M53
+     - ``gct_ctrl``, interrupt status keeps only the bits being cleared
+     - Killed by ``unit-ctrl_apb``
+   * - M54
+     - ``gct_readout``, output word taken from the buffer read when the read fills another queue entry
+     - Killed by ``unit-monitor`` (assertion ``output_data``)
+   * - M55
+     - ``gct_readout``, queue count lowered by a pending read
+     - Killed by ``unit-monitor`` (assertion ``queue_bounded``)
+   * - M56
+     - ``gct_admit``, candidate reads compared with a position past the last, so they do not stop at the last one
+     - Killed by ``unit-admit``
+   * - M57
+     - ``gct_dup``, fitted-track reads stop after the first slot
+     - Killed by ``unit-dup`` (assertion ``read_in_phase``)
+   * - M58
+     - ``gct_format_emit``, hold of the header compared with all ones in the output check
+     - Killed by ``unit-format`` (assertion ``output_valid``)
+   * - M59
+     - ``gct_format_load``, read request register reset to ones
+     - Killed by ``unit-format`` (assertion ``read_position``)
+
+Seven of these kills came from an assertion of the RTL. To see what the benches
+catch alone, the seven mutated copies were built again with ``GCT_ASSERT`` defined
+empty in their copy of ``rtl/gct_assert.svh`` and run on seeds 1 and 2. The bench
+checks then killed M50, M52, M54, M55 and M57 on seed 1. M58 and M59 passed both
+seeds. M58 changes ``held``, which only the assertion ``output_valid`` reads, so
+in the product the mutant is equivalent and only that assertion can see it. M59
+sends a run of read requests of page 3 from reset, without a window. The formatter
+bench checked only that a read stays inside the lane, so it now also requires
+every run of reads to follow a window start, to read that window's page and to
+take slots 0 to 11 on consecutive cycles. With that check M59 is killed on both
+seeds without the assertions.
 
 Formal proofs
 =============
@@ -2342,14 +2411,16 @@ needs no change.
 Results
 -------
 
-The figures below were measured by ``make coverage-run`` at commit ``1b9b250``
+The figures below were measured by ``make coverage-run`` at commit ``695f61b``
 from the 42 unit tests, the 35 top-level tests and the three quick measurements
-on seeds 1 and 2, two at a time on an eight-core machine shared with two layouts.
-The run took 1,411 s. Every run passed in the instrumented build except the two
+on seeds 1 and 2, two at a time on an eight-core machine shared with other jobs.
+The run took 947 s. Every run passed in the instrumented build except the two
 runs of ``meas-efficiency``, which miss their target as a listed known issue and
 still write their data. The report reads the data of seed 1 and passes with two
-known misses. ``gct_cand_buf.sv``, with its region copies and shared queue, is
-measured through ``unit-cand_buf``, the match benches and every top-level test.
+known misses. The commit holds the registered outputs of the link unpacker, the
+control unit, the monitor and readout, admission, duplicate removal and the
+formatter. Against the run at commit ``1b9b250`` their new registers added 18
+line points and 22 branch points, and every one of them is hit.
 
 .. list-table::
    :header-rows: 1
@@ -2358,8 +2429,8 @@ measured through ``unit-cand_buf``, the match benches and every top-level test.
      - Line points hit
      - Branch points hit
    * - Link unpacker
-     - 100 % (35 of 35)
-     - 100 % (62 of 62)
+     - 100 % (37 of 37)
+     - 100 % (64 of 64)
    * - Stub router
      - 100 % (40 of 40)
      - 100 % (54 of 54)
@@ -2373,26 +2444,26 @@ measured through ``unit-cand_buf``, the match benches and every top-level test.
      - 100 % (202 of 202)
      - 97.8 % (176 of 180)
    * - Admission and duplicate removal
-     - 100 % (57 of 57)
-     - 100 % (60 of 60)
+     - 100 % (63 of 63)
+     - 100 % (64 of 64)
    * - Kalman fitter
      - 100 % (107 of 107)
      - 100 % (40 of 40)
    * - Output formatter
-     - 100 % (74 of 74)
-     - 100 % (98 of 98)
+     - 100 % (80 of 80)
+     - 100 % (106 of 106)
    * - Constants and control
-     - 100 % (133 of 133)
-     - 100 % (62 of 62)
+     - 100 % (136 of 136)
+     - 100 % (66 of 66)
    * - Monitor and readout
-     - 100 % (63 of 63)
-     - 100 % (62 of 62)
+     - 100 % (64 of 64)
+     - 100 % (66 of 66)
    * - Top level and shared
      - 100 % (2 of 2)
      - 100 % (6 of 6)
    * - Total
-     - 100 % (794 of 794)
-     - 99.4 % (698 of 702)
+     - 100 % (812 of 812)
+     - 99.4 % (720 of 724)
 
 Every file with points reaches 90 % of its line and branch points, and every
 file but one reaches 100 %. ``gct_match_arb.sv`` has 94.9 % of its branch points
