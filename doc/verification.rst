@@ -2072,6 +2072,10 @@ does not use it and the row is still listed. The proof is run by hand in the cop
 that ``make mutants`` leaves in ``build/mutants/M27``, and it was also run against
 a gate that inverts the loaded valid bit, which eqy rejected. K-induction to depth
 20 passed its base case but not its induction step on the ``removed_q`` partition.
+After ``gct_dup`` was given its registered read requests, the proof was run again
+by hand in the copy of commit ``7f5421c`` and passed in 392 s, 354 s of it in the
+``removed_q`` partition. The row stays listed, because the earlier run beside two
+layouts needed more than the 15-minute limit.
 
 .. code-block:: text
 
