@@ -2908,15 +2908,17 @@ it.
    * - Candidate buffer queue bound checked in simulation only
      - The second row that a region receives in one cycle waits in a queue of four rows. The bound rests on the schedule (every row written by cycle 79 of the match window, reads from cycle 96) and is checked by the assertions ``queue_has_room`` and ``no_read_of_queued_page``, not by a proof. The reduced match build of ``make -C syn timing-gct_match`` sends every write to one port, so synthesis removes the queue there. The buffer alone has 815 ps of slack (``make -C syn timing UNIT=gct_cand_buf``)
    * - Coverage is not part of CI
-     - The instrumented run took 5 minutes on six cores with a warm compiler cache, and an earlier run on two cores took about 40 minutes, more than CI can hold beside its other steps. The figures in the section "Coverage" were measured at commit ``1b9b250``, in 1,411 s with two parallel jobs on the shared machine
+     - The instrumented run took 5 minutes on six cores with a warm compiler cache, and an earlier run on two cores took about 40 minutes, more than CI can hold beside its other steps. The figures in the section "Coverage" were measured at commit ``695f61b``, in 947 s with two parallel jobs on the shared machine
    * - Formal proofs at small sizes
      - The arbiter is proved at two requesters with sixteen match engines and with one. A proof at four requesters did not finish its induction step in 15 minutes. At two links the router never meets the limit of four copies per cycle, so port truncation is covered by ``unit-router`` only. A run on a copy without the credit cut, which should fail, did not finish within 600 s
    * - Five mutants survive as equivalent without a proof in the mutant run
-     - M27 is proved equivalent by ``dv/mutants/eqy/M27_long.eqy`` in about 20 minutes, beyond the 15-minute limit of the run. M31, M35, M36 and M38 are equivalent by the arguments in ``known_survivors.txt``, and an eqy proof of M31 was rejected because it also passed a real change. No eqy proof of M38 was tried. Two further rows are waived
+     - M27 is proved equivalent by ``dv/mutants/eqy/M27_long.eqy`` in about 20 minutes, beyond the 15-minute limit of the run. M31, M35, M36 and M38 are equivalent by the arguments in ``known_survivors.txt``, and an eqy proof of M31 was rejected because it also passed a real change. No eqy proof of M38 was tried. ``M27_long.eqy`` passed again at commit ``7f5421c`` in 392 s, and once took 1,169 s under load. Two further rows are waived
    * - Unit benches whose stimulus does not follow the seed
      - The arbiter, match and seeding benches reseed from a parameter, and the router, stub memory and unpacker benches use their own generator, so their seeds change only the random initial values
    * - Register timings that the specification leaves open
      - The specification does not say what a change of ``LINK_EN`` or ``ALIGN_CFG`` means in the middle of a slot with traffic, nor the cycle in which alignment lost is set or a refused swap shows its code. The top-level tests change those registers only between events and read the status far from slot edges, so a fault at those edges would not be caught. The limit of 112 match passes cannot be reached with two seed types (16 requesters of at most four passes) and is checked by the arbiter benches only
+   * - Mutant draws may pick lines that only an assertion reads
+     - ``dv/mutants/draw.py`` drew M58, which changes ``held`` in ``gct_format_emit``, a signal that only the ``output_valid`` assertion reads. It is equivalent in the product and killed by that assertion alone
    * - Readout record write cycle not specified
      - The record is written in cycle 729 of its event, and the scoreboard judges room in the FIFO at cycle 720. A wrong drop when the FIFO is full at cycle 720 but has room by cycle 729 would not be caught
    * - Unused arbiter bank input

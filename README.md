@@ -134,5 +134,32 @@ OpenROAD-flow-scripts with ASAP7.
 | CI on two cores (target 45 minutes) | 1,410 s, 199 passed, 0 failed, at commit `906ab7d` | `taskset -c 0,1 .ci/run` |
 | Register files of the ASAP7 build | 530, of which 312 are 32x46 in the candidate buffers at 50 % fill and 218 are 64x64 | `make -C syn macros` |
 
+### Units
+
+Worst setup slack at 450 MHz in picoseconds. Synthesis is at full size at the slow
+corner before placement (`make synth`), layout at the slow corner (WC) for setup
+and the fast corner (BC) for hold (`make -C syn pnr UNIT=<module>`), every layout
+without DRC or antenna violations.
+
+| Unit | Synthesis | Layout, module and size | Setup WC | Hold BC |
+|---|---|---|---|---|
+| Control and constants | 155.9 | sequencer `gct_seq` | 496.8 | 13.4 |
+| Link unpacker | 619.0 | `gct_unpack`, 2 links | 688.5 | 7.9 |
+| Stub router | 1,025.4 | `gct_router`, 2 links, 1 region | 862.8 | 8.4 |
+| Stub memories | 1,112.8 | none, about 18 GB needed for one memory | | |
+| Seeding | 489.9 | one engine `gct_seed_engine` / tracklet pipeline `gct_seed_calc` | 190.0 / 534.8 | 8.7 / 9.9 |
+| Projection and match | 652.2 | one match lane `gct_match_lane` | 937.6 | 30.3 |
+| Admission and duplicate removal | 1,188.8 | one admission lane `gct_admit_lane` / `gct_dup`, 2 regions | 1,069.8 / 922.2 | 10.1 / 7.6 |
+| Kalman fitter | 465.4 | prediction stage `gct_kf_predict` | 178.4 | 9.4 |
+| Output formatter | 864.3 | `gct_format`, 1 lane | 586.0 | 10.9 |
+| Monitor and readout | 773.3 | MONITOR_PLACEHOLDER | | |
+
+The 155.9 ps of the control unit is the APB response, combinational by design. The
+synthesis figures are from commit `0dd9ec6`. Each layout names its commit in
+`doc/verification.rst` (section "Layout results"), and the link unpacker,
+duplicate removal and the formatter have had their outputs registered since their
+layouts, which were not run again. The units without a full layout and the reasons
+are in the section "Units without a figure".
+
 `doc/verification.rst` gives every figure with its conditions, and its
 known-issues list says what is missing or failing.
