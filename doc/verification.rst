@@ -2774,6 +2774,21 @@ builds.
      - 1:19
      - ``2fa8cc51f68f``
      - ``make -C syn pnr UNIT=gct_kf_predict``
+   * - Monitor (``gct_monitor``)
+     - ``NumLinks`` 1, ``NumRegions`` 1
+     - 42,397
+     - 0
+     - 6,086
+     - 47 %
+     - 681.1
+     - 43.8
+     - 1,120.6
+     - 7.2
+     - 0
+     - 0
+     - 1:04
+     - ``a6e3bfd55fab``
+     - ``make -C syn pnr UNIT=gct_monitor``
    * - Seeding engine (``gct_seed_engine``)
      - One of the 16 engines, ``SeedType`` 0
      - 44,226
@@ -2803,6 +2818,10 @@ The formatter was laid out from commit ``9d25ffb``. Since then its stream output
 run. Its 18 register files (64x64, nine rows of two) hold the output buffer of the
 track stream. Its detailed routing was ended once by the end of a session and resumed from
 global routing, so the run time counts the second routing only.
+
+The monitor was laid out from commit ``a6e3bfd``, before its drop interrupt and
+readout stream were registered. Its detailed routing was ended once, by mistake,
+and resumed from global routing, so the run time counts the second routing only.
 
 Units larger than about 60,000 cells are laid out by their sub-modules. A
 sub-module takes its inputs from registers of its parent, so its input maximum
@@ -2860,10 +2879,6 @@ Units without a figure
      - One of the 8 lanes
      - About 261,000 cells. Its prediction stage ``gct_kf_predict`` is laid out. The stages ``gct_kf_gain`` (86,005 cells) and ``gct_kf_commit`` (88,499) are each too large to route alone on this machine and were not tried. ``gct_kf_recip`` (34,960 cells) has 9,393 ports. Its layouts at 45 % and at 8 % core utilization stopped at pin placement for lack of pin positions, and a third at 6 % passed placement, clock tree synthesis and global routing, and was stopped by the out-of-memory killer in detailed routing at 21.1 GB, because the die that the ports need gives a large routing grid. The rest of the lane is 16,725 cells, of which 9,229 are in its four delay lines
      - ``make -C syn pnr UNIT=gct_kf_recip``
-   * - Monitor (``gct_monitor``)
-     - ``NumLinks`` 1, ``NumRegions`` 1
-     - Not laid out yet. The synthesis step of the flow gives 41,276 cells at this size and 52,253 with two links and two regions. Most of them do not scale with the size, among them the readout buffer of 4,096 bits, which is built from flops
-     - ``make -C syn pnr UNIT=gct_monitor``
    * - Stub memories (``gct_stubmem``)
      - ``NumMems`` 1
      - Not laid out. The synthesis step of the flow gives 57,139 cells for one memory, whose four banks are held twice, once for seeding and once for matching, in flops. Layouts near 60,000 cells took about 18 GB in detailed routing here, and the machine's 24 GB were shared with the other layouts and builds, so the run was not started

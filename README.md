@@ -152,11 +152,11 @@ without DRC or antenna violations.
 | Admission and duplicate removal | 1,188.8 | one admission lane `gct_admit_lane` / `gct_dup`, 2 regions | 1,069.8 / 922.2 | 10.1 / 7.6 |
 | Kalman fitter | 465.4 | prediction stage `gct_kf_predict` | 178.4 | 9.4 |
 | Output formatter | 864.3 | `gct_format`, 1 lane | 586.0 | 10.9 |
-| Monitor and readout | 773.3 | MONITOR_PLACEHOLDER | | |
+| Monitor and readout | 773.3 | `gct_monitor`, 1 link, 1 region | 681.1 | 7.2 |
 
 The 155.9 ps of the control unit is the APB response, combinational by design. The
 synthesis figures are from commit `0dd9ec6`. Each layout names its commit in
-`doc/verification.rst` (section "Layout results"), and the link unpacker,
+`doc/verification.rst` (section "Layout results"), and the link unpacker, the monitor,
 duplicate removal and the formatter have had their outputs registered since their
 layouts, which were not run again. The units without a full layout and the reasons
 are in the section "Units without a figure".
