@@ -1353,11 +1353,11 @@ and 11 seed types (16, 64 and 88 requesters).
      - Measured by
    * - Link unpacker (``gct_unpack``)
      - Full size
-     - 103,175
-     - 17,790
+     - 106,869
+     - 19,326
      - 72
-     - 33,057
-     - 411
+     - 33,851
+     - 352
      - ``make -C syn timing-gct_unpack``
    * - Stub router (``gct_router``)
      - Full size
@@ -1377,19 +1377,19 @@ and 11 seed types (16, 64 and 88 requesters).
      - ``make -C syn timing-gct_stubmem``
    * - Seeding (``gct_seed``)
      - ``NumRegions`` = 1, ``NumTypes`` = 1
-     - 70,619
+     - 70,490
      - 8,322
      - 0
-     - 9,055
-     - 513
+     - 9,049
+     - 456
      - ``make -C syn timing-gct_seed``
    * - Projection and match (``gct_match``)
      - ``NumMatchEngines`` = 1
-     - 218,014
+     - 218,035
      - 17,019
      - 312
-     - 52,250
-     - 569
+     - 52,247
+     - 597
      - ``make -C syn timing-gct_match``
    * - Match arbiter (``gct_match_arb``)
      - ``NumTypes`` = 2 (16 requesters)
@@ -1417,43 +1417,43 @@ and 11 seed types (16, 64 and 88 requesters).
      - ``make -C syn timing-gct_match_arb_t11``
    * - Admission and duplicate removal (``gct_dupr``)
      - Full size
-     - 151,351
-     - 30,559
+     - 151,706
+     - 30,573
      - 0
-     - 23,758
-     - 752
+     - 23,790
+     - 1,117
      - ``make -C syn timing-gct_dupr``
    * - Kalman fitter (``gct_kf``)
      - ``NumLanes`` = 1
-     - 260,988
+     - 259,881
      - 20,946
      - 16
-     - 37,385
-     - 471
+     - 37,279
+     - 454
      - ``make -C syn timing-gct_kf``
    * - Output formatter (``gct_format``)
      - Full size
-     - 191,971
-     - 35,189
+     - 206,311
+     - 35,324
      - 18
-     - 31,218
-     - 884
+     - 33,076
+     - 869
      - ``make -C syn timing-gct_format``
    * - Control and constants (``gct_ctrl``)
      - Full size
-     - 208,687
-     - 33,862
+     - 210,657
+     - 33,913
      - 0
-     - 27,114
-     - 210
+     - 27,354
+     - 215
      - ``make -C syn timing-gct_ctrl``
    * - Monitor and readout (``gct_monitor``)
      - Full size
-     - 100,551
-     - 13,900
+     - 101,301
+     - 13,967
      - 0
-     - 13,530
-     - 770
+     - 13,589
+     - 753
      - ``make -C syn timing-gct_monitor``
 
 Every unit meets 450 MHz at the slow corner before placement, the arbiter at all
@@ -1462,14 +1462,12 @@ rebuilt on ranks computed once per event (architecture manual, section "Match
 arbiter"). The earlier issue loop over a token vector met 450 MHz at 16 and 64
 requesters but missed by 46 ps at 88, on a path from the token vector through the
 first-token search and the reduction of the one-hot position to a pass number.
-The match unit row was measured after the candidate buffer moved to one copy per
-region on 32x46 register files, before which it had 448 macros, 131,755 µm² and
-558 ps of slack. With one match engine every candidate write comes on port 0, so
-synthesis removes the candidate queue, and the buffer alone at full size has 815
-ps of slack in 48,947 µm² (``make -C syn timing UNIT=gct_cand_buf``). The fitter
-row was measured after the rounding terms of the prediction and commit stages. The other rows were
-measured before the last change of the sequencer, which adds one term to its
-alignment condition, and were not measured again.
+Every row was measured again at commit ``b2f4540``, after the unit outputs were
+registered, with ``make -C syn -j2 timing-all``. Before that change the link
+unpacker had 411 ps and the control unit 210 ps. With one match engine every
+candidate write comes on port 0, so synthesis removes the candidate queue, and the
+buffer alone at full size has 815 ps of slack in 48,947 µm² (``make -C syn timing
+UNIT=gct_cand_buf``, measured before this run).
 
 Cells and area are those of the mapped netlist before buffering. ``make -C syn
 timing-<unit>`` writes the reports of one row into ``build/timing/<unit>``, and

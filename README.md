@@ -113,8 +113,9 @@ OpenROAD-flow-scripts with ASAP7.
 | Result | Value | Measured by |
 |---|---|---|
 | Latency of the first word of every event, TREADY high | 1,024 cycles | `make tb-random` and the other top-level tests |
-| Top-level tests equal to the reference model word for word, seeds 1 and 2 | 35 of 35 | `make test` |
+| Top-level tests equal to the reference model word for word, seeds 1 and 2 | 46 of 46 | `make test` |
 | Corner tests against rules written from the specification without the model | 5 of 5 | `make tb-corner_<name>` |
+| Top-level tests on seeds 3 to 10 | the 35 tests of commit `a6e3bfd` 280 of 280, the 11 register, limit and stream tests added since 10 of 11 on seeds 1 to 10 before the rule for a new alignment after the run bit was settled (`tb-run_restart` then failed on every seed) | `make tb-<test> SEED=<n>` |
 | Unit tests passing, seeds 1 and 2 | 42 of 42 | `make test` |
 | Bad-link isolation, a link of each layer group failing its tag, CRC or framing in every event | track stream, readout records and counters equal to those of a run in which the link sends empty frames, its error bit aside, with the bit set and the cause counter rising in every event: 18 of 18 runs of 20 events on seeds 1 and 2, 9 of 9 runs of 200 events | `make test` (`tb-bad_link_*`), `make bad-link-long` |
 | Formal proofs (router at 2 links, arbiter at 2 requesters with 16 and with 1 match engine, unbounded) | 3 of 3 proved, every cover reached | `make formal` |
@@ -123,13 +124,13 @@ OpenROAD-flow-scripts with ASAP7.
 | Fit accuracy split by arithmetic step | the truncating state update carried the excess, and the Python fit from the specification equals the chip on 3,957 of 3,957 tracks | `make fit-split` |
 | Isolation, one region or seed type flooded at four times its budget, 200 events | no bit of another region changed | `make measure` |
 | Arbiter shares under saturation, 1,000 events | equal to the weights | `make unit-arb_sat` |
-| Mutants (37 rows) | 22 killed, 9 proved equivalent by eqy, 2 waived, 4 equivalent survivors listed | `make mutants` |
-| Timing of every unit at 450 MHz, ASAP7 slow corner, before placement | every unit met, worst slack 210 ps (`gct_ctrl`), arbiter 656, 479 and 590 ps at 16, 64 and 88 requesters | `make -C syn timing-all` |
-| Layout at 450 MHz, both corners | one seeding engine, tracklet pipeline, one admission lane, link unpacker (2 links), stub router (2 links, 1 region), duplicate removal (2 regions), control sequencer and one match lane routed without DRC, antenna, setup or hold violations, worst setup slack 190.0 ps at WC and worst hold slack 7.6 ps at BC; formatter, monitor, stub memories, the stages of the Kalman lane and the constant banks not laid out | `make -C syn pnr UNIT=<module>` |
-| Whole design at full size, mapped before buffering | 12,378,319 cells, 1,638,328 flops, 666 register files, 1,779,552 µm², measured before the candidate buffers moved to 32x46 register files; timed only for 42 of its 76 distinct modules, all with positive slack | `make synth` |
-| Synthesized netlists in place of the RTL | `tb-smoke` passes with the formatter, the link unpacker or the monitor as a netlist | `make gate-test GATE_UNIT=<unit>` |
-| Netlists from X through reset | control outputs known for the synthesized control, unpacker, admission and duplicate removal, monitor and formatter, and for the routed unpacker, router and sequencer | `make -C syn reset-x UNIT=<unit>` |
-| Line and branch coverage of `rtl/` (target 90 % per file), commit `c28b7d2` | 99.6 % and 99.4 % in total, every file at 90 % or more | `make coverage-run` |
+| Mutants (59 rows) | 42 killed, 10 proved equivalent by eqy, 2 waived, 5 equivalent survivors listed, at commit `7f5421c` | `make mutants` |
+| Timing of every unit at 450 MHz, ASAP7 slow corner, before placement | every unit met, worst slack 215 ps (`gct_ctrl`), arbiter 656, 479 and 590 ps at 16, 64 and 88 requesters, commit `b2f4540` | `make -C syn timing-all` |
+| Layout at 450 MHz, both corners | eleven units and sub-modules routed without DRC, antenna, setup or hold violations (table above), worst setup slack 178.4 ps at WC and worst hold slack 7.2 ps at BC; the stub memories, three stages of the Kalman lane, the match engine's own logic and the constant banks not laid out | `make -C syn pnr UNIT=<module>` |
+| Whole design at full size, before buffering, commit `0dd9ec6` | 12,530,267 cells, 1,647,131 flops, 530 register files, 1,719,062 µm²; all 71 distinct modules timed at the slow corner, worst slack 155.9 ps (APB response), 615.8 ps between registers at the top level, every unit output registered | `make synth` |
+| Synthesized netlists in place of the RTL | `tb-smoke` passes with the formatter, the link unpacker or the monitor as a netlist of commit `01a37bc` | `make gate-test GATE_UNIT=<unit>` |
+| Netlists from X through reset | control outputs known for the synthesized control, unpacker, admission and duplicate removal, monitor and formatter of commit `01a37bc`, and for the routed unpacker, router and sequencer | `make -C syn reset-x UNIT=<unit>` |
+| Line and branch coverage of `rtl/` (target 90 % per file), commit `695f61b` | 100 % (812 of 812) and 99.4 % (720 of 724) in total, every file at 90 % or more, lowest `gct_match_arb.sv` branches at 94.9 % | `make coverage-run` |
 | CI (`.ci/run`) on a fresh clone | 713 s on eight cores shared with three layouts, 199 passed, 0 failed, at commit `b50200e` | `.ci/run` |
 | CI on two cores (target 45 minutes) | 1,410 s, 199 passed, 0 failed, at commit `906ab7d` | `taskset -c 0,1 .ci/run` |
 | Register files of the ASAP7 build | 530, of which 312 are 32x46 in the candidate buffers at 50 % fill and 218 are 64x64 | `make -C syn macros` |
