@@ -2774,18 +2774,18 @@ builds.
      - ``make -C syn pnr UNIT=gct_kf_predict``
    * - Monitor (``gct_monitor``)
      - ``NumLinks`` 1, ``NumRegions`` 1
-     - 42,397
+     - 42,606
      - 0
-     - 6,086
+     - 6,136
      - 47 %
-     - 681.1
-     - 43.8
-     - 1,120.6
-     - 7.2
+     - 709.5
+     - 41.2
+     - 1,137.8
+     - 5.4
      - 0
      - 0
-     - 1:04
-     - ``a6e3bfd55fab``
+     - 1:07
+     - ``a491c64c343f``
      - ``make -C syn pnr UNIT=gct_monitor``
    * - Seeding engine (``gct_seed_engine``)
      - One of the 16 engines, ``SeedType`` 0
@@ -2817,9 +2817,9 @@ run. Its 18 register files (64x64, nine rows of two) hold the output buffer of t
 track stream. Its detailed routing was ended once by the end of a session and resumed from
 global routing, so the run time counts the second routing only.
 
-The monitor was laid out from commit ``a6e3bfd``, before its drop interrupt and
-readout stream were registered. Its detailed routing was ended once, by mistake,
-and resumed from global routing, so the run time counts the second routing only.
+The monitor was laid out first from commit ``a6e3bfd``, before its drop interrupt and
+readout stream were registered (681.1 ps setup at WC, 7.2 ps hold at BC), and again
+from commit ``a491c64`` with them registered, the row above.
 
 Units larger than about 60,000 cells are laid out by their sub-modules. A
 sub-module takes its inputs from registers of its parent, so its input maximum

@@ -126,7 +126,7 @@ OpenROAD-flow-scripts with ASAP7.
 | Arbiter shares under saturation, 1,000 events | equal to the weights | `make unit-arb_sat` |
 | Mutants (59 rows) | 42 killed, 10 proved equivalent by eqy, 2 waived, 5 equivalent survivors listed, at commit `7f5421c` | `make mutants` |
 | Timing of every unit at 450 MHz, ASAP7 slow corner, before placement | every unit met, worst slack 215 ps (`gct_ctrl`), arbiter 656, 479 and 590 ps at 16, 64 and 88 requesters, commit `b2f4540` | `make -C syn timing-all` |
-| Layout at 450 MHz, both corners | eleven units and sub-modules routed without DRC, antenna, setup or hold violations (table above), worst setup slack 178.4 ps at WC and worst hold slack 7.2 ps at BC; the stub memories, three stages of the Kalman lane, the match engine's own logic and the constant banks not laid out | `make -C syn pnr UNIT=<module>` |
+| Layout at 450 MHz, both corners | eleven units and sub-modules routed without DRC, antenna, setup or hold violations (table above), worst setup slack 178.4 ps at WC and worst hold slack 5.4 ps at BC; the stub memories, three stages of the Kalman lane, the match engine's own logic and the constant banks not laid out | `make -C syn pnr UNIT=<module>` |
 | Whole design at full size, before buffering, commit `0dd9ec6` | 12,530,267 cells, 1,647,131 flops, 530 register files, 1,719,062 µm²; all 71 distinct modules timed at the slow corner, worst slack 155.9 ps (APB response), 615.8 ps between registers at the top level, every unit output registered | `make synth` |
 | Synthesized netlists in place of the RTL | `tb-smoke` passes with the formatter, the link unpacker or the monitor as a netlist of commit `01a37bc` | `make gate-test GATE_UNIT=<unit>` |
 | Netlists from X through reset | control outputs known for the synthesized control, unpacker, admission and duplicate removal, monitor and formatter of commit `01a37bc`, and for the routed unpacker, router and sequencer | `make -C syn reset-x UNIT=<unit>` |
@@ -153,11 +153,11 @@ without DRC or antenna violations.
 | Admission and duplicate removal | 1,188.8 | one admission lane `gct_admit_lane` / `gct_dup`, 2 regions | 1,069.8 / 922.2 | 10.1 / 7.6 |
 | Kalman fitter | 465.4 | prediction stage `gct_kf_predict` | 178.4 | 9.4 |
 | Output formatter | 864.3 | `gct_format`, 1 lane | 586.0 | 10.9 |
-| Monitor and readout | 773.3 | `gct_monitor`, 1 link, 1 region | 681.1 | 7.2 |
+| Monitor and readout | 773.3 | `gct_monitor`, 1 link, 1 region | 709.5 | 5.4 |
 
 The 155.9 ps of the control unit is the APB response, combinational by design. The
 synthesis figures are from commit `0dd9ec6`. Each layout names its commit in
-`doc/verification.rst` (section "Layout results"), and the link unpacker, the monitor,
+`doc/verification.rst` (section "Layout results"), and the link unpacker,
 duplicate removal and the formatter have had their outputs registered since their
 layouts, which were not run again. The units without a full layout and the reasons
 are in the section "Units without a figure".
