@@ -637,37 +637,36 @@ missing tool, a step without its total line, a crash and a step stopped after
 ``STEP_TIMEOUT`` (3,600 s) count as failed, and the time of each step is printed
 after its results.
 
-.. list-table:: Run of ``.ci/run`` (``make ci``) at commit ``906ab7d`` on a fresh clone with an empty HOME, two cores of an eight-core machine (``taskset -c 0,1``)
+.. list-table:: Run of ``.ci/run`` (``make ci``) at commit ``9492e44`` on a fresh clone with an empty HOME, two cores of an eight-core machine (``taskset -c 0,1``)
    :header-rows: 1
 
    * - Step
      - Time (s)
      - Result
    * - Lint
-     - 25
+     - 28
      - Passed
    * - Elaboration
-     - 96
+     - 100
      - Passed
    * - Formal proofs
-     - 118
+     - 138
      - 6 passed
    * - Tests, seeds 1 and 2
-     - 1,005
-     - 158 passed, the 2 runs of ``meas-efficiency`` failed as a known issue
+     - 1,336
+     - 180 passed, the 2 runs of ``meas-efficiency`` failed as a known issue
    * - Mutants
-     - 405
-     - 22 killed, 9 proved equivalent, 2 waived, 4 known survivors
+     - 476
+     - 42 killed, 10 proved equivalent, 2 waived, 5 known survivors
    * - Total
-     - 1,410
-     - 199 passed, 0 failed
+     - 1,812
+     - 242 passed, 0 failed
 
 Lint, elaboration and the proofs ran beside the tests, so the total is the sum of
-the tests and the mutants. Three layouts ran on the other cores during the run, and
-they share the two cores of the run as well, because the layouts are not bound to
-cores. A run of commit ``b50200e``, whose RTL and tests are the same, on all eight
-cores shared with the same layouts,
-took 713 s.
+the tests and the mutants. A layout and a synthesis run used the other cores during
+the run, and they share the two cores of the run as well, because they are not bound
+to cores. An earlier run of commit ``906ab7d``, with 35 top-level tests and 37
+mutant rows, took 1,410 s on two cores.
 
 Measured results
 ================

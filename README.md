@@ -115,7 +115,8 @@ OpenROAD-flow-scripts with ASAP7.
 | Latency of the first word of every event, TREADY high | 1,024 cycles | `make tb-random` and the other top-level tests |
 | Top-level tests equal to the reference model word for word, seeds 1 and 2 | 46 of 46 | `make test` |
 | Corner tests against rules written from the specification without the model | 5 of 5 | `make tb-corner_<name>` |
-| Top-level tests on seeds 3 to 10 | the 35 tests of commit `a6e3bfd` 280 of 280, the 11 register, limit and stream tests added since 10 of 11 on seeds 1 to 10 before the rule for a new alignment after the run bit was settled (`tb-run_restart` then failed on every seed) | `make tb-<test> SEED=<n>` |
+| Top-level tests on seeds 3 to 10, commit `a6e3bfd` | 280 of 280, the 35 tests of that commit | `make tb-<test> SEED=<n>` |
+| Register, limit and stream tests added since, seeds 1 to 10, before the outputs were registered | 100 of 110; `tb-run_restart` failed on every seed until the specification settled when a new alignment may start, and two tests were then changed to the two wait states of counter accesses | `make tb-<test> SEED=<n>` |
 | Unit tests passing, seeds 1 and 2 | 42 of 42 | `make test` |
 | Bad-link isolation, a link of each layer group failing its tag, CRC or framing in every event | track stream, readout records and counters equal to those of a run in which the link sends empty frames, its error bit aside, with the bit set and the cause counter rising in every event: 18 of 18 runs of 20 events on seeds 1 and 2, 9 of 9 runs of 200 events | `make test` (`tb-bad_link_*`), `make bad-link-long` |
 | Formal proofs (router at 2 links, arbiter at 2 requesters with 16 and with 1 match engine, unbounded) | 3 of 3 proved, every cover reached | `make formal` |
@@ -132,7 +133,7 @@ OpenROAD-flow-scripts with ASAP7.
 | Netlists from X through reset | control outputs known for the synthesized control, unpacker, admission and duplicate removal, monitor and formatter of commit `01a37bc`, and for the routed unpacker, router and sequencer | `make -C syn reset-x UNIT=<unit>` |
 | Line and branch coverage of `rtl/` (target 90 % per file), commit `695f61b` | 100 % (812 of 812) and 99.4 % (720 of 724) in total, every file at 90 % or more, lowest `gct_match_arb.sv` branches at 94.9 % | `make coverage-run` |
 | CI (`.ci/run`) on a fresh clone | 713 s on eight cores shared with three layouts, 199 passed, 0 failed, at commit `b50200e` | `.ci/run` |
-| CI on two cores (target 45 minutes) | 1,410 s, 199 passed, 0 failed, at commit `906ab7d` | `taskset -c 0,1 .ci/run` |
+| CI on two cores (target 45 minutes) | 1,812 s, 242 passed, 0 failed, at commit `9492e44`, with layouts and builds running on the other cores | `taskset -c 0,1 .ci/run` |
 | Register files of the ASAP7 build | 530, of which 312 are 32x46 in the candidate buffers at 50 % fill and 218 are 64x64 | `make -C syn macros` |
 
 ### Units
