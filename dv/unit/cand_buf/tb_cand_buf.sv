@@ -206,10 +206,8 @@ module tb_cand_buf;
     idle_ports();
   endtask
 
-  // Two rows of one region in one cycle, a pass pair of one seed type and then the last pass of
-  // type 0 with the first of type 1 while the first queued row still waits, then two rows of
-  // another region while the first region drains. Every row is read back after the drain.
-  task automatic directed();
+  // page 0 then page 1, one cycle each
+  task automatic clear_both_pages();
     @(negedge clk);
     idle_ports();
     clear = 1'b1;
@@ -218,6 +216,13 @@ module tb_cand_buf;
     clear_page = 1'b1;
     @(negedge clk);
     idle_ports();
+  endtask
+
+  // Two rows of one region in one cycle, a pass pair of one seed type and then the last pass of
+  // type 0 with the first of type 1 while the first queued row still waits, then two rows of
+  // another region while the first region drains. Every row is read back after the drain.
+  task automatic directed();
+    clear_both_pages();
     drive_write(0, 2, 1'b0, 1, 4'hf);
     drive_write(1, 2, 1'b0, 2, 4'hf);
     @(negedge clk);
@@ -250,14 +255,7 @@ module tb_cand_buf;
   // Rows of both pages wait for one region at once. The page 0 row holds the lowest slot and
   // is written first, so page 0 can be read while the page 1 row still waits.
   task automatic two_page_queue();
-    @(negedge clk);
-    idle_ports();
-    clear = 1'b1;
-    clear_page = 1'b0;
-    @(negedge clk);
-    clear_page = 1'b1;
-    @(negedge clk);
-    idle_ports();
+    clear_both_pages();
     drive_write(0, 3, 1'b0, 0, 4'hf);
     drive_write(1, 3, 1'b0, 1, 4'hf);
     @(negedge clk);
