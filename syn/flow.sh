@@ -148,9 +148,7 @@ puts "through_slack [port_slack -to [all_outputs]]"
 
 # Paths from the inputs to registers, then from registers to the outputs, then between
 # registers. Each time the other ports get a delay that leaves their paths far from
-# critical.
-set reference [lindex [concat [get_pins -hierarchical */CLK] [get_pins -hierarchical */clk_i] \\
-  [get_pins -hierarchical */rclk]] 0]
+# critical. The port delays keep the reference pin that the constraints chose.
 set far -100000
 proc port_delays {input output} {
   input_delays -max \$input
