@@ -20,7 +20,7 @@ Block diagram
                  |  24 lanes, CRC  |<----------------|  control: sequencer, |
                  +-----------------+  windows, desc  |  tables, swap        |--> irq
                           | replay                   +----------------------+
-                 +-----------------+                     | windows, constants
+                 +-----------------+                     | windows, table writes
                  |   stub router   |                     v   (to every unit)
                  |  24 -> 64 ports |
                  +-----------------+
@@ -92,7 +92,7 @@ and the last read of it.
      - 2
      - from cycle 264
      - cycle 408
-     - Admission reads every position within 48 cycles of its window start
+     - Admission reads the 32 rows of a region within 48 cycles of its window start
    * - Fit input buffers
      - 4
      - from cycle 360
@@ -152,7 +152,7 @@ unit one cycle after the drop.
      - Seed counts of both pages, two read ports of four seeds
    * - Match unit
      - Admission
-     - One candidate read port per region
+     - One candidate read port per region, a row of four positions per read
    * - Admission
      - Kalman fitter
      - One fit-input write port per lane
@@ -175,13 +175,14 @@ unit one cycle after the drop.
 Memories
 ========
 
-Every RAM is an instance of ``gct_ram_1r1w``, which reads one word and writes
-another in the same cycle. Read data follow the read enable by one cycle, and a
+Every RAM but one is an instance of ``gct_ram_1r1w``, which reads one word and
+writes another in the same cycle. Read data follow the read enable by one cycle, and a
 read of the word being written returns the old word. Simulation builds keep every
 array in flops. The ASAP7 build (``GCT_ASAP7_MACROS``) tiles an array of more
 than 4,096 bits onto 64x64 register files, or onto the 32x46 or 128x64 shape that
-its parameters name, and smaller arrays stay in flops. The write mask of the
-register files is tied high.
+its parameters name. A smaller array stays in flops unless its instance names a
+macro shape (``ForceMacro``), as every stub memory bank does. The write mask of
+the register files is tied high.
 
 .. list-table:: Register files of the ASAP7 platform (1R1W)
    :header-rows: 1
@@ -205,9 +206,11 @@ register files is tied high.
 
 The platform also has single-port SRAMs without a write mask
 (``fakeram7_64x21``, ``64x25``, ``64x28``, ``64x256``, ``128x64``, ``256x32``,
-``256x34``, ``256x256`` and ``2048x39``). None is used, because every buffer
-below is read and written in the same cycle, and splitting one by page to fit a
-single port would make it shallower still.
+``256x34``, ``256x256`` and ``2048x39``). Only the read-back copy of the constant
+tables uses one (``gct_ram_1rw`` on ``fakeram7_2048x39``), because APB reads and
+writes never meet in one cycle. Every other buffer below is read and written in
+the same cycle, and splitting one by page to fit a single port would make it
+shallower still.
 
 The table lists every RAM and every register array of more than 2,000 bits in
 the prompt build. Bits count all instances. Fill is the share of the macro bits
@@ -240,42 +243,42 @@ that hold data.
      - 32 x 61
      - 1R1W
      - 999,424
-     - Flops
-     - 0
-     - 
+     - ``fakeregfile_32x46``, 1 deep x 2 wide
+     - 1,024
+     - 66 %
    * - Seed buffers (``gct_seed``)
-     - 16 seeds per engine and page, read four at a time
-     - 1
-     - 512 x 82
-     - 2R of four words, 16W
-     - 41,984
+     - 16 seeds per page, read four at a time, one buffer per engine
+     - 64
+     - 32 x 82
+     - 2R of four words, 1W
+     - 167,936
      - Flops
      - 0
      - 
    * - Stub copies of the seeding engines (``gct_seed_engine``)
      - Inner and outer stubs of the pair loop
-     - 16
+     - 64
      - 64 x 43
      - 2R, 4W
-     - 44,032
+     - 176,128
      - Flops
      - 0
      - 
    * - Candidate buffer (``gct_cand_buf``)
      - Rows of four candidates of two pages, one copy per region
      - 8
-     - 16 x 1,776
+     - 64 x 1,776
      - 1R1W
-     - 227,328
-     - ``fakeregfile_32x46``, 1 x 39
-     - 312
-     - 50 %
+     - 909,312
+     - ``fakeregfile_64x64``, 1 x 28
+     - 224
+     - 99 %
    * - Candidate queue (``gct_cand_buf``)
      - Rows waiting for their region's write port
      - 1
-     - 4 x 1,784
+     - 16 x 1,784
      - 1R per region, 1W
-     - 7,136
+     - 28,544
      - Flops
      - 0
      - 
@@ -342,39 +345,93 @@ that hold data.
      - Flops
      - 0
      - 
-   * - Constant banks (``gct_const_regs``)
-     - Two banks of every table
+   * - Table read-back copy (``gct_const_regs``)
+     - Both banks of every constant table, for APB reads
      - 1
-     - 2 x 16,298
-     - APB, all bits to the units
-     - 32,596
-     - Flops
-     - 0
-     - 
-   * - Duplicate-removal table (``gct_dup``)
-     - Order, hits and origins of the 96 threads
+     - 2,116 x 24
+     - 1RW
+     - 50,784
+     - ``fakeram7_2048x39``, 2 deep
+     - 2
+     - 32 %
+   * - Loaded bits of the read-back copy (``gct_const_regs``)
+     - Words written since reset
      - 1
-     - 96 x 107
+     - 2,116 x 1
      - All
-     - 10,272
+     - 2,116
      - Flops
      - 0
      - 
-   * - Merge tables (``gct_admit_lane``)
-     - Hit pattern and origins of the admitted candidates
+   * - Gap reciprocal copies (``gct_recip_table`` in ``gct_seed_calc``)
+     - Both banks of the row of the engine's seed type
+     - 64
+     - 64 x 18
+     - 1R1W
+     - 73,728
+     - ``fakeregfile_64x64``, 1 deep
+     - 64
+     - 28 %
+   * - Fit reciprocal copies (``gct_recip_table`` in ``gct_kf_recip``)
+     - Both banks of ``fit_recip``, one copy per lane
      - 8
-     - 12 x 78
+     - 512 x 18
+     - 1R1W
+     - 73,728
+     - ``fakeregfile_128x64``, 4 deep
+     - 32
+     - 28 %
+   * - Loaded bits of the reciprocal copies (``gct_recip_table``)
+     - Entries written since reset
+     - 72
+     - 64 x 1 or 512 x 1
      - All
-     - 7,488
+     - 8,192
+     - Flops
+     - 0
+     - 
+   * - Start and measurement tables (``gct_kf_lane``)
+     - Both banks of ``cov_init``, ``var_phi`` and ``var_z``
+     - 8
+     - 2 x 1,344
+     - All
+     - 21,504
+     - Flops
+     - 0
+     - 
+   * - Match tables (``gct_match``)
+     - Both banks of the radii, windows, quotas and weights of the built seed types
+     - 1
+     - 2 x 1,963
+     - All
+     - 3,926
+     - Flops
+     - 0
+     - 
+   * - Duplicate-removal rows (``gct_dup_row``)
+     - Order, hits and origins of the stored tracks of one lane
+     - 8
+     - 11 x 105
+     - All
+     - 9,240
+     - Flops
+     - 0
+     - 
+   * - Admitted candidates (``gct_admit_lane``)
+     - The candidates admitted to the lane's 12 slots, also the merge table
+     - 8
+     - 12 x 456
+     - All
+     - 43,776
      - Flops
      - 0
      - 
    * - Monitor counters (``gct_monitor_counters``)
      - Saturating counters of the register map
      - 1
-     - 301 x 16
+     - 493 x 16 and 8 x 32
      - All
-     - 4,816
+     - 8,144
      - Flops
      - 0
      - 
@@ -397,46 +454,49 @@ that hold data.
      - 0
      - 
 
-The prompt build has 530 register files, 218 ``fakeregfile_64x64`` and 312
-``fakeregfile_32x46`` (``make -C syn macros``).
+The prompt build has 1,466 register files, 1,024 ``fakeregfile_32x46`` and 442
+``fakeregfile_64x64`` (``make -C syn macros``).
 
 Every pass takes the same number of cycles, so the two rows that reach the
 candidate buffer in one cycle belong to grants ``2c`` and ``2c + 1``, and the rows
 of an event arrive 20 to 75 cycles after its match window starts. Both grants of
 a cycle can belong to one region. While the other regions have no pass left, the
-pointer stays in the region and all eight passes of its two seed types follow
-each other, so the region takes two rows of four candidates (1,776 bits each) in
-each of four cycles. At eight seed types it takes 32 rows over 16 cycles in the
-same way. Admission reads a page no earlier than 96 cycles after the match window
-of its event starts, while the next event writes the other page, so a read and a write
-never meet on one row.
+pointer stays in the region and all 32 passes of its eight seed types follow each
+other, so the region takes two rows of four candidates (1,776 bits each) in each
+of 16 cycles. Admission reads a page no earlier than 96 cycles after the match
+window of its event starts, while the next event writes the other page, so a read
+and a write never meet on one row.
 
-A register file takes one write per cycle, so a region that takes two rows in
-one cycle needs two copies of its rows, 56 ``fakeregfile_64x64`` macros in which
-its 16 rows fill an eighth of the bits. The candidate buffer keeps one copy per
+A register file takes one write per cycle, so a region that takes two rows in one
+cycle would need two copies of its rows. The candidate buffer keeps one copy per
 region instead, and each region writes one row per cycle. When both rows of a
 cycle belong to one region, the row of port 0 is written and the row of port 1
-waits in a queue of four rows shared by the eight regions. A region without a new
-row writes its lowest queued row, and the place it frees can take a new row in
-the same cycle.
+waits in a queue shared by the eight regions. A region without a new row writes
+its lowest queued row, and the place it frees can take a new row in the same
+cycle.
 
 The queue grows only in a cycle in which both rows belong to one region and no
 other region has a queued row, so it then holds rows of that region alone. A
-region writes a row in every cycle from its first row until none is left, and
-takes at most eight rows, two per cycle, so at most four of its rows wait at any
-time, and the queue never holds more than four. Every queued row is written
-within four cycles of the last row of the event, by cycle 79, long before
-admission reads the page. Assertions check that no row enters a full queue and
-that no queued row belongs to a page that is read or cleared.
+region writes a row in every cycle from its first row until none is left. The
+queue therefore holds at most half the rows that a region takes in one event, or
+that number less the 16 cycles of a slot in which no row arrives, whichever is
+larger. With eight seed types that is 16 rows, and every queued row is written
+before admission reads the page. With eleven seed types the bound is 28 rows, but
+a region's 44 rows can then straddle the grants of two events, and a row of the
+first event can still wait when admission reads its page (unit test
+``cand_buf_t11``, a known issue). Assertions check that no row enters a full queue
+and that no queued row belongs to a page that is read or cleared.
 
-The 16 rows of a region (two pages, two seed types, four passes) are placed on 39
-``fakeregfile_32x46`` macros, which they fill to half. The table compares the
-organizations of the buffer for the eight regions. Each was synthesized alone as
-described in the verification manual, section "Synthesis and timing", and its
-area counts the Liberty area of the macros (82 µm² for a 32x46 and 229 µm² for a
-64x64 register file).
+The 64 rows of a region (two pages, eight seed types, four passes) fill 28
+``fakeregfile_64x64`` macros to 99 %, 224 in all. The row-wide word gives
+admission a row of four positions per cycle. Two copies per region would take 448
+register files at 50 % fill. With two seed types the buffer had 16 rows per region
+on 39 ``fakeregfile_32x46`` macros, and the table compares the organizations that
+were synthesized for that build, each alone as described in the verification
+report, section "Synthesis and timing", with the Liberty area of the macros (82
+µm² for a 32x46 and 229 µm² for a 64x64 register file).
 
-.. list-table:: Candidate buffer organizations, eight regions
+.. list-table:: Candidate buffer organizations with two seed types, eight regions
    :header-rows: 1
 
    * - Organization
@@ -444,7 +504,7 @@ area counts the Liberty area of the macros (82 µm² for a 32x46 and 229 µm² f
      - Fill
      - Area (µm²)
      - Measured by
-   * - Two copies per region on ``fakeregfile_64x64``, the earlier organization
+   * - Two copies per region on ``fakeregfile_64x64``
      - 448
      - 25 %
      - 110,108
@@ -460,66 +520,175 @@ area counts the Liberty area of the macros (82 µm² for a 32x46 and 229 µm² f
      - 48,947
      - ``make -C syn timing UNIT=gct_cand_buf``
 
-At eight seed types a region holds 64 rows, which fill 28 ``fakeregfile_64x64``
-macros to 99 %, 224 in all, and the queue holds 16 rows, half of the 32 rows a
-region takes in an event. Its last row is written by cycle 91. The row-wide word
-gives admission a row of four positions per cycle, which eight seed types need.
-The buffer then takes 117,668 µm², 51,369 µm² of them macros, with 519 ps of
-setup slack at the slow corner (``make -C syn timing UNIT=gct_cand_buf
-PARAMS="-G NumTypes=8"``). Two copies per region would
-take 448 register files at 50 % fill, whose Liberty area alone is 102,737 µm².
+Every stub memory bank is a register file, although a bank holds only 1,952 bits,
+below the wrapper's threshold. The four banks of a memory are written at
+different rows in the same cycle, and the two copies are read at different rows,
+so each bank of each copy has a macro of its own. Its 61-bit entry is tiled over
+two ``fakeregfile_32x46`` macros, which are smaller than one ``fakeregfile_64x64``
+at half depth. The entry is not packed to 46 bits, because the candidates carry
+the whole stored stub to admission, the fitter and duplicate removal, which read
+56 of its bits. The table gives the Liberty area of the macros of the 512 banks.
 
-The stub memories are flops because each copy holds only 1,952 bits. The four
-banks of a memory are written at different rows in the same cycle and its two
-copies are read at different rows, so a register file mapping would need two
-32x46 macros per copy, 1,024 in all.
-
-Both banks of the constant tables are flops in ``gct_const_regs`` (2 x 16,298
-bits) and are wired to every unit, which indexes the bank named in the event
-descriptor. The largest tables are listed below.
-
-.. list-table:: Large constant tables
+.. list-table:: Stub memory bank organizations, 512 banks
    :header-rows: 1
 
-   * - Table
-     - Bits per bank
-     - Readers
-     - Reads
-   * - ``gap_recip``
-     - 6,336 (11 seed types x 32 x 18)
-     - 16 seeding engines, each the row of its seed type
-     - One entry per engine and cycle
-   * - ``fit_recip``
-     - 4,608 (256 x 18)
-     - 8 Kalman lanes
-     - One entry per lane and cycle
-   * - ``win_phi``, ``win_z``
-     - 2,112
-     - Match unit
-     - Seed types in use, latched at the window start
-   * - ``cov_init``
-     - 1,056
-     - 8 Kalman lanes
-     - One row per thread start
-   * - The 18 other tables
-     - 2,186
-     - Most units
-     - At the window start, or per fit pass (``var_phi``, ``var_z``)
+   * - Organization
+     - Register files
+     - Area (µm²)
+   * - One ``fakeregfile_64x64`` per bank at half depth
+     - 512
+     - 117,414
+   * - Two ``fakeregfile_32x46`` per bank
+     - 1,024
+     - 84,391
+   * - Entry packed to 46 bits, one ``fakeregfile_32x46`` per bank (not possible)
+     - 512
+     - 42,195
 
-The constant tables stay in flops, although the requirements place the cuts,
-windows and fit tables in double-buffered SRAM. The two large tables are read
-every cycle by many engines at addresses of their own, and a register file gives
-one read per cycle, so each reader would need a copy of its own. The seeding
-engines would hold 16 copies of their row of ``gap_recip`` (64 words of 18 bits
-with both banks, one 64x64 register file each) and the Kalman lanes 8 copies of
-``fit_recip`` (512 words of 18 bits, four 128x64 register files each). That is
-48 register files at 28 % fill and 12,734 um² of macros inside the engine
-arrays. Both banks of the two tables in flops are 21,888 flops of 6,383 um²
-(footprint of ``DFFHQNx1``), to which the read multiplexers of the 24 readers
-are added. The saving would be small at best, so the tables were left in flops.
-The windows and the smaller tables are latched whole at a window start or read
-per fit pass, and a single read port would have to stream them in ahead of their
-use, so they stay in flops as well.
+One memory synthesized alone (``make -C syn timing-gct_stubmem``, one memory)
+falls from 53,480 cells and 8,360 flops to 329 cells, 64 flops and 16 register
+files, and from 7,183 µm² to 1,365 µm², with 1,287 ps of setup slack at the slow
+corner. The 64 flops left are the page counts and the stream positions.
+
+Constant tables
+===============
+
+Every table has two banks, and each unit keeps a copy of both banks of the tables
+that it reads, and of no others. The control unit decodes an accepted APB table
+write into the table, row, column and bank, and sends it one cycle later on the
+table write bus (``const_wr_t``, 44 bits). The seeding and Kalman units register
+the bus once more before it fans out to their engines. A copy is read with the
+bank bit of the event or thread that uses it. Writes are accepted only for a bank
+that is not in use, and they reach every copy within three cycles, long before an
+event can take the bank, so a swap takes effect at the same event as with a
+single copy.
+
+.. list-table:: Table copies of the prompt build
+   :header-rows: 1
+
+   * - Tables
+     - Unit
+     - Copies
+     - Bits per copy
+     - Read
+   * - ``gap_recip``, row of the seed type
+     - Seeding engine (``gct_seed_calc``)
+     - 64
+     - 2 x 576
+     - One entry per cycle
+   * - ``fit_recip``
+     - Kalman lane (``gct_kf_recip``)
+     - 8
+     - 2 x 4,608
+     - One entry per cycle
+   * - ``cov_init``, ``var_phi``, ``var_z``
+     - Kalman lane (``gct_kf_lane``)
+     - 8
+     - 2 x 1,344
+     - Thread start, each pass
+   * - Seeding cuts, one row per seed type
+     - Seeding unit (``gct_seed``)
+     - 1
+     - 2 x 632
+     - Whole window
+   * - ``radius``, ``min_layers``, ``win_phi``, ``win_z``, ``match_quota``, ``weight``
+     - Match unit (``gct_match``)
+     - 1
+     - 2 x 1,963
+     - Window start
+   * - ``fit_quota``
+     - Admission (``gct_admit``)
+     - 1
+     - 2 x 256
+     - Window start
+   * - ``region_cap``, ``q_chi2_tight``, ``q_chi2_loose``, ``q_hits``
+     - Formatter (``gct_format``)
+     - 1
+     - 2 x 91
+     - Window start
+   * - ``edge_band``, ``z_band``
+     - Router (``gct_router``)
+     - 1
+     - 2 x 27
+     - Window start
+   * - ``weight``, ``fit_quota``, ``region_cap``
+     - Control (``gct_const_regs``)
+     - 1
+     - 2 x 452
+     - Constants check
+
+The match unit holds only the seed types that are built, and a Kalman lane holds
+``cov_init`` for every seed type. The seeding cuts of a seed type are wired to the
+engines of that type, which select the bank of their window.
+
+Every flop copy is an instance of ``gct_table_copy``, which holds both banks of one
+table, reset to the default constant set, and takes from the bus the writes of its
+own table. It returns both banks whole (``banks_o``) and the bank selected by
+``bank_i`` (``table_o``). The seeding unit uses the first, because its engines
+select the bank themselves, and every other unit the second.
+
+.. list-table:: Parameters of ``gct_table_copy``
+   :header-rows: 1
+
+   * - Parameter
+     - Meaning
+   * - ``Table``
+     - Table identifier on the bus (``table_e``)
+   * - ``Rows``, ``Cols``, ``Width``
+     - Shape of one bank, entries right aligned in the bus data
+   * - ``RowBits``, ``ColBits``
+     - Low bits of the outer and inner index that are compared with the row and
+       column number, none for a table of one row or one column
+   * - ``FirstCol``
+     - Inner index of the first column held
+   * - ``OpenCol``
+     - The last column also takes every inner index above its own
+   * - ``Default``
+     - Reset value of one bank
+
+Where fewer index bits are compared than the bus carries, a higher index aliases
+to a lower row or column. The control unit sends only entries inside their tables,
+so the aliasing is never seen on the bus. The seeding cuts are five copies, one for
+each column width, and the copy of ``z0_max`` takes every inner index from 4 up.
+The control unit's own copies are written from the decoded APB access in its
+access cycle, one cycle ahead of the bus.
+
+The two reciprocal tables are read in every cycle by every engine, so each reader
+has a register file of its own (``gct_recip_table``), with both banks in one
+macro and the bank in the top address bit. The read rate leaves no port to share
+between two readers. A register file has no reset, so every entry carries a
+loaded bit that reset clears, and an entry not written since reset reads as its
+value in the default constant set, which the unit holds as a constant table. The
+read takes the place of the register that held the table entry before, so the
+pipelines keep their length.
+
+The control unit keeps its own copy of every table in a single-port RAM, written
+by the same APB access, and every APB table read is served from it, so a read
+never takes a port that an engine reads. The RAM holds 1,058 words per bank, the
+tables packed back to back with the bank in the lowest address bit. A read is
+issued in the setup phase, when the address is already stable, and its data are
+returned in the first cycle of the access phase. A write takes the port in its
+access cycle, in which no read is due. The RAM has no reset, so every word carries
+a loaded bit that reset clears, and a word not written since reset reads as its
+value in the default constant set. The constants check reads the weights, fit
+quotas and region caps of the shadow bank from the flop copies above.
+
+The input bits of the two most replicated engines were measured with
+``make -C syn ports-<module>`` at commit d84af6f and, with the same target, on the
+sources of commit 695e744, where every unit received both banks whole.
+
+.. list-table:: Input bits per engine
+   :header-rows: 1
+
+   * - Module
+     - Both banks whole (695e744)
+     - Table write bus
+   * - ``gct_seed_engine``
+     - 33,108
+     - 714
+   * - ``gct_kf_lane``
+     - 33,123
+     - 571
 
 Match arbiter
 =============
@@ -561,7 +730,7 @@ level for each doubling.
    * - 4 to 59
      - Issue steps
    * - 61
-     - Pointer, credit and truncation counts updated
+     - Pointer, credit, truncation counts and the passes granted per seed type updated
 
 The rank counts from the pointer. A visit at or above the pointer skips the
 passes of its round below the pointer, and a visit below the pointer follows all

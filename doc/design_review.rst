@@ -6,9 +6,12 @@ The plan of the block was reviewed before design work by engineers who had no
 part in it and worked from the requirements and the plan alone. They traced
 concrete cases through the plan (operations meeting on the same state, full
 queues, errors and resets in mid-operation) and recomputed its budgets. A
-second review of the revised plan added the last five rows. Every fault below
-was shown with a failing case, and the plan was changed before the RTL was
-written. The last column names the test or run that covers the case, or says
+second review of the revised plan added the next five rows. A third review, of
+the plan for eight seed types, the stub memories on register files, the constant
+tables at their consumers, the displaced build and spy capture, added the last
+five rows, and the row on weight shares was found while the eight-type build was
+planned. Every fault below was shown with a failing case, and the plan was
+changed before the RTL was written. The last column names the test or run that covers the case, or says
 that none exists yet.
 
 .. list-table::
@@ -34,15 +37,15 @@ that none exists yet.
    * - Flooding one region moves the carried round-robin pointer, so ties broken by grant order change another region's output in the next event.
      - High
      - Canonical IDs (region, seed type, seed index) break every tie. Candidates are stored at canonical positions and admission works per region in canonical order.
-     - Unit test ``match`` (candidate positions independent of grant order). Top-level test ``isolation`` (equal words of one event after a region flood and after a quiet event). The isolation measurement does not exist yet.
+     - Unit test ``match`` (candidate positions independent of grant order). Top-level test ``isolation`` (equal words of one event after a region flood and after a quiet event). Isolation measurement ``meas-isolation``, which compares every other region bit for bit with region 2 and seed type 0 of region 5 flooded in ``make test``, and with every region and every seed type of region 5 flooded in turn in ``make measure``.
    * - A boundary track's copy in one region beats the copy in the neighbor. Truncating the first region's copy of the boundary stubs moves the track to the neighbor's output.
      - High
      - Every stub copy carries a primary flag. A candidate whose innermost stub is a secondary copy is a guest and is dropped at admission.
-     - Unit test ``admit`` (guests). Top-level test ``boundary``.
+     - Unit test ``admit`` (guests). Top-level tests ``boundary``, ``corner_boundary`` (guests counted, each chain sent once by its home region) and ``flood_boundary``. ``meas-isolation`` (a track across every region edge in every event).
    * - Software writes the shadow bank of a table while two interleaved events use both banks in the fitter.
      - High
      - Every consumer reads both banks with the bank bit of its own event. Writes reach only a bank that no event in flight carries.
-     - Unit tests ``ctrl_swap`` and ``kf`` (two interleaved events with different banks). Top-level tests ``swap_last_cycle`` and ``swap_first_cycle``.
+     - Unit tests ``ctrl_swap`` and ``kf`` (two interleaved events with different banks). Top-level tests ``swap_last_cycle``, ``swap_first_cycle`` and ``apb_readback_saturated``.
    * - Inner stubs 10 to 18 each have five compatible outer stubs. A count limit keeps pairs that the pipeline cannot issue in time.
      - Medium
      - The pair limit is an issue deadline, stated as a recurrence on issue cycles that the reference model computes.
@@ -54,27 +57,27 @@ that none exists yet.
    * - One track crossing six layers gives several seeds, so 112 seeds and 96 fits return about 16 distinct tracks.
      - High
      - A match pass carries up to four seeds of one requester (448 seeds per event), and admission drops guests and merges candidates with identical stub sets before the fit.
-     - Unit test ``admit`` (merges). Top-level tests ``central_track`` and ``merges`` (40 chains seeded in both halves give at least 40 tracks). The efficiency run does not exist yet.
+     - Unit test ``admit`` (merges). Top-level tests ``central_track`` and ``merges`` (40 chains seeded in both halves give at least 40 tracks). Efficiency measurement ``meas-efficiency`` (60 % pile-up, ``make measure``).
    * - With unequal weights in the displaced build one round of grants exceeds the grant window, so the stated bound cannot hold.
      - Medium
      - The bound is one round of all requesters at two grants per cycle, and the constants check rejects a weight set whose round does not fit.
-     - Unit tests ``arb`` (bound assertion and cover) and ``ctrl_swap`` (check code 2).
+     - Unit tests ``arb`` (bound assertion and cover) and ``ctrl_swap`` (check code 2). Top-level test ``const_check`` (``NumRegions * sum(weight)`` of 112 and 128). Proofs ``arb_prove`` and ``arb_provecarry`` of the bound at two requesters (``make formal``).
    * - Header and trailer in band leave 70 stubs per link, so a full event holds 1,680 stubs and a link with 71 stubs fails.
      - Medium
      - A framing word beside each stub word carries the header and the trailer, so a frame holds 72 stubs.
      - Unit test ``unpack`` (72 stubs with the trailer in the last stub's cycle). Top-level tests ``full_links`` and ``last_cycle_stub``.
    * - The displaced build needs 11 times 16 candidate positions per region, more than admission can read at one position per cycle before the page is reused.
      - High
-     - The candidate buffer has 16 positions per seed type. Admission must read all positions within 48 cycles, so the displaced build needs four positions per cycle.
-     - None. The displaced build is not built, and the prompt build reads its 32 positions at one per cycle, so the case cannot arise.
+     - The candidate buffer has 16 positions per seed type and is read one row of four positions per cycle, 128 positions in 32 cycles with eight seed types and 176 in 44 with eleven. Admission decides a row with the outcome of the one-at-a-time rule.
+     - Unit tests ``admit`` (merges within a row, across rows and all 128 positions against the model) and ``cand_buf`` (row reads at eight seed types).
    * - Eight-seed buffers cap every seed type at one eighth of the passes, so unequal weights cannot reach their shares.
      - High
      - Seed buffers hold 16 seeds, so a seed type with a high weight stays backlogged for the whole window.
-     - Unit test ``arb_sat`` (shares under saturation with unequal weights).
+     - Unit test ``arb_sat`` (shares under saturation with four weight sets at eight seed types). Top-level test ``fairness_quick``. Fairness measurement ``make fairness`` (1,000 saturated events for each of four weight sets, shares read from the grant counters).
    * - One busy seed type fills its region's fit quota and removes the tracks of another seed type of the same region.
      - High
      - Fit quotas are given per region and seed type, each with its own thread slots.
-     - Unit test ``admit`` (per-type quotas).
+     - Unit test ``admit`` (per-type quotas at eight seed types). Top-level test ``limits`` (events at and one over a fit quota).
    * - A short candidate of a later event finishes early and is written into the fitted-track page that the formatter is still reading.
      - High
      - The fitted-track buffer has four pages, and every thread writes its result only after its sixth pass.
@@ -83,3 +86,27 @@ that none exists yet.
      - Medium
      - Weights and credits are counted in passes. A grant always carries up to four seeds within the quota.
      - Unit test ``arb``.
+   * - With eight seed types and weights (3,1,1,1,1,1,1,1), the round is 80 grants and a type-0 requester is visited twice in some events. It has only four passes of seeds, runs dry, and the share of type 0 falls 13 % below its weight.
+     - High
+     - The constants check refuses, with code 4, every weight set under which a requester with a full seed buffer could be granted more than four passes in one event. With eight seed types that allows weights up to 2, or up to 4 when the weights sum to 14.
+     - Unit tests ``ctrl_swap`` and ``model`` (accepted and refused weight sets at the edges) and ``arb_sat``. Top-level tests ``const_check``, ``grant_counters`` (weights 4, 4 and six 1 granted exactly in every event) and ``fairness_quick``. Fairness measurement ``make fairness``.
+   * - A track crosses from region A into region B with all six stubs in the edge band and its L1 stub primary in A. A flood of region B truncates B's copy of the L1 stub, so B's seed-type-2 candidate (L2 to L6) becomes home, shares five stubs with A's track and removes it with a smaller chi-square. Region A's output changes.
+     - High
+     - A track is removed only by a track of its own region. Boundary duplicates are removed by ownership, through the guest rule at admission. A boundary track whose innermost stub lies outside the neighbor's edge band can be sent by both regions, and the efficiency run counts how often.
+     - Unit tests ``dup`` (boundary copies) and ``model`` (the flooded boundary chain). Top-level test ``flood_boundary`` (region A's words equal with and without the flood). ``meas-isolation`` and ``meas-efficiency``.
+   * - With back-to-back saturated events every Kalman lane reads its copy of the fit reciprocal table in every cycle, so an APB read of that table must either wait as long as traffic runs or take the port and change a fit.
+     - High
+     - The control unit keeps its own copy of every table in a single-port RAM written by the same APB access, and APB reads are served from it. The copies at the consumers are written only.
+     - Top-level test ``apb_readback_saturated`` (both banks written and every entry read back while saturated events run, outputs equal to the model). The test writes and reads back both banks under saturated events without a mismatch, and then stops at its first swap on a fault of its bench, which is listed as a known failure.
+   * - A spy selection by a truncation found at admission or at the output cap comes after the link buffers have been overwritten with the raw words of a later event.
+     - High
+     - Raw words are taken into the spy buffer as they arrive and kept only when the event is selected by the end of its frames. A later verdict selects the output words and counts only.
+     - None yet. Spy capture is not built.
+   * - A candidate of seed type 0 refused by its fit quota merges its twin of seed type 2, although type 2 has quota left.
+     - Low. Admission already merges only into admitted candidates.
+     - None beyond stating it in the plan and the specification.
+     - Unit test ``admit`` (twins of two seed types with one quota full).
+   * - Two grants of one region in one cycle write eight candidate positions, more than one write per cycle of a register file.
+     - Low. The candidate buffer already queues the second row of a cycle.
+     - The queue holds 16 rows with eight seed types, and every queued row is written before admission reads the page. With eleven seed types a region's 44 rows can straddle two events, and rows of the first can still wait when admission reads it.
+     - Unit test ``cand_buf`` (the queue filled to 16 of 16 at eight seed types). ``cand_buf_t11`` fails at eleven seed types and is listed as a known issue.

@@ -109,9 +109,17 @@ The block has one clock and one active-low reset. All ports are synchronous to
      - out
      - Level interrupt, the OR of the enabled interrupt status bits
 
-The top level has one parameter, ``Build``. Only the prompt build
-(``BUILD_PROMPT``) is built at present. It instantiates seed types 0 and 1 in
-every region (``NumSeedTypes = 2``).
+The top level has one parameter, ``Build``. The prompt build (``BUILD_PROMPT``)
+instantiates seed types 0 to 7 in every region (``NumSeedTypes = 8``) and fits
+four helix parameters. The displaced build (``BUILD_DISPLACED``) adds the triplet
+seed types 8 to 10 (``NumSeedTypes = 11``) and fits a fifth parameter, the
+transverse impact parameter ``d0``. Only the prompt build is built at present, and
+a simulation of the top level with ``BUILD_DISPLACED`` stops with an assertion at
+time 0. Rules that hold for the displaced build alone are marked as such where
+they are given.
+
+Spy capture belongs to both builds from the third release on. It is not built
+yet, and until it is, its registers are unmapped.
 
 Reset
 =====
@@ -124,10 +132,10 @@ block is in reset waits with ``pready_o`` low and completes normally once reset
 ends.
 
 Reset clears the run bit, the alignment, every counter, the output buffer, the
-readout FIFO, the arbiter state, the pending swap and the interrupt status. Both
-banks of every constant table return to their default values (the default
-constant set, ``gct_const_pkg``), and bank 0 becomes the active bank. Events in
-flight are lost without a trace.
+readout FIFO, the spy buffer and its event count, the arbiter state, the pending
+swap and the interrupt status. Both banks of every constant table return to their
+default values (the default constant set, ``gct_const_pkg``), and bank 0 becomes
+the active bank. Events in flight are lost without a trace.
 
 Links
 =====
@@ -325,8 +333,74 @@ Seeding
 =======
 
 There is one seeding engine per region and seed type. Seed type ``s`` pairs an
-inner and an outer memory of the region (layer table in ``SeedLayers``). Types 0
-and 1 pair L1 and L2 in the minus and the plus half.
+inner and an outer memory of the region and projects into the other four layers
+(layer table in ``SeedLayers``). The displaced build adds the three triplet types
+below, which also confirm each pair in a third memory and project into the
+remaining three layers. It therefore has 88 seeding engines.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Type
+     - Inner memory
+     - Outer memory
+     - Projection layers
+   * - 0
+     - L1 minus
+     - L2 minus
+     - L3, L4, L5, L6
+   * - 1
+     - L1 plus
+     - L2 plus
+     - L3, L4, L5, L6
+   * - 2
+     - L2 minus
+     - L3
+     - L1, L4, L5, L6
+   * - 3
+     - L2 plus
+     - L3
+     - L1, L4, L5, L6
+   * - 4
+     - L3
+     - L4
+     - L1, L2, L5, L6
+   * - 5
+     - L4
+     - L5
+     - L1, L2, L3, L6
+   * - 6
+     - L5
+     - L6
+     - L1, L2, L3, L4
+   * - 7
+     - L4
+     - L6
+     - L1, L2, L3, L5
+
+.. list-table:: Triplet types (displaced build only)
+   :header-rows: 1
+
+   * - Type
+     - Inner memory
+     - Outer memory
+     - Third memory
+     - Projection layers
+   * - 8
+     - L3
+     - L4
+     - L5
+     - L1, L2, L6
+   * - 9
+     - L4
+     - L5
+     - L6
+     - L1, L2, L3
+   * - 10
+     - L3
+     - L5
+     - L6
+     - L1, L2, L4
 
 Pairs and the issue deadline
 ----------------------------
@@ -368,7 +442,64 @@ A pair passes the cuts when ``|rinv| <= rinv_max[s]`` and ``|z0| <= z0_max[s]``.
 Passing pairs enter the engine's seed buffer in issue order at indices 0 to 15.
 Further passing pairs are counted as seed-buffer truncation. A seed holds its
 helix parameters and the addresses of its inner and outer stubs. The canonical ID
-of a seed is (region, seed type, index).
+of a seed is (region, seed type, index). In the displaced build a seed of a pair
+type has ``d0 = 0``.
+
+Triplets
+--------
+
+This subsection holds for the displaced build only.
+
+A triplet engine loads the pages of its outer and third memories in the first
+eight cycles of its window, into two register files of 32 entries. Its inner and
+outer stubs form, order and issue pairs by the rules of the pair types above, with
+``pair_dphi[s]``, ``pair_dz[s]`` and the issue deadline. Every issued pair gives
+the pair helix ``rinv_p``, ``phi0_p``, ``tanl`` and ``z0`` of the tracklet
+arithmetic, with no cut applied yet.
+
+The pair is then confirmed in the third memory. With ``R = radius[L]`` of the
+third layer, a stored stub ``c`` of that memory is in the window when
+``|(c.phi << 2) - phi_w| <= trip_dphi[s]`` and ``|(c.z << 3) - z_w| <= trip_dz[s]``,
+where
+
+.. code-block:: text
+
+   phi_w = sat(phi0_p - ((rinv_p * R) >>> 12), 18)
+   z_w   = sat(z0 + ((tanl * R) >>> 9), 18)
+
+The confirming stub is the one in the window with the smallest
+``|(c.phi << 2) - phi_w|``, ties going to the lower address. A pair with no stub in
+the window gives no seed, and a pair never gives more than one. With ``c`` the
+confirming stub, the triplet helix is
+
+.. code-block:: text
+
+   e3    = sat((c.phi << 2) - sat(phi0_p - ((rinv_p * c.r) >>> 12), 18), 18)
+   d0    = sat((-(e3 * d0_gain[s])) >>> 10, 18)
+   rinv  = sat(rinv_p + ((d0 * rinv_corr[s]) >>> 12), 18)
+   phi0  = sat(phi0_p + ((d0 * phi0_corr[s]) >>> 12), 18)
+
+and ``tanl`` and ``z0`` are those of the pair. ``d0`` is signed with an LSB of
+2\ :sup:`-7` mm. It is positive when the beam line lies to the left of the
+direction of flight at the point of closest approach. The azimuth of the track at
+radius ``r`` is then ``phi0 - asin(C r / 2) - d0 / r`` to first order in ``d0``,
+where ``C`` is the signed curvature (exact form in the five-parameter fit).
+
+The gains undo what the straight pair line in ``(r, phi)`` takes from ``d0``. For
+the nominal radii ``r1``, ``r2`` and ``r3`` (mm) of the inner, outer and third
+layers, the third stub lies ``-d0 (r3 - r1)(r3 - r2) / (r1 r2 r3)`` radians from
+the pair line, and the line takes ``d0 (r1 + r2) / (r1 r2)`` from ``phi0`` and
+``2 d0 / (r1 r2)`` from the curvature. The default gains are these factors in the
+seed units:
+
+* ``d0_gain[s] = round((π / 2) r1 r2 r3 / ((r3 - r1)(r3 - r2)))``
+* ``rinv_corr[s] = round(2^35 / (2π r1 r2))``
+* ``phi0_corr[s] = round(2^24 (r1 + r2) / (2π r1 r2))``
+
+A triplet passes the cuts when ``|rinv| <= rinv_max[s]``, ``|z0| <= z0_max[s]``
+and ``|d0| <= d0_max[s]``. Passing triplets enter the seed buffer by the rules of
+the pair types. A triplet seed holds its helix with ``d0`` and the addresses of
+its three stubs.
 
 Projection and match
 ====================
@@ -401,7 +532,8 @@ follows, stopping after 112 grants or when no requester needs a pass.
 
 Grant ``g`` of the event is issued in cycle ``g div 2`` of the match window to
 match engine ``g mod 16``. The seeds of requester ``q`` that are not granted,
-those above the quota included, are counted as match truncation.
+those above the quota included, are counted as match truncation. Every grant is
+also counted for the seed type of its requester, in the grant counters.
 
 A credit is carried only when an event ends on the grant limit. The ``min`` in
 the first line changes it only after a bank swap has lowered the weight of the
@@ -422,6 +554,12 @@ For every projection layer ``L`` of the seed type, with ``R = radius[L]``:
    phi_p = sat(phi0 - ((rinv * R) >>> 12), 18)
    z_p   = sat(z0 + ((tanl * R) >>> 9), 18)
 
+In the displaced build the phi projection also takes the ``d0`` term,
+``phi_p = sat(phi0 - ((rinv * R) >>> 12) - ((d0 * d0_proj[L]) >>> 16), 18)``.
+The default ``d0_proj[L]`` is ``round(2^29 / (2π radius[L]))``, so the
+subtracted term is ``d0 / R`` in quarter phi units. A seed of a pair
+type has ``d0 = 0`` and projects as in the prompt build.
+
 A projection into L1 or L2 uses the minus half when ``z_p < 0`` and the plus half
 otherwise. A stored stub ``x`` of that memory is in the window when
 ``|(x.phi << 2) - phi_p| <= win_phi[s][L]`` and
@@ -430,7 +568,8 @@ the window with the smallest ``|(x.phi << 2) - phi_p|``, ties going to the lower
 address. The seed becomes a candidate when at least ``min_layers`` projection
 layers are matched. The candidate holds its canonical ID, the seed's helix, the
 hit mask and the stored stubs of its hit layers: the seed's own inner and outer
-stubs and the matched stubs. Layers without a hit hold zero.
+stubs (and third stub, for a triplet type) and the matched stubs. Layers without a
+hit hold zero.
 
 Candidates are written into the region's candidate buffer at position
 ``s * 16 + index``, so the buffer is in canonical order whatever the grant order.
@@ -454,6 +593,12 @@ lower types. For each candidate:
 4. Otherwise it is counted as fit truncation of requester ``(r, s)``.
 
 Slots that receive no candidate are empty for the event.
+
+Admission reads the buffer one row of four positions (the four seeds of one pass)
+per cycle, so the 128 positions of a region are read in 32 cycles. In the displaced
+build a region has 176 positions, read in 44 cycles. The outcome is
+that of the rule above applied one position at a time, including a merge into a
+candidate admitted earlier in the same row.
 
 Kalman fit
 ==========
@@ -590,16 +735,128 @@ and neglect the slope of ``z`` in ``rinv``. The exact slopes are larger
 by at most 5 % at the pT cut in L6. The slopes set only the gain and the
 chi-square, so the fitted helix still follows the exact prediction.
 
+Five-parameter fit
+------------------
+
+This subsection holds for the displaced build only. The state has a fifth entry,
+``x[4] = d0`` (18 bits signed, LSB 2\ :sup:`-7` mm), and the covariance holds the
+15 entries ``P[i][j]`` with ``i <= j <= 4``, in the units of the four-parameter
+fit. A thread starts from the seed's ``d0``, which is 0 for a pair type, with
+``P[4][4] = min(cov_init[s][4], 2^23 - 1)``. Every candidate of the displaced
+build is fitted this way, whatever its seed type.
+
+The fit follows the exact circle with impact parameter. With ``C`` the signed
+curvature (``rinv``) and ``e = C d0``, the track crosses radius ``r`` at
+
+.. code-block:: text
+
+   phi(r) = phi0 - asin((r C / 2 (1 + d0^2 / r^2) + d0 / r) / (1 + e))
+   z(r)   = z0 + tanl * (2 / C) asin((C / 2) sqrt((r^2 - d0^2) / (1 + e)))
+
+and ``d0 = 0`` gives the helix of the prompt build. The update is that of the
+four-parameter fit with the changes below. Steps not listed are unchanged, and
+their loops over ``i`` and ``j`` run to 4.
+
+Step 1 also forms ``g``, the slope of the azimuth in ``d0``. It takes ``1/r`` from
+the same table and Newton step as step 6 takes ``1/det``.
+
+.. code-block:: text
+
+   1b  if r == 0:
+         g     = 0
+       else:
+         nr    = bitlen(r)
+         dr    = shl(r, 18 - nr)
+         y0r   = fit_recip[dr[16:9]]
+         tr    = (dr * y0r) >>> 17
+         ur    = clamp(2^18 - tr, 0, 2^18 - 1)
+         y1r   = min((y0r * ur + 2^16) >>> 17, 2^18 - 1)
+         g     = min((y1r * 83443 + 2^(nr + 5)) >>> (nr + 6), 2^18 - 1)
+
+Step 2 keeps its lines for ``a``, ``b``, ``q``, ``h2``, ``h1``, ``w``, ``e1`` and
+``e2``, and its ``p1`` and ``p2`` are replaced by the lines below, which add the
+terms in ``d0`` up to the second order in ``e`` and in ``d0 / r``. ``wA`` is ``w``
+formed by the lines for ``q``, ``h2``, ``h1`` and ``w`` from ``A`` in place of ``a``.
+
+.. code-block:: text
+
+   2b  af      = (rinv * r + 2^7) >>> 8
+       dl      = (d0 * g + 2^11) >>> 12
+       v       = (dl * dl * 20213 + 2^36) >>> 37
+       ep      = (af * dl * 20213 + 2^35) >>> 36
+       ep2     = (ep * ep + 2^17) >>> 18
+       A0      = sat(af + dl + ((af * v + 2^17) >>> 18), 22)
+       A1      = sat(A0 - ((A0 * ep + 2^17) >>> 18) + ((A0 * ep2 + 2^17) >>> 18), 22)
+       A       = sat((A1 + 2^3) >>> 4, 18)
+       lam     = 2^18 - ((v + ep + 1) >>> 1)
+       bL      = (b * lam + 2^17) >>> 18
+       p1      = sat(phi0 - ((A1 + ((A1 * wA + 2^17) >>> 18) + 2^3) >>> 4), 18)
+       p2      = sat(z0 + bL + ((bL * w + 2^17) >>> 18), 18)
+
+``af`` and ``dl`` are ``r C / 2`` and ``d0 / r`` in 2\ :sup:`-4` quarter phi
+units, ``v`` is ``(d0 / r)^2`` and ``ep`` is ``e``, both in units of
+2\ :sup:`-18`. The sum in ``p1`` is rounded once, so the prediction of phi carries a
+single rounding to quarter phi units rather than one for each term. With
+``d0 = 0`` the prediction of ``z`` is that of the prompt build, and that of phi
+differs from it only in rounding.
+
+Steps 3 and 4 take the slope ``-g / 2^16`` of the azimuth in ``d0``:
+
+.. code-block:: text
+
+   3   for i = 0 to 4:
+         c1[i] = sat(P[i][1] - ((P[i][0] * r) >>> 12) - ((P[i][4] * g) >>> 16), 24)
+         c2[i] = sat(P[i][3] + ((P[i][2] * r) >>> 9), 24)
+
+   4   S11     = sat(c1[1] - ((c1[0] * r) >>> 12) - ((c1[4] * g) >>> 16) + var_phi[L], 24)
+       S12     = sat(c2[1] - ((c2[0] * r) >>> 12) - ((c2[4] * g) >>> 16), 24)
+       S22     = sat(c2[3] + ((c2[2] * r) >>> 9) + var_z[L], 24)
+
+The gain is held with 17 fractional bits instead of 13, which changes steps 9, 11
+and 12:
+
+.. code-block:: text
+
+   9   for j = 0 to 4:
+         k1[j] = comb(c1[j], c2[j], 11, 12, 18, 25, 23)
+         k2[j] = comb(c1[j], c2[j], 12, 22, 18, 25, 23)
+
+   11  for j = 0 to 4:
+         x[j]  = sat(x[j] + ((k1[j] * e1 + k2[j] * e2 + 2^16) >>> 17), 18)
+
+   12  for i = 0 to 4, j = i to 4:
+         P[i][j] = sat(P[i][j] - ((c1[i] * k1[j] + c2[i] * k2[j]) >>> 17), 24)
+
+A triplet seed comes from the outer layers, so the updates in L1 and L2 start from
+a broad prior of ``rinv``, ``phi0`` and ``d0``. With 13 fractional bits, step 12 of
+these updates subtracts two nearly equal terms and leaves too little precision in
+the covariance, and the gain of ``rinv`` in the third update leaves the 18-bit
+range.
+
+The slopes neglect the arcsine and the factor ``1 + e`` in the terms in ``d0``, as
+the four-parameter fit neglects the slope of ``z`` in ``rinv``. The fitted helix is
+``x`` after the last layer with ``d0`` in ``x[4]``, and the chi-square of each layer
+and the total are formed as in the four-parameter fit.
+
 Duplicate removal
 =================
 
 Two fitted tracks share a stub in layer ``L`` when both have a hit in ``L`` with
-the same origin. Track ``A`` is removed when some other track ``B`` of the event
-shares at least two stubs with ``A`` and has a smaller total chi-square, or an
-equal one and a smaller canonical ID. The canonical ID is compared as the number
-``{region, type, index}``. ``B`` counts whether or not it is removed itself. The
-rule is applied to every pair, so the result does not depend on any order.
-Removed tracks are counted per region of ``A``.
+the same origin. Track ``A`` is removed when some other track ``B`` of the same
+event and the same region shares at least two stubs with ``A`` and has a smaller
+total chi-square, or an equal one and a smaller canonical ID. The canonical ID is
+compared as the number ``{region, type, index}``. ``B`` counts whether or not it
+is removed itself. The rule is applied to every pair, so the result does not
+depend on any order. Removed tracks are counted per region of ``A``.
+
+A track is never removed by a track of another region. Across a region boundary
+duplicates are removed by ownership instead: the copy of a boundary track found
+by the region that does not own its innermost stub is a guest and is dropped at
+admission. A chi-square comparison across regions would let a flood of region
+``B``, which truncates ``B``'s copy of a boundary track's innermost stub and so
+turns ``B``'s candidate into a home candidate, remove region ``A``'s track. A
+boundary track whose innermost stub lies outside the neighbor's edge band can
+therefore be sent by both regions.
 
 Output
 ======
@@ -661,7 +918,7 @@ tracks.
    * - 30:20
      - Canonical ID (region 30:28, type 27:24, index 23:20)
    * - 19:2
-     - ``d0``, zero in the prompt build
+     - ``d0``, LSB 2\ :sup:`-7` mm, zero in the prompt build
    * - 1:0
      - Zero
 
@@ -729,11 +986,149 @@ path affects the track path.
 Each count is the event's total, saturated at its width. ``ro_tlast_o`` marks
 word 3.
 
+Spy capture
+-----------
+
+Spy capture belongs to the third release and is not built yet. It keeps the raw
+link words, the output words and the counts of selected events in a spy buffer of
+2,048 words of 64 bits and sends them on the readout stream as spy records. The
+buffer keeps one record at a time.
+
+An event is selected by the rules enabled in ``SPY_CTRL``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Rule
+     - The event is selected when
+     - Known at
+   * - 0
+     - Tag
+     - Its event tag equals ``SPY_TAG``
+     - Cycle 0
+   * - 1
+     - Every Nth event
+     - It is the Nth valid event since the last one selected by this rule or since the last write to ``SPY_EVERY``, with ``N = SPY_EVERY``. ``N = 0`` selects none
+     - Cycle 0
+   * - 2
+     - Link error
+     - Its link error mask is not zero
+     - Cycle 88
+   * - 3
+     - Truncation
+     - A truncation flag of its header word is set, or it is dropped by the output page rule
+     - Cycle 720
+
+The spy registers are sampled at cycle 0 of every valid event and travel in its
+descriptor, so a write changes only the events that start after it. Rules 0 to 2
+select early and rule 3 selects late.
+
+Capture follows these rules, with cycles counted from the event's cycle 0:
+
+1. The buffer is busy from the cycle of the decision that keeps a record until the
+   cycle in which the last word of that record is accepted. A record that ends in
+   the cycle of a decision still counts as busy.
+2. If the buffer is not busy at cycle 0, the event's raw words are taken. These are
+   every valid stub word and framing word of every enabled link in cycles 0 to 71.
+3. The early decision is taken at cycle 88. An event selected early is kept with
+   its raw words when the buffer was not busy in any cycle from 0 to 88 and the
+   record fits. Otherwise the selection is dropped whole and counted, as a size
+   drop when only the fit failed and as a busy drop in every other case.
+4. The late decision is taken at cycle 720. An event selected late and not kept
+   early is kept without raw words when the buffer is not busy. Otherwise the
+   selection is dropped whole and counted as a busy drop.
+
+The early decisions fall in cycle 16 of a slot and the late ones in cycle 0, so
+two decisions never meet in one cycle. An event that is not selected early leaves
+the buffer free. An event whose early selection was dropped can still be kept
+without raw words at its late decision, and its early drop stays counted. Note
+that the raw words of event ``n + 1`` arrive before the early decision of event
+``n``, so the buffer holds both until that decision.
+
+A record fits when its raw words number at most 1,914, which leaves room for the
+largest track section and the counts. A full event with correct framing takes
+1,848 raw words.
+
+A kept record contains, in this order:
+
+1. The raw section, when raw words were taken. For every cycle from 0 to 71 in which
+   an enabled link has a valid word, there is a map word, followed by that cycle's
+   stub words in link order, unchanged, and then its framing words in link order.
+2. The track section, unless the event was dropped by the output page rule. This is
+   the header word and every track word of the event, as the formatter writes them,
+   each 128-bit word sent as two words (bits 127:64 first).
+3. The four words of the event's readout record.
+
+.. list-table:: Raw section words
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+   * - Map
+     - 63:57
+     - Arrival cycle, 0 to 71
+   * - Map
+     - 47:24
+     - Framing word valid, bit ``l`` for link ``l``
+   * - Map
+     - 23:0
+     - Stub word valid, bit ``l`` for link ``l``
+   * - Framing
+     - 32
+     - Kind, 0 for a header and 1 for a trailer
+   * - Framing
+     - 31:0
+     - Framing word
+
+Bits not listed are 0. The record is ready in the cycle in which the monitor writes
+the event's readout record, or would write it if the FIFO were full. It is sent in
+segments of at most 63 of its words, each led by a segment word and ended with
+``ro_tlast_o``, so a segment is at most 64 words long.
+
+.. list-table:: Segment word
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 63:60
+     - Kind, 2 for a spy segment
+   * - 59:48
+     - Event tag
+   * - 47:40
+     - Event number
+   * - 39:34
+     - Segment number, from 0
+   * - 33
+     - Last segment of the record
+   * - 32
+     - Raw section present
+   * - 31:28
+     - Rules that selected the event: 31 truncation, 30 link error, 29 every Nth event, 28 tag
+   * - 27:21
+     - Tracks sent, 0 to 64
+   * - 20:9
+     - Raw words in the record
+   * - 8
+     - Track section present
+   * - 7:0
+     - Zero
+
+The readout stream sends readout records and spy segments whole and never mixes
+their words. Whenever the stream is between packets, a complete readout record in
+the FIFO goes first, and otherwise the next segment of a ready spy record. With
+``ro_tready_i`` held high, a slot adds at most one readout record of four words and
+a segment takes at most 64 cycles, so spy capture never fills the FIFO. Spy
+capture reads copies of the link words and of the output words, and nothing in it
+can stall or alter the track path.
+
 Registers
 =========
 
 Every register is 32 bits. Register and table accesses complete in the first
-cycle of the access phase. Counter accesses take two wait states. An access to an unmapped address, a write to a
+cycle of the access phase. Table reads are served from a copy that only APB
+uses, so they keep this timing under any traffic. Counter accesses take two wait states. An access to an unmapped address, a write to a
 read-only register and a write to a constant bank in use complete with
 ``pslverr_o`` and have no effect. Reads of unmapped addresses return 0.
 
@@ -753,7 +1148,7 @@ read-only register and a write to a constant bank in use complete with
    * - 0x0004
      - ``BUILD``
      - RO
-     - 0x00100200
+     - 0x00200800
      - Bit 0 displaced build, bits 15:8 seed types per region, bits 23:20 release major, bits 19:16 release minor
    * - 0x0008
      - ``CTRL``
@@ -784,7 +1179,7 @@ read-only register and a write to a constant bank in use complete with
      - ``IRQ_STATUS``
      - W1C
      - 0
-     - Bit 0 alignment lost (sticky), bit 1 swap done, bit 2 swap refused, bit 3 readout record dropped
+     - Bit 0 alignment lost (sticky), bit 1 swap done, bit 2 swap refused, bit 3 readout record dropped, bit 4 spy selection dropped (third release)
    * - 0x0020
      - ``IRQ_ENABLE``
      - RW
@@ -795,6 +1190,38 @@ read-only register and a write to a constant bank in use complete with
      - RO
      - 0
      - Events started, wrapping
+
+The displaced build reads 0x00300B01 from ``BUILD`` (release 3.0, 11 seed types,
+bit 0 set).
+
+.. list-table:: Spy capture (third release, not built yet)
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - 0x0030
+     - ``SPY_CTRL``
+     - RW
+     - 0
+     - Bit 0 select by tag, bit 1 every Nth event, bit 2 link error, bit 3 truncation
+   * - 0x0034
+     - ``SPY_TAG``
+     - RW
+     - 0
+     - Bits 11:0 event tag to select
+   * - 0x0038
+     - ``SPY_EVERY``
+     - RW
+     - 0
+     - Bits 15:0 ``N``. A write also restarts the count of valid events
+   * - 0x003C
+     - ``SPY_STATUS``
+     - RO
+     - 0
+     - Bit 0 buffer busy, bits 15:8 event number of the record kept while busy
 
 .. list-table:: Counters (read only, 16-bit saturating, zero-extended)
    :header-rows: 1
@@ -833,10 +1260,20 @@ read-only register and a write to a constant bank in use complete with
      - Unrouted stubs
    * - 0x0E90
      - Readout records written
+   * - 0x0E94
+     - Spy records sent (third release)
+   * - 0x0E98
+     - Spy selections dropped because the buffer was busy (third release)
+   * - 0x0E9C
+     - Spy selections dropped because the record did not fit (third release)
    * - 0x0F00
      - ``COUNTER_CLEAR`` (WO): writing 1 to bit 0 clears every counter
+   * - 0x0F40 + 4 s
+     - Match grants of seed type ``s``, 32 bits, saturating
 
-A counter incremented in the cycle of a clear is cleared.
+A counter incremented in the cycle of a clear is cleared. The grant counters add
+the passes granted to the requesters of each seed type, one event at a time, so
+the shares of the arbiter can be read in operation.
 
 Constant tables
 ---------------
@@ -877,6 +1314,9 @@ word, right aligned. Unused bits read as 0.
    * - 0x0080 + 32 s + 4 f
      - Seeding cuts of type ``s``: f = 0 ``pair_dphi``, 1 ``pair_dz``, 2 ``gap_base``, 3 ``rinv_max``, 4 ``z0_max``
      - 16, 16, 13, 17, 17
+   * - 0x0080 + 32 s + 4 f
+     - Triplet cuts of type ``s`` = 8..10 (displaced build only): f = 5 ``trip_dphi``, 6 ``trip_dz``, 7 ``d0_max``
+     - 16, 16, 17
    * - 0x0200 + 128 s + 4 i
      - ``gap_recip[s][i]``, i = 0..31
      - 18
@@ -901,12 +1341,79 @@ word, right aligned. Unused bits read as 0.
    * - 0x1040 + 32 s + 4 k
      - ``cov_init[s][k]``, k = 0..3 for rinv, phi0, tanl, z0
      - 24
+   * - 0x1050 + 32 s
+     - ``cov_init[s][4]`` for d0 (displaced build only)
+     - 24
    * - 0x1200 + 4 r
      - ``region_cap[r]``
      - 7
    * - 0x1400 + 4 i
      - ``fit_recip[i]``, i = 0..255
      - 18
+   * - 0x1800 + 4 L
+     - ``d0_proj[L]`` (displaced build only)
+     - 18
+   * - 0x1880 + 32 s + 4 f
+     - Triplet gains of type ``s`` = 8..10 (displaced build only): f = 0 ``d0_gain``, 1 ``rinv_corr``, 2 ``phi0_corr``
+     - 16
+
+The tables marked for the displaced build are unmapped in the prompt build. Like
+every other table, they have two banks and change only by a swap.
+
+The default constant set of the displaced build differs from that of the prompt
+build in the values below. The other entries of types 8 to 10 are those that the
+default constant set already holds for them. The match quotas need 14 passes per
+region, so every requester keeps its whole quota (112 passes in all).
+
+.. list-table:: Default constants of the displaced build
+   :header-rows: 1
+
+   * - Table
+     - Value
+   * - ``weight[s]``
+     - 1 for every type
+   * - ``match_quota[r][s]``
+     - 8, 8, 12, 12, 0, 0, 0, 0, 8, 4, 4 for types 0 to 10, in every region
+   * - ``fit_quota[r][s]``
+     - 1, 1, 3, 3, 0, 0, 0, 0, 2, 1, 1 for types 0 to 10, in every region
+   * - ``trip_dphi[s]``
+     - 748, 849, 1111 for types 8, 9, 10
+   * - ``trip_dz[s]``
+     - 6432, 10034, 6990
+   * - ``d0_max[s]``
+     - 2560 (20 mm) for types 8, 9, 10
+   * - ``d0_gain[s]``
+     - 7088, 11274, 5717
+   * - ``rinv_corr[s]``
+     - 16084, 9351, 12717
+   * - ``phi0_corr[s]``
+     - 9267, 7032, 8445
+   * - ``z0_max[s]``
+     - 14549, 24010, 12110 for types 8, 9, 10
+   * - ``win_phi[8][L]``
+     - 334, 130, 77, 147, 270, 555 for L1 to L6
+   * - ``win_phi[9][L]``
+     - 606, 272, 147, 147, 270, 510 for L1 to L6
+   * - ``win_phi[10][L]``
+     - 220, 101, 77, 153, 270, 510 for L1 to L6
+   * - ``win_z[8][L]``
+     - 2930, 1730, 453, 4042, 6432, 9819 for L1 to L6
+   * - ``win_z[9][L]``
+     - 10330, 8011, 5434, 4042, 4676, 10034 for L1 to L6
+   * - ``win_z[10][L]``
+     - 1613, 1023, 453, 3235, 4676, 6990 for L1 to L6
+   * - ``cov_init[s][4]``
+     - 65536 for types 0 to 7, 261051 for types 8 to 10
+   * - ``d0_proj[L]``
+     - 185751, 120346, 85446, 62828, 49678, 39558 for L1 to L6
+
+The match windows, ``trip_dz`` and the ``z0`` cut of the triplet types bound the
+stub errors as the triplet carries them into each layer, because the entries that
+the default set holds for these types assume a pair seed. The configured ``d0``
+range of the displaced build is ``|d0| <= 20`` mm, the default ``d0_max``. The
+prior of ``d0`` is 1 mm for a pair type and eight times the triplet's own ``d0``
+resolution for a triplet type. Both are limited so that ``d0`` adds at most a
+quarter of the range of ``S11`` in the first update.
 
 Bank swap
 ---------
@@ -931,6 +1438,20 @@ in the APB access cycle ``t``. The constants check then runs on the shadow bank:
      - Every instantiated weight is at least 1, and ``NumRegions * sum(weight)`` is at most 112
    * - 3
      - The region caps sum to at most 64
+   * - 4
+     - With ``NumRegions * NumSeedTypes * 4 > 112``, every instantiated weight
+       ``w`` has ``k * w + min(w, 112 - k * R) <= 4``, where
+       ``R = NumRegions * sum(weight)`` and ``k = floor(112 / R)``
+
+Code 4 keeps the grant shares equal to the weights under saturation. Every
+requester with a full seed buffer needs four passes per event, and the grant
+sequence is periodic with period ``R``, so a requester of weight ``w`` receives at
+most ``k * w + min(w, 112 - k * R)`` passes in one event. When that can exceed
+four, the requester runs out of seeds in some events and its share falls below its
+weight. With eight seed types the rule accepts weights of at most 2, or of at most
+4 when the weights sum to 14. With the eleven seed types of the displaced build it accepts
+every weight set that code 2 accepts, except those that sum to 13 with a weight of
+3.
 
 If a check fails, the swap is refused, ``STATUS`` bits 7:4 take the lowest
 failing code, the pending bit clears and ``IRQ_STATUS`` bit 2 is set. Otherwise
@@ -960,6 +1481,10 @@ Requests that meet
      - The bit stays set
    * - Two units reporting in the same cycle
      - Both reports are counted
+   * - A write to a spy register completing in cycle 0 of an event (third release)
+     - The event takes the values from before the write. A write to ``SPY_EVERY`` restarts the count after that event is counted
+   * - A readout record completed while a spy segment is being sent (third release)
+     - The record waits for the end of the segment
 
 Capacities
 ==========
@@ -997,6 +1522,19 @@ Capacities
    * - Tracks per event
      - 64
      - Output overflow
+   * - Confirming stubs per triplet pair (displaced build)
+     - 1
+     - Not counted, the best one is taken
+   * - Spy records kept (third release)
+     - 1
+     - Spy busy drop
+   * - Raw words per spy record (third release)
+     - 1,914
+     - Spy size drop
+
+The displaced build has 88 seeding engines, 88 requesters at the match arbiter
+(``q = region * 11 + s``) and 176 candidate positions per region. Its other
+capacities are those of the prompt build.
 
 Formal assumptions
 ==================

@@ -13,7 +13,7 @@ package gct_pkg;
   localparam int unsigned MemsPerRegion = 8;
   localparam int unsigned NumMems = NumRegions * MemsPerRegion;
   localparam int unsigned NumSeedTypesMax = 11;
-  localparam int unsigned NumSeedTypes = 2;
+  localparam int unsigned NumSeedTypes = 8;
   localparam int unsigned NumMatchEngines = 16;
   localparam int unsigned NumLanes = NumRegions;
 
@@ -102,6 +102,7 @@ package gct_pkg;
   localparam int unsigned AddrW = 5;
   localparam int unsigned RowW = 3;
   localparam int unsigned CountW = 6;
+  localparam int unsigned AdmitCountW = $clog2(NumSeedTypesMax * SeedsPerEngine + 1);
   localparam int unsigned TypeW = 4;
   localparam int unsigned SeedIdxW = 4;
   localparam int unsigned CidW = RegionW + TypeW + SeedIdxW;
@@ -243,7 +244,9 @@ package gct_pkg;
   } fitted_t;
 
   // read and write ports between units
-  localparam int unsigned PosW = 8;
+  localparam int unsigned CandRowW = 6;
+  localparam int unsigned GrantW = 7;
+  localparam int unsigned GrantCntW = 32;
 
   typedef struct packed {
     logic                valid;
@@ -253,11 +256,14 @@ package gct_pkg;
     logic [SeedIdxW-1:0] index;
   } seed_rd_t;
 
+  // one candidate buffer row holds the four positions of one pass, row = type * 4 + pass
   typedef struct packed {
-    logic            valid;
-    logic            page;
-    logic [PosW-1:0] pos;
+    logic                valid;
+    logic                page;
+    logic [CandRowW-1:0] row;
   } cand_rd_t;
+
+  typedef cand_t [SeedsPerPass-1:0] cand_row_t;
 
   typedef struct packed {
     logic               en;
@@ -374,6 +380,57 @@ package gct_pkg;
     logic [FitRecipEntries-1:0][RecipW-1:0]                    fit_recip;
   } const_bank_t;
 
+  // constant tables, as addressed on the table write bus
+  typedef enum logic [4:0] {
+    TBL_NONE,
+    TBL_RADIUS,
+    TBL_EDGE_BAND,
+    TBL_Z_BAND,
+    TBL_MIN_LAYERS,
+    TBL_Q_CHI2_TIGHT,
+    TBL_Q_CHI2_LOOSE,
+    TBL_Q_HITS,
+    TBL_WEIGHT,
+    TBL_CUTS,
+    TBL_GAP_RECIP,
+    TBL_WIN_PHI,
+    TBL_WIN_Z,
+    TBL_MATCH_QUOTA,
+    TBL_FIT_QUOTA,
+    TBL_VAR_PHI,
+    TBL_VAR_Z,
+    TBL_COV_INIT,
+    TBL_REGION_CAP,
+    TBL_FIT_RECIP
+  } table_e;
+
+  localparam int unsigned ConstOuterW = $clog2(FitRecipEntries);
+  localparam int unsigned ConstInnerW = $clog2(GapEntries);
+  localparam int unsigned ConstDataW = CovW;
+
+  // seeding cut columns and covariance columns of a row
+  localparam int unsigned NumCuts = 5;
+  localparam int unsigned NumCovInit = 4;
+
+  // one accepted table write, broadcast from the control unit to every table copy
+  typedef struct packed {
+    logic                   en;
+    logic                   bank;
+    table_e                 table_id;
+    logic [ConstOuterW-1:0] outer;
+    logic [ConstInnerW-1:0] inner;
+    logic [ConstDataW-1:0]  data;
+  } const_wr_t;
+
+  // seeding cuts of one seed type and bank
+  typedef struct packed {
+    logic [WindowW-1:0]  pair_dphi;
+    logic [WindowW-1:0]  pair_dz;
+    logic [GapBaseW-1:0] gap_base;
+    logic [CutW-1:0]     rinv_max;
+    logic [CutW-1:0]     z0_max;
+  } seed_cuts_t;
+
   // seed type layer table, layers 0..5 are L1..L6
   typedef struct packed {
     logic [LayerW-1:0]    inner;
@@ -422,5 +479,125 @@ package gct_pkg;
     sum = {1'b0, value} + {1'b0, step};
     return sum[CntW] ? '1 : sum[CntW-1:0];
   endfunction
+
+  // displaced build
+  typedef enum logic [TypeW-1:0] {
+    SEED_L1L2_MINUS = 4'd0,
+    SEED_L1L2_PLUS  = 4'd1,
+    SEED_L2L3_MINUS = 4'd2,
+    SEED_L2L3_PLUS  = 4'd3,
+    SEED_L3L4       = 4'd4,
+    SEED_L4L5       = 4'd5,
+    SEED_L5L6       = 4'd6,
+    SEED_L4L6       = 4'd7,
+    SEED_L3L4L5     = 4'd8,
+    SEED_L4L5L6     = 4'd9,
+    SEED_L3L5L6     = 4'd10
+  } seed_type_e;
+
+  localparam int unsigned NumSeedTypesDisplaced = NumSeedTypesMax;
+  localparam int unsigned FirstTripletType = 8;
+  localparam int unsigned NumTripletTypes = NumSeedTypesDisplaced - FirstTripletType;
+  localparam int unsigned NumSeedEnginesDisplaced = NumRegions * NumSeedTypesDisplaced;
+  localparam int unsigned CandPositionsDisplaced = NumSeedTypesDisplaced * SeedsPerEngine;
+  localparam int unsigned CandRowsDisplaced = CandPositionsDisplaced / SeedsPerPass;
+  localparam logic [ApbDataW-1:0] BuildRegDisplaced = 32'h0030_0B01;
+
+  // d0 is signed, LSB 2^-7 mm
+  localparam int unsigned D0W = ParW;
+  localparam int unsigned D0Frac = 7;
+  localparam int unsigned NumParDisplaced = 5;
+  localparam int unsigned NumCovDisplaced = NumParDisplaced * (NumParDisplaced + 1) / 2;
+  localparam int unsigned NumCovInitDisplaced = NumParDisplaced;
+  localparam int unsigned TripGainW = 16;
+  localparam int unsigned D0ProjW = RecipW;
+  localparam int unsigned D0SlopeCoef = 83443;
+  localparam int unsigned CurvD0Coef = 20213;
+  localparam int unsigned NumTripCuts = 3;
+  localparam int unsigned NumTripGains = 3;
+
+  typedef struct packed {
+    logic signed [ParW-1:0] rinv;
+    logic signed [ParW-1:0] phi0;
+    logic signed [ParW-1:0] tanl;
+    logic signed [ParW-1:0] z0;
+    logic signed [D0W-1:0]  d0;
+  } helix5_t;
+
+  typedef struct packed {
+    helix5_t          par;
+    logic [AddrW-1:0] inner_addr;
+    logic [AddrW-1:0] outer_addr;
+    logic [AddrW-1:0] third_addr;
+  } seed3_t;
+
+  // seeding cut columns 5 to 7 of a triplet type
+  typedef struct packed {
+    logic [WindowW-1:0] trip_dphi;
+    logic [WindowW-1:0] trip_dz;
+    logic [CutW-1:0]    d0_max;
+  } trip_cuts_t;
+
+  typedef struct packed {
+    logic [TripGainW-1:0] d0_gain;
+    logic [TripGainW-1:0] rinv_corr;
+    logic [TripGainW-1:0] phi0_corr;
+  } trip_gain_t;
+
+  // spy capture
+  localparam logic [ApbAddrW-1:0] RegSpyCtrl = 16'h0030;
+  localparam logic [ApbAddrW-1:0] RegSpyTag = 16'h0034;
+  localparam logic [ApbAddrW-1:0] RegSpyEvery = 16'h0038;
+  localparam logic [ApbAddrW-1:0] RegSpyStatus = 16'h003C;
+  localparam logic [ApbAddrW-1:0] AddrSpySent = 16'h0E94;
+  localparam logic [ApbAddrW-1:0] AddrSpyBusyDrop = 16'h0E98;
+  localparam logic [ApbAddrW-1:0] AddrSpySizeDrop = 16'h0E9C;
+  localparam int unsigned IrqSpyDrop = 4;
+
+  localparam logic [3:0] ReadoutKindSpy = 4'h2;
+  localparam int unsigned SpyBufferWords = 2048;
+  localparam int unsigned SpySegmentWords = 64;
+  localparam int unsigned SpyEveryW = 16;
+  localparam int unsigned SpyRawCountW = 12;
+  localparam int unsigned SpyRawMax = 1914;
+
+  typedef struct packed {
+    logic truncation;
+    logic link_error;
+    logic every;
+    logic tag;
+  } spy_cause_t;
+
+  typedef struct packed {
+    logic [ApbDataW-5:0] spare;
+    spy_cause_t          select;
+  } spy_ctrl_t;
+
+  typedef struct packed {
+    logic [3:0]              kind;
+    logic [TagW-1:0]         tag;
+    logic [EvtW-1:0]         number;
+    logic [5:0]              segment;
+    logic                    last;
+    logic                    raw;
+    spy_cause_t              cause;
+    logic [6:0]              count;
+    logic [SpyRawCountW-1:0] raw_words;
+    logic                    tracks;
+    logic [7:0]              spare;
+  } spy_head_t;
+
+  typedef struct packed {
+    logic [CycleW-1:0]   cycle;
+    logic [8:0]          spare;
+    logic [NumLinks-1:0] frame_valid;
+    logic [NumLinks-1:0] stub_valid;
+  } spy_map_t;
+
+  typedef struct packed {
+    logic [30:0]      spare;
+    frame_kind_e      kind;
+    logic [CrcW-1:0]  data;
+  } spy_frame_t;
 
 endpackage

@@ -46,6 +46,7 @@
 #define GCT_CHECK_FIT_QUOTA         1u
 #define GCT_CHECK_WEIGHT            2u
 #define GCT_CHECK_REGION_CAP        3u
+#define GCT_CHECK_WEIGHT_SHARE      4u
 
 /* ALIGN_CFG */
 #define GCT_ALIGN_THRESHOLD_SHIFT   0
@@ -82,6 +83,9 @@
 #define GCT_CNT_READOUT_WRITTEN     0x0E90u
 #define GCT_COUNTER_CLEAR           0x0F00u
 #define GCT_COUNTER_CLEAR_ALL       (1u << 0)
+
+/* match grants per seed type, 32 bits saturating */
+#define GCT_CNT_GRANTS(s)           (0x0F40u + 4u * (s))
 
 #define GCT_MEM(r, i)               (8u * (r) + (i))
 
