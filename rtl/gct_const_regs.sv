@@ -36,7 +36,7 @@ module gct_const_regs
     output logic       swap_done_o,
     output logic       swap_refused_o,
 
-    output const_bank_t cfg_o[2]
+    output const_wr_t const_wr_o
 );
 
   // table offsets within a bank
@@ -69,17 +69,40 @@ module gct_const_regs
   localparam int unsigned WinShift = 5;
   localparam int unsigned QuotaShift = 6;
   localparam int unsigned CovShift = 5;
-  localparam int unsigned NumCuts = 5;
-  localparam int unsigned NumCov = 4;
 
   localparam int unsigned LayerIdxW = $clog2(NumLayers);
   localparam int unsigned TypeIdxW = $clog2(NumSeedTypesMax);
   localparam int unsigned GapIdxW = $clog2(GapEntries);
   localparam int unsigned RecipIdxW = $clog2(FitRecipEntries);
   localparam int unsigned CutIdxW = $clog2(NumCuts);
-  localparam int unsigned CovIdxW = $clog2(NumCov);
+  localparam int unsigned CovIdxW = $clog2(NumCovInit);
   localparam int unsigned OuterW = RecipIdxW;
   localparam int unsigned InnerW = GapIdxW;
+
+  // read-back ram, the words of one bank back to back and the bank in the lowest address bit
+  localparam int unsigned WordRadius = 0;
+  localparam int unsigned WordEdgeBand = WordRadius + NumLayers;
+  localparam int unsigned WordZBand = WordEdgeBand + 1;
+  localparam int unsigned WordMinLayers = WordZBand + 1;
+  localparam int unsigned WordChi2Tight = WordMinLayers + 1;
+  localparam int unsigned WordChi2Loose = WordChi2Tight + 1;
+  localparam int unsigned WordQHits = WordChi2Loose + 1;
+  localparam int unsigned WordWeight = WordQHits + 1;
+  localparam int unsigned WordCuts = WordWeight + NumSeedTypesMax;
+  localparam int unsigned WordWinPhi = WordCuts + NumSeedTypesMax * NumCuts;
+  localparam int unsigned WordWinZ = WordWinPhi + NumSeedTypesMax * NumLayers;
+  localparam int unsigned WordMatchQuota = WordWinZ + NumSeedTypesMax * NumLayers;
+  localparam int unsigned WordFitQuota = WordMatchQuota + NumRegions * NumSeedTypesMax;
+  localparam int unsigned WordVarPhi = WordFitQuota + NumRegions * NumSeedTypesMax;
+  localparam int unsigned WordVarZ = WordVarPhi + NumLayers;
+  localparam int unsigned WordCovInit = WordVarZ + NumLayers;
+  localparam int unsigned WordRegionCap = WordCovInit + NumSeedTypesMax * NumCovInit;
+  localparam int unsigned WordGapRecip = WordRegionCap + NumRegions;
+  localparam int unsigned WordFitRecip = WordGapRecip + NumSeedTypesMax * GapEntries;
+  localparam int unsigned BankWords = WordFitRecip + FitRecipEntries;
+  localparam int unsigned WordW = $clog2(BankWords);
+  localparam int unsigned RamDepth = 2 * BankWords;
+  localparam int unsigned RamAddrW = $clog2(RamDepth);
 
   // swap timing, in cycles after the request
   localparam int unsigned AgeW = 2;
@@ -90,32 +113,15 @@ module gct_const_regs
   localparam int unsigned SumW = 8;
   localparam int unsigned RoundW = SumW + $clog2(NumRegions);
   localparam int unsigned NumCapPairs = NumRegions / 2;
+  localparam int unsigned PassesPerReq = SeedsPerEngine / SeedsPerPass;
+  localparam bit ShareCheck = NumRegions * NumTypes * PassesPerReq > MatchPasses;
+  localparam int unsigned MaxRounds = MatchPasses / (NumRegions * NumTypes);
+  localparam int unsigned RestW = $clog2(MatchPasses + 1);
+  localparam int unsigned ShareW = $clog2((MaxRounds + 1) * ((1 << WeightW) - 1) + 1);
   localparam logic [3:0] CodeFitQuota = 4'd1;
   localparam logic [3:0] CodeWeight = 4'd2;
   localparam logic [3:0] CodeRegionCap = 4'd3;
-
-  typedef enum logic [4:0] {
-    TBL_NONE,
-    TBL_RADIUS,
-    TBL_EDGE_BAND,
-    TBL_Z_BAND,
-    TBL_MIN_LAYERS,
-    TBL_Q_CHI2_TIGHT,
-    TBL_Q_CHI2_LOOSE,
-    TBL_Q_HITS,
-    TBL_WEIGHT,
-    TBL_CUTS,
-    TBL_GAP_RECIP,
-    TBL_WIN_PHI,
-    TBL_WIN_Z,
-    TBL_MATCH_QUOTA,
-    TBL_FIT_QUOTA,
-    TBL_VAR_PHI,
-    TBL_VAR_Z,
-    TBL_COV_INIT,
-    TBL_REGION_CAP,
-    TBL_FIT_RECIP
-  } table_e;
+  localparam logic [3:0] CodeShare = 4'd4;
 
   typedef struct packed {
     table_e            table_id;
@@ -135,6 +141,106 @@ module gct_const_regs
         && (offset[WordShift-1:0] == '0);
   endfunction
 
+  // word of an entry in a bank of the read-back ram, tables packed back to back
+  function automatic logic [WordW-1:0] word_of(input entry_t entry);
+    logic [WordW-1:0] outer;
+    logic [WordW-1:0] inner;
+    outer = WordW'(entry.outer);
+    inner = WordW'(entry.inner);
+    unique case (entry.table_id)
+      TBL_RADIUS: return WordW'(WordRadius) + outer;
+      TBL_EDGE_BAND: return WordW'(WordEdgeBand);
+      TBL_Z_BAND: return WordW'(WordZBand);
+      TBL_MIN_LAYERS: return WordW'(WordMinLayers);
+      TBL_Q_CHI2_TIGHT: return WordW'(WordChi2Tight);
+      TBL_Q_CHI2_LOOSE: return WordW'(WordChi2Loose);
+      TBL_Q_HITS: return WordW'(WordQHits);
+      TBL_WEIGHT: return WordW'(WordWeight) + outer;
+      TBL_CUTS: return WordW'(WordCuts) + outer * WordW'(NumCuts) + inner;
+      TBL_WIN_PHI: return WordW'(WordWinPhi) + outer * WordW'(NumLayers) + inner;
+      TBL_WIN_Z: return WordW'(WordWinZ) + outer * WordW'(NumLayers) + inner;
+      TBL_MATCH_QUOTA: return WordW'(WordMatchQuota) + outer * WordW'(NumSeedTypesMax) + inner;
+      TBL_FIT_QUOTA: return WordW'(WordFitQuota) + outer * WordW'(NumSeedTypesMax) + inner;
+      TBL_VAR_PHI: return WordW'(WordVarPhi) + outer;
+      TBL_VAR_Z: return WordW'(WordVarZ) + outer;
+      TBL_COV_INIT: return WordW'(WordCovInit) + outer * WordW'(NumCovInit) + inner;
+      TBL_REGION_CAP: return WordW'(WordRegionCap) + outer;
+      TBL_GAP_RECIP: return WordW'(WordGapRecip) + outer * WordW'(GapEntries) + inner;
+      TBL_FIT_RECIP: return WordW'(WordFitRecip) + outer;
+      default: return '0;
+    endcase
+  endfunction
+
+  // entry of a bank, right aligned
+  function automatic logic [ConstDataW-1:0] read_entry(input const_bank_t bank,
+                                                       input entry_t entry);
+    logic [TypeIdxW-1:0] stype;
+    stype = entry.outer[TypeIdxW-1:0];
+    unique case (entry.table_id)
+      TBL_RADIUS: return ConstDataW'(bank.radius[entry.outer[LayerIdxW-1:0]]);
+      TBL_EDGE_BAND: return ConstDataW'(bank.edge_band);
+      TBL_Z_BAND: return ConstDataW'(bank.z_band);
+      TBL_MIN_LAYERS: return ConstDataW'(bank.min_layers);
+      TBL_Q_CHI2_TIGHT: return ConstDataW'(bank.q_chi2_tight);
+      TBL_Q_CHI2_LOOSE: return ConstDataW'(bank.q_chi2_loose);
+      TBL_Q_HITS: return ConstDataW'(bank.q_hits);
+      TBL_WEIGHT: return ConstDataW'(bank.weight[stype]);
+      TBL_CUTS: begin
+        unique case (entry.inner[CutIdxW-1:0])
+          3'd0: return ConstDataW'(bank.pair_dphi[stype]);
+          3'd1: return ConstDataW'(bank.pair_dz[stype]);
+          3'd2: return ConstDataW'(bank.gap_base[stype]);
+          3'd3: return ConstDataW'(bank.rinv_max[stype]);
+          default: return ConstDataW'(bank.z0_max[stype]);
+        endcase
+      end
+      TBL_GAP_RECIP: return ConstDataW'(bank.gap_recip[stype][entry.inner]);
+      TBL_WIN_PHI: return ConstDataW'(bank.win_phi[stype][entry.inner[LayerIdxW-1:0]]);
+      TBL_WIN_Z: return ConstDataW'(bank.win_z[stype][entry.inner[LayerIdxW-1:0]]);
+      TBL_MATCH_QUOTA: begin
+        return ConstDataW'(bank.match_quota[entry.outer[RegionW-1:0]][entry.inner[TypeIdxW-1:0]]);
+      end
+      TBL_FIT_QUOTA: begin
+        return ConstDataW'(bank.fit_quota[entry.outer[RegionW-1:0]][entry.inner[TypeIdxW-1:0]]);
+      end
+      TBL_VAR_PHI: return ConstDataW'(bank.var_phi[entry.outer[LayerIdxW-1:0]]);
+      TBL_VAR_Z: return ConstDataW'(bank.var_z[entry.outer[LayerIdxW-1:0]]);
+      TBL_COV_INIT: return ConstDataW'(bank.cov_init[stype][entry.inner[CovIdxW-1:0]]);
+      TBL_REGION_CAP: return ConstDataW'(bank.region_cap[entry.outer[RegionW-1:0]]);
+      TBL_FIT_RECIP: return ConstDataW'(bank.fit_recip[entry.outer]);
+      default: return '0;
+    endcase
+  endfunction
+
+  // bits of an entry
+  // verilator lint_off UNUSEDSIGNAL
+  // the width depends on the table and the column alone
+  function automatic int unsigned entry_width(input entry_t entry);
+    unique case (entry.table_id)
+      TBL_RADIUS: return RadiusW;
+      TBL_EDGE_BAND: return PhiLocalW - 1;
+      TBL_Z_BAND: return ZW - 1;
+      TBL_MIN_LAYERS, TBL_Q_HITS: return 3;
+      TBL_Q_CHI2_TIGHT, TBL_Q_CHI2_LOOSE: return Chi2W;
+      TBL_WEIGHT: return WeightW;
+      TBL_CUTS: begin
+        unique case (entry.inner[CutIdxW-1:0])
+          3'd0, 3'd1: return WindowW;
+          3'd2: return GapBaseW;
+          default: return CutW;
+        endcase
+      end
+      TBL_GAP_RECIP, TBL_FIT_RECIP: return RecipW;
+      TBL_WIN_PHI, TBL_WIN_Z: return WindowW;
+      TBL_MATCH_QUOTA: return MatchQuotaW;
+      TBL_FIT_QUOTA: return FitQuotaW;
+      TBL_VAR_PHI, TBL_VAR_Z, TBL_COV_INIT: return CovW;
+      TBL_REGION_CAP: return RegionCapW;
+      default: return 0;
+    endcase
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
   function automatic entry_t locate(input logic [OffsetW-1:0] offset, input table_e table_id,
                                     input logic [OffsetW-1:0] base, input int unsigned shift);
     logic [OffsetW-1:0] rel;
@@ -146,19 +252,17 @@ module gct_const_regs
     return entry;
   endfunction
 
-  const_bank_t                                                           bank_q            [2];
   logic                                                                  active_q;
   logic                                                                  pending_q;
   logic        [           AgeW-1:0]                                     age_q;
   logic        [                3:0]                                     code_q;
-  logic        [       ApbDataW-1:0]                                     rdata_q;
 
   logic        [        OffsetW-1:0]                                     offset;
   logic                                                                  bank_sel;
   entry_t                                                                entry;
   logic        [                1:0]                                     in_use;
-  logic        [       ApbDataW-1:0]                                     rdata;
   logic                                                                  table_we;
+  logic        [     ConstDataW-1:0]                                     wdata;
   logic        [     NumRegions-1:0][NumSeedTypesMax-1:0][FitQuotaW-1:0] shadow_fit_quota;
   logic        [NumSeedTypesMax-1:0][        WeightW-1:0]                shadow_weight;
   logic        [     NumRegions-1:0][     RegionCapW-1:0]                shadow_region_cap;
@@ -173,7 +277,11 @@ module gct_const_regs
   logic                                                                  weight_zero_q;
   logic        [           SumW-1:0]                                     weight_sum_q;
   logic        [    NumCapPairs-1:0][           SumW-1:0]                cap_pair_q;
-  logic        [                3:0]                                     check_q;
+  logic        [       NumTypes-1:0][        WeightW-1:0]                weight_q;
+  logic                                                                  fit_over_q;
+  logic                                                                  weight_over_q;
+  logic                                                                  cap_over_q;
+  logic                                                                  share_over;
   logic        [                3:0]                                     check;
 
   // address decode
@@ -214,63 +322,12 @@ module gct_const_regs
       entry = locate(offset, TBL_VAR_PHI, OffsetW'(OffVarPhi), WordShift);
     end else if (in_table(offset, OffVarZ, WordShift, NumLayers, 1)) begin
       entry = locate(offset, TBL_VAR_Z, OffsetW'(OffVarZ), WordShift);
-    end else if (in_table(offset, OffCovInit, CovShift, NumSeedTypesMax, NumCov)) begin
+    end else if (in_table(offset, OffCovInit, CovShift, NumSeedTypesMax, NumCovInit)) begin
       entry = locate(offset, TBL_COV_INIT, OffsetW'(OffCovInit), CovShift);
     end else if (in_table(offset, OffRegionCap, WordShift, NumRegions, 1)) begin
       entry = locate(offset, TBL_REGION_CAP, OffsetW'(OffRegionCap), WordShift);
     end else if (in_table(offset, OffFitRecip, WordShift, FitRecipEntries, 1)) begin
       entry = locate(offset, TBL_FIT_RECIP, OffsetW'(OffFitRecip), WordShift);
-    end
-  end
-
-  // read path, captured while psel is high because the address is stable from the setup phase
-  always_comb begin
-    const_bank_t bank;
-    logic [TypeIdxW-1:0] stype;
-    bank  = bank_q[bank_sel];
-    stype = entry.outer[TypeIdxW-1:0];
-    rdata = '0;
-    unique case (entry.table_id)
-      TBL_RADIUS: rdata = ApbDataW'(bank.radius[entry.outer[LayerIdxW-1:0]]);
-      TBL_EDGE_BAND: rdata = ApbDataW'(bank.edge_band);
-      TBL_Z_BAND: rdata = ApbDataW'(bank.z_band);
-      TBL_MIN_LAYERS: rdata = ApbDataW'(bank.min_layers);
-      TBL_Q_CHI2_TIGHT: rdata = ApbDataW'(bank.q_chi2_tight);
-      TBL_Q_CHI2_LOOSE: rdata = ApbDataW'(bank.q_chi2_loose);
-      TBL_Q_HITS: rdata = ApbDataW'(bank.q_hits);
-      TBL_WEIGHT: rdata = ApbDataW'(bank.weight[stype]);
-      TBL_CUTS: begin
-        unique case (entry.inner[CutIdxW-1:0])
-          3'd0: rdata = ApbDataW'(bank.pair_dphi[stype]);
-          3'd1: rdata = ApbDataW'(bank.pair_dz[stype]);
-          3'd2: rdata = ApbDataW'(bank.gap_base[stype]);
-          3'd3: rdata = ApbDataW'(bank.rinv_max[stype]);
-          default: rdata = ApbDataW'(bank.z0_max[stype]);
-        endcase
-      end
-      TBL_GAP_RECIP: rdata = ApbDataW'(bank.gap_recip[stype][entry.inner]);
-      TBL_WIN_PHI: rdata = ApbDataW'(bank.win_phi[stype][entry.inner[LayerIdxW-1:0]]);
-      TBL_WIN_Z: rdata = ApbDataW'(bank.win_z[stype][entry.inner[LayerIdxW-1:0]]);
-      TBL_MATCH_QUOTA: begin
-        rdata = ApbDataW'(bank.match_quota[entry.outer[RegionW-1:0]][entry.inner[TypeIdxW-1:0]]);
-      end
-      TBL_FIT_QUOTA: begin
-        rdata = ApbDataW'(bank.fit_quota[entry.outer[RegionW-1:0]][entry.inner[TypeIdxW-1:0]]);
-      end
-      TBL_VAR_PHI: rdata = ApbDataW'(bank.var_phi[entry.outer[LayerIdxW-1:0]]);
-      TBL_VAR_Z: rdata = ApbDataW'(bank.var_z[entry.outer[LayerIdxW-1:0]]);
-      TBL_COV_INIT: rdata = ApbDataW'(bank.cov_init[stype][entry.inner[CovIdxW-1:0]]);
-      TBL_REGION_CAP: rdata = ApbDataW'(bank.region_cap[entry.outer[RegionW-1:0]]);
-      TBL_FIT_RECIP: rdata = ApbDataW'(bank.fit_recip[entry.outer]);
-      default: rdata = '0;
-    endcase
-  end
-
-  // read data is a data path register and is left out of reset, so that an access
-  // waiting in reset still returns the table contents
-  always_ff @(posedge clk_i) begin
-    if (capture_i) begin
-      rdata_q <= rdata;
     end
   end
 
@@ -283,71 +340,131 @@ module gct_const_regs
 
   assign err_o = (entry.table_id == TBL_NONE) | (write_i & in_use[bank_sel]);
   assign table_we = access_i & write_i & !err_o;
+  assign wdata = ConstDataW'(wdata_i) & ((ConstDataW'(1) << entry_width(entry)) - 1'b1);
 
-  // table writes
-  for (genvar b = 0; b < 2; b++) begin : g_bank
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        bank_q[b] <= gct_const_pkg::DefaultConsts;
-      end else if (table_we && (bank_sel == 1'(b))) begin
-        unique case (entry.table_id)
-          TBL_RADIUS: bank_q[b].radius[entry.outer[LayerIdxW-1:0]] <= wdata_i[RadiusW-1:0];
-          TBL_EDGE_BAND: bank_q[b].edge_band <= wdata_i[PhiLocalW-2:0];
-          TBL_Z_BAND: bank_q[b].z_band <= wdata_i[ZW-2:0];
-          TBL_MIN_LAYERS: bank_q[b].min_layers <= wdata_i[2:0];
-          TBL_Q_CHI2_TIGHT: bank_q[b].q_chi2_tight <= wdata_i[Chi2W-1:0];
-          TBL_Q_CHI2_LOOSE: bank_q[b].q_chi2_loose <= wdata_i[Chi2W-1:0];
-          TBL_Q_HITS: bank_q[b].q_hits <= wdata_i[2:0];
-          TBL_WEIGHT: bank_q[b].weight[entry.outer[TypeIdxW-1:0]] <= wdata_i[WeightW-1:0];
-          TBL_CUTS: begin
-            unique case (entry.inner[CutIdxW-1:0])
-              3'd0: bank_q[b].pair_dphi[entry.outer[TypeIdxW-1:0]] <= wdata_i[WindowW-1:0];
-              3'd1: bank_q[b].pair_dz[entry.outer[TypeIdxW-1:0]] <= wdata_i[WindowW-1:0];
-              3'd2: bank_q[b].gap_base[entry.outer[TypeIdxW-1:0]] <= wdata_i[GapBaseW-1:0];
-              3'd3: bank_q[b].rinv_max[entry.outer[TypeIdxW-1:0]] <= wdata_i[CutW-1:0];
-              default: bank_q[b].z0_max[entry.outer[TypeIdxW-1:0]] <= wdata_i[CutW-1:0];
-            endcase
-          end
-          TBL_GAP_RECIP: begin
-            bank_q[b].gap_recip[entry.outer[TypeIdxW-1:0]][entry.inner] <= wdata_i[RecipW-1:0];
-          end
-          TBL_WIN_PHI: begin
-            bank_q[b].win_phi[entry.outer[TypeIdxW-1:0]][entry.inner[LayerIdxW-1:0]] <=
-                wdata_i[WindowW-1:0];
-          end
-          TBL_WIN_Z: begin
-            bank_q[b].win_z[entry.outer[TypeIdxW-1:0]][entry.inner[LayerIdxW-1:0]] <=
-                wdata_i[WindowW-1:0];
-          end
-          TBL_MATCH_QUOTA: begin
-            bank_q[b].match_quota[entry.outer[RegionW-1:0]][entry.inner[TypeIdxW-1:0]] <=
-                wdata_i[MatchQuotaW-1:0];
-          end
-          TBL_FIT_QUOTA: begin
-            bank_q[b].fit_quota[entry.outer[RegionW-1:0]][entry.inner[TypeIdxW-1:0]] <=
-                wdata_i[FitQuotaW-1:0];
-          end
-          TBL_VAR_PHI: bank_q[b].var_phi[entry.outer[LayerIdxW-1:0]] <= wdata_i[CovW-1:0];
-          TBL_VAR_Z: bank_q[b].var_z[entry.outer[LayerIdxW-1:0]] <= wdata_i[CovW-1:0];
-          TBL_COV_INIT: begin
-            bank_q[b].cov_init[entry.outer[TypeIdxW-1:0]][entry.inner[CovIdxW-1:0]] <=
-                wdata_i[CovW-1:0];
-          end
-          TBL_REGION_CAP: begin
-            bank_q[b].region_cap[entry.outer[RegionW-1:0]] <= wdata_i[RegionCapW-1:0];
-          end
-          TBL_FIT_RECIP: bank_q[b].fit_recip[entry.outer] <= wdata_i[RecipW-1:0];
-          default: ;
-        endcase
-      end
+  // read-back ram
+  // The ram has no reset, so every word carries a loaded bit that reset clears, and a word that
+  // was never written since reset reads as its default from the constant set.
+  logic [RamAddrW-1:0] ram_addr;
+  logic                ram_req;
+  logic [ConstDataW-1:0] ram_rdata;
+  logic [RamDepth-1:0] loaded_q;
+  logic                read_loaded_q;
+  logic [ConstDataW-1:0] read_default_q;
+
+  // reads follow psel, because the address is stable from the setup phase, and a write takes the
+  // port in its access cycle, when no read is due
+  assign ram_addr = {word_of(entry), bank_sel};
+  assign ram_req  = table_we | (capture_i & !(access_i & write_i));
+
+  gct_ram_1rw #(
+      .Width(ConstDataW),
+      .Depth(RamDepth)
+  ) u_ram (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (ram_req),
+      .we_i   (table_we),
+      .addr_i (ram_addr),
+      .wdata_i(wdata),
+      .rdata_o(ram_rdata)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      loaded_q <= '0;
+    end else if (table_we) begin
+      loaded_q[ram_addr] <= 1'b1;
     end
   end
 
-  // constants check, two stages on the shadow bank
-  assign shadow_fit_quota = bank_q[!active_q].fit_quota;
-  assign shadow_weight = bank_q[!active_q].weight;
-  assign shadow_region_cap = bank_q[!active_q].region_cap;
+  // read data are data path registers and are left out of reset, so that an access
+  // waiting in reset still returns the table contents, and a hole reads as zero
+  always_ff @(posedge clk_i) begin
+    if (ram_req && !table_we) begin
+      read_loaded_q  <= loaded_q[ram_addr] && (entry.table_id != TBL_NONE);
+      read_default_q <= read_entry(gct_const_pkg::DefaultConsts, entry);
+    end
+  end
 
+  assign rdata_o = ApbDataW'(read_loaded_q ? ram_rdata : read_default_q);
+
+  // write bus to the table copies of the units
+  const_wr_t table_wr;
+  const_wr_t const_wr_q;
+
+  assign table_wr = '{
+      en: table_we,
+      bank: bank_sel,
+      table_id: entry.table_id,
+      outer: entry.outer,
+      inner: entry.inner,
+      data: wdata
+  };
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      const_wr_q <= '0;
+    end else begin
+      const_wr_q <= table_wr;
+    end
+  end
+
+  assign const_wr_o = const_wr_q;
+
+  // the check tables of both banks, also held here in flops
+  // They take the write in the cycle of the access, one cycle ahead of the bus.
+  gct_table_copy #(
+      .Table  (TBL_FIT_QUOTA),
+      .Rows   (NumRegions),
+      .Cols   (NumSeedTypesMax),
+      .Width  (FitQuotaW),
+      .RowBits(RegionW),
+      .ColBits(TypeIdxW),
+      .Default(gct_const_pkg::DefaultConsts.fit_quota)
+  ) u_fit_quota (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .const_wr_i(table_wr),
+      .bank_i    (!active_q),
+      .banks_o   (),
+      .table_o   (shadow_fit_quota)
+  );
+
+  gct_table_copy #(
+      .Table  (TBL_WEIGHT),
+      .Rows   (NumSeedTypesMax),
+      .Width  (WeightW),
+      .RowBits(TypeIdxW),
+      .ColBits(0),
+      .Default(gct_const_pkg::DefaultConsts.weight)
+  ) u_weight (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .const_wr_i(table_wr),
+      .bank_i    (!active_q),
+      .banks_o   (),
+      .table_o   (shadow_weight)
+  );
+
+  gct_table_copy #(
+      .Table  (TBL_REGION_CAP),
+      .Rows   (NumRegions),
+      .Width  (RegionCapW),
+      .RowBits(RegionW),
+      .ColBits(0),
+      .Default(gct_const_pkg::DefaultConsts.region_cap)
+  ) u_region_cap (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .const_wr_i(table_wr),
+      .bank_i    (!active_q),
+      .banks_o   (),
+      .table_o   (shadow_region_cap)
+  );
+
+  // constants check on the shadow bank, sums in the cycle of the request and the verdict two
+  // cycles later
   always_ff @(posedge clk_i) begin
     logic [SumW-1:0] weight_sum;
     logic weight_zero;
@@ -365,6 +482,7 @@ module gct_const_regs
     for (int s = 0; s < NumTypes; s++) begin
       weight_sum  = weight_sum + SumW'(shadow_weight[s]);
       weight_zero = weight_zero | (shadow_weight[s] == '0);
+      weight_q[s] <= shadow_weight[s];
     end
     weight_sum_q  <= weight_sum;
     weight_zero_q <= weight_zero;
@@ -374,7 +492,8 @@ module gct_const_regs
     end
   end
 
-  always_comb begin
+  // codes 1 to 3
+  always_ff @(posedge clk_i) begin
     logic fit_over;
     logic [RoundW-1:0] cap_sum;
     fit_over = 1'b0;
@@ -385,26 +504,74 @@ module gct_const_regs
     for (int p = 0; p < NumCapPairs; p++) begin
       cap_sum = cap_sum + RoundW'(cap_pair_q[p]);
     end
-    if (fit_over) begin
+    fit_over_q <= fit_over;
+    weight_over_q <= weight_zero_q
+                     || (RoundW'(NumRegions) * RoundW'(weight_sum_q) > RoundW'(MatchPasses));
+    cap_over_q <= cap_sum > RoundW'(MaxTracks);
+  end
+
+  // Code 4. Whole rounds k = floor(112 / R) are found by comparing R with 112 / j. Every weight
+  // is at least 1 once code 2 passes, so k is at most MaxRounds, and a zero weight or an R above
+  // 112 is refused by code 2 whatever is found here.
+  if (ShareCheck) begin : g_share
+    logic [NumTypes-1:0][WeightW-1:0] share_weight_q;
+    logic [NumTypes-1:0][ ShareW-1:0] share_full_q;
+    logic [   RestW-1:0]              share_rest_q;
+
+    always_ff @(posedge clk_i) begin
+      logic [RoundW-1:0] round;
+      logic [RestW-1:0] rest;
+      logic [NumTypes-1:0][ShareW-1:0] full;
+
+      round = RoundW'(NumRegions) * RoundW'(weight_sum_q);
+      rest  = RestW'(MatchPasses);
+      full  = '0;
+      for (int j = 1; j <= MaxRounds; j++) begin
+        if (round <= RoundW'(MatchPasses / j)) begin
+          rest = RestW'(RoundW'(MatchPasses) - RoundW'(j) * round);
+          for (int s = 0; s < NumTypes; s++) begin
+            full[s] = ShareW'(j) * ShareW'(weight_q[s]);
+          end
+        end
+      end
+      share_full_q   <= full;
+      share_weight_q <= weight_q;
+      share_rest_q   <= rest;
+    end
+
+    always_comb begin
+      share_over = 1'b0;
+      for (int s = 0; s < NumTypes; s++) begin
+        logic [ShareW-1:0] part;
+        // the rest is cut to ShareW bits only where it is below the weight
+        part = (RestW'(share_weight_q[s]) < share_rest_q) ? ShareW'(share_weight_q[s])
+                                                          : ShareW'(share_rest_q);
+        share_over = share_over | (share_full_q[s] + part > ShareW'(PassesPerReq));
+      end
+    end
+  end else begin : g_no_share
+    assign share_over = 1'b0;
+  end
+
+  // lowest failing code
+  always_comb begin
+    if (fit_over_q) begin
       check = CodeFitQuota;
-    end else if (weight_zero_q || (RoundW'(NumRegions) * RoundW'(weight_sum_q) > RoundW'(MatchPasses)))
-        begin
+    end else if (weight_over_q) begin
       check = CodeWeight;
-    end else if (cap_sum > RoundW'(MaxTracks)) begin
+    end else if (cap_over_q) begin
       check = CodeRegionCap;
+    end else if (share_over) begin
+      check = CodeShare;
     end else begin
       check = '0;
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    check_q <= check;
-  end
-
   // swap request, check verdict and exchange
   assign swap_accept = swap_req_i & !pending_q;
   assign check_due = pending_q & (age_q == CheckAge);
-  assign refuse = check_due & (check_q != '0);
+  assign refuse = check_due & (check != '0);
   assign apply = pending_q & (age_q == SwapAge) & (!running_i | slot_start_i);
   assign active_now = active_q ^ apply;
 
@@ -427,14 +594,13 @@ module gct_const_regs
       end
 
       if (refuse) begin
-        code_q <= check_q;
+        code_q <= check;
       end else if (apply) begin
         code_q <= '0;
       end
     end
   end
 
-  assign rdata_o = rdata_q;
   assign active_o = active_q;
   assign event_bank_o = active_now;
   assign pending_o = pending_q;
@@ -442,9 +608,9 @@ module gct_const_regs
   assign check_code_o = code_q;
   assign swap_done_o = apply;
   assign swap_refused_o = refuse;
-  assign cfg_o = bank_q;
 
   `GCT_ASSERT(active_bank_in_use, in_use[active_q])
+  `GCT_ASSERT(bus_writes_shadow_only, const_wr_q.en |-> const_wr_q.bank != active_q)
   `GCT_ASSERT(no_write_in_use, table_we |-> !in_use[bank_sel])
   `GCT_ASSERT(refuse_or_apply, !(refuse && apply))
   `GCT_ASSERT(apply_after_check, apply |-> pending_q && age_q == SwapAge)

@@ -39,7 +39,7 @@ module gct_ctrl
     output logic        [NumLinks-1:0] link_enable_o,
     output logic        [   LinkW-1:0] align_threshold_o,
     output win_t                       win_o            [NumSteps],
-    output const_bank_t                cfg_o            [       2]
+    output const_wr_t                  const_wr_o
 );
 
   // register map
@@ -61,7 +61,7 @@ module gct_ctrl
   localparam logic [1:0] TableWindow = 2'b01;
 
   localparam logic [ApbDataW-1:0] BlockId = 32'h4743_5446;
-  localparam logic [7:0] BuildVersion = 8'h10;
+  localparam logic [7:0] BuildVersion = 8'h20;
 
   // field layout
   localparam int unsigned LossW = 4;
@@ -316,7 +316,7 @@ module gct_ctrl
       .check_code_o     (check_code),
       .swap_done_o      (swap_done),
       .swap_refused_o   (swap_refused),
-      .cfg_o            (cfg_o)
+      .const_wr_o       (const_wr_o)
   );
 
   // write strobes and protection bits are ignored, every write is a full word

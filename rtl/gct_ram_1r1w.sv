@@ -5,6 +5,8 @@ module gct_ram_1r1w #(
     parameter int unsigned Depth = 32,
     parameter int unsigned MacroDepth = 64,
     parameter int unsigned MacroWidth = 64,
+    // map to the named shape even below the size threshold
+    parameter bit ForceMacro = 1'b0,
     localparam int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input  logic             clk_i,
@@ -18,10 +20,11 @@ module gct_ram_1r1w #(
 );
 
 `ifdef GCT_ASAP7_MACROS
-  localparam bit UseMacro = Width * Depth > 4096;
+  localparam bit MacroBuild = 1'b1;
 `else
-  localparam bit UseMacro = 1'b0;
+  localparam bit MacroBuild = 1'b0;
 `endif
+  localparam bit UseMacro = MacroBuild && (ForceMacro || Width * Depth > 4096);
 
   // read data follows the read enable by one cycle and returns the old word on a
   // same-address write
@@ -94,12 +97,16 @@ module gct_ram_1r1w #(
       end
     end
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        read_row_q <= '0;
-      end else if (re_i) begin
-        read_row_q <= RowW'(32'(raddr_i) / MacroDepth);
+    if (Rows > 1) begin : g_read_row
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          read_row_q <= '0;
+        end else if (re_i) begin
+          read_row_q <= RowW'(32'(raddr_i) / MacroDepth);
+        end
       end
+    end else begin : g_one_row
+      assign read_row_q = '0;
     end
 
     assign rdata_o = row_data[read_row_q][Width-1:0];

@@ -18,7 +18,7 @@ package ctrl_check_pkg;
   localparam logic [15:0] BankStride = 16'h2000;
 
   localparam logic [31:0] IdValue = 32'h4743_5446;
-  localparam logic [31:0] BuildValue = 32'h0010_0200;
+  localparam logic [31:0] BuildValue = 32'h0020_0800;
   localparam logic [31:0] LinkEnReset = 32'h00FF_FFFF;
   localparam logic [31:0] AlignCfgReset = 32'h0000_040D;
 
@@ -177,6 +177,8 @@ package ctrl_check_pkg;
   function automatic int unsigned check_code(const_bank_t bank, int unsigned num_types);
     int unsigned weight_sum;
     int unsigned cap_sum;
+    int unsigned round;
+    int unsigned whole;
     for (int r = 0; r < 8; r++) begin
       int unsigned quota_sum;
       quota_sum = 0;
@@ -192,16 +194,45 @@ package ctrl_check_pkg;
     cap_sum = 0;
     for (int r = 0; r < 8; r++) cap_sum += bank.region_cap[r];
     if (cap_sum > 64) return 3;
+    if (8 * num_types * 4 > 112) begin
+      round = 8 * weight_sum;
+      whole = 112 / round;
+      for (int s = 0; s < int'(num_types); s++) begin
+        int unsigned w;
+        int unsigned rest;
+        w = bank.weight[s];
+        rest = 112 - whole * round;
+        if (whole * w + ((w < rest) ? w : rest) > 4) return 4;
+      end
+    end
     return 0;
   endfunction
 
-  // a bank that passes the check, with random contents elsewhere
+  // A bank that passes the check, with random contents elsewhere. The weights add up to 14 at
+  // most, and where the weight check applies they are at most 2, or at most 4 when they add up
+  // to 14.
   function automatic void make_passing(inout const_bank_t bank, input int unsigned num_types);
+    int unsigned extra;
+    int unsigned most;
     for (int r = 0; r < 8; r++) begin
-      for (int s = 0; s < int'(num_types); s++) bank.fit_quota[r][s] = 4'($urandom_range(0, 6));
+      int unsigned room;
+      room = 12;
+      for (int s = 0; s < int'(num_types); s++) begin
+        bank.fit_quota[r][s] = 4'($urandom_range(0, (room < 6) ? room : 6));
+        room -= bank.fit_quota[r][s];
+      end
       bank.region_cap[r] = 7'($urandom_range(0, 8));
     end
-    for (int s = 0; s < int'(num_types); s++) bank.weight[s] = 4'($urandom_range(1, 7));
+    extra = $urandom_range(0, 14 - num_types);
+    most  = (8 * num_types * 4 <= 112) ? 7 : (extra == 14 - num_types) ? 4 : 2;
+    for (int s = 0; s < int'(num_types); s++) bank.weight[s] = 4'd1;
+    while (extra > 0) begin
+      int unsigned s;
+      s = $urandom_range(0, num_types - 1);
+      while (bank.weight[s] >= most) s = (s + 1) % num_types;
+      bank.weight[s] += 4'd1;
+      extra--;
+    end
   endfunction
 
 endpackage

@@ -1,9 +1,12 @@
 rtl/gct_pkg.sv
 rtl/gct_const_pkg.sv
 rtl/gct_ram_1r1w.sv
+rtl/gct_ram_1rw.sv
 rtl/gct_seq.sv
+rtl/gct_table_copy.sv
 rtl/gct_const_regs.sv
 rtl/gct_ctrl.sv
+dv/tb/tb_const_bus.sv
 rtl/gct_monitor_sum.sv
 rtl/gct_monitor_counters.sv
 rtl/gct_monitor_totals.sv

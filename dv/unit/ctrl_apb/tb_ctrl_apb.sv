@@ -13,36 +13,45 @@ module tb_ctrl_apb;
   always #1 clk = ~clk;
 
   // dut
-  logic                        psel;
-  logic                        penable;
-  logic                        pwrite;
-  logic         [ApbAddrW-1:0] paddr;
-  logic         [ApbDataW-1:0] pwdata;
-  logic         [ApbDataW-1:0] prdata;
-  logic                        pready;
-  logic                        pslverr;
-  logic                        irq;
-  vote_t                       vote;
-  link_err_t                   lnk_err          [  NumLinks];
-  reg_req_t                    mon_req;
-  reg_rsp_t                    mon_rsp;
-  logic                        mon_irq;
-  logic         [NumLinks-1:0] link_enable;
-  logic         [   LinkW-1:0] align_threshold;
-  win_t                        win              [  NumSteps];
-  const_bank_t                 cfg              [         2];
+  logic                           psel;
+  logic                           penable;
+  logic                           pwrite;
+  logic         [   ApbAddrW-1:0] paddr;
+  logic         [   ApbDataW-1:0] pwdata;
+  logic         [   ApbDataW-1:0] prdata;
+  logic                           pready;
+  logic                           pslverr;
+  logic                           irq;
+  vote_t                          vote;
+  link_err_t                      lnk_err          [  NumLinks];
+  reg_req_t                       mon_req;
+  reg_rsp_t                       mon_rsp;
+  logic                           mon_irq;
+  logic         [   NumLinks-1:0] link_enable;
+  logic         [      LinkW-1:0] align_threshold;
+  win_t                           win              [  NumSteps];
+  const_bank_t                    cfg              [         2];
+  const_wr_t                      const_wr;
+
+  tb_const_copy u_const_copy (
+      .clk_i     (clk),
+      .rst_ni    (rst_n),
+      .const_wr_i(const_wr),
+      .banks_o   (cfg)
+  );
 
   // monitor inputs held idle
-  logic         [  TruncW-1:0] rtr_trunc        [   NumMems];
-  logic         [  TruncW-1:0] pair_trunc       [NumRegions] [NumTypes];
-  logic         [  SeedIdxW:0] small_trunc      [NumRegions] [NumTypes];
-  logic         [  CountW-1:0] region_count     [NumRegions];
-  logic         [         6:0] region_drop      [NumRegions];
-  trunc_flags_t                sum_flags;
-  logic                        fmt_pulse = 1'b0;
-  logic                        ro_tvalid;
-  logic         [ReadoutW-1:0] ro_tdata;
-  logic                        ro_tlast;
+  logic         [     TruncW-1:0] rtr_trunc        [   NumMems];
+  logic         [     TruncW-1:0] pair_trunc       [NumRegions] [NumTypes];
+  logic         [     SeedIdxW:0] small_trunc      [NumRegions] [NumTypes];
+  logic         [AdmitCountW-1:0] region_count     [NumRegions];
+  logic         [            6:0] region_drop      [NumRegions];
+  logic         [     GrantW-1:0] type_grants      [  NumTypes];
+  trunc_flags_t                   sum_flags;
+  logic                           fmt_pulse = 1'b0;
+  logic                           ro_tvalid;
+  logic         [   ReadoutW-1:0] ro_tdata;
+  logic                           ro_tlast;
 
   always_comb begin
     vote = '0;
@@ -56,6 +65,7 @@ module tb_ctrl_apb;
       region_count[r] = '0;
       region_drop[r]  = '0;
     end
+    for (int s = 0; s < NumTypes; s++) type_grants[s] = '0;
   end
 
   gct_ctrl #(
@@ -85,7 +95,7 @@ module tb_ctrl_apb;
       .link_enable_o    (link_enable),
       .align_threshold_o(align_threshold),
       .win_o            (win),
-      .cfg_o            (cfg)
+      .const_wr_o       (const_wr)
   );
 
   gct_monitor #(
@@ -114,6 +124,7 @@ module tb_ctrl_apb;
       .match_rpt_valid_i (1'b0),
       .match_rpt_event_i ('0),
       .match_trunc_i     (small_trunc),
+      .match_grants_i    (type_grants),
       .adm_rpt_valid_i   (1'b0),
       .adm_rpt_event_i   ('0),
       .adm_guest_i       (region_count),
@@ -266,8 +277,12 @@ module tb_ctrl_apb;
     logic [31:0] link_en_expected;
     longint unsigned release_cycle;
     const_bank_t candidate;
+    logic active;
+    int unsigned edge_weights[5][8];
+    int unsigned edge_codes[5];
 
     build_table_map();
+    active   = 1'b0;
     model[0] = gct_const_pkg::DefaultConsts;
     model[1] = gct_const_pkg::DefaultConsts;
 
@@ -414,9 +429,13 @@ module tb_ctrl_apb;
     read_check(AddrCounterClear, '0, 1'b0);
     read_check(16'h010C, '0, 1'b1);
     read_check(16'h0280, '0, 1'b1);
-    read_check(16'h0608, '0, 1'b1);
+    read_check(16'(16'h0600 + 4 * NumTypes), '0, 1'b1);
     read_check(16'h0E94, '0, 1'b1);
     read_check(16'h0F04, '0, 1'b1);
+    read_check(16'h0F40, '0, 1'b0);
+    read_check(16'(16'h0F40 + 4 * (NumTypes - 1)), '0, 1'b0);
+    read_check(16'(16'h0F40 + 4 * NumTypes), '0, 1'b1);
+    write_check(16'h0F40, 32'h1, 1'b1);
     read_check(16'h0FFC, '0, 1'b1);
     read_check(16'h0101, '0, 1'b1);
     $display("registers done, %0d accesses", checks);
@@ -477,6 +496,42 @@ module tb_ctrl_apb;
       check_cfg("after a refused swap");
     end
 
+    // the weight check at its edges, on whichever bank is the shadow
+    if (NumTypes != 8) fail("the weight sets are written for 8 seed types");
+    edge_weights = '{
+        '{2, 2, 2, 2, 2, 2, 2, 2},
+        '{3, 1, 1, 1, 1, 1, 1, 1},
+        '{4, 4, 1, 1, 1, 1, 1, 1},
+        '{4, 2, 1, 1, 1, 1, 1, 1},
+        '{4, 2, 2, 2, 1, 1, 1, 1}
+    };
+    edge_codes = '{2, 4, 0, 4, 0};
+    for (int k = 0; k < 5; k++) begin
+      logic shadow;
+      shadow = !active;
+      candidate = model[shadow];
+      make_passing(candidate, NumTypes);
+      for (int s = 0; s < 8; s++) candidate.weight[s] = 4'(edge_weights[k][s]);
+      if (check_code(candidate, NumTypes) != edge_codes[k]) begin
+        fail($sformatf("weight set %0d does not give code %0d", k, edge_codes[k]));
+      end
+      write_check_fields(shadow, candidate);
+      write_check(AddrSwap, 32'h1, 1'b0);
+      repeat (5) @(posedge clk);
+      if (edge_codes[k] == 0) begin
+        active = shadow;
+        read_check(AddrStatus, status_value(active, 1'b0, 1'b1, 0), 1'b0);
+        read_check(AddrIrqStatus, 32'(1 << IrqSwapDone), 1'b0);
+      end else begin
+        read_check(AddrStatus, status_value(active, 1'b0, 1'b1, edge_codes[k]), 1'b0);
+        read_check(AddrIrqStatus, 32'(1 << IrqSwapRefused), 1'b0);
+      end
+      write_check(AddrIrqStatus, 32'hF, 1'b0);
+      check_cfg($sformatf("after weight set %0d", k));
+    end
+    if (active) fail("bank 0 not active after the weight sets");
+    $display("weight sets done");
+
     // a zero weight of a built type is refused
     candidate = model[1];
     make_passing(candidate, NumTypes);
@@ -491,12 +546,13 @@ module tb_ctrl_apb;
     candidate = model[1];
     make_passing(candidate, NumTypes);
     write_check_fields(1, candidate);
-    write_check(TableBase + BankStride + 16'h0040 + 16'(4 * 5), 32'h0, 1'b0);
-    write_check(TableBase + BankStride + 16'h0040 + 16'(4 * 9), 32'hF, 1'b0);
-    write_check(TableBase + BankStride + 16'h0E00 + 16'(64 * 2 + 4 * 7), 32'hF, 1'b0);
-    model[1].weight[5] = 4'd0;
-    model[1].weight[9] = 4'd15;
-    model[1].fit_quota[2][7] = 4'd15;
+    write_check(TableBase + BankStride + 16'h0040 + 16'(4 * NumTypes), 32'h0, 1'b0);
+    write_check(TableBase + BankStride + 16'h0040 + 16'(4 * (NumSeedTypesMax - 1)), 32'hF, 1'b0);
+    write_check(TableBase + BankStride + 16'h0E00 + 16'(64 * 2 + 4 * (NumSeedTypesMax - 1)), 32'hF,
+                1'b0);
+    model[1].weight[NumTypes] = 4'd0;
+    model[1].weight[NumSeedTypesMax-1] = 4'd15;
+    model[1].fit_quota[2][NumSeedTypesMax-1] = 4'd15;
 
     // accepted swap, the interrupt clear in the swap cycle leaves the bit set
     write_check(AddrIrqEnable, 32'(1 << IrqSwapDone), 1'b0);

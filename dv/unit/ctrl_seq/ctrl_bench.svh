@@ -26,6 +26,14 @@ logic        [NumLinks-1:0] link_enable;
 logic        [   LinkW-1:0] align_threshold;
 win_t                       win             [NumSteps];
 const_bank_t                cfg             [       2];
+const_wr_t                      const_wr;
+
+tb_const_copy u_const_copy (
+    .clk_i     (clk),
+    .rst_ni    (rst_n),
+    .const_wr_i(const_wr),
+    .banks_o   (cfg)
+);
 
 // the monitor answers counter accesses with zero
 always_ff @(posedge clk or negedge rst_n) begin
@@ -65,7 +73,7 @@ gct_ctrl #(
     .link_enable_o    (link_enable),
     .align_threshold_o(align_threshold),
     .win_o            (win),
-    .cfg_o            (cfg)
+    .const_wr_o       (const_wr)
 );
 
 ctrl_apb_master u_apb (

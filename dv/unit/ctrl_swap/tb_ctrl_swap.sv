@@ -143,15 +143,27 @@ module tb_ctrl_swap;
              u_model.table_refusals);
 
     // refused swaps, one per check code, once the shadow bank is free
-    for (int code = 1; code <= 3; code++) begin
+    for (int code = 1; code <= 4; code++) begin
+      // the model records the last restoring write at the edge where its transfer returns
       traffic_until(longint'(u_model.last_release(!u_model.active)) + 4);
+      @(posedge clk);
       bad = u_model.bank[!u_model.active];
       case (code)
         1: bad.fit_quota[2][1] = 4'd13 - bad.fit_quota[2][0];
         2: bad.weight[0] = 4'd0;
-        default: bad.region_cap[4] = bad.region_cap[4] + 7'd1;
+        3: bad.region_cap[4] = bad.region_cap[4] + 7'd1;
+        default: begin
+          // search the weight, because the one that fails only the share rule moves with the
+          // default weights
+          for (int w = 1; w <= 15; w++) begin
+            bad.weight[0] = 4'(w);
+            if (check_code(bad, NumTypes) == 4) break;
+          end
+        end
       endcase
-      if (check_code(bad, NumTypes) != code) fail("test constants do not fail as intended");
+      if (check_code(bad, NumTypes) != code) begin
+        fail($sformatf("test constants give code %0d, not %0d", check_code(bad, NumTypes), code));
+      end
       table_write(!u_model.active, 'hE00 + 64 * 2 + 4, 32'(bad.fit_quota[2][1]));
       table_write(!u_model.active, 'h40, 32'(bad.weight[0]));
       table_write(!u_model.active, 'h1200 + 4 * 4, 32'(bad.region_cap[4]));
@@ -165,7 +177,7 @@ module tb_ctrl_swap;
       table_write(!u_model.active, 'h40, 32'(bad.weight[0]));
       table_write(!u_model.active, 'h1200 + 4 * 4, 32'(bad.region_cap[4]));
     end
-    if (u_model.swaps_refused != 3) fail("refused swap count");
+    if (u_model.swaps_refused != 4) fail("refused swap count");
 
     // a swap while not running takes effect three cycles after the request
     access (1'b1, AddrCtrl, 32'h0);
