@@ -61,14 +61,23 @@ module gct_stubmem_cell
   assign match_count_o = match_count_q;
 
   // banks, one seeding copy and one matching copy written together
+  // A bank is below the wrapper's macro threshold but is named onto 32x46 register files
+  // all the same. Two of them side by side (164 um2) are smaller than one 64x64 at half
+  // depth (229 um2).
+  localparam int unsigned BankMacroDepth = 32;
+  localparam int unsigned BankMacroWidth = 46;
+
   for (genvar b = 0; b < MemBanks; b++) begin : gen_bank
     logic [CellAddrW-1:0] waddr;
 
     assign waddr = {wr_page_i, wr_i[b].row};
 
     gct_ram_1r1w #(
-        .Width(StubW),
-        .Depth(MemPages * MemRows)
+        .Width     (StubW),
+        .Depth     (MemPages * MemRows),
+        .MacroDepth(BankMacroDepth),
+        .MacroWidth(BankMacroWidth),
+        .ForceMacro(1'b1)
     ) u_seed_copy (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
@@ -81,8 +90,11 @@ module gct_stubmem_cell
     );
 
     gct_ram_1r1w #(
-        .Width(StubW),
-        .Depth(MemPages * MemRows)
+        .Width     (StubW),
+        .Depth     (MemPages * MemRows),
+        .MacroDepth(BankMacroDepth),
+        .MacroWidth(BankMacroWidth),
+        .ForceMacro(1'b1)
     ) u_match_copy (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),

@@ -88,3 +88,23 @@ module fakeregfile_32x46 (
   );
 
 endmodule
+
+// Single-port SRAM with the PDK macro's pins. The read word is held while ce_in is low or
+// a write takes the port.
+module fakeram7_2048x39 (
+    input             clk,
+    input             ce_in,
+    input             we_in,
+    input      [10:0] addr_in,
+    input      [38:0] wd_in,
+    output reg [38:0] rd_out
+);
+
+  reg [38:0] words[0:2047];
+
+  always @(posedge clk) begin
+    if (ce_in && we_in) words[addr_in] <= wd_in;
+    if (ce_in && !we_in) rd_out <= words[addr_in];
+  end
+
+endmodule
