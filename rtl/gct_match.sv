@@ -6,7 +6,7 @@ module gct_match
     // verilator lint_off VARHIDDEN
     // the unit is built at reduced sizes from the same parameters
     parameter int unsigned NumRegions = 8,
-    parameter int unsigned NumTypes = 2,
+    parameter int unsigned NumTypes = NumSeedTypes,
     parameter int unsigned NumMatchEngines = 16
     // verilator lint_on VARHIDDEN
 ) (
@@ -16,19 +16,20 @@ module gct_match
     input logic rst_ni,
     // verilator lint_on SYNCASYNCNET
     // verilator lint_off UNUSEDSIGNAL
-    // the unit reads the number, bank and valid bit of the descriptor and a few tables of a bank
+    // the unit reads the number, bank and valid bit of the descriptor
     input win_t win_match_i,
-    input const_bank_t cfg_i[2],
     // verilator lint_on UNUSEDSIGNAL
+    input const_wr_t const_wr_i,
     input mem_stream_t stream_i[NumRegions*MemsPerRegion],
     input logic [SeedIdxW:0] sb_count_i[SeedPages][NumRegions][NumTypes],
     output seed_rd_t sb_rd_o[GrantsPerCycle],
     input seed_t sb_rd_data_i[GrantsPerCycle][SeedsPerPass],
     input cand_rd_t cb_rd_i[NumRegions],
-    output cand_t cb_rd_data_o[NumRegions],
+    output cand_row_t cb_rd_data_o[NumRegions],
     output logic rpt_valid_o,
     output logic [EvtW-1:0] rpt_event_o,
-    output logic [SeedIdxW:0] rpt_trunc_o[NumRegions][NumTypes]
+    output logic [SeedIdxW:0] rpt_trunc_o[NumRegions][NumTypes],
+    output logic [GrantW-1:0] rpt_grants_o[NumTypes]
 );
 
   localparam int unsigned EngineW = (NumMatchEngines > 1) ? $clog2(NumMatchEngines) : 1;
@@ -52,6 +53,119 @@ module gct_match
     end
   end
 
+  // tables of both banks
+  localparam int unsigned LayerIdxW = $clog2(NumLayers);
+
+  function automatic logic [NumRegions-1:0][NumTypes-1:0][MatchQuotaW-1:0] default_quota();
+    logic [NumRegions-1:0][NumTypes-1:0][MatchQuotaW-1:0] quota;
+    for (int r = 0; r < NumRegions; r++) begin
+      for (int s = 0; s < NumTypes; s++) begin
+        quota[r][s] = gct_const_pkg::DefaultConsts.match_quota[r][s];
+      end
+    end
+    return quota;
+  endfunction
+
+  logic [NumLayers-1:0][RadiusW-1:0] radius_table;
+  logic [NumTypes-1:0][NumLayers-1:0][WindowW-1:0] win_phi_table;
+  logic [NumTypes-1:0][NumLayers-1:0][WindowW-1:0] win_z_table;
+  logic [NumRegions-1:0][NumTypes-1:0][MatchQuotaW-1:0] quota_table;
+  logic [NumTypes-1:0][WeightW-1:0] weight_table;
+  logic [2:0] min_layers;
+
+  gct_table_copy #(
+      .Table  (TBL_RADIUS),
+      .Rows   (NumLayers),
+      .Width  (RadiusW),
+      .RowBits(LayerIdxW),
+      .ColBits(0),
+      .Default(gct_const_pkg::DefaultConsts.radius)
+  ) u_radius (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .const_wr_i(const_wr_i),
+      .bank_i    (bank),
+      .banks_o   (),
+      .table_o   (radius_table)
+  );
+
+  gct_table_copy #(
+      .Table  (TBL_MIN_LAYERS),
+      .Width  (3),
+      .RowBits(0),
+      .ColBits(0),
+      .Default(gct_const_pkg::DefaultConsts.min_layers)
+  ) u_min_layers (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .const_wr_i(const_wr_i),
+      .bank_i    (bank),
+      .banks_o   (),
+      .table_o   (min_layers)
+  );
+
+  gct_table_copy #(
+      .Table  (TBL_WIN_PHI),
+      .Rows   (NumTypes),
+      .Cols   (NumLayers),
+      .Width  (WindowW),
+      .ColBits(LayerIdxW),
+      .Default(gct_const_pkg::DefaultConsts.win_phi[NumTypes-1:0])
+  ) u_win_phi (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .const_wr_i(const_wr_i),
+      .bank_i    (bank),
+      .banks_o   (),
+      .table_o   (win_phi_table)
+  );
+
+  gct_table_copy #(
+      .Table  (TBL_WIN_Z),
+      .Rows   (NumTypes),
+      .Cols   (NumLayers),
+      .Width  (WindowW),
+      .ColBits(LayerIdxW),
+      .Default(gct_const_pkg::DefaultConsts.win_z[NumTypes-1:0])
+  ) u_win_z (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .const_wr_i(const_wr_i),
+      .bank_i    (bank),
+      .banks_o   (),
+      .table_o   (win_z_table)
+  );
+
+  gct_table_copy #(
+      .Table  (TBL_MATCH_QUOTA),
+      .Rows   (NumRegions),
+      .Cols   (NumTypes),
+      .Width  (MatchQuotaW),
+      .Default(default_quota())
+  ) u_quota (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .const_wr_i(const_wr_i),
+      .bank_i    (bank),
+      .banks_o   (),
+      .table_o   (quota_table)
+  );
+
+  gct_table_copy #(
+      .Table  (TBL_WEIGHT),
+      .Rows   (NumTypes),
+      .Width  (WeightW),
+      .ColBits(0),
+      .Default(gct_const_pkg::DefaultConsts.weight[NumTypes-1:0])
+  ) u_weight (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .const_wr_i(const_wr_i),
+      .bank_i    (bank),
+      .banks_o   (),
+      .table_o   (weight_table)
+  );
+
   // constants of the event, held for the window
   logic [NumLayers-1:0][  RadiusW-1:0]              radius_q;
   logic [ NumTypes-1:0][NumLayers-1:0][WindowW-1:0] win_phi_q;
@@ -62,16 +176,16 @@ module gct_match
     if (!rst_ni) begin
       min_layers_q <= '0;
     end else if (start) begin
-      min_layers_q <= cfg_i[bank].min_layers;
+      min_layers_q <= min_layers;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (start) begin
-      radius_q <= cfg_i[bank].radius;
+      radius_q <= radius_table;
       for (int s = 0; s < NumTypes; s++) begin
-        win_phi_q[s] <= cfg_i[bank].win_phi[s];
-        win_z_q[s]   <= cfg_i[bank].win_z[s];
+        win_phi_q[s] <= win_phi_table[s];
+        win_z_q[s]   <= win_z_table[s];
       end
     end
   end
@@ -87,11 +201,11 @@ module gct_match
     for (int r = 0; r < NumRegions; r++) begin
       for (int s = 0; s < NumTypes; s++) begin
         count[r][s] = sb_count_i[page][r][s];
-        quota[r][s] = cfg_i[bank].match_quota[r][s];
+        quota[r][s] = quota_table[r][s];
       end
     end
     for (int s = 0; s < NumTypes; s++) begin
-      weight[s] = cfg_i[bank].weight[s];
+      weight[s] = weight_table[s];
     end
   end
 
@@ -112,7 +226,8 @@ module gct_match
       .grant_engine_o(grant_engine),
       .grant_seeds_o (grant_seeds),
       .done_o        (rpt_valid_o),
-      .trunc_o       (rpt_trunc_o)
+      .trunc_o       (rpt_trunc_o),
+      .grants_o      (rpt_grants_o)
   );
 
   assign rpt_event_o = event_q;

@@ -6,7 +6,7 @@ module gct_match_arb
     // verilator lint_off VARHIDDEN
     // the arbiter is built at reduced sizes from the same parameters
     parameter int unsigned NumRegions = 8,
-    parameter int unsigned NumTypes = 2,
+    parameter int unsigned NumTypes = NumSeedTypes,
     parameter int unsigned NumMatchEngines = 16,
     // verilator lint_on VARHIDDEN
     localparam int unsigned EngineW = (NumMatchEngines > 1) ? $clog2(NumMatchEngines) : 1
@@ -33,7 +33,8 @@ module gct_match_arb
     output logic     [SeedsPerPass-1:0] grant_seeds_o [GrantsPerCycle],
 
     output logic              done_o,
-    output logic [SeedIdxW:0] trunc_o[NumRegions][NumTypes]
+    output logic [SeedIdxW:0] trunc_o [NumRegions][NumTypes],
+    output logic [GrantW-1:0] grants_o[  NumTypes]
 );
 
   localparam int unsigned NumReq = NumRegions * NumTypes;
@@ -662,7 +663,28 @@ module gct_match_arb
     end
   end
 
-  assign done_o = done_q;
+  // passes granted per seed type, summed over the regions as trees
+  logic [GrantW-1:0] grants_q[NumTypes];
+
+  always_ff @(posedge clk_i) begin
+    if (commit) begin
+      for (int s = 0; s < NumTypes; s++) begin
+        logic [NumRegions-1:0][GrantW-1:0] sum;
+        for (int r = 0; r < NumRegions; r++) begin
+          sum[r] = GrantW'(granted_q[r*NumTypes+s]);
+        end
+        for (int l = 0; (1 << l) < NumRegions; l++) begin
+          for (int r = 0; r + (1 << l) < NumRegions; r += 2 << l) begin
+            sum[r] += sum[r+(1<<l)];
+          end
+        end
+        grants_q[s] <= sum[0];
+      end
+    end
+  end
+
+  assign done_o   = done_q;
+  assign grants_o = grants_q;
 
   for (genvar r = 0; r < NumRegions; r++) begin : g_trunc_region
     for (genvar s = 0; s < NumTypes; s++) begin : g_trunc_type
@@ -706,7 +728,8 @@ module gct_match_arb
 
 `ifndef SYNTHESIS
   // grants seen by each pending requester since its last grant, against one round of all
-  localparam int unsigned WaitW = 8;
+  localparam int unsigned RoundMax = NumReq * ((1 << WeightW) - 1);
+  localparam int unsigned WaitW = $clog2(((RoundMax > MaxGrants) ? RoundMax : MaxGrants) + 1);
 
   logic [WaitW-1:0] round_grants;
   logic [WaitW-1:0] wait_q[NumReq];

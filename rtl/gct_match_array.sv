@@ -6,7 +6,7 @@ module gct_match_array
     // verilator lint_off VARHIDDEN
     // the engine array is built at reduced sizes from the same parameters
     parameter int unsigned NumRegions = 8,
-    parameter int unsigned NumTypes = 2,
+    parameter int unsigned NumTypes = NumSeedTypes,
     parameter int unsigned NumMatchEngines = 16,
     // verilator lint_on VARHIDDEN
     localparam int unsigned EngineW = (NumMatchEngines > 1) ? $clog2(NumMatchEngines) : 1,

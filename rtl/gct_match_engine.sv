@@ -7,9 +7,9 @@ module gct_match_engine
     // the engine array is built at reduced sizes from the same parameters
     parameter int unsigned NumRegions = 8,
     // verilator lint_on VARHIDDEN
-    parameter int unsigned NumTypes = 2,
-    parameter int unsigned NumProj = 4,
-    parameter logic [NumProj-1:0][LayerW-1:0] ProjList = {3'd5, 3'd4, 3'd3, 3'd2},
+    parameter int unsigned NumTypes = NumSeedTypes,
+    parameter int unsigned NumProj = NumLayers,
+    parameter logic [NumProj-1:0][LayerW-1:0] ProjList = {3'd5, 3'd4, 3'd3, 3'd2, 3'd1, 3'd0},
     localparam int unsigned PassW = $clog2(SeedsPerEngine / SeedsPerPass)
 ) (
     input logic clk_i,
@@ -304,6 +304,25 @@ module gct_match_engine
     end
   end
 
+  // layers of the pass type, searched over the built types only, because a register outside
+  // them would index past the table
+  logic [NumLayers-1:0] type_proj;
+  logic [NumLayers-1:0] type_inner;
+  logic [NumLayers-1:0] type_outer;
+
+  always_comb begin
+    type_proj  = '0;
+    type_inner = '0;
+    type_outer = '0;
+    for (int s = 0; s < NumTypes; s++) begin
+      if (stype_q == TypeW'(s)) begin
+        type_proj  = SeedLayers[s].proj;
+        type_inner = NumLayers'(1) << SeedLayers[s].inner;
+        type_outer = NumLayers'(1) << SeedLayers[s].outer;
+      end
+    end
+  end
+
   // pass data kept for the result, because the next pass loads in the last row cycle
   logic                      done_page_q;
   logic   [     RegionW-1:0] done_region_q;
@@ -312,6 +331,9 @@ module gct_match_engine
   logic   [SeedsPerPass-1:0] done_seeds_q;
   helix_t [SeedsPerPass-1:0] done_par_q;
   logic   [             2:0] done_min_layers_q;
+  logic   [   NumLayers-1:0] done_proj_q;
+  logic   [   NumLayers-1:0] done_inner_q;
+  logic   [   NumLayers-1:0] done_outer_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -321,6 +343,9 @@ module gct_match_engine
       done_pass_q       <= '0;
       done_seeds_q      <= '0;
       done_min_layers_q <= '0;
+      done_proj_q       <= '0;
+      done_inner_q      <= '0;
+      done_outer_q      <= '0;
     end else if (x_last) begin
       done_page_q       <= page_q;
       done_region_q     <= region_q;
@@ -328,6 +353,9 @@ module gct_match_engine
       done_pass_q       <= pass_q;
       done_seeds_q      <= seeds_q;
       done_min_layers_q <= min_layers_q;
+      done_proj_q       <= type_proj;
+      done_inner_q      <= type_inner;
+      done_outer_q      <= type_outer;
     end
   end
 
@@ -339,26 +367,7 @@ module gct_match_engine
     end
   end
 
-  // candidates
-  logic [NumLayers-1:0] done_proj;
-  logic [   LayerW-1:0] done_inner;
-  logic [   LayerW-1:0] done_outer;
-
-  // the table is searched over the built types only, because a register outside them would
-  // index past the table and give a layer past the last one
-  always_comb begin
-    done_proj  = '0;
-    done_inner = '0;
-    done_outer = '0;
-    for (int s = 0; s < NumTypes; s++) begin
-      if (done_stype_q == TypeW'(s)) begin
-        done_proj  = SeedLayers[s].proj;
-        done_inner = SeedLayers[s].inner;
-        done_outer = SeedLayers[s].outer;
-      end
-    end
-  end
-
+  // candidates, the seed's own stubs in its two layers
   always_comb begin
     for (int k = 0; k < SeedsPerPass; k++) begin
       logic [NumLayers-1:0] matched;
@@ -368,10 +377,18 @@ module gct_match_engine
       count = '0;
       done_cand_o[k] = '0;
       for (int i = 0; i < NumProj; i++) begin
-        if (best_valid[k][i] && done_proj[ProjList[i]]) begin
+        if (best_valid[k][i] && done_proj_q[ProjList[i]]) begin
           matched[ProjList[i]] = 1'b1;
           count += 1'b1;
           done_cand_o[k].stub[ProjList[i]] = best_stub[k][i];
+        end
+      end
+      for (int l = 0; l < NumLayers; l++) begin
+        if (done_inner_q[l]) begin
+          done_cand_o[k].stub[l] = seed_stub_q[k][0];
+        end
+        if (done_outer_q[l]) begin
+          done_cand_o[k].stub[l] = seed_stub_q[k][1];
         end
       end
 
@@ -380,11 +397,7 @@ module gct_match_engine
       done_cand_o[k].cid.stype = done_stype_q;
       done_cand_o[k].cid.index = {done_pass_q, PassBitW'(k)};
       done_cand_o[k].par = done_par_q[k];
-      done_cand_o[k].hit = matched;
-      done_cand_o[k].hit[done_inner] = 1'b1;
-      done_cand_o[k].hit[done_outer] = 1'b1;
-      done_cand_o[k].stub[done_inner] = seed_stub_q[k][0];
-      done_cand_o[k].stub[done_outer] = seed_stub_q[k][1];
+      done_cand_o[k].hit = matched | done_inner_q | done_outer_q;
     end
   end
 
@@ -400,7 +413,11 @@ module gct_match_engine
   `GCT_ASSERT(load_known_type,
               load_i |-> 32'(ld_stype_i) < NumTypes && 32'(ld_region_i) < NumRegions)
   `GCT_ASSERT(done_known_type, 32'(done_stype_q) < NumTypes && 32'(done_region_q) < NumRegions)
-  `GCT_ASSERT(done_layers_in_range, 32'(done_inner) < NumLayers && 32'(done_outer) < NumLayers)
+  `GCT_ASSERT(
+      done_layers_apart,
+      done_o |-> $onehot(done_inner_q) && $onehot(done_outer_q)
+      && ((done_inner_q | done_outer_q) & done_proj_q) == '0 && (done_inner_q & done_outer_q) == '0)
+  `GCT_ASSERT_INIT(proj_layers_in_range, NumProj >= 1 && NumProj <= NumLayers)
   `GCT_ASSERT(seed_rows_streamed, x_active_q |-> seed_x_row_q[0].valid && seed_x_row_q[1].valid)
 
 endmodule

@@ -3,9 +3,9 @@
 module gct_match_proj
   import gct_pkg::*;
 #(
-    parameter int unsigned NumTypes = 2,
+    parameter int unsigned NumTypes = NumSeedTypes,
     parameter int unsigned EngineW = 4,
-    parameter int unsigned NumProj = 4,
+    parameter int unsigned NumProj = NumLayers,
     localparam int unsigned PassW = $clog2(SeedsPerEngine / SeedsPerPass)
 ) (
     input logic clk_i,

@@ -2,7 +2,9 @@
 
 module gct_seed_calc
   import gct_pkg::*;
-(
+#(
+    parameter int unsigned SeedType = 0
+) (
     input  logic                                     clk_i,
     input  logic                                     rst_ni,
     input  logic                                     valid_i,
@@ -15,7 +17,8 @@ module gct_seed_calc
     input  logic        [   RadiusW-1:0]             outer_r_i,
     input  logic        [     AddrW-1:0]             outer_addr_i,
     input  logic        [  GapBaseW-1:0]             gap_base_i,
-    input  logic        [GapEntries-1:0][RecipW-1:0] gap_recip_i,
+    input  const_wr_t                                const_wr_i,
+    input  logic                                     bank_i,
     input  logic        [      CutW-1:0]             rinv_max_i,
     input  logic        [      CutW-1:0]             z0_max_i,
     output logic                                     valid_o,
@@ -143,9 +146,20 @@ module gct_seed_calc
   // gap reciprocal
   logic [RecipW-1:0] inv_q;
 
-  always_ff @(posedge clk_i) begin
-    inv_q <= gap_recip_i[gap_index_q];
-  end
+  gct_recip_table #(
+      .Table  (TBL_GAP_RECIP),
+      .Entries(GapEntries),
+      .Row    (SeedType),
+      .Default(gct_const_pkg::DefaultConsts.gap_recip[SeedType])
+  ) u_gap_recip (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .const_wr_i(const_wr_i),
+      .re_i      (1'b1),
+      .bank_i    (bank_i),
+      .index_i   (gap_index_q),
+      .rdata_o   (inv_q)
+  );
 
   // first products
   logic signed [    InvW-1:0] inv_signed;

@@ -12,7 +12,8 @@ module gct_seed_engine
     // verilator lint_on SYNCASYNCNET
     input  logic                       start_i,
     input  logic                       bank_i,
-    input  const_bank_t                cfg_i       [2],
+    input  seed_cuts_t [1:0]           cuts_i,
+    input  const_wr_t                  const_wr_i,
     input  mem_stream_t                inner_i,
     input  mem_stream_t                outer_i,
     output logic                       wr_valid_o,
@@ -104,19 +105,17 @@ module gct_seed_engine
   end
 
   // constants of this seed type
-  logic [   WindowW-1:0]             pair_dphi;
-  logic [   WindowW-1:0]             pair_dz;
-  logic [  GapBaseW-1:0]             gap_base;
-  logic [GapEntries-1:0][RecipW-1:0] gap_recip;
-  logic [      CutW-1:0]             rinv_max;
-  logic [      CutW-1:0]             z0_max;
+  logic [ WindowW-1:0] pair_dphi;
+  logic [ WindowW-1:0] pair_dz;
+  logic [GapBaseW-1:0] gap_base;
+  logic [    CutW-1:0] rinv_max;
+  logic [    CutW-1:0] z0_max;
 
-  assign pair_dphi = cfg_i[bank_q].pair_dphi[SeedType];
-  assign pair_dz   = cfg_i[bank_q].pair_dz[SeedType];
-  assign gap_base  = cfg_i[bank_q].gap_base[SeedType];
-  assign gap_recip = cfg_i[bank_q].gap_recip[SeedType];
-  assign rinv_max  = cfg_i[bank_q].rinv_max[SeedType];
-  assign z0_max    = cfg_i[bank_q].z0_max[SeedType];
+  assign pair_dphi = cuts_i[bank_q].pair_dphi;
+  assign pair_dz   = cuts_i[bank_q].pair_dz;
+  assign gap_base  = cuts_i[bank_q].gap_base;
+  assign rinv_max  = cuts_i[bank_q].rinv_max;
+  assign z0_max    = cuts_i[bank_q].z0_max;
 
   // page load
   logic                         loading;
@@ -339,7 +338,9 @@ module gct_seed_engine
   logic  calc_pass;
   seed_t calc_seed;
 
-  gct_seed_calc u_calc (
+  gct_seed_calc #(
+      .SeedType(SeedType)
+  ) u_calc (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .valid_i     (operand_valid_q),
@@ -352,7 +353,8 @@ module gct_seed_engine
       .outer_r_i   (operand_outer_r_q),
       .outer_addr_i(operand_outer_addr_q),
       .gap_base_i  (gap_base),
-      .gap_recip_i (gap_recip),
+      .const_wr_i  (const_wr_i),
+      .bank_i      (bank_q),
       .rinv_max_i  (rinv_max),
       .z0_max_i    (z0_max),
       .valid_o     (calc_valid),

@@ -15,7 +15,8 @@ bind gct_match_arb gct_match_arb_check #(
     .grant_engine_o(grant_engine_o),
     .grant_seeds_o (grant_seeds_o),
     .done_o        (done_o),
-    .trunc_o       (trunc_o)
+    .trunc_o       (trunc_o),
+    .grants_o      (grants_o)
 );
 
 bind gct_match_arb gct_formal_reset u_reset_check (

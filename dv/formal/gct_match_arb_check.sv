@@ -23,7 +23,8 @@ module gct_match_arb_check
     input logic     [SeedsPerPass-1:0] grant_seeds_o [GrantsPerCycle],
 
     input logic              done_o,
-    input logic [SeedIdxW:0] trunc_o[NumRegions][NumTypes]
+    input logic [SeedIdxW:0] trunc_o [NumRegions][NumTypes],
+    input logic [GrantW-1:0] grants_o[  NumTypes]
 );
 
   localparam int unsigned NumReq = NumRegions * NumTypes;
@@ -227,6 +228,21 @@ module gct_match_arb_check
     end
   end
 
+  // passes granted per seed type
+  logic [NumTypes-1:0] grants_right;
+
+  always_comb begin
+    for (int s = 0; s < NumTypes; s++) begin
+      int unsigned passes;
+
+      passes = 0;
+      for (int r = 0; r < NumRegions; r++) begin
+        passes += 32'(granted_q[r*NumTypes+s]);
+      end
+      grants_right[s] = 32'(grants_o[s]) == passes;
+    end
+  end
+
   // environment
   `GCT_FORMAL_ASSUME(start_once_per_slot, start_i, 32'(age_q) >= SlotCycles)
   for (genvar s = 0; s < NumTypes; s++) begin : g_weight
@@ -255,5 +271,6 @@ module gct_match_arb_check
   `GCT_FORMAL_ASSERT(done_in_slot, active_q, 32'(age_q) < SlotCycles)
   `GCT_FORMAL_ASSERT(every_pass_granted, done_o, total_q == needed_q)
   `GCT_FORMAL_ASSERT(truncation_counted, done_o, &trunc_right)
+  `GCT_FORMAL_ASSERT(grants_counted, done_o, &grants_right)
 
 endmodule

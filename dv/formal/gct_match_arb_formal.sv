@@ -24,6 +24,7 @@ module gct_match_arb_formal
   logic     [SeedsPerPass-1:0] grant_seeds [GrantsPerCycle];
   logic                        done;
   logic     [      SeedIdxW:0] trunc       [    NumRegions] [NumTypes];
+  logic     [      GrantW-1:0] grants      [      NumTypes];
 
   gct_match_arb #(
       .NumRegions     (NumRegions),
@@ -42,7 +43,8 @@ module gct_match_arb_formal
       .grant_engine_o(grant_engine),
       .grant_seeds_o (grant_seeds),
       .done_o        (done),
-      .trunc_o       (trunc)
+      .trunc_o       (trunc),
+      .grants_o      (grants)
   );
 
   gct_match_arb_check #(
@@ -62,7 +64,8 @@ module gct_match_arb_formal
       .grant_engine_o(grant_engine),
       .grant_seeds_o (grant_seeds),
       .done_o        (done),
-      .trunc_o       (trunc)
+      .trunc_o       (trunc),
+      .grants_o      (grants)
   );
 
   gct_formal_reset u_reset (

@@ -16,8 +16,9 @@ module gct_router_check
     input logic clk_i,
     input logic rst_ni,
 
-    input win_t        win_route_i,
-    input const_bank_t cfg_i      [ConstBanks],
+    input win_t                                 win_route_i,
+    input logic [ConstBanks-1:0][PhiLocalW-2:0] edge_band_i,
+    input logic [ConstBanks-1:0][       ZW-2:0] z_band_i,
 
     input logic       [NumLinks-1:0] replay_valid_i,
     input stub_word_t                replay_stub_i [NumLinks],
@@ -119,8 +120,8 @@ module gct_router_check
   always_ff @(posedge clk_i) begin
     if (win_route_i.start) begin
       next_number_q <= win_route_i.desc.number;
-      next_edge_q   <= cfg_i[win_route_i.desc.bank].edge_band;
-      next_band_q   <= cfg_i[win_route_i.desc.bank].z_band;
+      next_edge_q   <= edge_band_i[win_route_i.desc.bank];
+      next_band_q   <= z_band_i[win_route_i.desc.bank];
       next_pick_q   <= pick;
     end
     if (setup) begin

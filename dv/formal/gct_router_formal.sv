@@ -16,9 +16,8 @@ module gct_router_formal
     input logic clk_i,
     input logic rst_ni,
 
-    input win_t                 win_route_i,
-    input logic [PhiLocalW-2:0] edge_band_i[ConstBanks],
-    input logic [       ZW-2:0] z_band_i   [ConstBanks],
+    input win_t      win_route_i,
+    input const_wr_t const_wr_i,
 
     input logic       [NumLinks-1:0] replay_valid_i,
     input stub_word_t                replay_stub_i [NumLinks],
@@ -26,17 +25,6 @@ module gct_router_formal
 
     input logic [PickW-1:0] pick_i
 );
-
-  // the router reads only the bands of a bank
-  const_bank_t cfg[ConstBanks];
-
-  always_comb begin
-    for (int b = 0; b < ConstBanks; b++) begin
-      cfg[b]           = '0;
-      cfg[b].edge_band = edge_band_i[b];
-      cfg[b].z_band    = z_band_i[b];
-    end
-  end
 
   mem_wr_t              mem_wr          [NumMemories] [MemBanks];
   logic    [ PageW-1:0] mem_wr_page;
@@ -56,7 +44,7 @@ module gct_router_formal
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .win_route_i       (win_route_i),
-      .cfg_i             (cfg),
+      .const_wr_i        (const_wr_i),
       .replay_valid_i    (replay_valid_i),
       .replay_stub_i     (replay_stub_i),
       .replay_cycle_i    (replay_cycle_i),
@@ -79,7 +67,8 @@ module gct_router_formal
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .win_route_i       (win_route_i),
-      .cfg_i             (cfg),
+      .edge_band_i       (u_router.u_edge_band.banks_o),
+      .z_band_i          (u_router.u_z_band.banks_o),
       .replay_valid_i    (replay_valid_i),
       .replay_stub_i     (replay_stub_i),
       .replay_cycle_i    (replay_cycle_i),

@@ -16,7 +16,7 @@ vcd off
 smtbmc yices
 
 [script]
-read_slang -DFORMAL -I. gct_pkg.sv gct_router_mem.sv gct_router.sv gct_formal_reset.sv gct_router_check.sv gct_router_formal.sv --top gct_router_formal
+read_slang -DFORMAL -I. gct_pkg.sv gct_const_pkg.sv gct_router_mem.sv gct_table_copy.sv gct_router.sv gct_formal_reset.sv gct_router_check.sv gct_router_formal.sv --top gct_router_formal
 proc
 flatten
 opt -fast
@@ -25,7 +25,9 @@ prep -top gct_router_formal
 [files]
 ../../rtl/gct_assert.svh
 ../../rtl/gct_pkg.sv
+../../rtl/gct_const_pkg.sv
 ../../rtl/gct_router_mem.sv
+../../rtl/gct_table_copy.sv
 ../../rtl/gct_router.sv
 gct_formal.svh
 gct_formal_reset.sv

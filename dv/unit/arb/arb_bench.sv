@@ -7,9 +7,12 @@ module arb_bench
     parameter int unsigned NumMatchEngines = 16,
     parameter int unsigned NumEvents = 300,
     parameter int unsigned Seed = 1,
-    // in a saturated run every requester asks for its whole buffer and the shares are checked
+    // in a saturated run every requester asks for its whole buffer and the shares are checked,
+    // NumEvents for each of the first SatSets weight sets
     parameter bit Saturate = 1'b0,
-    parameter logic [NumSeedTypesMax-1:0][WeightW-1:0] SatWeight = '0,
+    parameter int unsigned SatSets = 1,
+    localparam int unsigned MaxSatSets = 4,
+    parameter logic [MaxSatSets-1:0][NumSeedTypesMax-1:0][WeightW-1:0] SatWeight = '0,
     // directed bank swaps that lower the weight below the carried credit, then random weights
     // up to 15 with swaps and rewrites of either bank
     parameter bit Swap = 1'b0
@@ -39,6 +42,7 @@ module arb_bench
   logic     [SeedsPerPass-1:0] seeds [GrantsPerCycle];
   logic                        done;
   logic     [      SeedIdxW:0] trunc [    NumRegions] [NumTypes];
+  logic     [      GrantW-1:0] grants[      NumTypes];
 
   gct_match_arb #(
       .NumRegions     (NumRegions),
@@ -57,7 +61,8 @@ module arb_bench
       .grant_engine_o(engine),
       .grant_seeds_o (seeds),
       .done_o        (done),
-      .trunc_o       (trunc)
+      .trunc_o       (trunc),
+      .grants_o      (grants)
   );
 
   int unsigned now = 0;
@@ -77,6 +82,7 @@ module arb_bench
     int unsigned engine;
     int unsigned seeds;
     int unsigned page;
+    int unsigned set;
   } grant_t;
 
   int unsigned ref_ptr = 0;
@@ -86,11 +92,13 @@ module arb_bench
 
   grant_t expected[$];
   int unsigned expected_trunc[NumReq];
+  int unsigned expected_grants[NumTypes];
   int unsigned max_wait;
   bit bound_reached = 1'b0;
+  bit bound_in_step = 1'b0;
   int unsigned round_grants;
-  longint unsigned type_grants[NumTypes];
-  longint unsigned total_grants;
+  int unsigned sat_set = 0;
+  longint unsigned type_grants[MaxSatSets][NumTypes];
 
   function automatic int unsigned min3(int unsigned a, int unsigned b, int unsigned c);
     int unsigned m;
@@ -110,11 +118,16 @@ module arb_bench
     int unsigned model_weight[$];
     int unsigned model_order[$];
     int unsigned order[$];
+    bit bound_open;
+    int unsigned bound_cycle;
 
     granted = 0;
+    bound_open = 1'b0;
+    bound_cycle = 0;
     pending = 0;
     round_grants = 0;
     for (int s = 0; s < NumTypes; s++) begin
+      expected_grants[s] = 0;
       round_grants += NumRegions * w[s];
     end
     for (int q = 0; q < NumReq; q++) begin
@@ -160,6 +173,11 @@ module arb_bench
         end
       end
       g.page = event_page;
+      g.set  = sat_set;
+      if (bound_open && g.cycle == bound_cycle) begin
+        bound_in_step = 1'b1;
+      end
+      bound_open = 1'b0;
       expected.push_back(g);
       order.push_back(q);
 
@@ -171,12 +189,13 @@ module arb_bench
       end
       if (since[q] == round_grants - 1) begin
         bound_reached = 1'b1;
+        bound_open = 1'b1;
+        bound_cycle = g.cycle;
       end
       for (int o = 0; o < NumReq; o++) begin
         since[o] = (o == q) ? 0 : since[o] + 1;
       end
-      type_grants[q%NumTypes]++;
-      total_grants++;
+      expected_grants[q%NumTypes]++;
 
       done_passes[q]++;
       need[q]--;
@@ -253,6 +272,7 @@ module arb_bench
                  grant[p].page
                  ));
           end
+          type_grants[g.set][grant[p].tidx]++;
           seen_grants++;
         end
       end
@@ -277,13 +297,19 @@ module arb_bench
             end
           end
         end
+        for (int s = 0; s < NumTypes; s++) begin
+          if (grants[s] != expected_grants[s]) begin
+            fail($sformatf(
+                 "grants of type %0d: expected %0d, seen %0d", s, expected_grants[s], grants[s]));
+          end
+        end
       end
     end
   end
 
   // watchdog
   initial begin
-    repeat (NumEvents * 120 + 2000) @(posedge clk);
+    repeat (NumEvents * SatSets * 120 + 2000) @(posedge clk);
     $display("FAIL watchdog");
     $fatal(1);
   end
@@ -347,7 +373,7 @@ module arb_bench
       draw_weights(b);
     end
     for (int s = 0; s < NumTypes; s++) begin
-      w[s] = Saturate ? 32'(SatWeight[s]) : weights[b][s];
+      w[s] = Saturate ? 32'(SatWeight[sat_set][s]) : weights[b][s];
     end
 
     for (int q = 0; q < NumReq; q++) begin
@@ -381,45 +407,44 @@ module arb_bench
   endtask
 
   // Bank 0 weighs seed type 0 at 8 and bank 1 at 1 or 2. Events 0 and 2 end on the grant limit
-  // after one or two passes of a type 0 requester, and events 1 and 3 start on the other bank
-  // with that credit above the new weight.
+  // after three passes and after one pass of a type 0 requester, and events 1 and 3 start on the
+  // other bank with that credit above the new weight.
   task automatic run_swaps();
-    localparam int unsigned SwapReq = 8;
-    int unsigned n[4][SwapReq];
-    int unsigned qt[SwapReq];
-    int unsigned w[4][2];
+    int unsigned n[4][NumReq];
+    int unsigned qt[NumReq];
+    int unsigned w[4][NumTypes];
     int unsigned b[4];
     int unsigned ptr_after[4];
     int unsigned credit_after[4];
 
-    if (NumRegions != 4 || NumTypes != 2 || MaxGrants != 14) begin
-      fail("the directed swaps need 4 regions, 2 seed types and 2 match engines");
+    if (NumRegions != 4 || NumTypes != 8 || MaxGrants != 14) begin
+      fail("the directed swaps need 4 regions, 8 seed types and 2 match engines");
     end
 
-    n[0] = '{20, 4, 16, 3, 12, 1, 13, 16};
-    n[1] = '{16, 16, 16, 16, 16, 16, 16, 16};
-    n[2] = '{16, 4, 16, 4, 1, 2, 16, 4};
-    n[3] = '{16, 16, 16, 16, 16, 16, 16, 16};
-    w = '{'{8, 1}, '{1, 1}, '{8, 1}, '{2, 1}};
+    for (int q = 0; q < NumReq; q++) begin
+      for (int i = 0; i < 4; i++) begin
+        n[i][q] = SeedsPerEngine;
+      end
+      qt[q] = 31;
+    end
+    for (int q = 1; q < NumTypes; q++) begin
+      n[0][q] = SeedsPerPass;
+    end
+    n[0][0] = 20;
+    qt[12]  = 8;
+    for (int s = 0; s < NumTypes; s++) begin
+      w[0][s] = (s == 0) ? 8 : 1;
+      w[1][s] = 1;
+      w[2][s] = (s == 0) ? 8 : 1;
+      w[3][s] = (s == 0) ? 2 : 1;
+    end
     b = '{0, 1, 0, 1};
-    qt = '{31, 16, 16, 16, 8, 16, 16, 16};
-    ptr_after = '{6, 4, 2, 3};
-    credit_after = '{7, 0, 6, 0};
+    ptr_after = '{8, 22, 0, 12};
+    credit_after = '{5, 0, 7, 0};
 
     for (int i = 0; i < 4; i++) begin
-      int unsigned event_n [  NumReq];
-      int unsigned event_qt[  NumReq];
-      int unsigned event_w [NumTypes];
-
-      for (int q = 0; q < NumReq; q++) begin
-        event_n[q]  = n[i][q%SwapReq];
-        event_qt[q] = qt[q%SwapReq];
-      end
-      for (int s = 0; s < NumTypes; s++) begin
-        event_w[s] = w[i][s%2];
-      end
-      weights[b[i]] = event_w;
-      start_event(event_n, event_qt, event_w, b[i], i, SlotCycles - 1);
+      weights[b[i]] = w[i];
+      start_event(n[i], qt, w[i], b[i], i, SlotCycles - 1);
       if (ref_ptr != ptr_after[i] || ref_credit != credit_after[i]) begin
         fail($sformatf(
              "directed event %0d leaves pointer %0d and credit %0d", i, ref_ptr, ref_credit));
@@ -430,10 +455,34 @@ module arb_bench
     end
   endtask
 
+  // Weights of 1 and every requester full, so that the requester at the pointer waits exactly
+  // one round for its second pass and other grants follow it in the same step.
+  task automatic run_full_rounds(input int unsigned first_event);
+    int unsigned n [  NumReq];
+    int unsigned qt[  NumReq];
+    int unsigned b;
+
+    for (int i = 0; i < 2; i++) begin
+      b = $urandom_range(0, 1);
+      for (int s = 0; s < NumTypes; s++) begin
+        weights[b][s] = 1;
+      end
+      for (int q = 0; q < NumReq; q++) begin
+        n[q]  = SeedsPerEngine;
+        qt[q] = SeedsPerEngine;
+      end
+      start_event(n, qt, weights[b], b, first_event + i, SlotCycles - 1);
+    end
+  endtask
+
   initial begin
     int unsigned kinds[5];
+    int unsigned run_seed;
 
-    void'($urandom(Seed));
+    // the run seed gives each bench its own stimulus on every seed
+    run_seed = 1;
+    void'($value$plusargs("SEED=%d", run_seed));
+    void'($urandom(Seed * 1000 + run_seed));
     start = 1'b0;
     page  = 1'b0;
     bank  = 1'b0;
@@ -449,9 +498,10 @@ module arb_bench
     draw_weights(0);
     draw_weights(1);
     max_wait = 0;
-    total_grants = 0;
-    for (int s = 0; s < NumTypes; s++) begin
-      type_grants[s] = 0;
+    for (int k = 0; k < MaxSatSets; k++) begin
+      for (int s = 0; s < NumTypes; s++) begin
+        type_grants[k][s] = 0;
+      end
     end
 
     repeat (4) @(negedge clk);
@@ -463,9 +513,10 @@ module arb_bench
     end
 
     kinds = '{0, 0, 0, 0, 0};
-    for (int i = Swap ? 4 : 0; i < NumEvents; i++) begin
+    for (int i = Swap ? 4 : 0; i < NumEvents * SatSets; i++) begin
       int unsigned kind;
       int unsigned roll;
+      sat_set = i / NumEvents;
       if (Saturate) begin
         kind = 4;
       end else begin
@@ -477,38 +528,51 @@ module arb_bench
                 ) : 0));
     end
 
+    if (!Saturate && !Swap) begin
+      run_full_rounds(NumEvents);
+    end
+
     repeat (SlotCycles + 8) @(negedge clk);
     if (expected.size() != 0 || done_pending) begin
       fail("grants or report left over");
     end
 
-    // the directed events reach the bound of one round
-    if (!Saturate && !bound_reached) begin
+    // some event waits a whole round, unless a round of weights 1 exceeds the grant limit
+    if (!Saturate && NumReq <= MaxGrants && !bound_reached) begin
       fail("no event waited a whole round");
+    end
+    if (!Saturate && !Swap && NumReq < MaxGrants && NumMatchEngines > PassCycles
+        && !bound_in_step) begin
+      fail("no grant that waited a whole round had another grant after it in its step");
     end
     $display(
         "grants %0d, longest wait %0d grants, %0d credit cuts, events by kind %0d %0d %0d %0d %0d",
         seen_grants, max_wait, clamps, kinds[0], kinds[1], kinds[2], kinds[3], kinds[4]);
 
-    if (Saturate) begin
+    // shares of the grants seen, against the weight shares
+    for (int k = 0; Saturate && k < int'(SatSets); k++) begin
+      longint unsigned total;
       int unsigned weight_sum;
+      total = 0;
       weight_sum = 0;
       for (int s = 0; s < NumTypes; s++) begin
-        weight_sum += 32'(SatWeight[s]);
+        total += type_grants[k][s];
+        weight_sum += 32'(SatWeight[k][s]);
       end
       for (int s = 0; s < NumTypes; s++) begin
         real share;
         real target;
-        share  = real'(type_grants[s]) / real'(total_grants);
-        target = real'(32'(SatWeight[s])) / real'(weight_sum);
-        $display("type %0d: weight %0d, share %0.4f, target %0.4f", s, SatWeight[s], share, target);
+        share  = real'(type_grants[k][s]) / real'(total);
+        target = real'(32'(SatWeight[k][s])) / real'(weight_sum);
+        $display("set %0d type %0d: weight %0d, share %0.4f, target %0.4f", k, s, SatWeight[k][s],
+                 share, target);
         if (share < 0.95 * target || share > 1.05 * target) begin
-          fail($sformatf("share of type %0d off its weight", s));
+          fail($sformatf("share of type %0d off its weight in set %0d", s, k));
         end
       end
     end
 
-    $display("PASS arb, %0d events", NumEvents);
+    $display("PASS arb, %0d events", NumEvents * SatSets);
     $finish;
   end
 

@@ -2,7 +2,7 @@ module tb_arb_swap;
 
   arb_bench #(
       .NumRegions     (4),
-      .NumTypes       (2),
+      .NumTypes       (8),
       .NumMatchEngines(2),
       .NumEvents      (600),
       .Seed           (11),

@@ -1,10 +1,11 @@
 module match_bench
   import gct_pkg::*;
   import gct_const_pkg::*;
+  import gct_model_pkg::*;
   import match_ref_pkg::*;
 #(
     parameter int unsigned NumRegions = 8,
-    parameter int unsigned NumTypes = 2,
+    parameter int unsigned NumTypes = NumSeedTypes,
     parameter int unsigned NumMatchEngines = 16,
     parameter int unsigned NumEvents = 120,
     parameter int unsigned Seed = 1
@@ -13,7 +14,7 @@ module match_bench
   localparam int unsigned NumReq = NumRegions * NumTypes;
   localparam int unsigned NumMems = NumRegions * MemsPerRegion;
   localparam int unsigned Positions = NumTypes * SeedsPerEngine;
-  localparam int unsigned ReadPositions = Positions + 4;
+  localparam int unsigned Rows = NumTypes * SeedsPerEngine / SeedsPerPass;
   localparam int unsigned MaxGrants = MatchPasses * NumMatchEngines / gct_pkg::NumMatchEngines;
   localparam int unsigned StreamLead = 2;
   localparam int unsigned GrantLead = 5;
@@ -30,12 +31,25 @@ module match_bench
   // unit under test
   win_t                     win;
   const_bank_t              cfg       [             2];
+  const_wr_t const_wr;
+  logic      const_idle;
+
+  tb_const_bus u_const_bus (
+      .clk_i     (clk),
+      .rst_ni    (rst_n),
+      .banks_i   (cfg),
+      .win_start_i(win.start),
+      .win_bank_i (win.desc.bank),
+      .const_wr_o(const_wr),
+      .idle_o    (const_idle),
+      .bank_idle_o()
+  );
   mem_stream_t              stream    [       NumMems];
   logic        [SeedIdxW:0] sb_count  [     SeedPages] [  NumRegions] [NumTypes];
   seed_rd_t                 sb_rd     [GrantsPerCycle];
   seed_t                    sb_rd_data[GrantsPerCycle] [SeedsPerPass];
   cand_rd_t                 cb_rd     [    NumRegions];
-  cand_t                    cb_rd_data[    NumRegions];
+  cand_row_t                cb_rd_data[    NumRegions];
   logic                     rpt_valid;
   logic        [  EvtW-1:0] rpt_event;
   logic        [SeedIdxW:0] rpt_trunc [    NumRegions] [    NumTypes];
@@ -48,7 +62,7 @@ module match_bench
       .clk_i       (clk),
       .rst_ni      (rst_n),
       .win_match_i (win),
-      .cfg_i       (cfg),
+      .const_wr_i  (const_wr),
       .stream_i    (stream),
       .sb_count_i  (sb_count),
       .sb_rd_o     (sb_rd),
@@ -86,6 +100,15 @@ module match_bench
 
   event_t events[4];
   grant_model arbiter;
+  gct_model model;
+  slot_out model_out;
+
+  // seeds on the stubs of a track, and what their candidates reached
+  localparam int TracksMax = 3;
+
+  bit track_seed[4][NumRegions][NumTypes][SeedsPerEngine];
+  int unsigned track_full[NumTypes];
+  int unsigned half_hits[2][2];
 
   typedef struct {
     int unsigned cycle;
@@ -205,11 +228,11 @@ module match_bench
     end
   end
 
-  // read back every position of every region, like admission does
+  // read back every row of every region, like admission does
   int read_event = -1;
   int unsigned reads_checked = 0;
   int unsigned cands_seen = 0;
-  int unsigned read_pos_q[2];
+  int unsigned read_row_q[2];
   int read_event_q[2] = '{-1, -1};
 
   always @(negedge clk) begin
@@ -224,43 +247,43 @@ module match_bench
     if (read_event >= 0) begin
       int unsigned k;
       k = now - events[read_event].start - ReadLead;
-      if (k < ReadPositions) begin
+      if (k < Rows) begin
         for (int r = 0; r < NumRegions; r++) begin
           cb_rd[r].valid = 1'b1;
           cb_rd[r].page  = events[read_event].number[0];
-          cb_rd[r].pos   = PosW'(k);
+          cb_rd[r].row   = CandRowW'(k);
         end
       end
     end
   end
 
+  // a position without a candidate is checked for its valid bit only
   always @(posedge clk) begin
     read_event_q[0] <= -1;
     if (cb_rd[0].valid) begin
       read_event_q[0] <= read_event;
-      read_pos_q[0]   <= 32'(cb_rd[0].pos);
+      read_row_q[0]   <= 32'(cb_rd[0].row);
     end
     read_event_q[1] <= read_event_q[0];
-    read_pos_q[1]   <= read_pos_q[0];
+    read_row_q[1]   <= read_row_q[0];
     if (read_event_q[1] >= 0) begin
       for (int r = 0; r < NumRegions; r++) begin
-        cand_t want;
-        want = '0;
-        if (read_pos_q[1] < Positions) begin
-          want = events[read_event_q[1]].cand[r][read_pos_q[1]];
+        for (int k = 0; k < SeedsPerPass; k++) begin
+          cand_t want;
+          cand_t seen;
+          int unsigned position;
+          position = read_row_q[1] * SeedsPerPass + k;
+          want = events[read_event_q[1]].cand[r][position];
+          seen = cb_rd_data[r][k];
+          if (seen.valid != want.valid || (want.valid && seen != want)) begin
+            $display("expected %s", cand_text(want));
+            $display("seen     %s", cand_text(seen));
+            fail($sformatf(
+                 "event %0d region %0d position %0d", events[read_event_q[1]].number, r, position));
+          end
+          reads_checked++;
+          cands_seen += 32'(want.valid);
         end
-        if (!want.valid) begin
-          want = '0;
-        end
-        if (cb_rd_data[r] != want) begin
-          $display("expected %s", cand_text(want));
-          $display("seen     %s", cand_text(cb_rd_data[r]));
-          fail($sformatf(
-               "event %0d region %0d position %0d", events[read_event_q[1]].number, r, read_pos_q[1]
-               ));
-        end
-        reads_checked++;
-        cands_seen += 32'(want.valid);
       end
     end
   end
@@ -290,7 +313,8 @@ module match_bench
 
   // watchdog
   initial begin
-    repeat ((NumEvents + 4) * SlotCycles + 1000) @(posedge clk);
+    // an event with new tables waits up to about three slots for their writes
+    repeat ((NumEvents + 4) * 4 * SlotCycles + 1000) @(posedge clk);
     $display("FAIL watchdog");
     $fatal(1);
   end
@@ -344,10 +368,33 @@ module match_bench
     KIND_EMPTY,
     KIND_SATURATED,
     KIND_ONE_REGION,
-    KIND_FULL
+    KIND_FULL,
+    KIND_TRACK,
+    NUM_KINDS
   } kind_e;
 
   const_bank_t bank_cfg;
+
+  // Weights that pass the constants check, so at most 2 once the requesters can ask for more
+  // than the 112 passes.
+  task automatic draw_weights();
+    int unsigned sum;
+    int unsigned high;
+    high = (NumRegions * NumTypes * SeedsPerPass > MatchPasses) ? 2 : 4;
+    sum  = 0;
+    for (int s = 0; s < NumTypes; s++) begin
+      bank_cfg.weight[s] = WeightW'($urandom_range(1, high));
+      sum += 32'(bank_cfg.weight[s]);
+    end
+    while (NumRegions * sum > MatchPasses) begin
+      int unsigned s;
+      s = $urandom_range(0, NumTypes - 1);
+      if (bank_cfg.weight[s] > 1) begin
+        bank_cfg.weight[s]--;
+        sum--;
+      end
+    end
+  endtask
 
   task automatic make_cfg(input kind_e kind);
     bank_cfg = DefaultConsts;
@@ -355,8 +402,8 @@ module match_bench
     if ($urandom_range(0, 5) == 0) begin
       bank_cfg.min_layers = 3'($urandom_range(0, 1) ? 0 : 4);
     end
+    draw_weights();
     for (int s = 0; s < NumTypes; s++) begin
-      bank_cfg.weight[s] = WeightW'($urandom_range(1, 4));
       for (int l = 0; l < NumLayers; l++) begin
         bank_cfg.radius[l] = RadiusW'(DefaultConsts.radius[l] + signed_range(-40, 40));
         bank_cfg.win_phi[s][l] = WindowW'($urandom_range(20, 400));
@@ -371,6 +418,101 @@ module match_bench
       for (int s = 0; s < NumTypes; s++) begin
         bank_cfg.match_quota[r][s] =
             MatchQuotaW'(($urandom_range(0, 3) == 0) ? $urandom_range(0, 31) : SeedsPerEngine);
+      end
+    end
+  endtask
+
+  // Tracks through all six layers, one in each z half and at times one inside the band around
+  // z = 0, among a few stray stubs. Stubs of L1 and L2 go to the halves that the router would
+  // pick, and every seed type whose two memories hold a track's stubs seeds it with the
+  // model's tracklet arithmetic.
+  task automatic make_tracks(inout event_t ev, input int unsigned slot);
+    model.set_const(1'b0, bank_cfg);
+    model.active = 1'b0;
+    for (int r = 0; r < NumRegions; r++) begin
+      stub_t placed[MemsPerRegion][$];
+      int address[TracksMax][MemsPerRegion];
+      int tracks;
+
+      tracks = $urandom_range(0, 1) ? TracksMax : TracksMax - 1;
+      for (int m = 0; m < MemsPerRegion; m++) begin
+        placed[m] = {};
+        for (int k = $urandom_range(0, 6); k > 0; k--) begin
+          placed[m].push_back(random_stub());
+        end
+      end
+      for (int t = 0; t < TracksMax; t++) begin
+        for (int m = 0; m < MemsPerRegion; m++) begin
+          address[t][m] = -1;
+        end
+      end
+
+      for (int t = 0; t < tracks; t++) begin
+        longint rinv;
+        longint phi0;
+        longint tanl;
+        longint z0;
+        int sign;
+        sign = (t == 0) ? -1 : 1;
+        rinv = signed_range(-30000, 30000);
+        phi0 = 4 * signed_range(2000, 14000);
+        tanl = sign * signed_range(0, 6000);
+        z0   = sign * signed_range(1000, 6000);
+        if (t == 2) begin
+          tanl = signed_range(-40, 40);
+          z0   = signed_range(-200, 200);
+        end
+        for (int l = 0; l < NumLayers; l++) begin
+          stub_t  x;
+          longint radius;
+          radius = longint'(bank_cfg.radius[l]) + signed_range(-8, 8);
+          x = random_stub();
+          x.phi = PhiStoredW'((phi0 - ((rinv * radius) >>> 12)) >>> 2);
+          x.z = ZW'((z0 + ((tanl * radius) >>> 9)) >>> 3);
+          x.r = RadiusW'(radius);
+          for (int plus = 0; plus < 2; plus++) begin
+            int unsigned m;
+            m = 32'(mem_of_layer(LayerW'(l), plus[0]));
+            if ((l >= 2 && plus == 1) || (l < 2 && plus == 0 && int'(x.z) >= int'(bank_cfg.z_band))
+                || (l < 2 && plus == 1 && int'(x.z) < -int'(bank_cfg.z_band))) begin
+              continue;
+            end
+            address[t][m] = $urandom_range(0, placed[m].size());
+            placed[m].insert(address[t][m], x);
+            for (int u = 0; u < t; u++) begin
+              if (address[u][m] >= address[t][m]) begin
+                address[u][m]++;
+              end
+            end
+          end
+        end
+      end
+
+      for (int m = 0; m < MemsPerRegion; m++) begin
+        ev.mems[r].count[m] = placed[m].size();
+        foreach (placed[m][a]) begin
+          ev.mems[r].entry[m][a] = placed[m][a];
+        end
+      end
+      for (int s = 0; s < NumTypes; s++) begin
+        int unsigned inner;
+        int unsigned outer;
+        inner = seed_mem(s, 1'b0);
+        outer = seed_mem(s, 1'b1);
+        ev.count[r][s] = 0;
+        for (int t = 0; t < tracks; t++) begin
+          seed_t sd;
+          if (address[t][inner] < 0 || address[t][outer] < 0) begin
+            continue;
+          end
+          sd.par =
+              model.tracklet(s, placed[inner][address[t][inner]], placed[outer][address[t][outer]]);
+          sd.inner_addr = AddrW'(address[t][inner]);
+          sd.outer_addr = AddrW'(address[t][outer]);
+          track_seed[slot][r][s][ev.count[r][s]] = 1'b1;
+          ev.seed[r][s][ev.count[r][s]] = sd;
+          ev.count[r][s]++;
+        end
       end
     end
   endtask
@@ -563,12 +705,37 @@ module match_bench
         end
       end
 
+      KIND_TRACK: begin
+        make_tracks(ev, ev.number % 4);
+      end
+
       default: begin
       end
     endcase
+
+    // a seed's own stubs lie within the counts of its memories
+    for (int r = 0; r < NumRegions; r++) begin
+      for (int s = 0; s < NumTypes; s++) begin
+        for (int i = 0; i < ev.count[r][s]; i++) begin
+          int unsigned inner;
+          int unsigned outer;
+          inner = seed_mem(s, 1'b0);
+          outer = seed_mem(s, 1'b1);
+          if (ev.mems[r].count[inner] <= 32'(ev.seed[r][s][i].inner_addr)) begin
+            ev.mems[r].count[inner] = 32'(ev.seed[r][s][i].inner_addr) + 1;
+          end
+          if (ev.mems[r].count[outer] <= 32'(ev.seed[r][s][i].outer_addr)) begin
+            ev.mems[r].count[outer] = 32'(ev.seed[r][s][i].outer_addr) + 1;
+          end
+        end
+      end
+    end
   endtask
 
+  logic last_bank = 1'b0;
+
   task automatic run_event(input int unsigned number, input kind_e kind);
+    bit keep_cfg;
     int unsigned slot;
     int unsigned counts[];
     int unsigned weights[];
@@ -581,11 +748,24 @@ module match_bench
 
     slot = number % 4;
     page = number[0];
-    make_cfg(kind);
-    events[slot].start = 0;
-    make_event(events[slot], kind);
+    // every other event on average keeps the tables and the bank of the event before, so its
+    // window follows without a gap for table writes
+    keep_cfg = number > 0 && kind != KIND_EDGES && $urandom_range(0, 1) == 0;
+    if (!keep_cfg) begin
+      make_cfg(kind);
+    end
+    events[slot].start  = 0;
     events[slot].number = number;
-    events[slot].bank = $urandom_range(0, 1);
+    for (int r = 0; r < NumRegions; r++) begin
+      for (int s = 0; s < NumTypes; s++) begin
+        for (int i = 0; i < SeedsPerEngine; i++) begin
+          track_seed[slot][r][s][i] = 1'b0;
+        end
+      end
+    end
+    make_event(events[slot], kind);
+    events[slot].bank = keep_cfg ? last_bank : 1'($urandom_range(0, 1));
+    last_bank = events[slot].bank;
 
     // expected grants and candidates
     counts = new[NumReq];
@@ -610,7 +790,15 @@ module match_bench
       end
     end
 
+    for (int r = 0; r < NumRegions; r++) begin
+      model_region(model, model_out, bank_cfg, r, events[slot].mems[r]);
+    end
+
+    // the unit takes its tables at the window start, so the bank of this event is written after the
+    // previous start and the window waits for the last write
+    cfg[events[slot].bank] = bank_cfg;
     @(negedge clk);
+    while (!const_idle) @(negedge clk);
     events[slot].start = now;
     for (int g = 0; g < req.size(); g++) begin
       read_t rd;
@@ -629,14 +817,31 @@ module match_bench
         int unsigned index;
         index = pass[g] * SeedsPerPass + k;
         if (index < eligible[req[g]]) begin
-          events[slot].cand[r][s*SeedsPerEngine+index] = expect_cand(
-              r, s, index, events[slot].seed[r][s][index], bank_cfg, events[slot].mems[r], stats);
+          cand_t by_model;
+          cand_t by_bench;
+          seed_t sd;
+          sd = events[slot].seed[r][s][index];
+          by_model = model_cand(model, model_out, r, s, index, sd);
+          by_bench = expect_cand(r, s, index, sd, bank_cfg, events[slot].mems[r], stats);
+          if (by_model != by_bench) begin
+            $display("model %s", cand_text(by_model));
+            $display("bench %s", cand_text(by_bench));
+            fail("the model and the bench reference differ");
+          end
+          events[slot].cand[r][s*SeedsPerEngine+index] = by_model;
+          if (track_seed[slot][r][s][index]) begin
+            track_full[s] += 32'(by_model.hit == '1);
+            for (int l = 0; l < 2; l++) begin
+              if (SeedLayers[s].proj[l] && by_model.hit[l]) begin
+                half_hits[l][proj_z(sd.par, 32'(bank_cfg.radius[l]))>=0]++;
+              end
+            end
+          end
         end
       end
     end
 
     // the seed page and the bank are in place at the window start
-    cfg[events[slot].bank] = bank_cfg;
     for (int r = 0; r < NumRegions; r++) begin
       for (int s = 0; s < NumTypes; s++) begin
         sb_count[page][r][s] = (SeedIdxW + 1)'(events[slot].count[r][s]);
@@ -658,11 +863,21 @@ module match_bench
     repeat (SlotCycles - 2) @(negedge clk);
   endtask
 
-  initial begin
-    int unsigned kinds[8];
+  // the run seed of the make target draws a stimulus of its own
+  int unsigned run_seed = 0;
 
-    void'($urandom(Seed));
+  initial begin
+    int unsigned kinds[NUM_KINDS];
+
+    void'($value$plusargs("SEED=%d", run_seed));
+    void'($urandom(Seed + 1000 * run_seed));
     arbiter = new(NumRegions, NumTypes, MaxGrants);
+    model = new();
+    model_out = new();
+    half_hits = '{default: 0};
+    for (int s = 0; s < NumTypes; s++) begin
+      track_full[s] = 0;
+    end
     win = '0;
     cfg[0] = DefaultConsts;
     cfg[1] = DefaultConsts;
@@ -684,8 +899,8 @@ module match_bench
 
     for (int n = 0; n < NumEvents; n++) begin
       kind_e kind;
-      kind = (n < 8) ? kind_e'(n) : kind_e'($urandom_range(0, 7));
-      if (n >= 8 && $urandom_range(0, 2) == 0) begin
+      kind = (n < NUM_KINDS) ? kind_e'(n) : kind_e'($urandom_range(0, NUM_KINDS - 1));
+      if (n >= NUM_KINDS && $urandom_range(0, 2) == 0) begin
         kind = KIND_RANDOM;
       end
       kinds[kind]++;
@@ -701,8 +916,20 @@ module match_bench
     $display("events by kind: random %0d ties %0d edges %0d min_layers %0d empty %0d",
              kinds[KIND_RANDOM], kinds[KIND_TIES], kinds[KIND_EDGES], kinds[KIND_MIN_LAYERS],
              kinds[KIND_EMPTY]);
-    $display("  saturated %0d one region %0d full %0d", kinds[KIND_SATURATED],
-             kinds[KIND_ONE_REGION], kinds[KIND_FULL]);
+    $display("  saturated %0d one region %0d full %0d tracks %0d", kinds[KIND_SATURATED],
+             kinds[KIND_ONE_REGION], kinds[KIND_FULL], kinds[KIND_TRACK]);
+    for (int s = 0; s < NumTypes; s++) begin
+      $display("type %0d: %0d track seeds with a hit in every layer", s, track_full[s]);
+      if (track_full[s] == 0) begin
+        fail($sformatf("no track of type %0d hit every layer", s));
+      end
+    end
+    $display("track hits in L1 minus %0d plus %0d, L2 minus %0d plus %0d", half_hits[0][0],
+             half_hits[0][1], half_hits[1][0], half_hits[1][1]);
+    if (NumTypes > 4 && (half_hits[0][0] == 0 || half_hits[0][1] == 0 || half_hits[1][0] == 0
+        || half_hits[1][1] == 0)) begin
+      fail("a half of L1 or L2 was not reached by a track");
+    end
     $display(
         "reference: ties %0d, window edge hits phi %0d z %0d, min_layers met %0d missed by one %0d",
         stats.ties, stats.phi_edge_hits, stats.z_edge_hits, stats.min_layers_met,

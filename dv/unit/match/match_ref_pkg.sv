@@ -1,6 +1,7 @@
 package match_ref_pkg;
 
   import gct_pkg::*;
+  import gct_model_pkg::*;
 
   localparam int unsigned PassesPerReq = SeedsPerEngine / SeedsPerPass;
 
@@ -242,6 +243,27 @@ package match_ref_pkg;
       };
     end
     return text;
+  endfunction
+
+  // the memories of one region into the model's slot record, with the bank as the active bank
+  function automatic void model_region(gct_model model, slot_out out, const_bank_t cfg,
+                                       int unsigned region, region_mems_t mems);
+    model.set_const(1'b0, cfg);
+    model.active = 1'b0;
+    for (int m = 0; m < MemsPerRegion; m++) begin
+      out.mem[region*MemsPerRegion+m].delete();
+      for (int a = 0; a < mems.count[m]; a++) begin
+        out.mem[region*MemsPerRegion+m].push_back(mems.entry[m][a]);
+      end
+    end
+  endfunction
+
+  // the candidate of one seed by the model, valid clear when it misses min_layers
+  function automatic cand_t model_cand(gct_model model, slot_out out, int unsigned region,
+                                       int unsigned stype, int unsigned index, seed_t seed);
+    cand_t cand;
+    void'(model.match_seed(region, stype, index, seed, out, cand));
+    return cand;
   endfunction
 
 endpackage

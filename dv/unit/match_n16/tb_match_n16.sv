@@ -2,7 +2,8 @@ module tb_match_n16;
 
   match_pulse_bench #(
       .NumMatchEngines(16),
-      .TrialsPerEngine(6),
+      .NumTypes       (8),
+      .TrialsPerEngine(8),
       .Seed           (16)
   ) u_bench ();
 

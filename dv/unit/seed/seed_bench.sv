@@ -1,6 +1,7 @@
 module seed_bench
   import gct_pkg::*;
   import gct_const_pkg::*;
+  import gct_model_pkg::*;
   import seed_tb_pkg::*;
 #(
     parameter int unsigned NumRegions = 8,
@@ -20,7 +21,9 @@ module seed_bench
   localparam int RecipUnit = 1024;
   localparam int CutMax = (1 << CutW) - 1;
   localparam int WindowMax = (1 << WindowW) - 1;
-  localparam int unsigned MaxCycles = NumEvents * (SlotCycles + 40) + 400;
+  // the tables of bank 0 go out before the first event, one write per cycle
+  localparam int unsigned MaxCycles =
+      NumEvents * (SlotCycles + 40) + 2 * GapEntries * NumTypes + 400;
 
   typedef enum int {
     KIND_RANDOM,
@@ -32,6 +35,7 @@ module seed_bench
     KIND_DENSE,
     KIND_EMPTY,
     KIND_INVALID,
+    KIND_TRACK,
     NUM_KINDS
   } kind_e;
 
@@ -45,6 +49,7 @@ module seed_bench
   // scenarios
   kind_e                     kind             [NumEvents];
   int unsigned               start_at         [NumEvents];
+  int unsigned               load_at          [NumEvents];
   bit                        bank_of          [NumEvents];
   bit                        valid_of         [NumEvents];
   logic           [EvtW-1:0] number_of        [NumEvents];
@@ -67,6 +72,12 @@ module seed_bench
   int                        cut_above_seen;
   int                        gap_clamp_low;
   int                        gap_clamp_high;
+  int                        track_seeds      [ NumTypes];
+  int                        late_cut         [ NumTypes];
+  int                        model_checked;
+
+  gct_model                  model;
+  slot_out                   model_out;
 
   `include "unit/seed/seed_dut.svh"
 
@@ -96,6 +107,10 @@ module seed_bench
       consts[n][s].rinv_max  = ($urandom_range(3, 0) == 0) ? CutMax : rand_range(2000, 60000);
       consts[n][s].z0_max    = ($urandom_range(3, 0) == 0) ? CutMax : rand_range(2000, 100000);
     end
+    random_pages(n);
+  endtask
+
+  task automatic random_pages(int n);
     /*verilator unroll_disable*/
     for (int m = 0; m < NumMemories; m++) begin
       int centre;
@@ -121,7 +136,9 @@ module seed_bench
     end
   endtask
 
-  // compatible pairs only on late inner stubs, so the deadline cuts them
+  // Compatible pairs only between the late stubs of every memory, so the pairs of every seed
+  // type sit on its late inner stubs and the deadline cuts them. The early stubs of each
+  // memory have a phi of their own.
   task automatic build_late(int n);
     for (int s = 0; s < NumSeedTypesMax; s++) begin
       consts[n][s].pair_dphi = 100;
@@ -130,35 +147,37 @@ module seed_bench
       consts[n][s].z0_max    = CutMax;
     end
     /*verilator unroll_disable*/
-    for (int e = 0; e < NumEngines; e++) begin
+    for (int m = 0; m < NumMemories; m++) begin
       int first_late;
-      int matched;
       first_late = rand_range(8, 30);
-      matched = rand_range(2, 12);
-      pages[n][inner_memory(e)].count = MemDepth;
-      pages[n][outer_memory(e)].count = MemDepth;
+      pages[n][m].count = MemDepth;
       /*verilator unroll_disable*/
       for (int a = 0; a < MemDepth; a++) begin
-        pages[n][inner_memory(e)].entry[a] =
-            make_stub((a >= first_late) ? 8000 : 0, 0, rand_range(0, 4095));
-        pages[n][outer_memory(
-            e
-        )].entry[a] = make_stub(
-            (a < matched) ? 8000 + rand_range(
-                -100, 100
-            ) : 30000,
-            rand_range(
-                -100, 100
-            ),
-            rand_range(
-                0, 4095)
-        );
+        if (a >= first_late) begin
+          pages[n][m].entry[a] =
+              make_stub(8000 + rand_range(-40, 40), rand_range(-40, 40), rand_range(0, 4095));
+        end else begin
+          pages[n][m].entry[a] = make_stub(-16000 + 2600 * (m % MemsPerRegion),
+                                           rand_range(-3000, 3000), rand_range(0, 4095));
+        end
       end
     end
   endtask
 
+  // Engines share memories at more than two seed types, so a directed case takes an engine
+  // only when neither of its memories is taken, starting at an engine that moves with the event.
+  function automatic bit claim(ref bit taken[NumMemories], input int e);
+    if (taken[inner_memory(e)] || taken[outer_memory(e)]) begin
+      return 1'b0;
+    end
+    taken[inner_memory(e)] = 1'b1;
+    taken[outer_memory(e)] = 1'b1;
+    return 1'b1;
+  endfunction
+
   // one inner stub compatible with all 32 outer stubs
   task automatic build_fan(int n);
+    bit taken[NumMemories] = '{default: 1'b0};
     for (int s = 0; s < NumSeedTypesMax; s++) begin
       consts[n][s].pair_dphi = 500;
       consts[n][s].pair_dz   = 500;
@@ -166,8 +185,13 @@ module seed_bench
       consts[n][s].z0_max    = rand_range(1000, CutMax);
     end
     /*verilator unroll_disable*/
-    for (int e = 0; e < NumEngines; e++) begin
+    for (int turn = 0; turn < NumEngines; turn++) begin
+      int e;
       int lone;
+      e = (turn + n) % NumEngines;
+      if (!claim(taken, e)) begin
+        continue;
+      end
       case ($urandom_range(
           2, 0
       ))
@@ -235,6 +259,7 @@ module seed_bench
   // The reciprocal table holds 1024 and the inner radius is 512, so rinv = -dphi and
   // z0 = 8 a.z - tanl exactly. Each engine lands one below, on or one above a cut limit.
   task automatic build_cut(int n);
+    bit taken[NumMemories] = '{default: 1'b0};
     for (int s = 0; s < NumSeedTypesMax; s++) begin
       consts[n][s].pair_dphi = WindowMax;
       consts[n][s].pair_dz   = WindowMax;
@@ -246,13 +271,18 @@ module seed_bench
       end
     end
     /*verilator unroll_disable*/
-    for (int e = 0; e < NumEngines; e++) begin
+    for (int turn = 0; turn < NumEngines; turn++) begin
+      int     e;
       int     s;
       int     variant;
       int     sign;
       longint target;
       longint inner_z;
       longint tanl;
+      e = (turn + n) % NumEngines;
+      if (!claim(taken, e)) begin
+        continue;
+      end
       s = int'(e % NumTypes);
       variant = (e + n) % 6;
       sign = $urandom_range(1, 0) ? 1 : -1;
@@ -274,6 +304,7 @@ module seed_bench
 
   // outer radii put dr - gap_base below, on and above both ends of the table
   task automatic build_gap(int n);
+    bit taken[NumMemories] = '{default: 1'b0};
     int offsets[8] = '{-3000, -1, 0, 1, 30, 31, 32, 900};
     for (int s = 0; s < NumSeedTypesMax; s++) begin
       consts[n][s].pair_dphi = WindowMax;
@@ -286,9 +317,14 @@ module seed_bench
       end
     end
     /*verilator unroll_disable*/
-    for (int e = 0; e < NumEngines; e++) begin
+    for (int turn = 0; turn < NumEngines; turn++) begin
+      int e;
       int s;
       int inner_r;
+      e = (turn + n) % NumEngines;
+      if (!claim(taken, e)) begin
+        continue;
+      end
       s = int'(e % NumTypes);
       inner_r = rand_range(100, 600);
       pages[n][inner_memory(e)].count = 1;
@@ -324,10 +360,108 @@ module seed_bench
     end
   endtask
 
-  task automatic build_event(int n);
+  // Tracks through all six layers with the default seeding constants, one in each z half
+  // and at times one inside the band around z = 0, among a few stray stubs. Stubs of L1 and L2
+  // go to the halves that the router would pick.
+  localparam int TracksMax = 3;
+
+  int track_inner[NumEvents][NumRegions][TracksMax][NumTypes];
+  int track_outer[NumEvents][NumRegions][TracksMax][NumTypes];
+
+  task automatic build_track(int n);
+    for (int s = 0; s < NumSeedTypesMax; s++) begin
+      consts[n][s] = consts_of(DefaultConsts, s);
+    end
+    /*verilator unroll_disable*/
+    for (int r = 0; r < NumRegions; r++) begin
+      stub_t placed[MemsPerRegion][$];
+      int    address[TracksMax][MemsPerRegion];
+      int    tracks;
+
+      tracks = $urandom_range(1, 0) ? TracksMax : TracksMax - 1;
+      for (int m = 0; m < MemsPerRegion; m++) begin
+        placed[m] = {};
+        for (int k = rand_range(0, 6); k > 0; k--) begin
+          placed[m].push_back(
+              make_stub(rand_range(-16000, 32000), rand_range(-16000, 16000), rand_range(0, 4095)));
+        end
+      end
+      for (int t = 0; t < TracksMax; t++) begin
+        for (int m = 0; m < MemsPerRegion; m++) begin
+          address[t][m] = -1;
+        end
+      end
+
+      for (int t = 0; t < tracks; t++) begin
+        longint rinv;
+        longint phi0;
+        longint tanl;
+        longint z0;
+        int     sign;
+        sign = (t == 0) ? -1 : 1;
+        rinv = rand_range(-30000, 30000);
+        phi0 = 4 * rand_range(2000, 14000);
+        tanl = sign * rand_range(0, 6000);
+        z0   = sign * rand_range(1000, 6000);
+        if (t == 2) begin
+          tanl = rand_range(-40, 40);
+          z0   = rand_range(-200, 200);
+        end
+        for (int l = 0; l < NumLayers; l++) begin
+          stub_t stub;
+          stub = track_stub(rinv, phi0, tanl, z0,
+                            longint'(DefaultConsts.radius[l]) + rand_range(-8, 8));
+          for (int plus = 0; plus < 2; plus++) begin
+            int m;
+            m = int'(mem_of_layer(LayerW'(l), plus[0]));
+            if ((l >= 2 && plus == 1) || (l < 2 && plus == 0
+                && int'(stub.z) >= int'(DefaultConsts.z_band)) || (l < 2 && plus == 1
+                && int'(stub.z) < -int'(DefaultConsts.z_band))) begin
+              continue;
+            end
+            address[t][m] = rand_range(0, placed[m].size());
+            placed[m].insert(address[t][m], stub);
+            for (int u = 0; u < t; u++) begin
+              if (address[u][m] >= address[t][m]) begin
+                address[u][m]++;
+              end
+            end
+          end
+        end
+      end
+
+      for (int m = 0; m < MemsPerRegion; m++) begin
+        pages[n][r*MemsPerRegion+m].count = placed[m].size();
+        foreach (placed[m][a]) begin
+          pages[n][r*MemsPerRegion+m].entry[a] = placed[m][a];
+        end
+      end
+      for (int t = 0; t < TracksMax; t++) begin
+        for (int s = 0; s < NumTypes; s++) begin
+          track_inner[n][r][t][s] = address[t][memory_of(s, 1'b0)];
+          track_outer[n][r][t][s] = address[t][memory_of(s, 1'b1)];
+        end
+      end
+    end
+  endtask
+
+  // kinds that need a reciprocal table of their own, the others keep the one in their bank
+  function automatic bit own_recip(kind_e value);
+    return value inside {KIND_EXTREME, KIND_CUT, KIND_GAP, KIND_TRACK};
+  endfunction
+
+  // a filler keeps every table of its bank, so its bank needs no write
+  task automatic build_event(int n, const_bank_t held, bit filler);
     fill_garbage(n);
     for (int s = 0; s < NumSeedTypesMax; s++) begin
       consts[n][s] = random_consts();
+    end
+    if (filler) begin
+      for (int s = 0; s < NumSeedTypesMax; s++) begin
+        consts[n][s] = consts_of(held, s);
+      end
+      random_pages(n);
+      return;
     end
     case (kind[n])
       KIND_RANDOM:  build_random(n);
@@ -337,10 +471,20 @@ module seed_bench
       KIND_CUT:     build_cut(n);
       KIND_GAP:     build_gap(n);
       KIND_DENSE:   build_dense(n);
+      KIND_TRACK:   build_track(n);
       KIND_EMPTY:   ;
       default:      build_random(n);
     endcase
+    if (!own_recip(kind[n])) begin
+      for (int s = 0; s < NumSeedTypesMax; s++) begin
+        for (int i = 0; i < GapEntries; i++) begin
+          consts[n][s].gap_recip[i] = int'(held.gap_recip[s][i]);
+        end
+      end
+    end
+  endtask
 
+  task automatic expect_event(int n);
     /*verilator unroll_disable*/
     for (int e = 0; e < NumEngines; e++) begin
       int           s;
@@ -352,8 +496,35 @@ module seed_bench
       inner = pages[n][inner_memory(e)];
       outer = pages[n][outer_memory(e)];
       expected[n][e] = run_engine(inner, outer, cfg);
+      begin
+        engine_result_t by_model;
+        string          difference;
+        by_model = model_engine(model, model_out, to_bank(consts[n], DefaultConsts), e / NumTypes,
+                                s, inner, outer);
+        difference = model_difference(by_model, expected[n][e]);
+        if (difference != "") begin
+          fail($sformatf("event %0d engine %0d: %s", n, e, difference));
+        end
+        model_checked++;
+      end
       if (!valid_of[n]) begin
         continue;
+      end
+
+      if (kind[n] == KIND_LATE && expected[n][e].pair_trunc > 0) begin
+        late_cut[s]++;
+      end
+
+      // a seed on the stubs of a track
+      if (kind[n] == KIND_TRACK) begin
+        for (int t = 0; t < TracksMax; t++) begin
+          for (int k = 0; k < expected[n][e].seeds; k++) begin
+            if (int'(expected[n][e].seed[k].inner_addr) == track_inner[n][e/NumTypes][t][s]
+                && int'(expected[n][e].seed[k].outer_addr) == track_outer[n][e/NumTypes][t][s]) begin
+              track_seeds[s]++;
+            end
+          end
+        end
       end
 
       // corners reached
@@ -400,7 +571,7 @@ module seed_bench
     end
   endtask
 
-  // reads that cover every seed, then random ones
+  // a read of every pass and then random ones, shuffled, of which the window takes 144
   task automatic plan_reads(int n);
     read_t list[$];
     int    slots;
@@ -573,9 +744,10 @@ module seed_bench
       next_win.desc.bank = bank_of[n];
     end
     win <= next_win;
-    n = event_at(c, -1);
-    if (n >= 0) begin
-      cfg[bank_of[n]] <= to_bank(consts[n], DefaultConsts);
+    for (int k = 0; k < NumEvents; k++) begin
+      if (c == int'(load_at[k])) begin
+        cfg[bank_of[k]] <= load_bank(consts[k], NumTypes);
+      end
     end
 
     // memory streams
@@ -606,11 +778,25 @@ module seed_bench
     end
   endtask
 
+  // the run seed of the make target draws a stimulus of its own
+  int unsigned run_seed = 0;
+
   initial begin
     int unsigned at;
     bit          last_bank;
+    const_bank_t preload  [2];
+    const_bank_t held     [2];
+    int unsigned free_at  [2];
+    int unsigned planned;
+    bit          waiting;
+    bit          wait_bank;
+    int unsigned wait_load;
+    kind_e       wait_kind;
+    int unsigned fillers;
+    int unsigned back_to_back;
 
-    void'($urandom(Seed));
+    void'($value$plusargs("SEED=%d", run_seed));
+    void'($urandom(Seed + 1000 * run_seed));
     seeds_checked = 0;
     words_checked = 0;
     counts_checked = 0;
@@ -623,35 +809,112 @@ module seed_bench
     cut_above_seen = 0;
     gap_clamp_low = 0;
     gap_clamp_high = 0;
+    model_checked = 0;
+    model = new();
+    model_out = new();
+    for (int s = 0; s < NumTypes; s++) begin
+      track_seeds[s] = 0;
+      late_cut[s] = 0;
+    end
 
-    // event plan: directed kinds first, then a random mix
+    // both banks loaded once before the first event, bank 0 with random reciprocals and bank 1
+    // with the defaults that the track events use
+    begin
+      type_consts_t random_set[NumSeedTypesMax];
+      for (int s = 0; s < NumSeedTypesMax; s++) begin
+        random_set[s] = consts_of(DefaultConsts, s);
+        random_set[s].gap_recip = random_consts().gap_recip;
+      end
+      preload[0] = load_bank(random_set, NumTypes);
+      preload[1] = DefaultConsts;
+    end
+
+    // Event plan: directed kinds first, then a random mix, at the slot rate unless a gap is drawn.
+    // A bank is written only after the previous start and once its last user is past its
+    // seeding deadline. An event whose writes cannot finish by its start waits, and fillers that
+    // keep every table of the other bank take the slots until its writes are out.
     at = FirstStart;
     last_bank = 1'b1;
+    held = preload;
+    free_at[0] = 32'(count_writes(DefaultConsts, preload[0])) + LoadSettle;
+    free_at[1] = free_at[0];
+    planned = 0;
+    waiting = 1'b0;
+    wait_bank = 1'b0;
+    wait_load = 0;
+    wait_kind = KIND_RANDOM;
+    fillers = 0;
+    back_to_back = 0;
     for (int n = 0; n < NumEvents; n++) begin
       int unsigned gap;
-      if (n < NUM_KINDS) begin
-        kind[n] = kind_e'(n);
-      end else begin
-        kind[n] = kind_e'($urandom_range(NUM_KINDS - 1, 0));
-      end
+      int unsigned load;
+      int unsigned ready;
+      bit          bank;
+      const_bank_t next;
+
       gap = ($urandom_range(4, 0) == 0) ? $urandom_range(40, 15) : 0;
       if (n > 0) begin
         at += SlotCycles + gap;
+        back_to_back += (gap == 0) ? 1 : 0;
       end
-      start_at[n]  = at;
-      valid_of[n]  = kind[n] != KIND_INVALID;
       number_of[n] = EvtW'(250 + n);
-      // a bank is reused only once the previous event is past its seeding deadline
-      bank_of[n]   = (n > 0 && gap >= ReportBy - SlotCycles) ? 1'($urandom()) : !last_bank;
-      last_bank    = bank_of[n];
       reported[n]  = 1'b0;
-      build_event(n);
+
+      if (waiting) begin
+        kind[n] = wait_kind;
+        bank = wait_bank;
+        load = wait_load;
+      end else begin
+        kind[n] = (planned < NUM_KINDS) ? kind_e'(planned)
+                                        : kind_e'($urandom_range(NUM_KINDS - 1, 0));
+        planned++;
+        bank = (n > 0 && gap >= ReportBy - SlotCycles) ? 1'($urandom()) : !last_bank;
+        load = (n > 0) ? start_at[n-1] : 0;
+        load = (load > free_at[bank]) ? load : free_at[bank];
+      end
+      build_event(n, held[bank], 1'b0);
+      next = load_bank(consts[n], NumTypes);
+      ready = load + 32'(count_writes(held[bank], next)) + LoadSettle;
+      if (n == 0 && at < ready) begin
+        at = ready;
+      end
+
+      if (ready <= at) begin
+        waiting = 1'b0;
+        load_at[n] = load;
+        held[bank] = next;
+      end else begin
+        if (!waiting) begin
+          waiting = 1'b1;
+          wait_bank = bank;
+          wait_load = load;
+          wait_kind = kind[n];
+        end
+        bank = !wait_bank;
+        kind[n] = KIND_RANDOM;
+        build_event(n, held[bank], 1'b1);
+        if (count_writes(held[bank], load_bank(consts[n], NumTypes)) != 0) begin
+          fail($sformatf("filler event %0d writes its bank", n));
+        end
+        load_at[n] = '1;
+        fillers++;
+      end
+
+      start_at[n] = at;
+      bank_of[n] = bank;
+      last_bank = bank;
+      free_at[bank] = at + BankBusy;
+      valid_of[n] = kind[n] != KIND_INVALID;
+      expect_event(n);
       if (valid_of[n]) begin
         plan_reads(n);
       end
     end
+    $display("%0d of %0d starts at the slot rate, %0d fillers", back_to_back, NumEvents - 1,
+             fillers);
 
     reset_dut();
+    cfg = preload;
 
     for (int c = 0; c < int'(MaxCycles); c++) begin
       @(posedge clk);
@@ -675,6 +938,14 @@ module seed_bench
              saturated_kinds);
     $display("cut limits %0d on, %0d above, gap clamps %0d low, %0d high", cut_on_seen,
              cut_above_seen, gap_clamp_low, gap_clamp_high);
+    $display("engine results equal to the model %0d", model_checked);
+    for (int s = 0; s < NumTypes; s++) begin
+      $display("type %0d: %0d seeds on track stubs, %0d engines with late pairs cut", s,
+               track_seeds[s], late_cut[s]);
+      if (track_seeds[s] == 0 || late_cut[s] == 0) begin
+        fail($sformatf("no track seeded or no late pair cut by type %0d", s));
+      end
+    end
     if (cut_on_seen == 0 || cut_above_seen == 0 || gap_clamp_low == 0 || gap_clamp_high == 0
         || saturated_seen == 0 || saturated_kinds != '1 || pair_trunc_total == 0
         || sbuf_trunc_total == 0) begin

@@ -12,6 +12,20 @@ logic        [  EvtW-1:0] rpt_event;
 logic        [TruncW-1:0] rpt_pair_trunc[    NumRegions] [    NumTypes];
 logic        [TruncW-1:0] rpt_sbuf_trunc[    NumRegions] [    NumTypes];
 
+const_wr_t const_wr;
+logic      const_idle;
+
+tb_const_bus u_const_bus (
+    .clk_i     (clk),
+    .rst_ni    (rst_n),
+    .banks_i   (cfg),
+    .win_start_i(win.start),
+    .win_bank_i (win.desc.bank),
+    .const_wr_o(const_wr),
+    .idle_o    (const_idle),
+    .bank_idle_o()
+);
+
 gct_seed #(
     .NumRegions(NumRegions),
     .NumTypes  (NumTypes)
@@ -19,7 +33,7 @@ gct_seed #(
     .clk_i           (clk),
     .rst_ni          (rst_n),
     .win_seed_i      (win),
-    .cfg_i           (cfg),
+    .const_wr_i      (const_wr),
     .stream_i        (stream),
     .sb_rd_i         (rd),
     .sb_rd_data_o    (rd_data),
@@ -47,6 +61,10 @@ task automatic fail(string what);
   $display("FAIL %s", what);
   $fatal(1, "FAIL %s", what);
 endtask
+
+// the engines read their bank until the report, and a bank is loaded only after that
+localparam int unsigned BankBusy = WinMatch - WinSeed;
+localparam int unsigned LoadSettle = 4;
 
 // event whose window started offset cycles before cycle c, or -1
 function automatic int event_at(int c, int offset);

@@ -1,6 +1,7 @@
 module seed_pulse_bench
   import gct_pkg::*;
   import gct_const_pkg::*;
+  import gct_model_pkg::*;
   import seed_tb_pkg::*;
 #(
     parameter int unsigned NumRegions = 1,
@@ -15,7 +16,8 @@ module seed_pulse_bench
   localparam int unsigned StreamFirst = 2;
   localparam int unsigned ReadAt = 90;
   localparam int unsigned WatchLast = 2 * SlotCycles;
-  localparam int unsigned LastCycle = FirstStart + (NumEvents + 2) * SlotCycles;
+  localparam int unsigned LastCycle =
+      FirstStart + 2 * (GapEntries + NumCuts) * NumTypes + (NumEvents + 2) * SlotCycles;
 
   // design latencies: a pair issued at deadline time t is counted in cycle W + SeedLatency + t,
   // and the report pulses in cycle W + ReportCycle
@@ -24,6 +26,7 @@ module seed_pulse_bench
 
   // one event per engine, each with a single compatible pair in that engine's memories
   int unsigned               start_at  [NumEvents];
+  int unsigned               load_at   [NumEvents];
   int unsigned               target    [NumEvents];
   int unsigned               inner_at  [NumEvents];
   logic           [EvtW-1:0] number_of [NumEvents];
@@ -31,10 +34,12 @@ module seed_pulse_bench
   page_t                     pages     [NumEvents] [    NumMemories];
   engine_result_t            expected  [NumEvents];
   int                        responses;
+  gct_model                  model;
+  slot_out                   model_out;
 
   `include "unit/seed/seed_dut.svh"
 
-  task automatic build_event(int n);
+  task automatic build_event(int n, const_bank_t held);
     int inner_address;
     int outer_address;
 
@@ -49,6 +54,9 @@ module seed_pulse_bench
       consts[n][s].pair_dz = 200;
       consts[n][s].rinv_max = (1 << CutW) - 1;
       consts[n][s].z0_max = (1 << CutW) - 1;
+      for (int i = 0; i < GapEntries; i++) begin
+        consts[n][s].gap_recip[i] = int'(held.gap_recip[s][i]);
+      end
     end
 
     /*verilator unroll_disable*/
@@ -71,14 +79,19 @@ module seed_pulse_bench
     pages[n][outer_memory(target[n])].entry[outer_address] =
         make_stub(1000 + rand_range(-200, 200), rand_range(-100, 100), rand_range(0, 4095));
 
-    expected[n] = run_engine(
+    expected[n] = model_engine(
+        model,
+        model_out,
+        to_bank(
+            consts[n], DefaultConsts
+        ),
+        target[n] / NumTypes,
+        target[n] % NumTypes,
         pages[n][inner_memory(
             target[n]
         )],
         pages[n][outer_memory(
-            target[n]
-        )],
-        consts[n][target[n]%NumTypes]
+            target[n])]
     );
     if (expected[n].seeds != 1) begin
       $display("FAIL event %0d does not hold exactly one seed", n);
@@ -158,9 +171,10 @@ module seed_pulse_bench
       next_win.desc.bank = n[0];
     end
     win <= next_win;
-    n = event_at(c, -1);
-    if (n >= 0) begin
-      cfg[n%2] <= to_bank(consts[n], DefaultConsts);
+    for (int k = 0; k < NumEvents; k++) begin
+      if (c == int'(load_at[k])) begin
+        cfg[k%2] <= load_bank(consts[k], NumTypes);
+      end
     end
 
     stream_event <= -1;
@@ -187,15 +201,58 @@ module seed_pulse_bench
     end
   endtask
 
+  // the run seed of the make target draws a stimulus of its own
+  int unsigned run_seed = 0;
+
   initial begin
-    void'($urandom(Seed));
+    const_bank_t preload[2];
+    const_bank_t held[2];
+    int unsigned preload_done;
+
+    void'($value$plusargs("SEED=%d", run_seed));
+    void'($urandom(Seed + 1000 * run_seed));
     responses = 0;
+    model = new();
+    model_out = new();
+
+    // both banks loaded once before the first event, each with random reciprocals
+    for (int b = 0; b < 2; b++) begin
+      type_consts_t random_set[NumSeedTypesMax];
+      for (int s = 0; s < NumSeedTypesMax; s++) begin
+        random_set[s] = consts_of(DefaultConsts, s);
+        random_set[s].gap_recip = random_consts().gap_recip;
+      end
+      preload[b] = load_bank(random_set, NumTypes);
+    end
+    held = preload;
+    preload_done = 32'(count_writes(DefaultConsts, preload[0]))
+        + 32'(count_writes(DefaultConsts, preload[1])) + LoadSettle;
+
+    // Events start at the slot rate. Each writes only its cuts, into the bank that the previous
+    // event does not use, once the last user of that bank is past its seeding deadline.
     for (int n = 0; n < NumEvents; n++) begin
-      start_at[n] = FirstStart + n * SlotCycles;
-      build_event(n);
+      const_bank_t next;
+      int unsigned ready;
+      build_event(n, held[n%2]);
+      next = load_bank(consts[n], NumTypes);
+      load_at[n] = (n > 0) ? start_at[n-1] : preload_done;
+      if (n >= 2 && load_at[n] < start_at[n-2] + BankBusy) begin
+        load_at[n] = start_at[n-2] + BankBusy;
+      end
+      ready = load_at[n] + 32'(count_writes(held[n%2], next)) + LoadSettle;
+      start_at[n] = (n > 0) ? start_at[n-1] + SlotCycles : FirstStart;
+      if (n == 0 && start_at[n] < ready) begin
+        start_at[n] = ready;
+      end
+      if (start_at[n] < ready) begin
+        fail($sformatf("event %0d: the cuts of its bank take until cycle %0d, after its start",
+                       n, ready));
+      end
+      held[n%2] = next;
     end
 
     reset_dut();
+    cfg = preload;
 
     for (int c = 0; c < int'(LastCycle); c++) begin
       @(posedge clk);

@@ -1,6 +1,8 @@
 package seed_tb_pkg;
 
   import gct_pkg::*;
+  import gct_const_pkg::*;
+  import gct_model_pkg::*;
 
   localparam longint ParMax = (longint'(1) <<< (ParW - 1)) - 1;
   localparam longint ParMin = -(longint'(1) <<< (ParW - 1));
@@ -222,6 +224,112 @@ package seed_tb_pkg;
     seed_layers_t layers;
     layers = SeedLayers[stype];
     return int'(mem_of_layer(outer ? layers.outer : layers.inner, layers.half == HalfPlus));
+  endfunction
+
+  // seeding constants of one type from a bank
+  function automatic type_consts_t consts_of(const_bank_t bank, int stype);
+    type_consts_t value;
+    value.pair_dphi = int'(bank.pair_dphi[stype]);
+    value.pair_dz   = int'(bank.pair_dz[stype]);
+    value.gap_base  = int'(bank.gap_base[stype]);
+    value.rinv_max  = int'(bank.rinv_max[stype]);
+    value.z0_max    = int'(bank.z0_max[stype]);
+    for (int i = 0; i < GapEntries; i++) begin
+      value.gap_recip[i] = int'(bank.gap_recip[stype][i]);
+    end
+    return value;
+  endfunction
+
+  // one engine and one event by the reference model, with the bank as its active bank and
+  // the slot record reused between calls
+  function automatic engine_result_t model_engine(gct_model model, slot_out out, const_bank_t bank,
+                                                  int region, int stype, page_t inner,
+                                                  page_t outer);
+    engine_result_t result;
+    int unsigned    inner_mem;
+    int unsigned    outer_mem;
+
+    model.set_const(1'b0, bank);
+    model.active = 1'b0;
+    inner_mem = model.seed_mem(region, stype, 1'b0);
+    outer_mem = model.seed_mem(region, stype, 1'b1);
+    out.mem[inner_mem].delete();
+    out.mem[outer_mem].delete();
+    out.seeds[region][stype].delete();
+    out.pair_trunc[region][stype] = 0;
+    out.sbuf_trunc[region][stype] = 0;
+    for (int a = 0; a < inner.count; a++) begin
+      out.mem[inner_mem].push_back(inner.entry[a]);
+    end
+    for (int a = 0; a < outer.count; a++) begin
+      out.mem[outer_mem].push_back(outer.entry[a]);
+    end
+    model.seed_engine(region, stype, out);
+
+    result.pairs = 0;
+    result.issued = 0;
+    result.passed = 0;
+    result.saturated = '0;
+    result.seeds = out.seeds[region][stype].size();
+    for (int k = 0; k < SeedsPerEngine; k++) begin
+      result.seed[k] = (k < result.seeds) ? out.seeds[region][stype][k] : '0;
+    end
+    result.pair_trunc = int'(out.pair_trunc[region][stype]);
+    result.sbuf_trunc = int'(out.sbuf_trunc[region][stype]);
+    return result;
+  endfunction
+
+  // the model's result against the bench's own, the seeds, their number and both truncations
+  function automatic string model_difference(engine_result_t model, engine_result_t bench);
+    if (model.seeds != bench.seeds) begin
+      return $sformatf("%0d seeds by the model, %0d by the bench", model.seeds, bench.seeds);
+    end
+    if (model.pair_trunc != bench.pair_trunc || model.sbuf_trunc != bench.sbuf_trunc) begin
+      return $sformatf(
+          "truncation %0d/%0d by the model, %0d/%0d by the bench",
+          model.pair_trunc,
+          model.sbuf_trunc,
+          bench.pair_trunc,
+          bench.sbuf_trunc
+      );
+    end
+    for (int k = 0; k < model.seeds; k++) begin
+      if (model.seed[k] != bench.seed[k]) begin
+        return
+            $sformatf("seed %0d %h by the model, %h by the bench", k, model.seed[k], bench.seed[k]);
+      end
+    end
+    return "";
+  endfunction
+
+  // stored stub of a helix at radius r, phi in quarter units and z in 1/64 mm as in the seeds
+  function automatic stub_t track_stub(longint rinv, longint phi0, longint tanl, longint z0,
+                                       longint r);
+    return make_stub((phi0 - ((rinv * r) >>> 12)) >>> 2, (z0 + ((tanl * r) >>> 9)) >>> 3, r);
+  endfunction
+
+  // the bank a testbench loads for an event, seeding fields of the built types only
+  function automatic const_bank_t load_bank(type_consts_t consts[NumSeedTypesMax], int types);
+    type_consts_t kept[NumSeedTypesMax];
+    for (int s = 0; s < NumSeedTypesMax; s++) begin
+      kept[s] = (s < types) ? consts[s] : consts_of(DefaultConsts, s);
+    end
+    return to_bank(kept, DefaultConsts);
+  endfunction
+
+  // table writes that turn bank a into bank b
+  function automatic int count_writes(const_bank_t a, const_bank_t b);
+    int writes;
+    writes = 0;
+    for (int s = 0; s < NumSeedTypesMax; s++) begin
+      writes += int'(a.pair_dphi[s] != b.pair_dphi[s]) + int'(a.pair_dz[s] != b.pair_dz[s])
+          + int'(a.gap_base[s] != b.gap_base[s]) + int'(a.rinv_max[s] != b.rinv_max[s])
+          + int'(a.z0_max[s] != b.z0_max[s]);
+      for (int i = 0; i < GapEntries; i++) begin
+        writes += int'(a.gap_recip[s][i] != b.gap_recip[s][i]);
+      end
+    end
+    return writes;
   endfunction
 
 endpackage

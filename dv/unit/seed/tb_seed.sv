@@ -2,8 +2,8 @@ module tb_seed;
 
   seed_bench #(
     .NumRegions(8),
-    .NumTypes  (2),
-    .NumEvents (64),
+    .NumTypes  (8),
+    .NumEvents (192),
     .Seed      (1)
   ) u_bench ();
 
