@@ -9,30 +9,28 @@ module gct_admit
     // verilator lint_on VARHIDDEN
     parameter int unsigned NumTypes   = NumSeedTypes
 ) (
-    input  logic                     clk_i,
-    input  logic                     rst_ni,
-    input  win_t                     win_admit_i,
-    // verilator lint_off UNUSEDSIGNAL
-    // only the fit quotas of the constant banks are used here
-    input  const_bank_t              cfg_i          [         2],
-    // verilator lint_on UNUSEDSIGNAL
-    output cand_rd_t                 cb_rd_o        [NumRegions],
-    input  cand_t                    cb_rd_data_i   [NumRegions],
-    output fit_wr_t                  fit_wr_o       [NumRegions],
-    output logic                     rpt_valid_o,
-    output logic        [  EvtW-1:0] rpt_event_o,
-    output logic        [CountW-1:0] rpt_guest_o    [NumRegions],
-    output logic        [CountW-1:0] rpt_merge_o    [NumRegions],
-    output logic        [SeedIdxW:0] rpt_fit_trunc_o[NumRegions][NumTypes]
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  win_t                          win_admit_i,
+    input  const_wr_t                     const_wr_i,
+    output cand_rd_t                      cb_rd_o        [NumRegions],
+    input  cand_row_t                     cb_rd_data_i   [NumRegions],
+    output fit_wr_t                       fit_wr_o       [NumRegions],
+    output logic                          rpt_valid_o,
+    output logic        [       EvtW-1:0] rpt_event_o,
+    output logic        [AdmitCountW-1:0] rpt_guest_o    [NumRegions],
+    output logic        [AdmitCountW-1:0] rpt_merge_o    [NumRegions],
+    output logic        [     SeedIdxW:0] rpt_fit_trunc_o[NumRegions][NumTypes]
 );
 
-  localparam int unsigned NumPos = NumTypes * SeedsPerEngine;
+  localparam int unsigned PassW = $clog2(SeedsPerEngine / SeedsPerPass);
+  localparam int unsigned NumRows = NumTypes * SeedsPerEngine / SeedsPerPass;
   localparam int unsigned NumSlots = ThreadsPerLane;
   localparam int unsigned ReadDeadline = 48;
   localparam int unsigned WriteDeadline = 80;
   localparam int unsigned DataPhase = 1 + ReadLatency;
-  // empty slots follow the decision on the last candidate, two stages behind its read data
-  localparam int unsigned FillPhase = DataPhase + NumPos + 2;
+  // the slots are written after the decision on the last row, two stages behind its read data
+  localparam int unsigned FillPhase = DataPhase + NumRows + 2;
   localparam int unsigned ReportPhase = FillPhase + NumSlots;
   localparam int unsigned PhaseW = $clog2(ReportPhase + 1);
 
@@ -56,15 +54,15 @@ module gct_admit
     end
   end
 
-  // candidate reads in canonical order
+  // candidate rows in canonical order, then the slots in order
   logic               data_phase;
   logic [  TypeW-1:0] data_type;
   logic               fill_phase;
   logic [ThreadW-1:0] fill_slot;
 
   always_comb begin
-    data_phase = active_q && 32'(phase_q) >= DataPhase && 32'(phase_q) < DataPhase + NumPos;
-    data_type  = TypeW'((32'(phase_q) - DataPhase) >> SeedIdxW);
+    data_phase = active_q && 32'(phase_q) >= DataPhase && 32'(phase_q) < DataPhase + NumRows;
+    data_type  = TypeW'((32'(phase_q) - DataPhase) >> PassW);
     fill_phase = active_q && 32'(phase_q) >= FillPhase && 32'(phase_q) < ReportPhase;
     fill_slot  = ThreadW'(32'(phase_q) - FillPhase);
   end
@@ -76,22 +74,50 @@ module gct_admit
     if (!rst_ni) begin
       cb_rd_q <= '0;
     end else if (win_admit_i.start) begin
-      cb_rd_q <= '{valid: 1'b1, page: win_admit_i.desc.number[0], pos: '0};
+      cb_rd_q <= '{valid: 1'b1, page: win_admit_i.desc.number[0], row: '0};
     end else if (cb_rd_q.valid) begin
-      cb_rd_q.valid <= 32'(cb_rd_q.pos) != NumPos - 1;
-      cb_rd_q.pos   <= cb_rd_q.pos + 1'b1;
+      cb_rd_q.valid <= 32'(cb_rd_q.row) != NumRows - 1;
+      cb_rd_q.row   <= cb_rd_q.row + 1'b1;
     end
   end
 
+  // fit quotas of both banks
+  function automatic logic [NumRegions-1:0][NumTypes-1:0][FitQuotaW-1:0] default_quota();
+    logic [NumRegions-1:0][NumTypes-1:0][FitQuotaW-1:0] quota;
+    for (int r = 0; r < NumRegions; r++) begin
+      for (int s = 0; s < NumTypes; s++) begin
+        quota[r][s] = gct_const_pkg::DefaultConsts.fit_quota[r][s];
+      end
+    end
+    return quota;
+  endfunction
+
+  logic [NumRegions-1:0][NumTypes-1:0][FitQuotaW-1:0] quota_table;
+
+  gct_table_copy #(
+      .Table  (TBL_FIT_QUOTA),
+      .Rows   (NumRegions),
+      .Cols   (NumTypes),
+      .Width  (FitQuotaW),
+      .Default(default_quota())
+  ) u_quota (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .const_wr_i(const_wr_i),
+      .bank_i    (win_admit_i.desc.bank),
+      .banks_o   (),
+      .table_o   (quota_table)
+  );
+
   // regions
-  logic [NumTypes-1:0][FitQuotaW-1:0] quota[NumRegions];
-  logic [  CountW-1:0]                guest[NumRegions];
-  logic [  CountW-1:0]                merge[NumRegions];
-  logic [NumTypes-1:0][   SeedIdxW:0] trunc[NumRegions];
+  logic [   NumTypes-1:0][FitQuotaW-1:0] quota[NumRegions];
+  logic [AdmitCountW-1:0]                guest[NumRegions];
+  logic [AdmitCountW-1:0]                merge[NumRegions];
+  logic [   NumTypes-1:0][   SeedIdxW:0] trunc[NumRegions];
 
   for (genvar r = 0; r < NumRegions; r++) begin : g_region
     for (genvar s = 0; s < NumTypes; s++) begin : g_type
-      assign quota[r][s] = cfg_i[win_admit_i.desc.bank].fit_quota[r][s];
+      assign quota[r][s] = quota_table[r][s];
       assign rpt_fit_trunc_o[r][s] = trunc[r][s];
     end
 
@@ -105,9 +131,9 @@ module gct_admit
         .clear_i     (win_admit_i.start),
         .quota_i     (quota[r]),
         .page_i      (number_q[1:0]),
-        .cand_valid_i(data_phase),
-        .cand_type_i (data_type),
-        .cand_i      (cb_rd_data_i[r]),
+        .row_valid_i (data_phase),
+        .row_type_i  (data_type),
+        .row_i       (cb_rd_data_i[r]),
         .fill_valid_i(fill_phase),
         .fill_slot_i (fill_slot),
         .fit_wr_o    (fit_wr_o[r]),
@@ -136,13 +162,15 @@ module gct_admit
 
   // verilator lint_off SYNCASYNCNET
   // the assertions sample the asynchronous reset through disable iff
-  `GCT_ASSERT_INIT(reads_fit_deadline, NumPos <= ReadDeadline)
+  `GCT_ASSERT_INIT(reads_fit_deadline, NumRows <= ReadDeadline)
   `GCT_ASSERT_INIT(report_fits_window, ReportPhase < WriteDeadline)
+  `GCT_ASSERT_INIT(rows_fit_read_port, NumRows <= 2 ** CandRowW)
   `GCT_ASSERT(start_while_idle, win_admit_i.start |-> !active_q)
   `GCT_ASSERT(read_in_phase,
-              cb_rd_q.valid == (active_q && 32'(phase_q) >= 1 && 32'(phase_q) <= NumPos))
-  `GCT_ASSERT(read_position,
-              cb_rd_q.valid |-> cb_rd_q.pos == PosW'(phase_q - 1'b1) && cb_rd_q.page == number_q[0])
+              cb_rd_q.valid == (active_q && 32'(phase_q) >= 1 && 32'(phase_q) <= NumRows))
+  `GCT_ASSERT(
+      read_row,
+      cb_rd_q.valid |-> cb_rd_q.row == CandRowW'(phase_q - 1'b1) && cb_rd_q.page == number_q[0])
   // verilator lint_on SYNCASYNCNET
 
 endmodule

@@ -5,201 +5,260 @@ module gct_admit_lane
 #(
     parameter int unsigned NumTypes = NumSeedTypes
 ) (
-    input  logic                                  clk_i,
-    input  logic                                  rst_ni,
-    input  logic                                  clear_i,
-    input  logic    [NumTypes-1:0][FitQuotaW-1:0] quota_i,
-    input  logic    [         1:0]                page_i,
-    input  logic                                  cand_valid_i,
-    input  logic    [   TypeW-1:0]                cand_type_i,
-    input  cand_t                                 cand_i,
-    input  logic                                  fill_valid_i,
-    input  logic    [ ThreadW-1:0]                fill_slot_i,
-    output fit_wr_t                               fit_wr_o,
-    output logic    [  CountW-1:0]                guest_o,
-    output logic    [  CountW-1:0]                merge_o,
-    output logic    [NumTypes-1:0][   SeedIdxW:0] trunc_o
+    input  logic                                       clk_i,
+    input  logic                                       rst_ni,
+    input  logic                                       clear_i,
+    input  logic      [   NumTypes-1:0][FitQuotaW-1:0] quota_i,
+    input  logic      [            1:0]                page_i,
+    input  logic                                       row_valid_i,
+    input  logic      [      TypeW-1:0]                row_type_i,
+    input  cand_row_t                                  row_i,
+    input  logic                                       fill_valid_i,
+    input  logic      [    ThreadW-1:0]                fill_slot_i,
+    output fit_wr_t                                    fit_wr_o,
+    output logic      [AdmitCountW-1:0]                guest_o,
+    output logic      [AdmitCountW-1:0]                merge_o,
+    output logic      [   NumTypes-1:0][   SeedIdxW:0] trunc_o
 );
 
   localparam int unsigned NumSlots = ThreadsPerLane;
-  localparam int unsigned TableCountW = $clog2(NumSlots + 1);
+  localparam int unsigned Seeds = SeedsPerPass;
   localparam int unsigned SlotSumW = ThreadW + TypeW;
+  localparam int unsigned TakenW = $clog2(Seeds + 1);
 
   typedef struct packed {
     logic [NumLayers-1:0] hit;
     origin_t [NumLayers-1:0] origin;
   } merge_key_t;
 
+  function automatic merge_key_t key_of(logic [NumLayers-1:0] hit, stub_t [NumLayers-1:0] stub);
+    merge_key_t key;
+    key.hit = hit;
+    for (int l = 0; l < NumLayers; l++) begin
+      key.origin[l] = hit[l] ? stub[l].origin : '0;
+    end
+    return key;
+  endfunction
+
+  // the innermost stub is a secondary copy
+  function automatic logic guest_of(logic [NumLayers-1:0] hit, stub_t [NumLayers-1:0] stub);
+    logic guest;
+    guest = 1'b0;
+    for (int l = NumLayers - 1; l >= 0; l--) begin
+      if (hit[l]) begin
+        guest = !stub[l].primary;
+      end
+    end
+    return guest;
+  endfunction
+
+  // quotas of the event, then the first slot of every type and its quota cut to the slots
+  // left, so that no quota sum can admit past the last slot
+  logic [NumTypes-1:0][FitQuotaW-1:0] quota_q;
+  logic                               load_q;
+  logic [NumTypes-1:0][FitQuotaW-1:0] remain_init;
+  logic [NumTypes-1:0][  ThreadW-1:0] base;
+  logic [NumTypes-1:0][FitQuotaW-1:0] type_remain_q;
+  logic [NumTypes-1:0][  ThreadW-1:0] type_slot_q;
+
+  always_comb begin
+    logic [SlotSumW-1:0] sum;
+    sum = '0;
+    for (int s = 0; s < NumTypes; s++) begin
+      base[s] = ThreadW'(sum);
+      if (32'(sum) >= NumSlots) begin
+        remain_init[s] = '0;
+      end else if (32'(quota_q[s]) > NumSlots - 32'(sum)) begin
+        remain_init[s] = FitQuotaW'(NumSlots - 32'(sum));
+      end else begin
+        remain_init[s] = quota_q[s];
+      end
+      sum += SlotSumW'(quota_q[s]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      quota_q       <= '0;
+      load_q        <= 1'b0;
+      type_remain_q <= '0;
+      type_slot_q   <= '0;
+    end else begin
+      load_q <= clear_i;
+      if (clear_i) begin
+        quota_q <= quota_i;
+      end
+      if (load_q) begin
+        type_remain_q <= remain_init;
+        type_slot_q   <= base;
+      end
+    end
+  end
+
+  // admitted candidates by slot, which are also the merge table
+  cand_t      [NumSlots-1:0] slot_q;
+  logic       [NumSlots-1:0] filled_q;
+  merge_key_t [NumSlots-1:0] slot_key;
+
+  always_comb begin
+    for (int i = 0; i < NumSlots; i++) begin
+      slot_key[i] = key_of(slot_q[i].hit, slot_q[i].stub);
+    end
+  end
+
   // input register
-  logic              in_valid_q;
-  logic  [TypeW-1:0] in_type_q;
-  cand_t             in_cand_q;
+  logic                  in_valid_q;
+  logic      [TypeW-1:0] in_type_q;
+  cand_row_t             in_row_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       in_valid_q <= 1'b0;
       in_type_q  <= '0;
     end else begin
-      in_valid_q <= cand_valid_i;
-      in_type_q  <= cand_type_i;
+      in_valid_q <= row_valid_i;
+      in_type_q  <= row_type_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    in_cand_q <= cand_i;
+    if (row_valid_i) begin
+      in_row_q <= row_i;
+    end
   end
 
-  // guest test and merge compare
-  merge_key_t                   in_key;
-  logic                         in_guest;
-  logic       [   NumSlots-1:0] in_match;
-  logic                         in_eq_prev;
+  // Guest test and merge compares of every position, against the table, the row ahead, whose
+  // admissions reach the table one cycle too late for this compare, and the earlier positions.
+  // The first row of a type takes the quota and first slot of its type along.
+  merge_key_t [    Seeds-1:0]            in_key;
+  logic       [    Seeds-1:0]            in_live;
+  logic       [    Seeds-1:0]            in_guest;
+  logic       [    Seeds-1:0]            in_known;
+  logic       [    Seeds-1:0][Seeds-1:0] in_prev;
+  logic       [    Seeds-1:0][Seeds-1:0] in_pair;
+  logic       [FitQuotaW-1:0]            in_remain;
+  logic       [  ThreadW-1:0]            in_slot;
 
-  merge_key_t [   NumSlots-1:0] table_key_q;
-  logic       [   NumSlots-1:0] table_valid_q;
-  logic       [TableCountW-1:0] table_count_q;
-
-  logic                         s1_valid_q;
-  logic       [      TypeW-1:0] s1_type_q;
-  logic                         s1_guest_q;
-  logic                         s1_match_q;
-  logic                         s1_eq_prev_q;
-  merge_key_t                   s1_key_q;
-  cand_t                        s1_cand_q;
+  logic                                  a_valid_q;
+  logic                                  a_first_q;
+  logic       [    TypeW-1:0]            a_type_q;
+  logic       [    Seeds-1:0]            a_live_q;
+  logic       [    Seeds-1:0]            a_guest_q;
+  logic       [    Seeds-1:0]            a_known_q;
+  logic       [    Seeds-1:0][Seeds-1:0] a_prev_q;
+  logic       [    Seeds-1:0][Seeds-1:0] a_pair_q;
+  logic       [FitQuotaW-1:0]            a_remain_q;
+  logic       [  ThreadW-1:0]            a_slot_q;
+  merge_key_t [    Seeds-1:0]            a_key_q;
+  cand_row_t                             a_row_q;
 
   always_comb begin
-    in_key.hit = in_cand_q.hit;
-    for (int l = 0; l < NumLayers; l++) begin
-      in_key.origin[l] = in_cand_q.hit[l] ? in_cand_q.stub[l].origin : '0;
+    for (int k = 0; k < Seeds; k++) begin
+      in_key[k]   = key_of(in_row_q[k].hit, in_row_q[k].stub);
+      in_guest[k] = in_valid_q && in_row_q[k].valid && guest_of(in_row_q[k].hit, in_row_q[k].stub);
+      in_live[k]  = in_valid_q && in_row_q[k].valid && !guest_of(in_row_q[k].hit, in_row_q[k].stub);
     end
-    in_guest = 1'b0;
-    for (int l = NumLayers - 1; l >= 0; l--) begin
-      if (in_cand_q.hit[l]) begin
-        in_guest = !in_cand_q.stub[l].primary;
+    for (int k = 0; k < Seeds; k++) begin
+      in_known[k] = 1'b0;
+      for (int i = 0; i < NumSlots; i++) begin
+        if (filled_q[i] && slot_key[i] == in_key[k]) begin
+          in_known[k] = 1'b1;
+        end
+      end
+      for (int j = 0; j < Seeds; j++) begin
+        in_prev[k][j] = a_key_q[j] == in_key[k];
+        in_pair[k][j] = j < k && in_key[j] == in_key[k];
       end
     end
-    for (int i = 0; i < NumSlots; i++) begin
-      in_match[i] = table_valid_q[i] && (table_key_q[i] == in_key);
+    in_remain = '0;
+    in_slot   = '0;
+    for (int s = 0; s < NumTypes; s++) begin
+      if (32'(in_type_q) == s) begin
+        in_remain = type_remain_q[s];
+        in_slot   = type_slot_q[s];
+      end
     end
-    in_eq_prev = s1_valid_q && (s1_key_q == in_key);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s1_valid_q <= 1'b0;
+      a_valid_q <= 1'b0;
+      a_first_q <= 1'b0;
+      a_type_q  <= '0;
+      a_live_q  <= '0;
+      a_guest_q <= '0;
     end else begin
-      s1_valid_q <= in_valid_q && in_cand_q.valid;
+      a_valid_q <= in_valid_q;
+      a_first_q <= in_valid_q && (!a_valid_q || a_type_q != in_type_q);
+      a_type_q  <= in_type_q;
+      a_live_q  <= in_live;
+      a_guest_q <= in_guest;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    s1_type_q    <= in_type_q;
-    s1_guest_q   <= in_guest;
-    s1_match_q   <= |in_match;
-    s1_eq_prev_q <= in_eq_prev;
-    s1_key_q     <= in_key;
-    s1_cand_q    <= in_cand_q;
+    a_known_q  <= in_known;
+    a_prev_q   <= in_prev;
+    a_pair_q   <= in_pair;
+    a_remain_q <= in_remain;
+    a_slot_q   <= in_slot;
+    if (in_valid_q) begin
+      a_key_q <= in_key;
+      a_row_q <= in_row_q;
+    end
   end
 
-  // decision
-  logic [NumTypes-1:0][FitQuotaW-1:0] remain_q;
-  logic [NumTypes-1:0][ SlotSumW-1:0] next_slot_q;
-  logic [NumSlots-1:0]                filled_q;
-  logic                               admit_prev_q;
-  logic [  CountW-1:0]                guest_q;
-  logic [  CountW-1:0]                merge_q;
-  logic [NumTypes-1:0][   SeedIdxW:0] trunc_q;
+  // decisions of the row, one position after the other as the rule takes them, with the quota
+  // left and the next slot of the type carried from row to row
+  logic [FitQuotaW-1:0]              remain_q;
+  logic [  ThreadW-1:0]              next_slot_q;
+  logic [    Seeds-1:0]              admit_prev_q;
 
-  logic                               type_open;
-  logic [SlotSumW-1:0]                type_slot;
-  logic                               merged;
-  logic                               admit;
-  logic                               fill_write;
+  logic [FitQuotaW-1:0]              remain;
+  logic [  ThreadW-1:0]              first_slot;
+  logic [    Seeds-1:0]              merged;
+  logic [    Seeds-1:0]              admit;
+  logic [    Seeds-1:0]              refused;
+  logic [    Seeds-1:0][ThreadW-1:0] admit_slot;
+  logic [   TakenW-1:0]              taken;
 
   always_comb begin
-    type_open = 1'b0;
-    type_slot = '0;
-    for (int s = 0; s < NumTypes; s++) begin
-      if (32'(s1_type_q) == s) begin
-        type_open = (remain_q[s] != '0) && (32'(next_slot_q[s]) < NumSlots);
-        type_slot = next_slot_q[s];
+    remain     = a_first_q ? a_remain_q : remain_q;
+    first_slot = a_first_q ? a_slot_q : next_slot_q;
+    taken      = '0;
+    merged     = '0;
+    admit      = '0;
+    for (int k = 0; k < Seeds; k++) begin
+      merged[k] = a_known_q[k] || |(a_prev_q[k] & admit_prev_q);
+      for (int j = 0; j < k; j++) begin
+        merged[k] = merged[k] || (a_pair_q[k][j] && admit[j]);
       end
-    end
-    // the candidate just ahead was not yet in the table at the compare, so the direct compare
-    // with it stands in once it is admitted
-    merged = s1_match_q || (s1_eq_prev_q && admit_prev_q);
-    admit = s1_valid_q && !s1_guest_q && !merged && type_open;
-    fill_write = 1'b0;
-    for (int i = 0; i < NumSlots; i++) begin
-      if (32'(fill_slot_i) == i) begin
-        fill_write = fill_valid_i && !filled_q[i];
-      end
+      admit_slot[k] = first_slot + ThreadW'(taken);
+      admit[k] = a_live_q[k] && !merged[k] && 32'(taken) < 32'(remain);
+      refused[k] = a_live_q[k] && !merged[k] && 32'(taken) >= 32'(remain);
+      taken = taken + TakenW'(admit[k]);
     end
   end
 
-  // first slot of every type
-  logic [NumTypes-1:0][SlotSumW-1:0] base;
-
-  always_comb begin
-    logic [SlotSumW-1:0] sum;
-    sum = '0;
-    for (int s = 0; s < NumTypes; s++) begin
-      base[s] = sum;
-      sum += SlotSumW'(quota_i[s]);
-    end
-  end
-
-  // per-event state and counts
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      remain_q      <= '0;
-      next_slot_q   <= '0;
-      filled_q      <= '0;
-      table_valid_q <= '0;
-      table_count_q <= '0;
-      admit_prev_q  <= 1'b0;
-      guest_q       <= '0;
-      merge_q       <= '0;
-      trunc_q       <= '0;
+      remain_q     <= '0;
+      next_slot_q  <= '0;
+      admit_prev_q <= '0;
+      filled_q     <= '0;
     end else if (clear_i) begin
-      remain_q      <= quota_i;
-      next_slot_q   <= base;
-      filled_q      <= '0;
-      table_valid_q <= '0;
-      table_count_q <= '0;
-      admit_prev_q  <= 1'b0;
-      guest_q       <= '0;
-      merge_q       <= '0;
-      trunc_q       <= '0;
+      admit_prev_q <= '0;
+      filled_q     <= '0;
     end else begin
       admit_prev_q <= admit;
-      if (admit) begin
-        for (int s = 0; s < NumTypes; s++) begin
-          if (32'(s1_type_q) == s) begin
-            remain_q[s]    <= remain_q[s] - 1'b1;
-            next_slot_q[s] <= next_slot_q[s] + 1'b1;
-          end
-        end
+      if (a_valid_q) begin
+        remain_q    <= remain - FitQuotaW'(taken);
+        next_slot_q <= first_slot + ThreadW'(taken);
+      end
+      for (int k = 0; k < Seeds; k++) begin
         for (int i = 0; i < NumSlots; i++) begin
-          if (32'(type_slot) == i) begin
+          if (admit[k] && 32'(admit_slot[k]) == i) begin
             filled_q[i] <= 1'b1;
-          end
-          if (32'(table_count_q) == i) begin
-            table_valid_q[i] <= 1'b1;
-          end
-        end
-        table_count_q <= table_count_q + 1'b1;
-      end
-      if (s1_valid_q && s1_guest_q) begin
-        guest_q <= guest_q + 1'b1;
-      end
-      if (s1_valid_q && !s1_guest_q && merged) begin
-        merge_q <= merge_q + 1'b1;
-      end
-      if (s1_valid_q && !s1_guest_q && !merged && !type_open) begin
-        for (int s = 0; s < NumTypes; s++) begin
-          if (32'(s1_type_q) == s) begin
-            trunc_q[s] <= trunc_q[s] + 1'b1;
           end
         end
       end
@@ -207,18 +266,83 @@ module gct_admit_lane
   end
 
   always_ff @(posedge clk_i) begin
-    for (int i = 0; i < NumSlots; i++) begin
-      if (admit && 32'(table_count_q) == i) begin
-        table_key_q[i] <= s1_key_q;
+    for (int k = 0; k < Seeds; k++) begin
+      for (int i = 0; i < NumSlots; i++) begin
+        if (admit[k] && 32'(admit_slot[k]) == i) begin
+          slot_q[i] <= a_row_q[k];
+        end
       end
     end
   end
 
-  // fit input write, an admitted candidate or an empty slot
+  // counts of a row, added one cycle after its decisions
+  logic [     TakenW-1:0]             merges;
+  logic [     TakenW-1:0]             guests;
+  logic [     TakenW-1:0]             refusals;
+  logic [      TypeW-1:0]             count_type_q;
+  logic [     TakenW-1:0]             merges_q;
+  logic [     TakenW-1:0]             guests_q;
+  logic [     TakenW-1:0]             refusals_q;
+  logic [AdmitCountW-1:0]             guest_q;
+  logic [AdmitCountW-1:0]             merge_q;
+  logic [   NumTypes-1:0][SeedIdxW:0] trunc_q;
+
+  always_comb begin
+    merges   = '0;
+    guests   = '0;
+    refusals = '0;
+    for (int k = 0; k < Seeds; k++) begin
+      merges   = merges + TakenW'(a_live_q[k] && merged[k]);
+      guests   = guests + TakenW'(a_guest_q[k]);
+      refusals = refusals + TakenW'(refused[k]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_type_q <= '0;
+      merges_q     <= '0;
+      guests_q     <= '0;
+      refusals_q   <= '0;
+      guest_q      <= '0;
+      merge_q      <= '0;
+      trunc_q      <= '0;
+    end else begin
+      count_type_q <= a_type_q;
+      merges_q     <= merges;
+      guests_q     <= guests;
+      refusals_q   <= refusals;
+      if (clear_i) begin
+        guest_q <= '0;
+        merge_q <= '0;
+        trunc_q <= '0;
+      end else begin
+        guest_q <= guest_q + AdmitCountW'(guests_q);
+        merge_q <= merge_q + AdmitCountW'(merges_q);
+        for (int s = 0; s < NumTypes; s++) begin
+          if (32'(count_type_q) == s) begin
+            trunc_q[s] <= trunc_q[s] + (SeedIdxW + 1)'(refusals_q);
+          end
+        end
+      end
+    end
+  end
+
+  // fit input writes, every slot in order with its candidate or empty
   logic                wr_en_q;
   logic  [        1:0] wr_page_q;
   logic  [ThreadW-1:0] wr_slot_q;
   cand_t               wr_cand_q;
+  cand_t               fill_cand;
+
+  always_comb begin
+    fill_cand = '0;
+    for (int i = 0; i < NumSlots; i++) begin
+      if (32'(fill_slot_i) == i && filled_q[i]) begin
+        fill_cand = slot_q[i];
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -226,14 +350,14 @@ module gct_admit_lane
       wr_page_q <= '0;
       wr_slot_q <= '0;
     end else begin
-      wr_en_q   <= admit || fill_write;
+      wr_en_q   <= fill_valid_i;
       wr_page_q <= page_i;
-      wr_slot_q <= admit ? ThreadW'(type_slot) : fill_slot_i;
+      wr_slot_q <= fill_slot_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    wr_cand_q <= admit ? s1_cand_q : '0;
+    wr_cand_q <= fill_valid_i ? fill_cand : '0;
   end
 
   assign fit_wr_o = '{en: wr_en_q, page: wr_page_q, slot: wr_slot_q, cand: wr_cand_q};
@@ -243,10 +367,17 @@ module gct_admit_lane
 
   // verilator lint_off SYNCASYNCNET
   // the assertions sample the asynchronous reset through disable iff
-  `GCT_ASSERT(fill_after_decisions, !(admit && fill_valid_i))
+  `GCT_ASSERT_INIT(counts_fit_report, NumTypes * SeedsPerEngine < 2 ** AdmitCountW)
+  `GCT_ASSERT(fill_after_decisions, !(a_valid_q && fill_valid_i))
   `GCT_ASSERT(slot_in_range, wr_en_q |-> 32'(wr_slot_q) < NumSlots)
-  `GCT_ASSERT(table_in_range, 32'(table_count_q) <= NumSlots)
-  `GCT_ASSERT(clear_while_idle, clear_i |-> !s1_valid_q && !in_valid_q)
+  `GCT_ASSERT(clear_while_idle, clear_i |-> !in_valid_q && !a_valid_q && !fill_valid_i)
+  `GCT_ASSERT(quotas_before_rows, clear_i || load_q |-> !row_valid_i && !in_valid_q)
+  `GCT_ASSERT(live_in_rows, !a_valid_q |-> a_live_q == '0 && a_guest_q == '0)
+  `GCT_ASSERT(rows_in_type_order, in_valid_q && a_valid_q |-> in_type_q >= a_type_q)
+  for (genvar k = 0; k < Seeds; k++) begin : g_check
+    `GCT_ASSERT(admit_into_free_slot,
+                admit[k] |-> 32'(admit_slot[k]) < NumSlots && !filled_q[admit_slot[k]])
+  end
   // verilator lint_on SYNCASYNCNET
 
 endmodule

@@ -7,7 +7,7 @@ module gct_cand_buf
     // the buffers are built at reduced sizes from the same parameters
     parameter int unsigned NumRegions = 8,
     // verilator lint_on VARHIDDEN
-    parameter int unsigned NumTypes = 2,
+    parameter int unsigned NumTypes = NumSeedTypes,
     localparam int unsigned PassW = $clog2(SeedsPerEngine / SeedsPerPass)
 ) (
     input logic clk_i,
@@ -28,22 +28,28 @@ module gct_cand_buf
     input logic  [SeedsPerPass-1:0] wr_seeds_i [GrantsPerCycle],
     input cand_t [SeedsPerPass-1:0] wr_cand_i  [GrantsPerCycle],
 
-    input  cand_rd_t rd_i     [NumRegions],
-    output cand_t    rd_data_o[NumRegions]
+    // row reads
+    input  cand_rd_t  rd_i     [NumRegions],
+    output cand_row_t rd_data_o[NumRegions]
 );
 
   localparam int unsigned PassBitW = $clog2(SeedsPerPass);
-  localparam int unsigned Positions = NumTypes * SeedsPerEngine;
-  localparam int unsigned PosIdxW = $clog2(Positions);
   localparam int unsigned PassesPerType = SeedsPerEngine / SeedsPerPass;
   localparam int unsigned RowsPerEvent = NumTypes * PassesPerType;
   localparam int unsigned Rows = CandPages * RowsPerEvent;
   localparam int unsigned RowAddrW = $clog2(Rows);
+  localparam int unsigned RowIdxW = $clog2(RowsPerEvent);
 
-  // A region writes one row per cycle. The second row of a cycle with two rows for one region
-  // waits in a queue shared by all regions, which never holds more than half the rows of one
-  // region and event.
-  localparam int unsigned QueueRows = RowsPerEvent / GrantsPerCycle;
+  // A region writes one row per cycle, and the second row of a cycle with two rows for one region
+  // waits in a queue shared by all regions. The queue grows only in such a cycle while it holds
+  // rows of that region alone. A region takes at most RowsPerEvent rows of an event, and in the
+  // IdleCycles of every slot without rows its queued rows drain one a cycle. A burst of two rows a
+  // cycle leaves half the rows of an event queued, and a burst at the end of one event followed by
+  // one at the start of the next leaves RowsPerEvent - IdleCycles, which is more from nine seed
+  // types on.
+  localparam int unsigned IdleCycles = SlotCycles - MatchPasses / GrantsPerCycle;
+  localparam int unsigned QueueRows = (RowsPerEvent > IdleCycles + RowsPerEvent / 2) ?
+      RowsPerEvent - IdleCycles : RowsPerEvent / 2;
   localparam int unsigned SlotW = $clog2(QueueRows);
 
   // 32x46 register files where the rows fill half of them, 64x64 above
@@ -56,8 +62,8 @@ module gct_cand_buf
     stub_t [NumLayers-1:0] stub;
   } cand_data_t;
 
-  typedef cand_data_t [SeedsPerPass-1:0] cand_row_t;
-  localparam int unsigned DataW = $bits(cand_row_t);
+  typedef cand_data_t [SeedsPerPass-1:0] data_row_t;
+  localparam int unsigned DataW = $bits(data_row_t);
 
   function automatic logic [RowAddrW-1:0] row_of(logic page, logic [TypeW-1:0] stype,
                                                  logic [PassW-1:0] pass);
@@ -65,8 +71,9 @@ module gct_cand_buf
   endfunction
 
   // rows and row addresses of the write ports
-  cand_row_t                wr_row [GrantsPerCycle];
+  data_row_t                wr_row [GrantsPerCycle];
   logic      [RowAddrW-1:0] wr_addr[GrantsPerCycle];
+  logic      [ RowIdxW-1:0] wr_idx [GrantsPerCycle];
   logic                     wr_here[GrantsPerCycle] [NumRegions];
 
   for (genvar p = 0; p < GrantsPerCycle; p++) begin : g_port
@@ -77,6 +84,7 @@ module gct_cand_buf
     end
 
     assign wr_addr[p] = row_of(wr_page_i[p], wr_stype_i[p], wr_pass_i[p]);
+    assign wr_idx[p]  = RowIdxW'(32'(wr_stype_i[p]) * PassesPerType + 32'(wr_pass_i[p]));
 
     for (genvar r = 0; r < NumRegions; r++) begin : g_region
       assign wr_here[p][r] = wr_valid_i[p] && wr_region_i[p] == RegionW'(r);
@@ -89,7 +97,7 @@ module gct_cand_buf
   logic      [QueueRows-1:0][ RegionW-1:0] slot_region_q;
   logic      [QueueRows-1:0]               slot_page_q;
   logic      [QueueRows-1:0][RowAddrW-1:0] slot_addr_q;
-  cand_row_t                               slot_row_q    [QueueRows];
+  data_row_t                               slot_row_q    [QueueRows];
   logic      [QueueRows-1:0]               drained;
   logic      [QueueRows-1:0]               free_now;
   logic      [    SlotW-1:0]               alloc;
@@ -161,14 +169,14 @@ module gct_cand_buf
   end
 
   // regions
-  logic [CandPages-1:0][Positions-1:0] valid_q[NumRegions];
+  logic [CandPages-1:0][RowsPerEvent-1:0][SeedsPerPass-1:0] valid_q[NumRegions];
 
   for (genvar r = 0; r < NumRegions; r++) begin : g_region
     // write, a new row first and else a queued one
     logic                     we;
     logic                     wpage;
     logic      [RowAddrW-1:0] waddr;
-    cand_row_t                wdata;
+    data_row_t                wdata;
 
     always_comb begin
       we    = 1'b1;
@@ -190,17 +198,13 @@ module gct_cand_buf
 
     // read, two cycles
     logic                     rd_in_range;
-    logic      [ PosIdxW-1:0] rd_pos_index;
-    logic      [   TypeW-1:0] rd_stype;
-    logic      [   PassW-1:0] rd_pass;
+    logic      [ RowIdxW-1:0] rd_idx;
     logic      [RowAddrW-1:0] rd_row_addr;
-    cand_row_t                rd_row;
+    data_row_t                rd_row;
 
-    assign rd_in_range  = 32'(rd_i[r].pos) < Positions;
-    assign rd_pos_index = rd_in_range ? rd_i[r].pos[PosIdxW-1:0] : '0;
-    assign rd_stype     = rd_i[r].pos[PassBitW+PassW+:TypeW];
-    assign rd_pass      = rd_i[r].pos[PassBitW+:PassW];
-    assign rd_row_addr  = row_of(rd_i[r].page, rd_stype, rd_pass);
+    assign rd_in_range = 32'(rd_i[r].row) < RowsPerEvent;
+    assign rd_idx      = rd_in_range ? RowIdxW'(rd_i[r].row) : '0;
+    assign rd_row_addr = row_of(rd_i[r].page, rd_i[r].row[PassW+:TypeW], rd_i[r].row[PassW-1:0]);
 
     gct_ram_1r1w #(
         .Width     (DataW),
@@ -230,9 +234,7 @@ module gct_cand_buf
           if (wr_here[p][r]) begin
             for (int k = 0; k < SeedsPerPass; k++) begin
               if (wr_seeds_i[p][k]) begin
-                valid_q[r][wr_page_i[p]][PosIdxW'({
-                  wr_stype_i[p], wr_pass_i[p], PassBitW'(k)
-                })] <= wr_cand_i[p][k].valid;
+                valid_q[r][wr_page_i[p]][wr_idx[p]][k] <= wr_cand_i[p][k].valid;
               end
             end
           end
@@ -240,49 +242,45 @@ module gct_cand_buf
       end
     end
 
-    logic                rd_valid_q;
-    logic [PassBitW-1:0] rd_seed_q;
-    logic [    PosW-1:0] rd_pos_q;
+    logic [SeedsPerPass-1:0] rd_seeds_q;
+    logic [    CandRowW-1:0] rd_row_q;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        rd_valid_q <= 1'b0;
-        rd_seed_q  <= '0;
-        rd_pos_q   <= '0;
+        rd_seeds_q <= '0;
+        rd_row_q   <= '0;
       end else begin
-        rd_valid_q <= rd_i[r].valid && rd_in_range && valid_q[r][rd_i[r].page][rd_pos_index];
-        rd_seed_q  <= rd_i[r].pos[PassBitW-1:0];
-        rd_pos_q   <= rd_i[r].pos;
+        rd_seeds_q <= (rd_i[r].valid && rd_in_range) ? valid_q[r][rd_i[r].page][rd_idx] : '0;
+        rd_row_q   <= rd_i[r].row;
       end
     end
 
-    cand_data_t data_sel;
-    cand_t      rd_word;
-    cand_t      rd_data_q;
+    cand_row_t rd_word;
+    cand_row_t rd_data_q;
 
-    assign data_sel = rd_row[rd_seed_q];
-
-    // the word is built here and registered whole, because Verilator 5.052 with line
-    // coverage drops the type field when the register takes its fields one by one (test
-    // case verilator_wide_field)
+    // the row is built here and registered whole, because Verilator 5.052 with line coverage
+    // drops the type field when the register takes its fields one by one (the test case
+    // of the fault is verilator_wide_field)
     always_comb begin
-      rd_word            = '0;
-      rd_word.valid      = 1'b1;
-      rd_word.cid.region = RegionW'(r);
-      rd_word.cid.stype  = rd_pos_q[PassBitW+PassW+:TypeW];
-      rd_word.cid.index  = rd_pos_q[SeedIdxW-1:0];
-      rd_word.par        = data_sel.par;
-      rd_word.hit        = data_sel.hit;
-      rd_word.stub       = data_sel.stub;
+      for (int k = 0; k < SeedsPerPass; k++) begin
+        rd_word[k] = '0;
+        if (rd_seeds_q[k]) begin
+          rd_word[k].valid      = 1'b1;
+          rd_word[k].cid.region = RegionW'(r);
+          rd_word[k].cid.stype  = rd_row_q[PassW+:TypeW];
+          rd_word[k].cid.index  = {rd_row_q[PassW-1:0], PassBitW'(k)};
+          rd_word[k].par        = rd_row[k].par;
+          rd_word[k].hit        = rd_row[k].hit;
+          rd_word[k].stub       = rd_row[k].stub;
+        end
+      end
     end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         rd_data_q <= '0;
-      end else if (rd_valid_q) begin
-        rd_data_q <= rd_word;
       end else begin
-        rd_data_q <= '0;
+        rd_data_q <= rd_word;
       end
     end
 
@@ -329,6 +327,8 @@ module gct_cand_buf
   `GCT_COVER(queue_full, &used_q)
   `GCT_COVER(push_into_drained_slot, push && drained[alloc])
   `GCT_ASSERT_INIT(two_write_ports, GrantsPerCycle == 2)
-  `GCT_ASSERT_INIT(types_fit_position, NumTypes * SeedsPerEngine <= 2 ** PosW)
+  `GCT_ASSERT_INIT(types_fit_row, NumTypes <= 2 ** TypeW && RowsPerEvent <= 2 ** CandRowW)
+  `GCT_ASSERT_INIT(row_holds_pass,
+                   CandRowW == TypeW + PassW && SeedsPerEngine == 2 ** (PassW + PassBitW))
 
 endmodule

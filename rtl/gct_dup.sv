@@ -22,15 +22,14 @@ module gct_dup
 );
 
   localparam int unsigned NumSlots = ThreadsPerLane;
-  localparam int unsigned NumTracks = NumRegions * NumSlots;
-  localparam int unsigned NumRows = 2;
-  localparam int unsigned NumPasses = NumTracks / NumRows;
-  localparam int unsigned IdxW = $clog2(NumTracks);
-  localparam int unsigned OrderW = Chi2W + CidW;
   localparam int unsigned RowLatency = 3;
   localparam int unsigned DataPhase = 1 + ReadLatency;
   localparam int unsigned ComparePhase = DataPhase + NumSlots;
-  localparam int unsigned KeepPhase = ComparePhase + NumPasses + RowLatency;
+  localparam int unsigned DonePhase = ComparePhase + RowLatency;
+  // The formatter takes the previous event's mask at its own window start, which falls in this
+  // window, so the new mask is held back. Phase 66 is the phase of the earlier all-pairs array.
+  localparam int unsigned FormatTakePhase = WinFormat - WinDup - SlotCycles;
+  localparam int unsigned KeepPhase = 66;
   localparam int unsigned KeepDeadline = 80;
   localparam int unsigned PhaseW = $clog2(KeepPhase + 1);
 
@@ -81,79 +80,24 @@ module gct_dup
     assign ft_rd_o[r] = ft_rd_q;
   end
 
-  // track store
-  logic    [NumTracks-1:0]                valid_q;
-  logic    [NumTracks-1:0][   OrderW-1:0] order_q;
-  logic    [NumTracks-1:0][NumLayers-1:0] hit_q;
-  origin_t [NumTracks-1:0][NumLayers-1:0] origin_q;
-  logic    [NumTracks-1:0]                removed_q;
+  // one row per region, each comparing the pairs of its own lane, where every canonical id has
+  // the region of the lane, so the order leaves the region out
+  logic [NumSlots-1:0] row_valid  [NumRegions];
+  logic [NumSlots-1:0] row_removed[NumRegions];
 
-  logic    [  NumRows-1:0]                row_done;
-  logic    [  NumRows-1:0][     IdxW-1:0] row_index;
-  logic    [  NumRows-1:0]                row_removed;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      valid_q   <= '0;
-      removed_q <= '0;
-    end else if (win_dup_i.start) begin
-      valid_q   <= '0;
-      removed_q <= '0;
-    end else begin
-      for (int r = 0; r < NumRegions; r++) begin
-        for (int k = 0; k < NumSlots; k++) begin
-          if (data_phase && 32'(data_slot) == k) begin
-            valid_q[r*NumSlots+k] <= ft_rd_data_i[r].valid;
-          end
-        end
-      end
-      for (int i = 0; i < NumRows; i++) begin
-        if (row_done[i]) begin
-          removed_q[row_index[i]] <= row_removed[i];
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int r = 0; r < NumRegions; r++) begin
-      for (int k = 0; k < NumSlots; k++) begin
-        if (data_phase && 32'(data_slot) == k) begin
-          order_q[r*NumSlots+k] <= {ft_rd_data_i[r].chi2, ft_rd_data_i[r].cid};
-          hit_q[r*NumSlots+k]   <= ft_rd_data_i[r].hit;
-          for (int l = 0; l < NumLayers; l++) begin
-            origin_q[r*NumSlots+k][l] <= ft_rd_data_i[r].hit[l] ? ft_rd_data_i[r].origin[l] : '0;
-          end
-        end
-      end
-    end
-  end
-
-  // comparator rows, track 2p+i on row i in pass p
-  logic            compare_phase;
-  logic [IdxW-1:0] pass_base;
-
-  always_comb begin
-    compare_phase = active_q && 32'(phase_q) >= ComparePhase
-                    && 32'(phase_q) < ComparePhase + NumPasses;
-    pass_base = IdxW'(NumRows * (32'(phase_q) - ComparePhase));
-  end
-
-  for (genvar i = 0; i < NumRows; i++) begin : g_row
-    gct_dup_row #(
-        .NumTracks(NumTracks)
-    ) u_row (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .issue_i     (compare_phase),
-        .index_i     (pass_base + IdxW'(i)),
-        .valid_i     (valid_q),
-        .order_i     (order_q),
-        .hit_i       (hit_q),
-        .origin_i    (origin_q),
-        .done_o      (row_done[i]),
-        .done_index_o(row_index[i]),
-        .removed_o   (row_removed[i])
+  for (genvar r = 0; r < NumRegions; r++) begin : g_row
+    gct_dup_row u_row (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .clear_i  (win_dup_i.start),
+        .load_i   (data_phase),
+        .slot_i   (data_slot),
+        .valid_i  (ft_rd_data_i[r].valid),
+        .order_i  ({ft_rd_data_i[r].chi2, ft_rd_data_i[r].cid.stype, ft_rd_data_i[r].cid.index}),
+        .hit_i    (ft_rd_data_i[r].hit),
+        .origin_i (ft_rd_data_i[r].origin),
+        .valid_o  (row_valid[r]),
+        .removed_o(row_removed[r])
     );
   end
 
@@ -176,10 +120,8 @@ module gct_dup
       if (active_q && 32'(phase_q) == KeepPhase) begin
         keep_event_q <= number_q;
         for (int r = 0; r < NumRegions; r++) begin
-          keep_q[r] <= valid_q[r*NumSlots+:NumSlots] & ~removed_q[r*NumSlots+:NumSlots];
-          removed_count_q[r] <= 7'($countones(
-              valid_q[r*NumSlots+:NumSlots] & removed_q[r*NumSlots+:NumSlots]
-          ));
+          keep_q[r]          <= row_valid[r] & ~row_removed[r];
+          removed_count_q[r] <= 7'($countones(row_valid[r] & row_removed[r]));
         end
       end
     end
@@ -194,7 +136,8 @@ module gct_dup
 
   // verilator lint_off SYNCASYNCNET
   // the assertions sample the asynchronous reset through disable iff
-  `GCT_ASSERT_INIT(rows_divide_tracks, NumTracks % NumRows == 0)
+  `GCT_ASSERT_INIT(rows_done_before_keep, DonePhase <= KeepPhase)
+  `GCT_ASSERT_INIT(keep_after_format_take, KeepPhase > FormatTakePhase)
   `GCT_ASSERT_INIT(keep_fits_window, KeepPhase < KeepDeadline)
   `GCT_ASSERT(start_while_idle, win_dup_i.start |-> !active_q)
   `GCT_ASSERT(read_in_phase,
@@ -202,7 +145,10 @@ module gct_dup
   `GCT_ASSERT(
       read_position,
       ft_rd_q.valid |-> ft_rd_q.slot == ThreadW'(phase_q - 1'b1) && ft_rd_q.page == number_q[1:0])
-  `GCT_ASSERT(rows_finish_in_window, |row_done |-> active_q)
+  for (genvar r = 0; r < NumRegions; r++) begin : g_region_check
+    `GCT_ASSERT(lane_is_region,
+                data_phase && ft_rd_data_i[r].valid |-> 32'(ft_rd_data_i[r].cid.region) == r)
+  end
   // verilator lint_on SYNCASYNCNET
 
 endmodule

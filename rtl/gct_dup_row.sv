@@ -3,108 +3,153 @@
 module gct_dup_row
   import gct_pkg::*;
 #(
-    parameter int unsigned NumTracks = NumLanes * ThreadsPerLane,
-    localparam int unsigned IdxW = $clog2(NumTracks),
-    localparam int unsigned OrderW = Chi2W + CidW
+    localparam int unsigned NumSlots = ThreadsPerLane,
+    localparam int unsigned OrderW   = Chi2W + TypeW + SeedIdxW
 ) (
-    input  logic                                   clk_i,
-    input  logic                                   rst_ni,
-    input  logic                                   issue_i,
-    input  logic    [     IdxW-1:0]                index_i,
-    input  logic    [NumTracks-1:0]                valid_i,
-    input  logic    [NumTracks-1:0][   OrderW-1:0] order_i,
-    input  logic    [NumTracks-1:0][NumLayers-1:0] hit_i,
-    input  origin_t [NumTracks-1:0][NumLayers-1:0] origin_i,
-    output logic                                   done_o,
-    output logic    [     IdxW-1:0]                done_index_o,
-    output logic                                   removed_o
+    input  logic                    clk_i,
+    input  logic                    rst_ni,
+    input  logic                    clear_i,
+    input  logic                    load_i,
+    input  logic    [  ThreadW-1:0] slot_i,
+    input  logic                    valid_i,
+    input  logic    [   OrderW-1:0] order_i,
+    input  logic    [NumLayers-1:0] hit_i,
+    input  origin_t [NumLayers-1:0] origin_i,
+    output logic    [ NumSlots-1:0] valid_o,
+    output logic    [ NumSlots-1:0] removed_o
 );
 
-  localparam int unsigned MinShared = 2;
+  // the last slot arrives last, so it is only ever the new track of a pair and is not stored
+  localparam int unsigned NumStored = NumSlots - 1;
 
-  // track under test
-  logic                    a_issue_q;
-  logic    [     IdxW-1:0] a_index_q;
-  logic                    a_valid_q;
-  logic    [   OrderW-1:0] a_order_q;
-  logic    [NumLayers-1:0] a_hit_q;
-  origin_t [NumLayers-1:0] a_origin_q;
+  // arriving track
+  logic                    new_load_q;
+  logic    [  ThreadW-1:0] new_slot_q;
+  logic                    new_valid_q;
+  logic    [   OrderW-1:0] new_order_q;
+  logic    [NumLayers-1:0] new_hit_q;
+  origin_t [NumLayers-1:0] new_origin_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      a_issue_q <= 1'b0;
+      new_load_q <= 1'b0;
     end else begin
-      a_issue_q <= issue_i;
+      new_load_q <= load_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    a_index_q  <= index_i;
-    a_valid_q  <= valid_i[index_i];
-    a_order_q  <= order_i[index_i];
-    a_hit_q    <= hit_i[index_i];
-    a_origin_q <= origin_i[index_i];
+    new_slot_q  <= slot_i;
+    new_valid_q <= valid_i;
+    new_order_q <= order_i;
+    new_hit_q   <= hit_i;
+    for (int l = 0; l < NumLayers; l++) begin
+      new_origin_q[l] <= hit_i[l] ? origin_i[l] : '0;
+    end
   end
 
-  // every other track against it
-  logic [NumTracks-1:0] beat;
-  logic                 b_issue_q;
-  logic [     IdxW-1:0] b_index_q;
-  logic                 b_valid_q;
-  logic [NumTracks-1:0] beat_q;
+  // stored tracks of the earlier slots
+  logic    [ NumSlots-1:0]                valid_q;
+  logic    [NumStored-1:0][   OrderW-1:0] order_q;
+  logic    [NumStored-1:0][NumLayers-1:0] hit_q;
+  origin_t [NumStored-1:0][NumLayers-1:0] origin_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+    end else if (clear_i) begin
+      valid_q <= '0;
+    end else if (load_i) begin
+      valid_q[slot_i] <= valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int j = 0; j < NumStored; j++) begin
+      if (load_i && 32'(slot_i) == j) begin
+        order_q[j] <= order_i;
+        hit_q[j]   <= hit_i;
+        for (int l = 0; l < NumLayers; l++) begin
+          origin_q[j][l] <= hit_i[l] ? origin_i[l] : '0;
+        end
+      end
+    end
+  end
+
+  // arriving track against every earlier slot, where either side of a pair can lose
+  logic [NumStored-1:0] beats_stored;
+  logic [NumStored-1:0] beats_new;
 
   always_comb begin
-    for (int j = 0; j < NumTracks; j++) begin
-      logic [NumLayers-1:0] shared;
-      logic [$clog2(NumLayers+1)-1:0] shared_count;
-      shared_count = '0;
+    for (int j = 0; j < NumStored; j++) begin
+      logic one_shared;
+      logic two_shared;
+      logic pair;
+      logic new_first;
+      one_shared = 1'b0;
+      two_shared = 1'b0;
       for (int l = 0; l < NumLayers; l++) begin
-        shared[l] = a_hit_q[l] && hit_i[j][l] && (a_origin_q[l] == origin_i[j][l]);
-        shared_count += shared[l];
+        logic shared;
+        shared = new_hit_q[l] && hit_q[j][l] && (new_origin_q[l] == origin_q[j][l]);
+        two_shared |= one_shared && shared;
+        one_shared |= shared;
       end
-      beat[j] = valid_i[j] && (32'(shared_count) >= MinShared) && (order_i[j] < a_order_q);
+      pair = new_valid_q && valid_q[j] && (32'(new_slot_q) > j) && two_shared;
+      new_first = new_order_q < order_q[j];
+      beats_stored[j] = pair && new_first;
+      beats_new[j] = pair && !new_first && (new_order_q != order_q[j]);
     end
   end
 
+  logic                 pair_load_q;
+  logic [  ThreadW-1:0] pair_slot_q;
+  logic [NumStored-1:0] beats_stored_q;
+  logic [NumStored-1:0] beats_new_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      b_issue_q <= 1'b0;
+      pair_load_q <= 1'b0;
     end else begin
-      b_issue_q <= a_issue_q;
+      pair_load_q <= new_load_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    b_index_q <= a_index_q;
-    b_valid_q <= a_valid_q;
-    beat_q    <= beat;
+    pair_slot_q    <= new_slot_q;
+    beats_stored_q <= beats_stored;
+    beats_new_q    <= beats_new;
   end
 
-  // result
-  logic            done_q;
-  logic [IdxW-1:0] done_index_q;
-  logic            removed_q;
+  // removed flags, set by either side of a pair
+  logic [NumSlots-1:0] removed_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      done_q <= 1'b0;
-    end else begin
-      done_q <= b_issue_q;
+      removed_q <= '0;
+    end else if (clear_i) begin
+      removed_q <= '0;
+    end else if (pair_load_q) begin
+      for (int j = 0; j < NumSlots; j++) begin
+        if (j < NumStored && beats_stored_q[j]) begin
+          removed_q[j] <= 1'b1;
+        end
+        if (32'(pair_slot_q) == j && |beats_new_q) begin
+          removed_q[j] <= 1'b1;
+        end
+      end
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    done_index_q <= b_index_q;
-    removed_q    <= b_valid_q && |beat_q;
-  end
-
-  assign done_o       = done_q;
-  assign done_index_o = done_index_q;
-  assign removed_o    = removed_q;
+  assign valid_o   = valid_q;
+  assign removed_o = removed_q;
 
   // verilator lint_off SYNCASYNCNET
   // the assertions sample the asynchronous reset through disable iff
-  `GCT_ASSERT(issue_in_range, issue_i |-> 32'(index_i) < NumTracks)
+  `GCT_ASSERT_INIT(two_or_more_slots, NumSlots >= 2)
+  `GCT_ASSERT(load_in_range, load_i |-> 32'(slot_i) < NumSlots)
+  `GCT_ASSERT(slots_in_order, load_i && |slot_i |-> new_load_q && slot_i == new_slot_q + 1'b1)
+  `GCT_ASSERT(clear_while_idle, clear_i |-> !load_i && !new_load_q && !pair_load_q)
+  `GCT_ASSERT(removed_is_valid, (removed_q & ~valid_q) == '0)
   // verilator lint_on SYNCASYNCNET
 
 endmodule

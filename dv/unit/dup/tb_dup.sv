@@ -4,9 +4,13 @@ module tb_dup;
   localparam int unsigned Regions = 8;
   localparam int unsigned NumSlots = ThreadsPerLane;
   localparam int unsigned NumTracks = Regions * NumSlots;
-  localparam int unsigned NumEvents = 20;
+  localparam int unsigned NumDirected = 10;
+  localparam int unsigned NumRandom = 200;
+  localparam int unsigned NumEvents = NumDirected + NumRandom;
   localparam int unsigned FirstStart = 20;
   localparam int unsigned KeepDeadline = 80;
+  // the formatter takes the previous event's mask at its window start, 16 cycles into this window
+  localparam int unsigned FormatTake = WinFormat - WinDup - SlotCycles;
   localparam int unsigned Watchdog = FirstStart + SlotCycles * (NumEvents + 4);
 
   logic clk = 1'b0;
@@ -48,11 +52,16 @@ module tb_dup;
   int      n_events = NumEvents;
   int      n_layers = NumLayers;
 
-  fitted_t ev_track             [NumEvents][NumTracks];
-  bit      exp_keep             [NumEvents][NumTracks];
-  int      exp_removed          [NumEvents][  Regions];
+  fitted_t ev_track             [NumEvents] [NumTracks];
+  bit      exp_keep             [NumEvents] [NumTracks];
+  int      exp_removed          [NumEvents] [  Regions];
+  bit      seen_keep            [NumEvents] [NumTracks];
+  // events whose lanes hold the tracks of an earlier event in other slots
+  int      shuffled_from        [NumEvents];
+  int      shuffle              [NumEvents] [NumTracks];
 
   int      errors = 0;
+  int      cross_kept = 0;
 
   task automatic fail(input string what);
     $display("FAIL %s", what);
@@ -60,7 +69,15 @@ module tb_dup;
     $fatal(1, "FAIL %s", what);
   endtask
 
-  // track building
+  function automatic int at(input int lane, input int slot);
+    return lane * NumSlots + slot;
+  endfunction
+
+  function automatic int number_of(input int e);
+    return (e + 250) % 256;
+  endfunction
+
+  // track building, origins of the hit layers drawn from key
   function automatic fitted_t make_track(input int lane, input int stype, input int index,
                                          input int chi2, input logic [5:0] hit, input int key);
     fitted_t track;
@@ -79,7 +96,7 @@ module tb_dup;
     return track;
   endfunction
 
-  // closed-form removal rule
+  // removal rule in closed form, pairs of one lane only
   function automatic int shared_stubs(input fitted_t a, input fitted_t b);
     int n;
     n = 0;
@@ -91,121 +108,303 @@ module tb_dup;
     return n;
   endfunction
 
+  function automatic bit beats(input fitted_t b, input fitted_t a);
+    return b.chi2 < a.chi2 || (b.chi2 == a.chi2 && b.cid < a.cid);
+  endfunction
+
   task automatic expect_event(input int e);
     for (int r = 0; r < n_regions; r++) begin
       exp_removed[e][r] = 0;
-    end
-    for (int a = 0; a < n_tracks; a++) begin
-      bit removed;
-      fitted_t ta;
-      ta = ev_track[e][a];
-      removed = 1'b0;
-      for (int b = 0; b < n_tracks; b++) begin
-        fitted_t tb;
-        tb = ev_track[e][b];
-        if (b != a && ta.valid && tb.valid && shared_stubs(
-                ta, tb
-            ) >= 2 && (tb.chi2 < ta.chi2 || (tb.chi2 == ta.chi2 && tb.cid < ta.cid))) begin
-          removed = 1'b1;
+      for (int k = 0; k < n_slots; k++) begin
+        bit removed;
+        fitted_t ta;
+        ta = ev_track[e][at(r, k)];
+        removed = 1'b0;
+        for (int j = 0; j < n_slots; j++) begin
+          fitted_t tb;
+          tb = ev_track[e][at(r, j)];
+          if (j != k && ta.valid && tb.valid && shared_stubs(ta, tb) >= 2 && beats(tb, ta)) begin
+            removed = 1'b1;
+          end
+        end
+        exp_keep[e][at(r, k)] = ta.valid && !removed;
+        if (removed) begin
+          exp_removed[e][r]++;
         end
       end
-      exp_keep[e][a] = ta.valid && !removed;
-      if (removed) begin
-        exp_removed[e][a/NumSlots]++;
+    end
+
+    // kept tracks that a track of another region would remove
+    for (int a = 0; a < n_tracks; a++) begin
+      bit beaten;
+      beaten = 1'b0;
+      for (int b = 0; b < n_tracks; b++) begin
+        if (a / NumSlots != b / NumSlots && ev_track[e][b].valid && shared_stubs(
+                ev_track[e][a], ev_track[e][b]
+            ) >= 2 && beats(
+                ev_track[e][b], ev_track[e][a]
+            )) begin
+          beaten = 1'b1;
+        end
+      end
+      if (exp_keep[e][a] && beaten) begin
+        cross_kept++;
       end
     end
   endtask
 
-  function automatic int number_of(input int e);
-    return (e + 250) % 256;
-  endfunction
+  task automatic share(input int e, input int to, input int from, input int layer);
+    ev_track[e][to].origin[layer] = ev_track[e][from].origin[layer];
+  endtask
 
-  function automatic int at(input int lane, input int slot);
-    return lane * NumSlots + slot;
-  endfunction
+  task automatic build_directed();
+    // event 0 is empty, with junk in the invalid slots
+
+    // event 1: a boundary track seen by two regions, the copy in the other region sharing five
+    // stubs with a smaller chi-square, across 2/3 and across 7/0, and the same pair in one lane
+    ev_track[1][at(2, 4)]  = make_track(2, 0, 3, 300, 6'b011111, 1);
+    ev_track[1][at(3, 9)]  = make_track(3, 5, 0, 120, 6'b111111, 1);
+    ev_track[1][at(7, 11)] = make_track(7, 1, 2, 250, 6'b111110, 2);
+    ev_track[1][at(0, 0)]  = make_track(0, 1, 2, 90, 6'b111110, 2);
+    ev_track[1][at(6, 0)]  = make_track(6, 0, 3, 300, 6'b011111, 3);
+    ev_track[1][at(6, 7)]  = make_track(6, 5, 0, 120, 6'b111111, 3);
+
+    // event 2: equal chi-square, the smaller canonical id wins within a lane only
+    ev_track[2][at(1, 2)]  = make_track(1, 1, 3, 400, 6'b000111, 4);
+    ev_track[2][at(1, 5)]  = make_track(1, 0, 9, 400, 6'b001110, 4);
+    ev_track[2][at(4, 0)]  = make_track(4, 2, 1, 77, 6'b110000, 5);
+    ev_track[2][at(4, 1)]  = make_track(4, 2, 0, 77, 6'b110011, 5);
+    ev_track[2][at(5, 3)]  = make_track(5, 0, 0, 500, 6'b111111, 6);
+    ev_track[2][at(6, 3)]  = make_track(6, 0, 0, 500, 6'b111111, 6);
+    ev_track[2][at(0, 6)]  = make_track(0, 0, 0, 201, 6'b001111, 7);
+    ev_track[2][at(0, 7)]  = make_track(0, 7, 15, 200, 6'b001111, 7);
+    ev_track[2][at(7, 10)] = make_track(7, 3, 3, 60, 6'b011011, 8);
+    ev_track[2][at(7, 1)]  = make_track(7, 3, 4, 60, 6'b011011, 8);
+
+    // event 3: exactly one and exactly two shared stubs, a hit in one track only, an empty slot
+    ev_track[3][at(0, 0)]  = make_track(0, 0, 0, 10, 6'b000111, 9);
+    ev_track[3][at(0, 1)]  = make_track(0, 0, 1, 20, 6'b111001, 9);
+    ev_track[3][at(1, 0)]  = make_track(1, 0, 0, 10, 6'b001111, 10);
+    ev_track[3][at(1, 1)]  = make_track(1, 0, 1, 20, 6'b110011, 10);
+    ev_track[3][at(2, 3)]  = make_track(2, 1, 4, 10, 6'b000011, 11);
+    ev_track[3][at(2, 8)]  = make_track(2, 1, 5, 5, 6'b000101, 11);
+    share(3, at(2, 3), at(2, 8), 2);
+    ev_track[3][at(7, 6)] = make_track(7, 0, 6, 1, 6'b000111, 12);
+    ev_track[3][at(7, 6)].valid = 1'b0;
+    ev_track[3][at(7, 7)] = make_track(7, 0, 7, 2, 6'b000111, 12);
+
+    // event 4: chains a beats b and b beats c, with a and c sharing one stub, in three slot
+    // orders, and a chain whose first link crosses regions
+    for (int v = 0; v < 4; v++) begin
+      int lane[3];
+      int slot[3];
+      case (v)
+        0: begin
+          lane = '{3, 3, 3};
+          slot = '{0, 5, 9};
+        end
+        1: begin
+          lane = '{5, 5, 5};
+          slot = '{9, 5, 0};
+        end
+        2: begin
+          lane = '{6, 6, 6};
+          slot = '{2, 0, 1};
+        end
+        default: begin
+          lane = '{0, 1, 1};
+          slot = '{4, 4, 8};
+        end
+      endcase
+      ev_track[4][at(lane[0], slot[0])] = make_track(lane[0], 0, 0, 100, 6'b001111, 13 + v);
+      ev_track[4][at(lane[1], slot[1])] = make_track(lane[1], 0, 1, 200, 6'b001111, 13 + v);
+      ev_track[4][at(lane[1], slot[1])].origin[2] = origin_t'(12'hF01 + 12'(v));
+      ev_track[4][at(lane[1], slot[1])].origin[3] = origin_t'(12'hF11 + 12'(v));
+      ev_track[4][at(lane[2], slot[2])] = make_track(lane[2], 0, 2, 300, 6'b001111, 20 + v);
+      share(4, at(lane[2], slot[2]), at(lane[0], slot[0]), 0);
+      share(4, at(lane[2], slot[2]), at(lane[1], slot[1]), 2);
+      share(4, at(lane[2], slot[2]), at(lane[1], slot[1]), 3);
+    end
+    // three tracks on the same six stubs, only the best stays
+    ev_track[4][at(7, 8)] = make_track(7, 2, 0, 30, 6'b111111, 24);
+    ev_track[4][at(7, 2)] = make_track(7, 2, 1, 10, 6'b111111, 24);
+    ev_track[4][at(7, 5)] = make_track(7, 2, 2, 20, 6'b111111, 24);
+
+    // event 5: all 96 tracks on the same stubs, one survivor per lane
+    for (int t = 0; t < n_tracks; t++) begin
+      ev_track[5][t] = make_track(t / NumSlots, t % 8, t % NumSlots, 1000 - t, 6'b111111, 25);
+    end
+
+    // event 6: all 96 tracks on the same stubs with the same chi-square
+    for (int t = 0; t < n_tracks; t++) begin
+      ev_track[6][t] = make_track(t / NumSlots, (t * 3) % 8, (t * 5) % 16, 777, 6'b011110, 26);
+    end
+
+    // events 7 to 9: full lanes sharing two to four stubs of a few roads, then the same tracks
+    // in other slots
+    for (int e = 7; e < 9; e++) begin
+      for (int t = 0; t < n_tracks; t++) begin
+        ev_track[e][t] = make_track(
+            t / NumSlots,
+            int'($urandom_range(
+                0, 7
+            )),
+            int'($urandom_range(
+                0, 15
+            )),
+            int'($urandom_range(
+                0, 8
+            )),
+            6'b111111,
+            int'($urandom_range(
+                0, 2))
+        );
+        for (int l = 0; l < n_layers; l++) begin
+          if ($urandom_range(0, 2) == 0) begin
+            ev_track[e][t].origin[l] = origin_t'(12'($urandom()));
+          end
+        end
+      end
+    end
+  endtask
+
+  // random events, with origins from a small set so that pairs share stubs within and across
+  // regions, and chi-squares from a small range so that ties occur
+  task automatic build_random(input int e);
+    int valid_share;
+    valid_share = (e % 3 == 0) ? 100 : int'($urandom_range(20, 90));
+    for (int t = 0; t < n_tracks; t++) begin
+      if ($urandom_range(1, 100) <= valid_share) begin
+        ev_track[e][t] = make_track(
+            t / NumSlots,
+            int'($urandom_range(
+                0, 7
+            )),
+            int'($urandom_range(
+                0, 15
+            )),
+            int'($urandom_range(
+                0, 40
+            )),
+            6'($urandom_range(
+                1, 63
+            )),
+            0
+        );
+        for (int l = 0; l < n_layers; l++) begin
+          ev_track[e][t].origin[l] = origin_t'(12'($urandom_range(0, 3)));
+        end
+      end
+    end
+  endtask
+
+  // event e as the tracks of event from, each lane in a random slot order
+  task automatic build_shuffled(input int e, input int from);
+    shuffled_from[e] = from;
+    for (int r = 0; r < n_regions; r++) begin
+      int order[NumSlots];
+      for (int k = 0; k < n_slots; k++) begin
+        order[k] = k;
+      end
+      for (int k = n_slots - 1; k > 0; k--) begin
+        int j;
+        int swap;
+        j = int'($urandom_range(0, k));
+        swap = order[k];
+        order[k] = order[j];
+        order[j] = swap;
+      end
+      for (int k = 0; k < n_slots; k++) begin
+        shuffle[e][at(r, order[k])]  = at(r, k);
+        ev_track[e][at(r, order[k])] = ev_track[from][at(r, k)];
+      end
+    end
+  endtask
 
   task automatic build_events();
     for (int e = 0; e < n_events; e++) begin
+      shuffled_from[e] = -1;
       for (int t = 0; t < n_tracks; t++) begin
         ev_track[e][t] = '0;
         ev_track[e][t].chi2 = Chi2W'($urandom());
         ev_track[e][t].cid = cid_t'($urandom());
+        ev_track[e][t].hit = 6'($urandom());
+        ev_track[e][t].origin = (NumLayers * $bits(origin_t))
+            '({$urandom(), $urandom(), $urandom()});
       end
     end
-
-    // event 0 is empty, with junk in the invalid slots
-
-    // event 1: equal chi-square, the smaller canonical id wins
-    ev_track[1][at(5, 3)] = make_track(5, 0, 2, 400, 6'b001111, 1);
-    ev_track[1][at(2, 7)] = make_track(2, 1, 9, 400, 6'b000111, 1);
-    ev_track[1][at(2, 8)] = make_track(2, 0, 9, 400, 6'b000111, 2);
-    ev_track[1][at(2, 9)] = make_track(2, 0, 8, 400, 6'b000110, 2);
-    ev_track[1][at(0, 0)] = make_track(0, 1, 15, 401, 6'b111100, 3);
-    ev_track[1][at(7, 11)] = make_track(7, 1, 15, 401, 6'b111100, 3);
-    ev_track[1][at(6, 1)] = make_track(6, 0, 0, 50, 6'b111000, 4);
-    ev_track[1][at(1, 1)] = make_track(1, 0, 0, 49, 6'b011100, 4);
-
-    // event 2: exactly one and exactly two shared stubs
-    ev_track[2][at(0, 0)] = make_track(0, 0, 0, 10, 6'b000111, 5);
-    ev_track[2][at(0, 1)] = make_track(0, 0, 1, 20, 6'b111001, 5);
-    ev_track[2][at(1, 0)] = make_track(1, 0, 0, 10, 6'b001111, 6);
-    ev_track[2][at(1, 1)] = make_track(1, 0, 1, 20, 6'b110011, 6);
-    ev_track[2][at(3, 4)] = make_track(3, 1, 4, 10, 6'b000011, 7);
-    ev_track[2][at(4, 4)] = make_track(4, 1, 4, 5, 6'b001100, 7);
-    ev_track[2][at(4, 4)].origin[2] = ev_track[2][at(3, 4)].origin[0];
-    ev_track[2][at(4, 4)].origin[3] = ev_track[2][at(3, 4)].origin[1];
-    ev_track[2][at(5, 5)] = make_track(5, 0, 5, 30, 6'b000101, 8);
-    ev_track[2][at(6, 5)] = make_track(6, 0, 5, 3, 6'b000011, 8);
-    ev_track[2][at(6, 5)].origin[2] = ev_track[2][at(5, 5)].origin[2];
-    ev_track[2][at(7, 6)] = make_track(7, 0, 6, 1, 6'b000111, 9);
-    ev_track[2][at(7, 6)].valid = 1'b0;
-    ev_track[2][at(7, 7)] = make_track(7, 0, 7, 2, 6'b000111, 9);
-
-    // event 3: a chain, a beats b, b beats c, a and c share one stub
-    ev_track[3][at(4, 0)] = make_track(4, 0, 0, 100, 6'b001111, 10);
-    ev_track[3][at(2, 0)] = make_track(2, 0, 0, 200, 6'b001111, 10);
-    ev_track[3][at(2, 0)].origin[2] = origin_t'(12'hF01);
-    ev_track[3][at(2, 0)].origin[3] = origin_t'(12'hF02);
-    ev_track[3][at(0, 5)] = make_track(0, 0, 5, 300, 6'b001111, 11);
-    ev_track[3][at(0, 5)].origin[0] = ev_track[3][at(4, 0)].origin[0];
-    ev_track[3][at(0, 5)].origin[2] = origin_t'(12'hF01);
-    ev_track[3][at(0, 5)].origin[3] = origin_t'(12'hF02);
-
-    // event 4: all 96 tracks on the same stubs
-    for (int t = 0; t < n_tracks; t++) begin
-      ev_track[4][t] = make_track(t / NumSlots, t % 2, t % NumSlots, 1000 - t, 6'b111111, 12);
-    end
-
-    // event 5: all 96 tracks on the same stubs and the same chi-square
-    for (int t = 0; t < n_tracks; t++) begin
-      ev_track[5][t] = make_track(t / NumSlots, (t + 1) % 2, (t * 5) % 16, 777, 6'b011110, 13);
-    end
-
-    // random events, 96 valid tracks in the even ones
-    for (int e = 6; e < n_events; e++) begin
-      for (int t = 0; t < n_tracks; t++) begin
-        if (e % 2 == 0 || $urandom_range(0, 99) < 60) begin
-          ev_track[e][t] = make_track(
-              t / NumSlots,
-              int'($urandom_range(
-                  0, 1
-              )),
-              int'($urandom_range(
-                  0, 15
-              )),
-              int'($urandom_range(
-                  0, 40
-              )),
-              6'($urandom_range(
-                  1, 63
-              )),
-              0
-          );
-          for (int l = 0; l < n_layers; l++) begin
-            ev_track[e][t].origin[l] = origin_t'(12'($urandom_range(0, 3)));
-          end
-        end
+    build_directed();
+    build_shuffled(9, 8);
+    for (int e = NumDirected; e < n_events; e++) begin
+      if (e % 4 == 3) begin
+        build_shuffled(e, e - 1);
+      end else begin
+        build_random(e);
       end
+    end
+  endtask
+
+  // directed outcomes, written out by hand as a second check of the closed form
+  task automatic check_directed();
+    int keep_list[$];
+    int drop_list[$];
+
+    keep_list = '{at(2, 4), at(3, 9), at(7, 11), at(0, 0), at(6, 7)};
+    drop_list = '{at(6, 0)};
+    check_list(1, keep_list, drop_list);
+
+    keep_list = '{at(1, 5), at(4, 1), at(5, 3), at(6, 3), at(0, 7), at(7, 10)};
+    drop_list = '{at(1, 2), at(4, 0), at(0, 6), at(7, 1)};
+    check_list(2, keep_list, drop_list);
+
+    keep_list = '{at(0, 0), at(0, 1), at(1, 0), at(2, 3), at(2, 8), at(7, 7)};
+    drop_list = '{at(1, 1), at(7, 6)};
+    check_list(3, keep_list, drop_list);
+
+    keep_list = '{at(3, 0), at(5, 9), at(6, 2), at(0, 4), at(1, 4), at(7, 2)};
+    drop_list = '{
+        at(3, 5),
+        at(3, 9),
+        at(5, 5),
+        at(5, 0),
+        at(6, 0),
+        at(6, 1),
+        at(1, 8),
+        at(7, 8),
+        at(7, 5)
+    };
+    check_list(4, keep_list, drop_list);
+
+    for (int t = 0; t < n_tracks; t++) begin
+      if (exp_keep[5][t] != (t % NumSlots == NumSlots - 1)) begin
+        fail($sformatf("closed form of event 5 at track %0d", t));
+      end
+    end
+    for (int r = 0; r < n_regions; r++) begin
+      if (exp_removed[5][r] != NumSlots - 1 || exp_removed[6][r] != NumSlots - 1) begin
+        fail($sformatf("closed form of events 5 and 6 in region %0d", r));
+      end
+    end
+  endtask
+
+  task automatic check_list(input int e, input int keep_list[$], input int drop_list[$]);
+    int kept;
+    kept = 0;
+    foreach (keep_list[i]) begin
+      if (!exp_keep[e][keep_list[i]]) begin
+        fail($sformatf("closed form of event %0d drops track %0d", e, keep_list[i]));
+      end
+    end
+    foreach (drop_list[i]) begin
+      if (exp_keep[e][drop_list[i]]) begin
+        fail($sformatf("closed form of event %0d keeps track %0d", e, drop_list[i]));
+      end
+    end
+    for (int t = 0; t < n_tracks; t++) begin
+      kept += int'(exp_keep[e][t]);
+    end
+    if (kept != keep_list.size()) begin
+      fail($sformatf("closed form of event %0d keeps %0d tracks", e, kept));
     end
   endtask
 
@@ -216,6 +415,7 @@ module tb_dup;
   int                           cycle = 0;
   int                           start_cycle      [  NumEvents];
   int                           reported         [  NumEvents];
+  int                           keep_offset = -1;
   logic    [ThreadsPerLane-1:0] keep_last        [    Regions];
   logic    [          EvtW-1:0] keep_event_last;
   bit                           keep_seen = 1'b0;
@@ -227,6 +427,41 @@ module tb_dup;
     end
   end
 
+  task automatic check_keep(input int ke);
+    reported[ke]++;
+    for (int t = 0; t < n_tracks; t++) begin
+      seen_keep[ke][t] = keep[t/NumSlots][t%NumSlots];
+      if (keep[t/NumSlots][t%NumSlots] != exp_keep[ke][t]) begin
+        fail($sformatf(
+             "event %0d lane %0d slot %0d keep %0d, expected %0d",
+             ke,
+             t / NumSlots,
+             t % NumSlots,
+             keep[t/NumSlots][t%NumSlots],
+             exp_keep[ke][t]
+             ));
+      end
+    end
+    for (int r = 0; r < n_regions; r++) begin
+      if (int'(rpt_removed[r]) != exp_removed[ke][r]) begin
+        fail($sformatf(
+             "event %0d region %0d removed %0d, expected %0d",
+             ke,
+             r,
+             rpt_removed[r],
+             exp_removed[ke][r]
+             ));
+      end
+    end
+    if (shuffled_from[ke] >= 0) begin
+      for (int t = 0; t < n_tracks; t++) begin
+        if (seen_keep[ke][t] != seen_keep[shuffled_from[ke]][shuffle[ke][t]]) begin
+          fail($sformatf("event %0d keeps track %0d unlike event %0d", ke, t, shuffled_from[ke]));
+        end
+      end
+    end
+  endtask
+
   initial begin
     int e;
     build_events();
@@ -235,6 +470,7 @@ module tb_dup;
       start_cycle[i] = FirstStart + SlotCycles * i;
       reported[i] = 0;
     end
+    check_directed();
     win = '0;
     for (int r = 0; r < n_regions; r++) begin
       ft_rd_data[r] = '0;
@@ -273,43 +509,23 @@ module tb_dup;
         fail("keep pulse and report differ");
       end
 
+      // a pulse lands after the formatter took the previous mask and before the deadline
       if (keep_valid) begin
         int ke;
         ke = -1;
         for (int i = 0; i < n_events; i++) begin
           if (int'(keep_event) == number_of(
                   i
-              ) && cycle > start_cycle[i] && cycle < start_cycle[i] + KeepDeadline) begin
+              ) && cycle > start_cycle[i] + FormatTake + 1 &&
+                  cycle < start_cycle[i] + KeepDeadline) begin
             ke = i;
           end
         end
         if (ke < 0) begin
           fail($sformatf("keep of event %0d in cycle %0d out of its window", keep_event, cycle));
         end else begin
-          reported[ke]++;
-          for (int t = 0; t < n_tracks; t++) begin
-            if (keep[t/NumSlots][t%NumSlots] != exp_keep[ke][t]) begin
-              fail($sformatf(
-                   "event %0d lane %0d slot %0d keep %0d, expected %0d",
-                   ke,
-                   t / NumSlots,
-                   t % NumSlots,
-                   keep[t/NumSlots][t%NumSlots],
-                   exp_keep[ke][t]
-                   ));
-            end
-          end
-          for (int r = 0; r < n_regions; r++) begin
-            if (int'(rpt_removed[r]) != exp_removed[ke][r]) begin
-              fail($sformatf(
-                   "event %0d region %0d removed %0d, expected %0d",
-                   ke,
-                   r,
-                   rpt_removed[r],
-                   exp_removed[ke][r]
-                   ));
-            end
-          end
+          check_keep(ke);
+          keep_offset = cycle - start_cycle[ke];
         end
         keep_last = keep;
         keep_event_last = keep_event;
@@ -345,7 +561,9 @@ module tb_dup;
           removed += exp_removed[i][r];
         end
       end
-      $display("PASS dup: %0d events, %0d tracks removed", NumEvents, removed);
+      $display(
+          "PASS dup: %0d events, %0d removed, %0d kept but beaten across regions, keep at W+%0d",
+          NumEvents, removed, cross_kept, keep_offset);
     end
     $finish;
   end

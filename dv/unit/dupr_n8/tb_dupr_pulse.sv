@@ -10,10 +10,9 @@ module tb_dupr_pulse #(
   localparam int unsigned NumPositions = 3;
   localparam int unsigned NumAdmit = Regions * NumPositions;
   localparam int unsigned NumDup = Regions * NumSlots;
-  localparam int unsigned FirstStart = 20;
+  // the bench loads the fit quotas of both banks over the table write bus first
+  localparam int unsigned FirstStart = 240;
   localparam int unsigned Deadline = 80;
-  // read in W+1+p, data in W+3+p, then three register stages to the write port
-  localparam int unsigned WriteLatency = 1 + ReadLatency + 3;
   localparam int unsigned RunEnd = FirstStart + SlotCycles * (NumAdmit + NumDup + 2);
   localparam int unsigned Watchdog = RunEnd + 100;
 
@@ -26,8 +25,22 @@ module tb_dupr_pulse #(
   win_t                             win_admit;
   win_t                             win_dup;
   const_bank_t                      cfg        [      2];
+  const_wr_t const_wr;
+  logic      const_idle;
+
+  tb_const_bus u_const_bus (
+      .clk_i     (clk),
+      .rst_ni    (rst_n),
+      .banks_i   (cfg),
+      .win_start_i(win_admit.start),
+      .win_bank_i (win_admit.desc.bank),
+      .const_wr_o(const_wr),
+      .idle_o    (const_idle),
+      .bank_idle_o()
+  );
+
   cand_rd_t                         cb_rd      [Regions];
-  cand_t                            cb_rd_data [Regions];
+  cand_row_t                        cb_rd_data [Regions];
   fit_wr_t                          fit_wr     [Regions];
   fit_rd_t                          ft_rd      [Regions];
   fitted_t                          ft_rd_data [Regions];
@@ -36,8 +49,8 @@ module tb_dupr_pulse #(
   logic        [ThreadsPerLane-1:0] keep       [Regions];
   logic                             adm_valid;
   logic        [          EvtW-1:0] adm_event;
-  logic        [        CountW-1:0] adm_guest  [Regions];
-  logic        [        CountW-1:0] adm_merge  [Regions];
+  logic        [   AdmitCountW-1:0] adm_guest  [Regions];
+  logic        [   AdmitCountW-1:0] adm_merge  [Regions];
   logic        [        SeedIdxW:0] adm_trunc  [Regions] [Types];
   logic                             dup_valid;
   logic        [          EvtW-1:0] dup_event;
@@ -51,7 +64,7 @@ module tb_dupr_pulse #(
       .rst_ni         (rst_n),
       .win_admit_i    (win_admit),
       .win_dup_i      (win_dup),
-      .cfg_i          (cfg),
+      .const_wr_i     (const_wr),
       .cb_rd_o        (cb_rd),
       .cb_rd_data_i   (cb_rd_data),
       .fit_wr_o       (fit_wr),
@@ -83,6 +96,16 @@ module tb_dupr_pulse #(
 
   int positions[NumPositions] = '{0, SeedsPerEngine + 1, NumPos - 1};
 
+  // every type has a slot, so each pulse is admitted into the first slot of its type
+  function automatic int first_slot(int region, int pos);
+    int slot;
+    slot = 0;
+    for (int s = 0; s < pos / SeedsPerEngine; s++) begin
+      slot += int'(cfg[0].fit_quota[region][s]);
+    end
+    return slot;
+  endfunction
+
   // one candidate at (region, position), or one track at (lane, slot)
   int cycle = 0;
   int pulse_region = -1;
@@ -96,6 +119,7 @@ module tb_dupr_pulse #(
   int keep_pulses = 0;
   cand_t pulse_cand;
   fitted_t pulse_track;
+  bit own_copy = 1'b0;
   cand_rd_t rd_pipe[ReadLatency][Regions];
   fit_rd_t ft_pipe[ReadLatency][Regions];
 
@@ -105,6 +129,35 @@ module tb_dupr_pulse #(
       fail("watchdog");
     end
   end
+
+  // The pulse track has a copy with a smaller chi-square in the next lane, which must not remove
+  // it, and on every other pulse a copy in its own lane sharing two stubs, which removes it.
+  function automatic int next_lane();
+    return (lane_pulse + 1) % n_regions;
+  endfunction
+
+  function automatic int own_slot();
+    return (slot_pulse + 1) % n_slots;
+  endfunction
+
+  function automatic fitted_t dup_track(input int lane, input int slot);
+    fitted_t track;
+    track = '0;
+    if (lane == lane_pulse && slot == slot_pulse) begin
+      track = pulse_track;
+      track.chi2 = 16'd100;
+    end else if (lane == next_lane() && lane != lane_pulse && slot == slot_pulse) begin
+      track = pulse_track;
+      track.chi2 = 16'd50;
+    end else if (own_copy && lane == lane_pulse && slot == own_slot()) begin
+      track = pulse_track;
+      track.chi2 = 16'd60;
+      track.hit = 6'b110000;
+    end
+    track.cid.region = RegionW'(lane);
+    track.cid.index  = SeedIdxW'(slot);
+    return track;
+  endfunction
 
   task automatic check_admit_event();
     for (int r = 0; r < n_regions; r++) begin
@@ -124,7 +177,12 @@ module tb_dupr_pulse #(
   initial begin
     int slot_now;
     cfg[0] = DefaultConsts;
-    cfg[1] = DefaultConsts;
+    for (int r = 0; r < n_regions; r++) begin
+      for (int s = 0; s < n_types; s++) begin
+        cfg[0].fit_quota[r][s] = FitQuotaW'((s < 4) ? 2 : 1);
+      end
+    end
+    cfg[1] = cfg[0];
     win_admit = '0;
     win_dup = '0;
     pulse_cand = '0;
@@ -159,17 +217,15 @@ module tb_dupr_pulse #(
         rd = rd_pipe[ReadLatency-1][r];
         fr = ft_pipe[ReadLatency-1][r];
         cb_rd_data[r] = '0;
-        if (rd.valid && r == pulse_region && int'(rd.pos) == pulse_pos) begin
-          cb_rd_data[r] = pulse_cand;
-          cb_rd_data[r].cid.region = RegionW'(r);
-          cb_rd_data[r].cid.stype = TypeW'(pulse_pos / SeedsPerEngine);
-          cb_rd_data[r].cid.index = SeedIdxW'(pulse_pos % SeedsPerEngine);
+        if (rd.valid && r == pulse_region && int'(rd.row) == pulse_pos / SeedsPerPass) begin
+          cb_rd_data[r][pulse_pos%SeedsPerPass] = pulse_cand;
+          cb_rd_data[r][pulse_pos%SeedsPerPass].cid.region = RegionW'(r);
+          cb_rd_data[r][pulse_pos%SeedsPerPass].cid.stype = TypeW'(pulse_pos / SeedsPerEngine);
+          cb_rd_data[r][pulse_pos%SeedsPerPass].cid.index = SeedIdxW'(pulse_pos % SeedsPerEngine);
         end
         ft_rd_data[r] = '0;
-        if (fr.valid && r == lane_pulse && int'(fr.slot) == slot_pulse) begin
-          ft_rd_data[r] = pulse_track;
-          ft_rd_data[r].cid.region = RegionW'(r);
-          ft_rd_data[r].cid.index = SeedIdxW'(slot_pulse);
+        if (fr.valid && lane_pulse >= 0) begin
+          ft_rd_data[r] = dup_track(r, int'(fr.slot));
         end
         for (int i = ReadLatency - 1; i > 0; i--) begin
           rd_pipe[i][r] = rd_pipe[i-1][r];
@@ -182,15 +238,18 @@ module tb_dupr_pulse #(
         end
       end
 
-      // fit input writes: the candidate only in its own lane, at the expected cycle
+      // fit input writes: the candidate only in its own lane and slot, before the deadline
       for (int r = 0; r < n_regions; r++) begin
         if (fit_wr[r].en) begin
           wr_count[r][fit_wr[r].slot]++;
+          if (cycle >= pulse_start + Deadline) begin
+            fail($sformatf("fit input write in lane %0d cycle W+%0d", r, cycle - pulse_start));
+          end
           if (fit_wr[r].cand.valid) begin
             int slot;
-            slot = (pulse_pos / SeedsPerEngine) * int'(cfg[0].fit_quota[pulse_region][0]);
-            if (r != pulse_region || cycle != pulse_start + WriteLatency + pulse_pos
-                || int'(fit_wr[r].slot) != slot) begin
+            slot = first_slot(pulse_region, pulse_pos);
+            if (r != pulse_region || int'(fit_wr[r].slot) != slot
+                || fit_wr[r].cand.par != pulse_cand.par) begin
               fail($sformatf(
                    "candidate write in lane %0d slot %0d cycle W+%0d for region %0d position %0d",
                    r,
@@ -217,7 +276,7 @@ module tb_dupr_pulse #(
         end
       end
 
-      // keep mask: the track only in its own keep bit
+      // keep mask: the tracks only in their own keep bits, removal only within the lane
       if (keep_valid != dup_valid) begin
         fail("keep pulse and report differ");
       end
@@ -228,18 +287,24 @@ module tb_dupr_pulse #(
         end
         for (int r = 0; r < n_regions; r++) begin
           logic [ThreadsPerLane-1:0] expected;
+          int removed;
           expected = '0;
-          if (r == lane_pulse) begin
+          removed  = 0;
+          if (r == lane_pulse && own_copy) begin
+            expected[own_slot()] = 1'b1;
+            removed = 1;
+          end else if (r == lane_pulse || r == next_lane()) begin
             expected[slot_pulse] = 1'b1;
           end
-          if (keep[r] != expected || dup_removed[r] != '0) begin
+          if (keep[r] != expected || int'(dup_removed[r]) != removed) begin
             fail($sformatf(
-                 "lane %0d keep %b removed %0d for a track in lane %0d slot %0d",
+                 "lane %0d keep %b removed %0d for a track in lane %0d slot %0d, own copy %0d",
                  r,
                  keep[r],
                  dup_removed[r],
                  lane_pulse,
-                 slot_pulse
+                 slot_pulse,
+                 own_copy
                  ));
           end
         end
@@ -276,6 +341,7 @@ module tb_dupr_pulse #(
         end else if (slot_now < NumAdmit + NumDup) begin
           lane_pulse = (slot_now - NumAdmit) / NumSlots;
           slot_pulse = (slot_now - NumAdmit) % NumSlots;
+          own_copy = slot_now % 2 == 1;
           dup_start = cycle;
           keep_pulses = 0;
           win_dup.start = 1'b1;

@@ -1,0 +1,5 @@
+rtl/gct_pkg.sv
+rtl/gct_ram_1r1w.sv
+rtl/gct_cand_buf.sv
+dv/unit/cand_buf/cand_buf_bench.sv
+dv/unit/cand_buf_t11/tb_cand_buf_t11.sv
