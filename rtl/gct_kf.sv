@@ -9,11 +9,22 @@ module gct_kf #(
     input  logic                 rst_ni,
     // verilator lint_on SYNCASYNCNET
     input  gct_pkg::win_t        win_fit_i,
-    input  gct_pkg::const_bank_t cfg_i       [       2],
+    input  gct_pkg::const_wr_t   const_wr_i,
     input  gct_pkg::fit_wr_t     fit_wr_i    [NumLanes],
     input  gct_pkg::fit_rd_t     ft_rd_i     [       2][NumLanes],
     output gct_pkg::fitted_t     ft_rd_data_o[       2][NumLanes]
 );
+
+  // table writes, registered once more for the fan-out to the lanes
+  gct_pkg::const_wr_t const_wr_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      const_wr_q <= '0;
+    end else begin
+      const_wr_q <= const_wr_i;
+    end
+  end
 
   for (genvar lane = 0; lane < NumLanes; lane++) begin : g_lane
     gct_pkg::fit_rd_t rd[2];
@@ -28,7 +39,7 @@ module gct_kf #(
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
         .win_fit_i   (win_fit_i),
-        .cfg_i       (cfg_i),
+        .const_wr_i  (const_wr_q),
         .fit_wr_i    (fit_wr_i[lane]),
         .ft_rd_i     (rd),
         .ft_rd_data_o(rd_data)

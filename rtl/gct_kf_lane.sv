@@ -7,7 +7,7 @@ module gct_kf_lane
     input  logic        clk_i,
     input  logic        rst_ni,
     input  win_t        win_fit_i,
-    input  const_bank_t cfg_i       [2],
+    input  const_wr_t   const_wr_i,
     input  fit_wr_t     fit_wr_i,
     input  fit_rd_t     ft_rd_i     [2],
     output fitted_t     ft_rd_data_o[2]
@@ -151,6 +151,64 @@ module gct_kf_lane
     end
   end
 
+  // start and measurement tables of both banks
+  localparam int unsigned LayerIdxW = $clog2(NumLayers);
+  localparam int unsigned TypeIdxW = $clog2(NumSeedTypesMax);
+  localparam int unsigned CovIdxW = $clog2(NumCovInit);
+
+  logic [NumSeedTypesMax-1:0][NumCovInit-1:0][CovW-1:0] cov_init_table;
+  logic [NumLayers-1:0][CovW-1:0] var_phi_table;
+  logic [NumLayers-1:0][CovW-1:0] var_z_table;
+
+  gct_table_copy #(
+      .Table  (TBL_COV_INIT),
+      .Rows   (NumSeedTypesMax),
+      .Cols   (NumCovInit),
+      .Width  (CovW),
+      .RowBits(TypeIdxW),
+      .ColBits(CovIdxW),
+      .Default(gct_const_pkg::DefaultConsts.cov_init)
+  ) u_cov_init (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .const_wr_i(const_wr_i),
+      .bank_i    (entry_q.bank),
+      .banks_o   (),
+      .table_o   (cov_init_table)
+  );
+
+  gct_table_copy #(
+      .Table  (TBL_VAR_PHI),
+      .Rows   (NumLayers),
+      .Width  (CovW),
+      .RowBits(LayerIdxW),
+      .ColBits(0),
+      .Default(gct_const_pkg::DefaultConsts.var_phi)
+  ) u_var_phi (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .const_wr_i(const_wr_i),
+      .bank_i    (entry_q.bank),
+      .banks_o   (),
+      .table_o   (var_phi_table)
+  );
+
+  gct_table_copy #(
+      .Table  (TBL_VAR_Z),
+      .Rows   (NumLayers),
+      .Width  (CovW),
+      .RowBits(LayerIdxW),
+      .ColBits(0),
+      .Default(gct_const_pkg::DefaultConsts.var_z)
+  ) u_var_z (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .const_wr_i(const_wr_i),
+      .bank_i    (entry_q.bank),
+      .banks_o   (),
+      .table_o   (var_z_table)
+  );
+
   // new threads start from the seed, returning ones from the ring
   kf_ctl_t ctl_d, ctl_q;
   kf_ctx_t ctx_d, ctx_q;
@@ -174,7 +232,7 @@ module gct_kf_lane
     hit_d = ctl_d.live && cand_rdata.hit[entry_q.pass];
     meas = cand_rdata.meas[entry_q.pass];
     cov_init = (cand_rdata.stype < TypeW'(NumSeedTypesMax))
-             ? cfg_i[entry_q.bank].cov_init[cand_rdata.stype] : '0;
+             ? cov_init_table[cand_rdata.stype] : '0;
     if (entry_q.pass == '0) begin
       ctx_d = '0;
       ctx_d.x[ParRinv] = cand_rdata.par.rinv;
@@ -203,14 +261,14 @@ module gct_kf_lane
     r_q <= meas.r;
     m1_q <= {meas.phi, 2'b00};
     m2_q <= {meas.z, 3'b000};
-    var_phi_q <= cfg_i[entry_q.bank].var_phi[entry_q.pass];
-    var_z_q <= cfg_i[entry_q.bank].var_z[entry_q.pass];
+    var_phi_q <= var_phi_table[entry_q.pass];
+    var_z_q <= var_z_table[entry_q.pass];
   end
 
   gct_kf_update u_update (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .cfg_i    (cfg_i),
+      .const_wr_i(const_wr_i),
       .ctl_i    (ctl_q),
       .ctx_i    (ctx_q),
       .hit_i    (hit_q),

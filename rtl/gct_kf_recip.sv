@@ -6,7 +6,7 @@ module gct_kf_recip
 (
     input  logic                                clk_i,
     input  logic                                rst_ni,
-    input  const_bank_t                         cfg_i   [2],
+    input  const_wr_t                           const_wr_i,
     input  logic                                valid_i,
     input  logic                                bank_i,
     input  logic signed [  CovW-1:0]            s11_i,
@@ -151,13 +151,26 @@ module gct_kf_recip
   );
 
   // table seed
-  logic [RecipW-1:0] y0_d, y0_10_q, y0_11_q, y0_12_q;
+  logic [RecipW-1:0] y0_10_q, y0_11_q, y0_12_q;
 
-  assign y0_d = cfg_i[bank_q[TableDepth-1]].fit_recip[d9_q[MantFrac-1:IdxLsb]];
+  gct_recip_table #(
+      .Table  (TBL_FIT_RECIP),
+      .Entries   (FitRecipEntries),
+      .Default   (gct_const_pkg::DefaultConsts.fit_recip),
+      .MacroDepth(128),
+      .MacroWidth(64)
+  ) u_fit_recip (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .const_wr_i(const_wr_i),
+      .re_i      (1'b1),
+      .bank_i    (bank_q[TableDepth-1]),
+      .index_i   (d9_q[MantFrac-1:IdxLsb]),
+      .rdata_o   (y0_10_q)
+  );
 
   always_ff @(posedge clk_i) begin
-    y0_10_q <= y0_d;
-    d10_q   <= d9_q;
+    d10_q <= d9_q;
   end
 
   // newton step

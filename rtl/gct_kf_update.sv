@@ -6,7 +6,7 @@ module gct_kf_update
 (
     input  logic                      clk_i,
     input  logic                      rst_ni,
-    input  const_bank_t               cfg_i    [2],
+    input  const_wr_t                 const_wr_i,
     input  kf_ctl_t                   ctl_i,
     input  kf_ctx_t                   ctx_i,
     input  logic                      hit_i,
@@ -77,7 +77,7 @@ module gct_kf_update
   gct_kf_recip u_recip (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
-      .cfg_i   (cfg_i),
+      .const_wr_i(const_wr_i),
       .valid_i (ctl_q[PredictOut].valid),
       .bank_i  (ctl_q[PredictOut].bank),
       .s11_i   (s11_5),

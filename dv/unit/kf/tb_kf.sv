@@ -13,12 +13,27 @@ module tb_kf;
   localparam int AdmitLead = 40;
   localparam int DupOffset = WinDup - WinFit;
   localparam int FormatOffset = DupOffset + SlotCycles + 6;
-  localparam int WatchdogCycles = 5000;
+  localparam int WatchdogCycles = 20000;
+  localparam int LoadSettle = 4;
 
   logic clk;
   logic rst_n;
   win_t win;
   const_bank_t cfg[2];
+  const_wr_t const_wr;
+  logic      const_idle;
+
+  tb_const_bus u_const_bus (
+      .clk_i     (clk),
+      .rst_ni    (rst_n),
+      .banks_i   (cfg),
+      .win_start_i(win.start),
+      .win_bank_i (win.desc.bank),
+      .const_wr_o(const_wr),
+      .idle_o    (const_idle),
+      .bank_idle_o()
+  );
+
   fit_wr_t fit_wr[Lanes];
   fit_rd_t ft_rd[2][Lanes];
   fitted_t ft_rd_data[2][Lanes];
@@ -29,7 +44,7 @@ module tb_kf;
       .clk_i       (clk),
       .rst_ni      (rst_n),
       .win_fit_i   (win),
-      .cfg_i       (cfg),
+      .const_wr_i  (const_wr),
       .fit_wr_i    (fit_wr),
       .ft_rd_i     (ft_rd),
       .ft_rd_data_o(ft_rd_data)
@@ -59,6 +74,21 @@ module tb_kf;
   fitted_t expected[NumEvents][Lanes][Slots];
   int window[NumEvents];
   logic reload[NumEvents];
+  int load_at[NumEvents];
+
+  // table writes that turn bank a into bank b, only the fit tables differ between the sets
+  function automatic int count_writes(const_bank_t a, const_bank_t b);
+    int writes;
+    writes = 0;
+    for (int l = 0; l < NumLayers; l++) begin
+      writes += int'(a.var_phi[l] != b.var_phi[l]) + int'(a.var_z[l] != b.var_z[l]);
+    end
+    for (int s = 0; s < NumSeedTypesMax; s++) begin
+      for (int k = 0; k < NumCovInit; k++) writes += int'(a.cov_init[s][k] != b.cov_init[s][k]);
+    end
+    for (int i = 0; i < FitRecipEntries; i++) writes += int'(a.fit_recip[i] != b.fit_recip[i]);
+    return writes;
+  endfunction
   int checked_valid;
   int checked_total;
   logic chk_valid[2][4];
@@ -67,15 +97,40 @@ module tb_kf;
 
   initial begin
     int loaded[2];
+    int shift;
+    int load_end;
     sets[0] = make_cfg(CFG_DEFAULT);
     sets[1] = make_cfg(CFG_TUNED);
     sets[2] = make_cfg(CFG_EDGE);
     sets[3] = make_cfg(CFG_GARBAGE);
     sets[4] = make_cfg(CFG_GARBAGE);
     loaded  = '{0, 0};
+    shift   = 0;
+    load_end = 10;
     for (int e = 0; e < NumEvents; e++) begin
+      ev_slot[e] += shift;
       window[e] = FirstWindow + SlotCycles * ev_slot[e];
       reload[e] = (loaded[ev_bank[e]] != ev_set[e]);
+
+      // a reload goes out on the table write bus once the last event on the bank has been fitted,
+      // and the event moves on by two slots at a time until the writes are done
+      load_at[e] = -1;
+      if (reload[e]) begin
+        int ready;
+        load_at[e] = load_end;
+        for (int o = 0; o < e; o++) begin
+          if (ev_bank[o] == ev_bank[e] && window[o] + DupOffset + 1 > load_at[e]) begin
+            load_at[e] = window[o] + DupOffset + 1;
+          end
+        end
+        ready = load_at[e] + count_writes(sets[loaded[ev_bank[e]]], sets[ev_set[e]]) + LoadSettle;
+        while (window[e] < ready) begin
+          ev_slot[e] += 2;
+          shift += 2;
+          window[e] = FirstWindow + SlotCycles * ev_slot[e];
+        end
+        load_end = ready;
+      end
       loaded[ev_bank[e]] = ev_set[e];
       for (int l = 0; l < Lanes; l++) begin
         for (int s = 0; s < Slots; s++) begin
@@ -178,7 +233,7 @@ module tb_kf;
       int s;
       w = window[e];
 
-      if (cycle == w - 1 && reload[e]) cfg[ev_bank[e]] <= sets[ev_set[e]];
+      if (reload[e] && cycle == load_at[e]) cfg[ev_bank[e]] <= sets[ev_set[e]];
 
       if (cycle >= w - AdmitLead && cycle < w - AdmitLead + Slots) begin
         s = cycle - (w - AdmitLead);

@@ -21,6 +21,19 @@ module tb_kf_pulse #(
   logic rst_n;
   win_t win;
   const_bank_t cfg[2];
+  const_wr_t const_wr;
+  logic      const_idle;
+
+  tb_const_bus u_const_bus (
+      .clk_i     (clk),
+      .rst_ni    (rst_n),
+      .banks_i   (cfg),
+      .win_start_i(win.start),
+      .win_bank_i (win.desc.bank),
+      .const_wr_o(const_wr),
+      .idle_o    (const_idle),
+      .bank_idle_o()
+  );
   fit_wr_t fit_wr[Lanes];
   fit_rd_t ft_rd[2][Lanes];
   fitted_t ft_rd_data[2][Lanes];
@@ -31,7 +44,7 @@ module tb_kf_pulse #(
       .clk_i       (clk),
       .rst_ni      (rst_n),
       .win_fit_i   (win),
-      .cfg_i       (cfg),
+      .const_wr_i  (const_wr),
       .fit_wr_i    (fit_wr),
       .ft_rd_i     (ft_rd),
       .ft_rd_data_o(ft_rd_data)
