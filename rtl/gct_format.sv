@@ -11,11 +11,11 @@ module gct_format
     input  logic                              clk_i,
     input  logic                              rst_ni,
     // verilator lint_off UNUSEDSIGNAL
-    // the formatter uses a few fields of the descriptor and of the constant banks
+    // the formatter uses a few fields of the descriptor
     input  win_t                              win_format_i,
     input  win_t                              win_emit_i,
-    input  const_bank_t                       cfg_i            [       2],
     // verilator lint_on UNUSEDSIGNAL
+    input  const_wr_t                         const_wr_i,
     input  logic                              keep_valid_i,
     input  logic         [          EvtW-1:0] keep_event_i,
     input  logic         [ThreadsPerLane-1:0] keep_i           [NumLanes],
@@ -111,6 +111,72 @@ module gct_format
 
   assign sum_event_o = number_q;
 
+  // quality and cap tables of both banks
+  logic [NumLanes-1:0][RegionCapW-1:0] cap_table;
+  logic [Chi2W-1:0] chi2_tight;
+  logic [Chi2W-1:0] chi2_loose;
+  logic [2:0] hits;
+
+  gct_table_copy #(
+      .Table  (TBL_REGION_CAP),
+      .Rows   (NumLanes),
+      .Width  (RegionCapW),
+      .ColBits(0),
+      .Default(gct_const_pkg::DefaultConsts.region_cap[NumLanes-1:0])
+  ) u_cap (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .const_wr_i(const_wr_i),
+      .bank_i    (bank_q),
+      .banks_o   (),
+      .table_o   (cap_table)
+  );
+
+  gct_table_copy #(
+      .Table  (TBL_Q_CHI2_TIGHT),
+      .Width  (Chi2W),
+      .RowBits(0),
+      .ColBits(0),
+      .Default(gct_const_pkg::DefaultConsts.q_chi2_tight)
+  ) u_chi2_tight (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .const_wr_i(const_wr_i),
+      .bank_i    (bank_q),
+      .banks_o   (),
+      .table_o   (chi2_tight)
+  );
+
+  gct_table_copy #(
+      .Table  (TBL_Q_CHI2_LOOSE),
+      .Width  (Chi2W),
+      .RowBits(0),
+      .ColBits(0),
+      .Default(gct_const_pkg::DefaultConsts.q_chi2_loose)
+  ) u_chi2_loose (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .const_wr_i(const_wr_i),
+      .bank_i    (bank_q),
+      .banks_o   (),
+      .table_o   (chi2_loose)
+  );
+
+  gct_table_copy #(
+      .Table  (TBL_Q_HITS),
+      .Width  (3),
+      .RowBits(0),
+      .ColBits(0),
+      .Default(gct_const_pkg::DefaultConsts.q_hits)
+  ) u_hits (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .const_wr_i(const_wr_i),
+      .bank_i    (bank_q),
+      .banks_o   (),
+      .table_o   (hits)
+  );
+
   // counts, known from the keep mask and the caps alone
   logic [      NumLanes-1:0][RegionCapW-1:0] cap;
   logic [ThreadsPerLane-1:0]                 keep_q       [NumLanes];
@@ -120,7 +186,7 @@ module gct_format
   logic [        TotalW-1:0]                 total_q;
 
   for (genvar r = 0; r < NumLanes; r++) begin : g_cap
-    assign cap[r] = cfg_i[bank_q].region_cap[r];
+    assign cap[r] = cap_table[r];
   end
 
   always_ff @(posedge clk_i) begin
@@ -232,9 +298,9 @@ module gct_format
       .start_i       (claim),
       .page_i        (win_format_i.desc.number[1:0]),
       .keep_i        (keep_hold_q),
-      .q_chi2_tight_i(cfg_i[bank_q].q_chi2_tight),
-      .q_chi2_loose_i(cfg_i[bank_q].q_chi2_loose),
-      .q_hits_i      (cfg_i[bank_q].q_hits),
+      .q_chi2_tight_i(chi2_tight),
+      .q_chi2_loose_i(chi2_loose),
+      .q_hits_i      (hits),
       .ft_rd_o       (ft_rd_o),
       .ft_rd_data_i  (ft_rd_data_i),
       .ready_o       (ready),

@@ -19,29 +19,30 @@ module gct_monitor_counters
     input  reg_req_t reg_req_i,
     output reg_rsp_t reg_rsp_o,
 
-    input logic                   lnk_rpt_valid_i,
-    input link_err_t              lnk_err_i         [  NumLinks],
-    input logic                   rtr_rpt_valid_i,
-    input logic      [TruncW-1:0] rtr_port_trunc_i  [   NumMems],
-    input logic      [TruncW-1:0] rtr_budget_trunc_i[   NumMems],
-    input logic      [TruncW-1:0] rtr_unrouted_i,
-    input logic                   seed_rpt_valid_i,
-    input logic      [TruncW-1:0] seed_pair_trunc_i [NumRegions][NumTypes],
-    input logic      [TruncW-1:0] seed_sbuf_trunc_i [NumRegions][NumTypes],
-    input logic                   match_rpt_valid_i,
-    input logic      [SeedIdxW:0] match_trunc_i     [NumRegions][NumTypes],
-    input logic                   adm_rpt_valid_i,
-    input logic      [CountW-1:0] adm_guest_i       [NumRegions],
-    input logic      [CountW-1:0] adm_merge_i       [NumRegions],
-    input logic      [SeedIdxW:0] adm_fit_trunc_i   [NumRegions][NumTypes],
-    input logic                   dup_rpt_valid_i,
-    input logic      [       6:0] dup_removed_i     [NumRegions],
-    input logic                   fmt_rpt_valid_i,
-    input logic      [       6:0] fmt_region_drop_i [NumRegions],
-    input logic      [       6:0] fmt_overflow_i,
-    input logic                   fmt_page_drop_i,
-    input logic                   rec_written_i,
-    input logic                   rec_dropped_i
+    input logic                        lnk_rpt_valid_i,
+    input link_err_t                   lnk_err_i         [  NumLinks],
+    input logic                        rtr_rpt_valid_i,
+    input logic      [     TruncW-1:0] rtr_port_trunc_i  [   NumMems],
+    input logic      [     TruncW-1:0] rtr_budget_trunc_i[   NumMems],
+    input logic      [     TruncW-1:0] rtr_unrouted_i,
+    input logic                        seed_rpt_valid_i,
+    input logic      [     TruncW-1:0] seed_pair_trunc_i [NumRegions][NumTypes],
+    input logic      [     TruncW-1:0] seed_sbuf_trunc_i [NumRegions][NumTypes],
+    input logic                        match_rpt_valid_i,
+    input logic      [     SeedIdxW:0] match_trunc_i     [NumRegions][NumTypes],
+    input logic      [     GrantW-1:0] match_grants_i    [  NumTypes],
+    input logic                        adm_rpt_valid_i,
+    input logic      [AdmitCountW-1:0] adm_guest_i       [NumRegions],
+    input logic      [AdmitCountW-1:0] adm_merge_i       [NumRegions],
+    input logic      [     SeedIdxW:0] adm_fit_trunc_i   [NumRegions][NumTypes],
+    input logic                        dup_rpt_valid_i,
+    input logic      [            6:0] dup_removed_i     [NumRegions],
+    input logic                        fmt_rpt_valid_i,
+    input logic      [            6:0] fmt_region_drop_i [NumRegions],
+    input logic      [            6:0] fmt_overflow_i,
+    input logic                        fmt_page_drop_i,
+    input logic                        rec_written_i,
+    input logic                        rec_dropped_i
 );
 
   localparam int unsigned NumCauses = 3;
@@ -64,6 +65,7 @@ module gct_monitor_counters
   localparam int unsigned AddrUnrouted = 'h0E8C;
   localparam int unsigned AddrRecWritten = 'h0E90;
   localparam int unsigned AddrClear = 'h0F00;
+  localparam int unsigned BaseGrant = 'h0F40;
 
   localparam int unsigned WordShift = 2;
   localparam int unsigned LinkShift = 4;
@@ -110,6 +112,22 @@ module gct_monitor_counters
     return result;
   endfunction
 
+  function automatic logic [GrantCntW-1:0] bump_grant(input logic [GrantCntW-1:0] value,
+                                                      input logic clear, input logic valid,
+                                                      input logic [GrantW-1:0] step);
+    logic [  GrantCntW:0] sum;
+    logic [GrantCntW-1:0] result;
+    sum = {1'b0, value} + (GrantCntW + 1)'(step);
+    if (clear) begin
+      result = '0;
+    end else if (valid) begin
+      result = sum[GrantCntW] ? '1 : sum[GrantCntW-1:0];
+    end else begin
+      result = value;
+    end
+    return result;
+  endfunction
+
   logic  [     CntW-1:0] link_q        [  NumLinks] [NumCauses];
   logic  [     CntW-1:0] port_q        [   NumMems];
   logic  [     CntW-1:0] budget_q      [   NumMems];
@@ -121,6 +139,7 @@ module gct_monitor_counters
   logic  [     CntW-1:0] merge_q       [NumRegions];
   logic  [     CntW-1:0] dup_q         [NumRegions];
   logic  [     CntW-1:0] cap_q         [NumRegions];
+  logic  [GrantCntW-1:0] grant_q       [  NumTypes];
   logic  [     CntW-1:0] overflow_q;
   logic  [     CntW-1:0] page_drop_q;
   logic  [     CntW-1:0] rec_drop_q;
@@ -135,6 +154,7 @@ module gct_monitor_counters
   logic                  take;
   logic                  hit;
   logic                  is_clear;
+  logic                  is_grant;
   logic  [     CntW-1:0] value;
   logic  [NumCauses-1:0] cause         [  NumLinks];
   slot_t                 link_slot;
@@ -146,6 +166,7 @@ module gct_monitor_counters
   slot_t                 merge_slot;
   slot_t                 dup_slot;
   slot_t                 cap_slot;
+  slot_t                 grant_slot;
   // verilator lint_on UNUSEDSIGNAL
   slot_t                 pair_slot;
   slot_t                 sbuf_slot;
@@ -182,6 +203,9 @@ module gct_monitor_counters
         dup_q[r]   <= '0;
         cap_q[r]   <= '0;
       end
+      for (int s = 0; s < NumTypes; s++) begin
+        grant_q[s] <= '0;
+      end
       overflow_q    <= '0;
       page_drop_q   <= '0;
       rec_drop_q    <= '0;
@@ -215,6 +239,9 @@ module gct_monitor_counters
         dup_q[r]   <= bump(dup_q[r], clear_q, dup_rpt_valid_i, CntW'(dup_removed_i[r]));
         cap_q[r]   <= bump(cap_q[r], clear_q, fmt_rpt_valid_i, CntW'(fmt_region_drop_i[r]));
       end
+      for (int s = 0; s < NumTypes; s++) begin
+        grant_q[s] <= bump_grant(grant_q[s], clear_q, match_rpt_valid_i, match_grants_i[s]);
+      end
       overflow_q    <= bump(overflow_q, clear_q, fmt_rpt_valid_i, CntW'(fmt_overflow_i));
       page_drop_q   <= bump(page_drop_q, clear_q, fmt_rpt_valid_i, CntW'(fmt_page_drop_i));
       unrouted_q    <= bump(unrouted_q, clear_q, rtr_rpt_valid_i, CntW'(rtr_unrouted_i));
@@ -236,11 +263,13 @@ module gct_monitor_counters
     merge_slot  = locate(reg_req_i.addr, BaseMerge, WordShift, NumRegions, 1);
     dup_slot    = locate(reg_req_i.addr, BaseDup, WordShift, NumRegions, 1);
     cap_slot    = locate(reg_req_i.addr, BaseCap, WordShift, NumRegions, 1);
+    grant_slot  = locate(reg_req_i.addr, BaseGrant, WordShift, NumTypes, 1);
   end
 
   always_comb begin
     hit      = 1'b1;
     is_clear = 1'b0;
+    is_grant = 1'b0;
     value    = '0;
     if (link_slot.hit) begin
       value = link_q[link_slot.row[LinkIdxW-1:0]][link_slot.col[CauseIdxW-1:0]];
@@ -274,6 +303,8 @@ module gct_monitor_counters
       value = unrouted_q;
     end else if (32'(reg_req_i.addr) == AddrRecWritten) begin
       value = rec_written_q;
+    end else if (grant_slot.hit) begin
+      is_grant = 1'b1;
     end else if (32'(reg_req_i.addr) == AddrClear) begin
       is_clear = 1'b1;
     end else begin
@@ -294,8 +325,14 @@ module gct_monitor_counters
       ready_q <= take;
       clear_q <= take & reg_req_i.write & is_clear & reg_req_i.wdata[0];
       if (take) begin
-        rdata_q <= (hit && !reg_req_i.write) ? ApbDataW'(value) : '0;
-        err_q   <= !hit | (reg_req_i.write & !is_clear);
+        if (!hit || reg_req_i.write) begin
+          rdata_q <= '0;
+        end else if (is_grant) begin
+          rdata_q <= ApbDataW'(grant_q[grant_slot.row[TypeIdxW-1:0]]);
+        end else begin
+          rdata_q <= ApbDataW'(value);
+        end
+        err_q <= !hit | (reg_req_i.write & !is_clear);
       end
     end
   end
@@ -306,5 +343,10 @@ module gct_monitor_counters
   `GCT_ASSERT(clear_with_ready, clear_q |-> ready_q)
   `GCT_ASSERT(counter_saturates,
               overflow_q == '1 && fmt_rpt_valid_i && !clear_q |=> overflow_q == '1)
+
+  for (genvar s = 0; s < NumTypes; s++) begin : g_check_grant
+    `GCT_ASSERT(grant_saturates,
+                grant_q[s] == '1 && match_rpt_valid_i && !clear_q |=> grant_q[s] == '1)
+  end
 
 endmodule

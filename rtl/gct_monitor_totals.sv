@@ -18,38 +18,38 @@ module gct_monitor_totals
     // verilator lint_on SYNCASYNCNET
     input win_t win_unpack_i,
 
-    input logic                   lnk_rpt_valid_i,
+    input logic                        lnk_rpt_valid_i,
     // verilator lint_off UNUSEDSIGNAL
     // only the ring index of the event number is needed
-    input logic      [  EvtW-1:0] lnk_rpt_event_i,
+    input logic      [       EvtW-1:0] lnk_rpt_event_i,
     // verilator lint_on UNUSEDSIGNAL
-    input link_err_t              lnk_err_i         [  NumLinks],
-    input logic                   rtr_rpt_valid_i,
-    input logic      [  EvtW-1:0] rtr_rpt_event_i,
-    input logic      [TruncW-1:0] rtr_port_trunc_i  [   NumMems],
-    input logic      [TruncW-1:0] rtr_budget_trunc_i[   NumMems],
-    input logic      [TruncW-1:0] rtr_unrouted_i,
-    input logic                   seed_rpt_valid_i,
-    input logic      [  EvtW-1:0] seed_rpt_event_i,
-    input logic      [TruncW-1:0] seed_pair_trunc_i [NumRegions][NumTypes],
-    input logic      [TruncW-1:0] seed_sbuf_trunc_i [NumRegions][NumTypes],
-    input logic                   match_rpt_valid_i,
-    input logic      [  EvtW-1:0] match_rpt_event_i,
-    input logic      [SeedIdxW:0] match_trunc_i     [NumRegions][NumTypes],
-    input logic                   adm_rpt_valid_i,
-    input logic      [  EvtW-1:0] adm_rpt_event_i,
-    input logic      [CountW-1:0] adm_guest_i       [NumRegions],
-    input logic      [CountW-1:0] adm_merge_i       [NumRegions],
-    input logic      [SeedIdxW:0] adm_fit_trunc_i   [NumRegions][NumTypes],
-    input logic                   dup_rpt_valid_i,
-    input logic      [  EvtW-1:0] dup_rpt_event_i,
-    input logic      [       6:0] dup_removed_i     [NumRegions],
-    input logic                   fmt_rpt_valid_i,
-    input logic      [  EvtW-1:0] fmt_rpt_event_i,
-    input logic      [       6:0] fmt_region_drop_i [NumRegions],
-    input logic      [       6:0] fmt_overflow_i,
-    input logic      [       6:0] fmt_count_i,
-    input logic                   fmt_page_drop_i,
+    input link_err_t                   lnk_err_i         [  NumLinks],
+    input logic                        rtr_rpt_valid_i,
+    input logic      [       EvtW-1:0] rtr_rpt_event_i,
+    input logic      [     TruncW-1:0] rtr_port_trunc_i  [   NumMems],
+    input logic      [     TruncW-1:0] rtr_budget_trunc_i[   NumMems],
+    input logic      [     TruncW-1:0] rtr_unrouted_i,
+    input logic                        seed_rpt_valid_i,
+    input logic      [       EvtW-1:0] seed_rpt_event_i,
+    input logic      [     TruncW-1:0] seed_pair_trunc_i [NumRegions][NumTypes],
+    input logic      [     TruncW-1:0] seed_sbuf_trunc_i [NumRegions][NumTypes],
+    input logic                        match_rpt_valid_i,
+    input logic      [       EvtW-1:0] match_rpt_event_i,
+    input logic      [     SeedIdxW:0] match_trunc_i     [NumRegions][NumTypes],
+    input logic                        adm_rpt_valid_i,
+    input logic      [       EvtW-1:0] adm_rpt_event_i,
+    input logic      [AdmitCountW-1:0] adm_guest_i       [NumRegions],
+    input logic      [AdmitCountW-1:0] adm_merge_i       [NumRegions],
+    input logic      [     SeedIdxW:0] adm_fit_trunc_i   [NumRegions][NumTypes],
+    input logic                        dup_rpt_valid_i,
+    input logic      [       EvtW-1:0] dup_rpt_event_i,
+    input logic      [            6:0] dup_removed_i     [NumRegions],
+    input logic                        fmt_rpt_valid_i,
+    input logic      [       EvtW-1:0] fmt_rpt_event_i,
+    input logic      [            6:0] fmt_region_drop_i [NumRegions],
+    input logic      [            6:0] fmt_overflow_i,
+    input logic      [            6:0] fmt_count_i,
+    input logic                        fmt_page_drop_i,
 
     // verilator lint_off UNUSEDSIGNAL
 
@@ -217,7 +217,7 @@ module gct_monitor_totals
 
   gct_monitor_sum #(
       .NumInputs(NumRegions),
-      .InW      (CountW),
+      .InW      (AdmitCountW),
       .OutW     (CntW)
   ) u_guest_sum (
       .clk_i  (clk_i),
@@ -227,7 +227,7 @@ module gct_monitor_totals
 
   gct_monitor_sum #(
       .NumInputs(NumRegions),
-      .InW      (CountW),
+      .InW      (AdmitCountW),
       .OutW     (CntW)
   ) u_merge_sum (
       .clk_i  (clk_i),

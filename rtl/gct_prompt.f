@@ -22,6 +22,7 @@ rtl/gct_kf_delay.sv
 rtl/gct_kf_gain.sv
 rtl/gct_kf_lane.sv
 rtl/gct_kf_predict.sv
+rtl/gct_recip_table.sv
 rtl/gct_kf_recip.sv
 rtl/gct_kf_update.sv
 rtl/gct_link_lane.sv
@@ -47,6 +48,7 @@ rtl/gct_seed_engine.sv
 rtl/gct_seq.sv
 rtl/gct_stubmem.sv
 rtl/gct_stubmem_cell.sv
+rtl/gct_table_copy.sv
 rtl/gct_unpack.sv
 rtl/gct_vote.sv
 rtl/gct_top.sv

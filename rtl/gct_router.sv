@@ -10,7 +10,6 @@ module gct_router
     parameter  int unsigned MemsPerRegion = gct_pkg::MemsPerRegion,
     // verilator lint_on VARHIDDEN
     localparam int unsigned NumMemories   = NumRegions * MemsPerRegion,
-    localparam int unsigned ConstBanks    = 2,
     localparam int unsigned PageW         = $clog2(MemPages)
 ) (
     input logic clk_i,
@@ -20,7 +19,10 @@ module gct_router
     // verilator lint_on SYNCASYNCNET
 
     input win_t        win_route_i,
-    input const_bank_t cfg_i      [ConstBanks],
+    // verilator lint_off UNUSEDSIGNAL
+    // only the two band tables are taken from the table writes
+    input const_wr_t   const_wr_i,
+    // verilator lint_on UNUSEDSIGNAL
 
     // replay from the link buffers
     input logic       [NumLinks-1:0] replay_valid_i,
@@ -66,6 +68,40 @@ module gct_router
     logic [EvtW-1:0] number;
   } marker_t;
 
+  // band tables of both banks
+  logic [PhiLocalW-2:0] edge_band;
+  logic [       ZW-2:0] z_band;
+
+  gct_table_copy #(
+      .Table  (TBL_EDGE_BAND),
+      .Width  (PhiLocalW - 1),
+      .RowBits(0),
+      .ColBits(0),
+      .Default(gct_const_pkg::DefaultConsts.edge_band)
+  ) u_edge_band (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .const_wr_i(const_wr_i),
+      .bank_i    (win_route_i.desc.bank),
+      .banks_o   (),
+      .table_o   (edge_band)
+  );
+
+  gct_table_copy #(
+      .Table  (TBL_Z_BAND),
+      .Width  (ZW - 1),
+      .RowBits(0),
+      .ColBits(0),
+      .Default(gct_const_pkg::DefaultConsts.z_band)
+  ) u_z_band (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .const_wr_i(const_wr_i),
+      .bank_i    (win_route_i.desc.bank),
+      .banks_o   (),
+      .table_o   (z_band)
+  );
+
   // event setup, latched from the bank in the window start cycle
   logic                 setup_q;
   logic [     EvtW-1:0] setup_number_q;
@@ -82,8 +118,8 @@ module gct_router
       setup_q <= win_route_i.start;
       if (win_route_i.start) begin
         setup_number_q <= win_route_i.desc.number;
-        setup_edge_q   <= cfg_i[win_route_i.desc.bank].edge_band;
-        setup_band_q   <= cfg_i[win_route_i.desc.bank].z_band;
+        setup_edge_q   <= edge_band;
+        setup_band_q   <= z_band;
       end
     end
   end

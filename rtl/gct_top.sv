@@ -55,7 +55,7 @@ module gct_top
 
   // control and schedule
   win_t          win       [NumSteps];
-  const_bank_t   cfg       [2];
+  const_wr_t     const_wr;
   logic          [NumLinks-1:0] link_enable;
   logic          [LinkW-1:0]    align_threshold;
   vote_t         vote;
@@ -99,10 +99,11 @@ module gct_top
 
   // candidates
   cand_rd_t      cb_rd      [NumRegions];
-  cand_t         cb_rd_data [NumRegions];
+  cand_row_t     cb_rd_data [NumRegions];
   logic          match_rpt_valid;
   logic          [EvtW-1:0] match_rpt_event;
   logic          [SeedIdxW:0] match_trunc [NumRegions][NumTypes];
+  logic          [GrantW-1:0] match_grants [NumTypes];
 
   // admission, fit and duplicate removal
   fit_wr_t       fit_wr     [NumLanes];
@@ -110,8 +111,8 @@ module gct_top
   fitted_t       ft_rd_data [2][NumLanes];
   logic          adm_rpt_valid;
   logic          [EvtW-1:0] adm_rpt_event;
-  logic          [CountW-1:0] adm_guest [NumRegions];
-  logic          [CountW-1:0] adm_merge [NumRegions];
+  logic          [AdmitCountW-1:0] adm_guest [NumRegions];
+  logic          [AdmitCountW-1:0] adm_merge [NumRegions];
   logic          [SeedIdxW:0] adm_fit_trunc [NumRegions][NumTypes];
   logic          keep_valid;
   logic          [EvtW-1:0] keep_event;
@@ -157,7 +158,7 @@ module gct_top
     .link_enable_o    (link_enable),
     .align_threshold_o(align_threshold),
     .win_o            (win),
-    .cfg_o            (cfg)
+    .const_wr_o       (const_wr)
   );
 
   gct_unpack #(
@@ -190,7 +191,7 @@ module gct_top
     .clk_i             (clk_i),
     .rst_ni            (rst_n),
     .win_route_i       (win[STEP_ROUTE]),
-    .cfg_i             (cfg),
+    .const_wr_i        (const_wr),
     .replay_valid_i    (replay_valid),
     .replay_stub_i     (replay_stub),
     .replay_cycle_i    (replay_cycle),
@@ -227,7 +228,7 @@ module gct_top
     .clk_i           (clk_i),
     .rst_ni          (rst_n),
     .win_seed_i      (win[STEP_SEED]),
-    .cfg_i           (cfg),
+    .const_wr_i      (const_wr),
     .stream_i        (seed_stream),
     .sb_rd_i         (sb_rd),
     .sb_rd_data_o    (sb_rd_data),
@@ -246,7 +247,7 @@ module gct_top
     .clk_i       (clk_i),
     .rst_ni      (rst_n),
     .win_match_i (win[STEP_MATCH]),
-    .cfg_i       (cfg),
+    .const_wr_i  (const_wr),
     .stream_i    (match_stream),
     .sb_count_i  (sb_count),
     .sb_rd_o     (sb_rd),
@@ -255,7 +256,8 @@ module gct_top
     .cb_rd_data_o(cb_rd_data),
     .rpt_valid_o (match_rpt_valid),
     .rpt_event_o (match_rpt_event),
-    .rpt_trunc_o (match_trunc)
+    .rpt_trunc_o (match_trunc),
+    .rpt_grants_o(match_grants)
   );
 
   gct_dupr #(
@@ -266,7 +268,7 @@ module gct_top
     .rst_ni           (rst_n),
     .win_admit_i      (win[STEP_ADMIT]),
     .win_dup_i        (win[STEP_DUP]),
-    .cfg_i            (cfg),
+    .const_wr_i       (const_wr),
     .cb_rd_o          (cb_rd),
     .cb_rd_data_i     (cb_rd_data),
     .fit_wr_o         (fit_wr),
@@ -291,7 +293,7 @@ module gct_top
     .clk_i       (clk_i),
     .rst_ni      (rst_n),
     .win_fit_i   (win[STEP_FIT]),
-    .cfg_i       (cfg),
+    .const_wr_i  (const_wr),
     .fit_wr_i    (fit_wr),
     .ft_rd_i     (ft_rd),
     .ft_rd_data_o(ft_rd_data)
@@ -304,7 +306,7 @@ module gct_top
     .rst_ni           (rst_n),
     .win_format_i     (win[STEP_FORMAT]),
     .win_emit_i       (win[STEP_EMIT]),
-    .cfg_i            (cfg),
+    .const_wr_i       (const_wr),
     .keep_valid_i     (keep_valid),
     .keep_event_i     (keep_event),
     .keep_i           (keep),
@@ -350,6 +352,7 @@ module gct_top
     .match_rpt_valid_i    (match_rpt_valid),
     .match_rpt_event_i    (match_rpt_event),
     .match_trunc_i        (match_trunc),
+    .match_grants_i       (match_grants),
     .adm_rpt_valid_i      (adm_rpt_valid),
     .adm_rpt_event_i      (adm_rpt_event),
     .adm_guest_i          (adm_guest),

@@ -7,3 +7,6 @@ lint_off -rule UNUSEDPARAM -file "*/gct_pkg.sv"
 lint_off -rule SYNCASYNCNET
 // unit size parameters take the names of the package sizes that they default to
 lint_off -rule VARHIDDEN
+// a table copy is read whole or by bank, and its other output is left open
+lint_off -rule PINCONNECTEMPTY -file "*/gct_*.sv" -match "*banks_o*"
+lint_off -rule PINCONNECTEMPTY -file "*/gct_*.sv" -match "*table_o*"

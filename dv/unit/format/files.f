@@ -6,5 +6,7 @@ rtl/gct_format_rank_row.sv
 rtl/gct_format_rank.sv
 rtl/gct_format_wr.sv
 rtl/gct_format_emit.sv
+rtl/gct_table_copy.sv
 rtl/gct_format.sv
+dv/tb/tb_const_bus.sv
 dv/unit/format/tb_format.sv

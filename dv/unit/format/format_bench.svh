@@ -8,6 +8,20 @@ always #5 clk = ~clk;
 win_t                              win_format;
 win_t                              win_emit;
 const_bank_t                       cfg            [    2];
+const_wr_t const_wr;
+logic      const_idle;
+
+tb_const_bus u_const_bus (
+    .clk_i     (clk),
+    .rst_ni    (rst_n),
+    .banks_i   (cfg),
+    .win_start_i(win_format.start),
+    .win_bank_i (win_format.desc.bank),
+    .const_wr_o(const_wr),
+    .idle_o    (const_idle),
+    .bank_idle_o()
+);
+
 logic                              keep_valid;
 logic         [          EvtW-1:0] keep_event;
 logic         [ThreadsPerLane-1:0] keep           [Lanes];
@@ -33,7 +47,7 @@ gct_format #(
     .rst_ni           (rst_n),
     .win_format_i     (win_format),
     .win_emit_i       (win_emit),
-    .cfg_i            (cfg),
+    .const_wr_i       (const_wr),
     .keep_valid_i     (keep_valid),
     .keep_event_i     (keep_event),
     .keep_i           (keep),

@@ -6,6 +6,8 @@ rtl/gct_format_rank_row.sv
 rtl/gct_format_rank.sv
 rtl/gct_format_wr.sv
 rtl/gct_format_emit.sv
+rtl/gct_table_copy.sv
 rtl/gct_format.sv
+dv/tb/tb_const_bus.sv
 dv/unit/format_n8/tb_format_pulse.sv
 dv/unit/format_n2/tb_format_n2.sv

@@ -7,6 +7,11 @@ module tb_monitor;
   localparam int unsigned NumCauses = 3;
   localparam int unsigned CntMax = (1 << CntW) - 1;
   localparam int unsigned TruncMax = (1 << TruncW) - 1;
+  localparam longint unsigned GrantCntMax = (64'(1) << GrantCntW) - 1;
+  localparam int unsigned GrantMax = (1 << GrantW) - 1;
+  localparam int unsigned EventGrants = NumRegions * SeedsPerEngine / SeedsPerPass;
+  localparam int unsigned GuestMax = NumTypes * SeedsPerEngine;
+  localparam int unsigned MergeMax = GuestMax - 1;
   localparam int unsigned FifoWords = ReadoutFifoWords;
   localparam longint WatchdogCycles = 150_000;
 
@@ -31,6 +36,7 @@ module tb_monitor;
   localparam int unsigned AddrUnrouted = 'h0E8C;
   localparam int unsigned AddrRecWritten = 'h0E90;
   localparam int unsigned AddrClear = 'h0F00;
+  localparam int unsigned BaseGrant = 'h0F40;
 
   function automatic int unsigned addr_link(int l, int c);
     return 'h100 + 16 * l + 4 * c;
@@ -54,47 +60,48 @@ module tb_monitor;
   always #1 clk = ~clk;
 
   // dut inputs
-  win_t                        win_unpack;
-  reg_req_t                    reg_req;
-  logic                        lnk_valid;
-  logic         [    EvtW-1:0] lnk_event;
-  link_err_t                   lnk_err       [  NumLinks];
-  logic                        rtr_valid;
-  logic         [    EvtW-1:0] rtr_event;
-  logic         [  TruncW-1:0] rtr_port      [   NumMems];
-  logic         [  TruncW-1:0] rtr_budget    [   NumMems];
-  logic         [  TruncW-1:0] rtr_unrouted;
-  logic                        seed_valid;
-  logic         [    EvtW-1:0] seed_event;
-  logic         [  TruncW-1:0] seed_pair     [NumRegions] [NumTypes];
-  logic         [  TruncW-1:0] seed_sbuf     [NumRegions] [NumTypes];
-  logic                        match_valid;
-  logic         [    EvtW-1:0] match_event;
-  logic         [  SeedIdxW:0] match_trunc   [NumRegions] [NumTypes];
-  logic                        adm_valid;
-  logic         [    EvtW-1:0] adm_event;
-  logic         [  CountW-1:0] adm_guest     [NumRegions];
-  logic         [  CountW-1:0] adm_merge     [NumRegions];
-  logic         [  SeedIdxW:0] adm_fit       [NumRegions] [NumTypes];
-  logic                        dup_valid;
-  logic         [    EvtW-1:0] dup_event;
-  logic         [         6:0] dup_removed   [NumRegions];
-  logic                        fmt_valid;
-  logic         [    EvtW-1:0] fmt_event;
-  logic         [         6:0] fmt_drop      [NumRegions];
-  logic         [         6:0] fmt_overflow;
-  logic         [         6:0] fmt_count;
-  logic                        fmt_page_drop;
-  logic         [    EvtW-1:0] sum_event;
-  logic                        ro_tready;
+  win_t                           win_unpack;
+  reg_req_t                       reg_req;
+  logic                           lnk_valid;
+  logic         [       EvtW-1:0] lnk_event;
+  link_err_t                      lnk_err       [  NumLinks];
+  logic                           rtr_valid;
+  logic         [       EvtW-1:0] rtr_event;
+  logic         [     TruncW-1:0] rtr_port      [   NumMems];
+  logic         [     TruncW-1:0] rtr_budget    [   NumMems];
+  logic         [     TruncW-1:0] rtr_unrouted;
+  logic                           seed_valid;
+  logic         [       EvtW-1:0] seed_event;
+  logic         [     TruncW-1:0] seed_pair     [NumRegions] [NumTypes];
+  logic         [     TruncW-1:0] seed_sbuf     [NumRegions] [NumTypes];
+  logic                           match_valid;
+  logic         [       EvtW-1:0] match_event;
+  logic         [     SeedIdxW:0] match_trunc   [NumRegions] [NumTypes];
+  logic         [     GrantW-1:0] match_grants  [  NumTypes];
+  logic                           adm_valid;
+  logic         [       EvtW-1:0] adm_event;
+  logic         [AdmitCountW-1:0] adm_guest     [NumRegions];
+  logic         [AdmitCountW-1:0] adm_merge     [NumRegions];
+  logic         [     SeedIdxW:0] adm_fit       [NumRegions] [NumTypes];
+  logic                           dup_valid;
+  logic         [       EvtW-1:0] dup_event;
+  logic         [            6:0] dup_removed   [NumRegions];
+  logic                           fmt_valid;
+  logic         [       EvtW-1:0] fmt_event;
+  logic         [            6:0] fmt_drop      [NumRegions];
+  logic         [            6:0] fmt_overflow;
+  logic         [            6:0] fmt_count;
+  logic                           fmt_page_drop;
+  logic         [       EvtW-1:0] sum_event;
+  logic                           ro_tready;
 
   // dut outputs
-  reg_rsp_t                    reg_rsp;
-  logic                        irq;
-  trunc_flags_t                sum_flags;
-  logic                        ro_tvalid;
-  logic         [ReadoutW-1:0] ro_tdata;
-  logic                        ro_tlast;
+  reg_rsp_t                       reg_rsp;
+  logic                           irq;
+  trunc_flags_t                   sum_flags;
+  logic                           ro_tvalid;
+  logic         [   ReadoutW-1:0] ro_tdata;
+  logic                           ro_tlast;
 
   gct_monitor #(
       .NumLinks  (NumLinks),
@@ -122,6 +129,7 @@ module tb_monitor;
       .match_rpt_valid_i (match_valid),
       .match_rpt_event_i (match_event),
       .match_trunc_i     (match_trunc),
+      .match_grants_i    (match_grants),
       .adm_rpt_valid_i   (adm_valid),
       .adm_rpt_event_i   (adm_event),
       .adm_guest_i       (adm_guest),
@@ -153,22 +161,23 @@ module tb_monitor;
 
   // one event as the other units report it
   typedef struct {
-    logic [TagW-1:0]   tag;
-    link_err_t         lnk[NumLinks];
-    logic [TruncW-1:0] port[NumMems];
-    logic [TruncW-1:0] budget[NumMems];
-    logic [TruncW-1:0] unrouted;
-    logic [TruncW-1:0] pair[NumRegions][NumTypes];
-    logic [TruncW-1:0] sbuf[NumRegions][NumTypes];
-    logic [SeedIdxW:0] match[NumRegions][NumTypes];
-    logic [CountW-1:0] guest[NumRegions];
-    logic [CountW-1:0] merge[NumRegions];
-    logic [SeedIdxW:0] fit[NumRegions][NumTypes];
-    logic [6:0]        dup[NumRegions];
-    logic [6:0]        region_drop[NumRegions];
-    logic [6:0]        overflow;
-    logic [6:0]        count;
-    logic              page_drop;
+    logic [TagW-1:0]        tag;
+    link_err_t              lnk[NumLinks];
+    logic [TruncW-1:0]      port[NumMems];
+    logic [TruncW-1:0]      budget[NumMems];
+    logic [TruncW-1:0]      unrouted;
+    logic [TruncW-1:0]      pair[NumRegions][NumTypes];
+    logic [TruncW-1:0]      sbuf[NumRegions][NumTypes];
+    logic [SeedIdxW:0]      match[NumRegions][NumTypes];
+    logic [GrantW-1:0]      grants[NumTypes];
+    logic [AdmitCountW-1:0] guest[NumRegions];
+    logic [AdmitCountW-1:0] merge[NumRegions];
+    logic [SeedIdxW:0]      fit[NumRegions][NumTypes];
+    logic [6:0]             dup[NumRegions];
+    logic [6:0]             region_drop[NumRegions];
+    logic [6:0]             overflow;
+    logic [6:0]             count;
+    logic                   page_drop;
   } event_t;
 
   typedef enum int {
@@ -183,24 +192,27 @@ module tb_monitor;
     NumKinds
   } kind_e;
 
-  event_t                   events           [int];
-  int                       schedule         [NumKinds]     [longint];
-  int                       sum_schedule     [longint];
-  int                       inject_link      [longint];
-  int                       flag_checks      [longint];
-  int unsigned              counters         [int unsigned];
-  logic        [ReadoutW:0] expected_words   [       $];
-  int unsigned              fifo_used = 0;
-  int unsigned              drops = 0;
-  int unsigned              irq_pulses = 0;
-  int unsigned              records_out = 0;
-  int unsigned              words_out = 0;
-  int unsigned              flag_checked = 0;
-  int                       next_event = 0;
-  longint                   first_cycle;
-  longint                   last_fmt = -1;
-  bit                       heavy = 0;
-  int unsigned              ready_mode = 0;
+  event_t                       events           [int];
+  int                           schedule         [NumKinds]     [longint];
+  int                           sum_schedule     [longint];
+  int                           inject_link      [longint];
+  int                           inject_match     [longint];
+  logic            [GrantW-1:0] injected_grants  [NumTypes];
+  int                           flag_checks      [longint];
+  int unsigned                  counters         [int unsigned];
+  longint unsigned              grant_counts     [NumTypes];
+  logic            [ReadoutW:0] expected_words   [       $];
+  int unsigned                  fifo_used = 0;
+  int unsigned                  drops = 0;
+  int unsigned                  irq_pulses = 0;
+  int unsigned                  records_out = 0;
+  int unsigned                  words_out = 0;
+  int unsigned                  flag_checked = 0;
+  int                           next_event = 0;
+  longint                       first_cycle;
+  longint                       last_fmt = -1;
+  bit                           heavy = 0;
+  int unsigned                  ready_mode = 0;
 
   function automatic int unsigned sat(longint value, int unsigned max);
     return (value > max) ? max : int'(value);
@@ -210,8 +222,14 @@ module tb_monitor;
     counters[addr] = sat(longint'(counters[addr]) + step, CntMax);
   endfunction
 
+  function automatic void count_grants(int s, int unsigned step);
+    grant_counts[s] += step;
+    if (grant_counts[s] > GrantCntMax) grant_counts[s] = GrantCntMax;
+  endfunction
+
   function automatic void clear_counters();
     foreach (counters[a]) counters[a] = 0;
+    foreach (grant_counts[s]) grant_counts[s] = 0;
   endfunction
 
   function automatic void init_counters();
@@ -238,6 +256,7 @@ module tb_monitor;
     counters[AddrRecDropped] = 0;
     counters[AddrUnrouted]   = 0;
     counters[AddrRecWritten] = 0;
+    foreach (grant_counts[s]) grant_counts[s] = 0;
   endfunction
 
   function automatic int unsigned sparse(int unsigned max);
@@ -265,10 +284,13 @@ module tb_monitor;
         e.match[r][s] = 5'(sparse(31));
         e.fit[r][s]   = 5'(sparse(31));
       end
-      e.guest[r]       = CountW'(sparse(63));
-      e.merge[r]       = CountW'(sparse(63));
+      e.guest[r]       = AdmitCountW'(sparse(GuestMax));
+      e.merge[r]       = AdmitCountW'(sparse(MergeMax));
       e.dup[r]         = 7'(sparse(127));
       e.region_drop[r] = 7'(sparse(127));
+    end
+    for (int s = 0; s < NumTypes; s++) begin
+      e.grants[s] = GrantW'(heavy ? GrantMax : $urandom_range(0, EventGrants));
     end
     e.overflow                          = 7'(sparse(127));
     e.count                             = 7'($urandom_range(0, MaxTracks));
@@ -404,11 +426,12 @@ module tb_monitor;
         match_trunc[r][s] = 5'($urandom);
         adm_fit[r][s]     = 5'($urandom);
       end
-      adm_guest[r]   = CountW'($urandom);
-      adm_merge[r]   = CountW'($urandom);
+      adm_guest[r]   = AdmitCountW'($urandom);
+      adm_merge[r]   = AdmitCountW'($urandom);
       dup_removed[r] = 7'($urandom);
       fmt_drop[r]    = 7'($urandom);
     end
+    for (int s = 0; s < NumTypes; s++) match_grants[s] = GrantW'($urandom);
     fmt_overflow = 7'($urandom);
     fmt_count = 7'($urandom);
     fmt_page_drop = 1'($urandom);
@@ -472,8 +495,10 @@ module tb_monitor;
       match_valid = 1'b1;
       match_event = EvtW'(n);
       match_trunc = events[n].match;
+      match_grants = events[n].grants;
       for (int r = 0; r < NumRegions; r++)
       for (int s = 0; s < NumTypes; s++) count(addr_req('hA00, r, s), events[n].match[r][s]);
+      for (int s = 0; s < NumTypes; s++) count_grants(s, events[n].grants[s]);
     end
     if (schedule[R_ADM].exists(cycle)) begin
       int n;
@@ -518,6 +543,16 @@ module tb_monitor;
       lnk_err[inject_link[cycle]].hdr = 1'b1;
       count(addr_link(inject_link[cycle], 0), 1);
       inject_link.delete(cycle);
+    end
+    if (inject_match.exists(cycle) && !match_valid) begin
+      match_valid = 1'b1;
+      match_event = EvtW'($urandom);
+      for (int r = 0; r < NumRegions; r++) begin
+        for (int s = 0; s < NumTypes; s++) match_trunc[r][s] = '0;
+      end
+      for (int s = 0; s < NumTypes; s++) count_grants(s, match_grants[s]);
+      injected_grants = match_grants;
+      inject_match.delete(cycle);
     end
     for (int k = 0; k < NumKinds; k++) schedule[k].delete(cycle);
 
@@ -633,8 +668,30 @@ module tb_monitor;
     end
   endtask
 
+  task automatic read_grant_counter(input int s);
+    logic [31:0] rdata;
+    logic err;
+    reg_access(1'b0, BaseGrant + 4 * s, '0, rdata, err);
+    reg_reads++;
+    if (err || 64'(rdata) !== grant_counts[s]) begin
+      fail($sformatf(
+           "grant counter %0d reads %0d err %0d, expected %0d", s, rdata, err, grant_counts[s]));
+    end
+  endtask
+
   task automatic read_all_counters();
     foreach (counters[a]) read_counter(a, counters[a]);
+    for (int s = 0; s < NumTypes; s++) read_grant_counter(s);
+  endtask
+
+  // Grant counters start close to their limit, because reaching it by reports would take tens of
+  // millions of events. The value is written between events and kept by the counter.
+  task automatic preload_grants(input longint unsigned below_max);
+    @(posedge clk);
+    for (int s = 0; s < NumTypes; s++) begin
+      grant_counts[s] = GrantCntMax - below_max - longint'(s);
+      u_dut.u_counters.grant_q[s] = GrantCntW'(grant_counts[s]);
+    end
   endtask
 
   // events one slot apart, in the slot phase of first_cycle
@@ -686,12 +743,16 @@ module tb_monitor;
     // unmapped counter addresses and writes
     reg_access(1'b0, 'h010C, '0, rdata, err);
     if (!err || rdata !== '0) fail("read of link cause 3");
-    reg_access(1'b0, 'h0608, '0, rdata, err);
+    reg_access(1'b0, 'h0600 + 4 * NumTypes, '0, rdata, err);
     if (!err) fail("read of a seed type that is not built");
     reg_access(1'b0, 'h0E94, '0, rdata, err);
     if (!err) fail("read above the last counter");
     reg_access(1'b1, addr_port(3), 32'h0, rdata, err);
     if (!err) fail("write to a counter");
+    reg_access(1'b0, BaseGrant + 4 * NumTypes, '0, rdata, err);
+    if (!err || rdata !== '0) fail("read of a grant counter of a seed type that is not built");
+    reg_access(1'b1, BaseGrant, 32'h0, rdata, err);
+    if (!err) fail("write to a grant counter");
     read_counter(addr_port(3), counters[addr_port(3)]);
 
     // a clear wins over an increment in its own cycle, the next cycle counts
@@ -702,11 +763,16 @@ module tb_monitor;
         clear_cycle = cycle + 1;
         inject_link[clear_cycle] = 5;
         inject_link[clear_cycle+1] = 7;
+        inject_match[clear_cycle] = 1;
+        inject_match[clear_cycle+1] = 1;
       end
     join
     if (err) fail("counter clear refused");
     repeat (4) @(posedge clk);
     if (counters[addr_link(5, 0)] != 0 || counters[addr_link(7, 0)] != 1) fail("clear model");
+    foreach (grant_counts[s]) begin
+      if (grant_counts[s] != longint'(injected_grants[s])) fail("grant clear model");
+    end
     read_all_counters();
     $display("clear done");
 
@@ -731,7 +797,10 @@ module tb_monitor;
     read_all_counters();
     $display("backpressure done, %0d records out, %0d dropped", records_out, drops);
 
-    // saturation of counters and of per-event totals
+    // saturation of counters and of per-event totals, the grant counters of type 0 reaching
+    // their limit exactly
+    preload_grants(3 * GrantMax);
+    read_all_counters();
     heavy = 1;
     run_events(34);
     drain();
@@ -739,6 +808,9 @@ module tb_monitor;
     read_all_counters();
     if (counters[addr_port(0)] != CntMax || counters[AddrUnrouted] != CntMax) begin
       fail("saturation not reached");
+    end
+    foreach (grant_counts[s]) begin
+      if (grant_counts[s] != GrantCntMax) fail("grant counter saturation not reached");
     end
     $display("saturation done");
 

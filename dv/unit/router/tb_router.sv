@@ -25,6 +25,19 @@ module tb_router;
   // dut
   win_t                     win_route;
   const_bank_t              cfg             [ 2];
+  const_wr_t const_wr;
+  logic      const_idle;
+
+  tb_const_bus u_const_bus (
+      .clk_i     (clk),
+      .rst_ni    (rst_n),
+      .banks_i   (cfg),
+      .win_start_i(win_route.start),
+      .win_bank_i (win_route.desc.bank),
+      .const_wr_o(const_wr),
+      .idle_o    (const_idle),
+      .bank_idle_o()
+  );
   logic        [    NL-1:0] replay_valid;
   stub_word_t               replay_stub     [NL];
   logic        [CycleW-1:0] replay_cycle;
@@ -45,7 +58,7 @@ module tb_router;
       .clk_i             (clk),
       .rst_ni            (rst_n),
       .win_route_i       (win_route),
-      .cfg_i             (cfg),
+      .const_wr_i        (const_wr),
       .replay_valid_i    (replay_valid),
       .replay_stub_i     (replay_stub),
       .replay_cycle_i    (replay_cycle),
