@@ -222,7 +222,7 @@ def tracks(truth):
     for event in truth:
         for index, track in enumerate(event["tracks"]):
             own = own_stubs(event, index)
-            if not accepted(track, own):
+            if not accepted(track, own, types=(0, 1)):
                 continue
             words = {stub["layer"]: stub["word"] for stub in event["stubs"]
                      if stub["track"] == index}

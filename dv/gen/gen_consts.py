@@ -1,8 +1,11 @@
 #!/usr/bin/env python3
 """Write the default constant set (rtl/gct_const_pkg.sv) from the detector geometry."""
+import argparse
 import math
 import pathlib
 import sys
+
+import numpy as np
 
 NUM_TYPES = 11
 NUM_LAYERS = 6
@@ -25,9 +28,32 @@ COV_MAX = 2**23 - 1
 
 SEED_LAYERS = [(0, 1), (0, 1), (1, 2), (1, 2), (2, 3), (3, 4), (4, 5), (3, 5),
                (2, 3), (3, 4), (2, 4)]
+# z half of the L1 and L2 memories of a seed type, 0 minus and 1 plus
+SEED_HALF = [0, 1, 0, 1, None, None, None, None, None, None, None]
 SEED_PROJ = [(2, 3, 4, 5), (2, 3, 4, 5), (0, 3, 4, 5), (0, 3, 4, 5), (0, 1, 4, 5),
              (0, 1, 2, 5), (0, 1, 2, 3), (0, 1, 2, 4), (0, 1, 5), (0, 1, 2), (0, 1, 3)]
-PROMPT_TYPES = 2
+PROMPT_TYPES = 8
+MATCH_PASSES = 112
+SEEDS_PER_PASS = 4
+THREADS_PER_LANE = 12
+MAX_TRACKS = 64
+
+# arbiter and admission shares of the prompt types, the same in every region
+# types 4 to 7 get no quota by default, because in pile-up they add more fake candidates
+# than tracks, and the passes and threads they would take keep types 0 to 3 below 98 %
+WEIGHT = [2, 2, 3, 3, 1, 1, 1, 1]
+MATCH_QUOTA = [12, 12, 16, 16, 0, 0, 0, 0]
+FIT_QUOTA = [2, 2, 4, 4, 0, 0, 0, 0]
+REGION_CAP = 8
+
+# displaced build: third layer of each triplet type, d0 range and LSB, default shares
+THIRD_LAYER = {8: 4, 9: 5, 10: 5}
+D0_MAX_MM = 20.0
+D0_LSB_MM = 2.0**-7
+D0_PRIOR_PROMPT_MM = 1.0
+DISPLACED_WEIGHT = [1] * NUM_TYPES
+DISPLACED_MATCH_QUOTA = [8, 8, 12, 12, 0, 0, 0, 0, 8, 4, 4]
+DISPLACED_FIT_QUOTA = [1, 1, 3, 3, 0, 0, 0, 0, 2, 1, 1]
 
 
 def radius_units():
@@ -74,7 +100,7 @@ def cov_init(seed_type):
     return [round(v) for v in cov]
 
 
-def build():
+def build(weight=WEIGHT, match_quota=MATCH_QUOTA, fit_quota=FIT_QUOTA, region_cap=REGION_CAP):
     rad = radius_units()
     rinv_phys = rinv_max_phys()
     c = {}
@@ -85,7 +111,7 @@ def build():
     c["q_chi2_tight"] = 20 * 16
     c["q_chi2_loose"] = 100 * 16
     c["q_hits"] = 5
-    c["weight"] = [1] * NUM_TYPES
+    c["weight"] = list(weight) + [1] * (NUM_TYPES - PROMPT_TYPES)
     c["pair_dphi"], c["pair_dz"], c["gap_base"] = [], [], []
     c["rinv_max"], c["z0_max"], c["gap_recip"] = [], [], []
     c["win_phi"], c["win_z"] = [], []
@@ -114,16 +140,109 @@ def build():
             wz.append(min(65535, math.ceil(64 * (Z_HALF_STRIP_MM[layer] + arc + zlev))))
         c["win_phi"].append(wphi)
         c["win_z"].append(wz)
-    c["match_quota"] = [[16] * NUM_TYPES for _ in range(NUM_REGIONS)]
-    c["fit_quota"] = [[(12 // PROMPT_TYPES if s < PROMPT_TYPES else 0) for s in range(NUM_TYPES)]
-                      for _ in range(NUM_REGIONS)]
+    unused = [0] * (NUM_TYPES - PROMPT_TYPES)
+    c["match_quota"] = [list(match_quota) + unused for _ in range(NUM_REGIONS)]
+    c["fit_quota"] = [list(fit_quota) + unused for _ in range(NUM_REGIONS)]
     c["var_phi"] = [round(4.0 * meas_var(layer)[0] / (PHI_UNIT / 4.0)**2)
                     for layer in range(NUM_LAYERS)]
     c["var_z"] = [round(4.0 * meas_var(layer)[1] * 64.0**2) for layer in range(NUM_LAYERS)]
     c["cov_init"] = [cov_init(s) for s in range(NUM_TYPES)]
-    c["region_cap"] = [8] * NUM_REGIONS
+    c["region_cap"] = [region_cap] * NUM_REGIONS
     c["fit_recip"] = [min(2**18 - 1, round(2**25 / (256 + i))) for i in range(256)]
     return c
+
+
+def d0_slope(radius_units):
+    """Change of the predicted azimuth, in quarter phi units, per d0 LSB at this radius."""
+    return D0_LSB_MM / (radius_units * R_LSB_MM) / (PHI_UNIT / 4.0)
+
+
+def triplet_windows(seed_type):
+    """Match windows of a triplet type in every layer, from the bounds of the stub errors.
+
+    The phi projection is the circle through the three stubs and the z projection the
+    line through the inner and outer stubs, so each window is the sum of the stub
+    error half-widths, weighted by their share of the projection, plus the neglected
+    terms of the arcsine and of d0. The z0 cut is widened by the same bound at r = 0."""
+    inner, outer = SEED_LAYERS[seed_type]
+    seeds = (inner, outer, THIRD_LAYER[seed_type])
+    radii = [RADIUS_MM[layer] for layer in seeds]
+    basis = np.linalg.inv(np.array([[1.0, r, 1.0 / r] for r in radii]))
+    phi_half = [STRIP_PITCH_MM / 2.0 / r + PHI_UNIT / 2.0 for r in radii]
+    z_half = [Z_HALF_STRIP_MM[layer] + Z_LSB_MM / 2.0 for layer in seeds]
+    r1, r2 = radii[0], radii[1]
+    z0_bound = r2 / (r2 - r1) * z_half[0] + r1 / (r2 - r1) * z_half[1]
+    z0_max = min(2**17 - 1, math.ceil(64 * (Z0_MAX_MM + 1.05 * z0_bound)))
+    wphi, wz = [], []
+    for layer in range(NUM_LAYERS):
+        r = RADIUS_MM[layer]
+        weight = np.array([1.0, r, 1.0 / r]) @ basis
+        a = rinv_max_phys() * r / 2.0
+        bound = float(np.abs(weight) @ phi_half) + a**3 / 6.0 + (D0_MAX_MM / r)**3 / 6.0
+        wphi.append(min(65535, math.ceil(1.2 * bound / (PHI_UNIT / 4.0)) + 16))
+        line = [abs(r2 - r) / (r2 - r1), abs(r - r1) / (r2 - r1)]
+        own = Z_HALF_STRIP_MM[layer] + Z_LSB_MM / 2.0
+        arc = TANL_MAX * r * a**2 / 6.0 + TANL_MAX * D0_MAX_MM**2 / (2.0 * r)
+        zbound = own + line[0] * z_half[0] + line[1] * z_half[1] + arc
+        wz.append(min(65535, math.ceil(64 * 1.05 * zbound)))
+    return wphi, wz, z0_max
+
+
+def displaced(c):
+    """Tables that the triplet types add, and the defaults the displaced build changes."""
+    rad = c["radius"]
+    d = {"trip_dphi": {}, "trip_dz": {}, "d0_max": {}, "d0_gain": {}, "rinv_corr": {},
+         "phi0_corr": {}, "cov_init_d0": [], "win_phi": {}, "win_z": {}, "z0_max": {}}
+    limit = (COV_MAX + 1) / 4
+    for s in range(NUM_TYPES):
+        first = min(SEED_LAYERS[s] + SEED_PROJ[s])
+        if s in THIRD_LAYER:
+            inner, outer = SEED_LAYERS[s]
+            third = THIRD_LAYER[s]
+            r1, r2, r3 = (rad[layer] * R_LSB_MM for layer in (inner, outer, third))
+            lever = r1 * r2 * r3 / ((r3 - r1) * (r3 - r2))
+            d["d0_gain"][s] = round(math.pi / 2.0 * lever)
+            d["rinv_corr"][s] = round(2**35 / (2.0 * math.pi * r1 * r2))
+            d["phi0_corr"][s] = round(2**24 * (r1 + r2) / (2.0 * math.pi * r1 * r2))
+            shift = D0_MAX_MM / lever / (PHI_UNIT / 4.0)
+            d["trip_dphi"][s] = min(65535, c["win_phi"][s][third] + math.ceil(1.2 * shift))
+            d["win_phi"][s], d["win_z"][s], d["z0_max"][s] = triplet_windows(s)
+            d["trip_dz"][s] = d["win_z"][s][third]
+            d["d0_max"][s] = round(D0_MAX_MM / D0_LSB_MM)
+            var = [meas_var(layer)[0] for layer in (inner, outer, third)]
+            residual = math.sqrt(var[2] + var[0] * ((r3 - r2) / (r2 - r1))**2
+                                 + var[1] * ((r3 - r1) / (r2 - r1))**2)
+            sigma = lever * residual / D0_LSB_MM
+        else:
+            sigma = D0_PRIOR_PROMPT_MM / 8.0 / D0_LSB_MM
+        cov = min(COV_MAX, 4.0 * (8.0 * sigma)**2)
+        # keep the d0 share of S11 in the first update within a quarter of its range
+        cov = min(cov, limit / d0_slope(rad[first])**2)
+        d["cov_init_d0"].append(round(cov))
+    return d
+
+
+def check(c, types=PROMPT_TYPES):
+    """Lowest failing code of the constants check, 0 when the set passes."""
+    if any(sum(quotas[:types]) > THREADS_PER_LANE for quotas in c["fit_quota"]):
+        return 1
+    weight = c["weight"][:types]
+    rounds = NUM_REGIONS * sum(weight)
+    if min(weight) < 1 or rounds > MATCH_PASSES:
+        return 2
+    if sum(c["region_cap"]) > MAX_TRACKS:
+        return 3
+    if NUM_REGIONS * types * SEEDS_PER_PASS > MATCH_PASSES:
+        whole = MATCH_PASSES // rounds
+        if any(whole * w + min(w, MATCH_PASSES - whole * rounds) > SEEDS_PER_PASS for w in weight):
+            return 4
+    return 0
+
+
+def match_passes(c, types=PROMPT_TYPES):
+    """Passes that the match quotas of every requester need together."""
+    return sum(-(-quota // SEEDS_PER_PASS)
+               for quotas in c["match_quota"] for quota in quotas[:types])
 
 
 def sv_array(values, width):
@@ -142,9 +261,29 @@ FIELDS = [
 ]
 
 
+def type_list(text):
+    values = [int(item) for item in text.split(",")]
+    if len(values) != PROMPT_TYPES:
+        raise argparse.ArgumentTypeError(f"{PROMPT_TYPES} values needed")
+    return values
+
+
 def main():
-    c = build()
-    out = pathlib.Path(sys.argv[1] if len(sys.argv) > 1 else "rtl/gct_const_pkg.sv")
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("output", nargs="?", type=pathlib.Path, default="rtl/gct_const_pkg.sv")
+    parser.add_argument("--weight", type=type_list, default=WEIGHT)
+    parser.add_argument("--match-quota", type=type_list, default=MATCH_QUOTA)
+    parser.add_argument("--fit-quota", type=type_list, default=FIT_QUOTA)
+    parser.add_argument("--region-cap", type=int, default=REGION_CAP)
+    args = parser.parse_args()
+    c = build(args.weight, args.match_quota, args.fit_quota, args.region_cap)
+    code = check(c)
+    if code:
+        sys.exit(f"FAIL constants check code {code}")
+    passes = match_passes(c)
+    print(f"match quotas need {passes} of {MATCH_PASSES} passes, "
+          f"{'every requester isolated' if passes <= MATCH_PASSES else 'requesters not isolated'}")
+    out = args.output
     lines = [
         "// generated by dv/gen/gen_consts.py, do not edit",
         "package gct_const_pkg;",

@@ -7,7 +7,9 @@ import pathlib
 
 import numpy as np
 
-from gen_consts import B_TESLA, PHI_UNIT, R_LSB_MM, RADIUS_MM, Z_LSB_MM, build
+from fit5 import PARAMS as PARAMS5, helix_fit5
+from gen_consts import B_TESLA, PHI_UNIT, PROMPT_TYPES, R_LSB_MM, RADIUS_MM, SEED_HALF, \
+    SEED_LAYERS, Z_LSB_MM, build
 
 CONSTS = build()
 
@@ -17,6 +19,8 @@ MEMS_PER_REGION = 8
 MEM_DEPTH = 32
 LOCAL_SPAN = 1 << 14
 FLOOD_FACTOR = 4
+PORT_LIMIT = 4
+SEEDS_PER_ENGINE = 16
 SLOT_CYCLES = 72
 HALF_LENGTH_MM = 1200.0
 STRIP_PITCH_MM = 0.09
@@ -39,6 +43,30 @@ def helix_point(phi0, rinv, tanl, z0, radius):
     phi = phi0 - math.asin(arg)
     path = radius if rinv == 0.0 else 2.0 * math.asin(arg) / rinv
     return phi, z0 + tanl * path
+
+
+def displaced_point(phi0, rinv, tanl, z0, d0, radius):
+    """Azimuth and z of a helix with impact parameter d0 at a cylinder, or None.
+
+    The point of closest approach is d0 to the right of the direction of flight, which
+    turns clockwise for rinv > 0. The path is measured from that point."""
+    eps = rinv * d0
+    if abs(d0) >= radius or eps <= -1.0:
+        return None
+    chord = math.sqrt((radius**2 - d0**2) / (1.0 + eps))
+    if abs(rinv * chord / 2.0) >= 1.0:
+        return None
+    path = chord if rinv == 0.0 else 2.0 * math.asin(rinv * chord / 2.0) / rinv
+    turn = rinv * path
+    if rinv == 0.0:
+        x, y = path * math.cos(phi0), path * math.sin(phi0)
+    else:
+        x = (math.sin(phi0) - math.sin(phi0 - turn)) / rinv
+        y = (math.cos(phi0 - turn) - math.cos(phi0)) / rinv
+    x += d0 * math.sin(phi0)
+    y -= d0 * math.cos(phi0)
+    turned = (math.atan2(y, x) - phi0 + math.pi) % (2.0 * math.pi) - math.pi
+    return phi0 + turned, z0 + tanl * path
 
 
 def stub_word(layer, radius_mm, phi, z_mm, rinv, module_id):
@@ -78,32 +106,48 @@ def memories(word):
     return [MEMS_PER_REGION * region + index for region in regions for index in indices]
 
 
+def memory_index(layer, half):
+    return 2 * layer + half if layer < 2 else layer + 2
+
+
+def seed_memories(region, stype):
+    """Inner and outer memory of a seed type in one region."""
+    half = SEED_HALF[stype] or 0
+    return [MEMS_PER_REGION * region + memory_index(layer, half) for layer in SEED_LAYERS[stype]]
+
+
 def stub_memories(stub):
     return memories(stub_word(stub["layer"], RADIUS_MM[stub["layer"]], stub["phi"], stub["z"],
                               stub["rinv"], 0))
 
 
-def fill_memories(rng, stubs, target, track_source, allowed=None, label=-1):
+def fill_memories(rng, stubs, target, track_source, allowed=None, label=-1, whole=False):
     """Add stubs of generated tracks until every allowed memory holds target copies.
 
     A stub is left out when any memory it is copied to is full or not allowed, so the
-    memories fill evenly whatever the layer and half."""
+    memories fill evenly whatever the layer and half. With whole, a track is left out
+    unless it gives a stub to every allowed memory."""
     count = np.zeros(NUM_REGIONS * MEMS_PER_REGION, dtype=int)
     for stub in stubs:
         count[stub_memories(stub)] += 1
     allowed = set(range(len(count))) if allowed is None else set(allowed)
     added = []
-    fruitless = 0
+    fruitless = drawn = 0
     while fruitless < 500 and min(count[sorted(allowed)]) < target:
         track = track_source()
-        kept = 0
+        drawn += 1
+        kept = []
         for layer, phi, z_mm in track_stubs(rng, track, 0.95):
-            stub = {"layer": layer, "phi": phi, "z": z_mm, "rinv": track["rinv"], "track": label}
+            stub = {"layer": layer, "phi": phi, "z": z_mm, "rinv": track["rinv"], "track": label,
+                    "part": drawn}
             mems = stub_memories(stub)
             if mems and allowed.issuperset(mems) and all(count[m] < target for m in mems):
-                count[mems] += 1
-                added.append(stub)
-                kept += 1
+                kept.append((stub, mems))
+        if whole and sorted(m for _, mems in kept for m in mems) != sorted(allowed):
+            kept = []
+        for stub, mems in kept:
+            count[mems] += 1
+            added.append(stub)
         fruitless = 0 if kept else fruitless + 1
     return added
 
@@ -130,7 +174,11 @@ def measure(rng, layer, phi, z_mm):
 def track_stubs(rng, track, efficiency):
     stubs = []
     for layer, radius in enumerate(RADIUS_MM):
-        point = helix_point(track["phi0"], track["rinv"], track["tanl"], track["z0"], radius)
+        if "d0" in track:
+            point = displaced_point(track["phi0"], track["rinv"], track["tanl"], track["z0"],
+                                    track["d0"], radius)
+        else:
+            point = helix_point(track["phi0"], track["rinv"], track["tanl"], track["z0"], radius)
         if point is None:
             break
         phi, z_mm = point
@@ -185,6 +233,16 @@ def make_event(rng, args, tag, number):
         for track in tracks:
             edge = int(rng.integers(NUM_REGIONS)) * REGION_WIDTH
             track["phi0"] = (edge + rng.uniform(-0.01, 0.01)) % (2.0 * math.pi)
+    # a track crossing each region edge between L1 and L4, so its stubs there are in both edge bands
+    for edge in range(NUM_REGIONS * (args.edge_tracks or 0)):
+        track = random_track(rng, (args.pt_min, args.pt_max), args.eta_max, args.z0_sigma)
+        crossing = rng.uniform(RADIUS_MM[0], RADIUS_MM[3])
+        phi0 = edge % NUM_REGIONS * REGION_WIDTH + math.asin(crossing * track["rinv"] / 2.0)
+        track["phi0"] = phi0 % (2.0 * math.pi)
+        tracks.append(track)
+    if args.d0_max is not None:
+        for track in tracks:
+            track["d0"] = float(rng.uniform(-args.d0_max, args.d0_max))
     stubs = []
     for index, track in enumerate(tracks):
         for layer, phi, z_mm in track_stubs(rng, track, args.stub_efficiency):
@@ -208,13 +266,13 @@ def make_event(rng, args, tag, number):
         if args.flood_type is None:
             targets = range(first, first + MEMS_PER_REGION)
         else:
-            targets = [first + args.flood_type, first + 2 + args.flood_type]
+            targets = seed_memories(args.flood, args.flood_type)
         # tracks start an edge band inside the region, and a stub with a copy outside it is left out
         margin = (CONSTS["edge_band"] + 256) * PHI_UNIT
         phi_range = (args.flood * REGION_WIDTH + margin, (args.flood + 1) * REGION_WIDTH - margin)
         flood = fill_memories(flood_rng, [], FLOOD_FACTOR * MEM_DEPTH,
                               lambda: random_track(flood_rng, (20.0, 50.0), 1.2, 50.0, phi_range),
-                              targets, label=-2)
+                              targets, label=-2, whole=args.flood_type is not None)
         extra = place_in_free(placed, flood)
         dropped += len(flood) - len(extra)
         placed += extra
@@ -226,7 +284,8 @@ def make_event(rng, args, tag, number):
     lines.append("end")
     truth = {"tag": tag, "tracks": tracks, "dropped_on_links": dropped,
              "stubs": [{"link": link, "cycle": cycle, "track": stub["track"],
-                        "layer": stub["layer"], "word": stub["word"]}
+                        "layer": stub["layer"], "word": stub["word"],
+                        **({"part": stub["part"]} if stub["track"] == -2 else {})}
                        for link, cycle, stub in placed]}
     return lines, truth
 
@@ -273,14 +332,19 @@ def main():
     parser.add_argument("--flood", type=int, metavar="REGION",
                         help="add stubs of stiff tracks inside one region, four times the "
                              "budget of each of its memories")
-    parser.add_argument("--flood-type", type=int, choices=(0, 1),
-                        help="flood only the L1 and L2 memories of this seed type's half")
+    parser.add_argument("--flood-type", type=int, choices=range(PROMPT_TYPES),
+                        help="flood only the inner and outer memories of this seed type")
     parser.add_argument("--stub-efficiency", type=float, default=1.0)
     parser.add_argument("--idle", type=float, default=0.3,
                         help="fraction of free cycles left idle before the stubs")
     parser.add_argument("--empty-every", type=int, default=0,
                         help="write an event without stubs every N events")
     parser.add_argument("--edge", action="store_true", help="start every track at a region edge")
+    parser.add_argument("--edge-tracks", type=int,
+                        help="add this many tracks at every region edge")
+    parser.add_argument("--d0-max", type=float, metavar="MM",
+                        help="displaced signal tracks, d0 drawn evenly from -MM to MM, "
+                             "pile-up stays prompt")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--truth", type=pathlib.Path, help="truth and double-precision fits")
     args = parser.parse_args()
@@ -302,7 +366,12 @@ def main():
             for index, track in enumerate(truth["tracks"]):
                 own = [(stub["layer"],) for stub in truth["stubs"] if stub["track"] == index]
                 measured = track_stubs(np.random.default_rng(args.seed * 1000 + number), track, 1.0)
-                track["fit"] = helix_fit(measured) if len(measured) >= 3 else None
+                if "d0" in track:
+                    result = helix_fit5(measured)
+                    track["fit"] = None if result is None else dict(zip(PARAMS5, map(float,
+                                                                                   result[0])))
+                else:
+                    track["fit"] = helix_fit(measured) if len(measured) >= 3 else None
                 track["stubs_on_links"] = len(own)
         truths.append(truth)
     args.output.write_text("\n".join(lines) + "\n")

@@ -7,9 +7,10 @@ import sys
 
 import numpy as np
 
-from gen_consts import B_TESLA, PHI_UNIT, PT_MIN_GEV, Z0_MAX_MM, Z_LSB_MM
-from gen_events import CONSTS, FLOOD_FACTOR, MEM_DEPTH, MEMS_PER_REGION, REGION_WIDTH, \
-    helix_fit, memories
+from gen_consts import B_TESLA, PHI_UNIT, PROMPT_TYPES, PT_MIN_GEV, SEED_HALF, SEED_LAYERS, \
+    SEED_PROJ, Z0_MAX_MM, Z_LSB_MM
+from gen_events import CONSTS, FLOOD_FACTOR, MEM_DEPTH, MEMS_PER_REGION, NUM_REGIONS, \
+    PORT_LIMIT, REGION_WIDTH, SEEDS_PER_ENGINE, helix_fit, memories, memory_index, seed_memories
 
 EFFICIENCY_TARGET = 0.98
 LOW_PT_GEV = 5.0
@@ -85,20 +86,28 @@ def own_stubs(event, index):
     return stubs
 
 
-def accepted(track, stubs):
+def stored_in(stubs, layer, region, halves=(0, 1)):
+    first = MEMS_PER_REGION * region
+    return layer in stubs and any(first + memory_index(layer, half) in stubs[layer][2]
+                                  for half in (halves if layer < 2 else (0,)))
+
+
+def accepted(track, stubs, types=range(PROMPT_TYPES)):
     pt = 0.3 * B_TESLA / (abs(track["rinv"]) * 1000.0)
     if pt < PT_MIN_GEV or abs(math.asinh(track["tanl"])) > ETA_MAX:
         return False
-    if abs(track["z0"]) > Z0_MAX_MM or 0 not in stubs or 1 not in stubs:
+    if abs(track["z0"]) > Z0_MAX_MM or not stubs:
         return False
-    # seeded in the home region of its L1 stub, by the seed type of one z half
-    first = MEMS_PER_REGION * stubs[0][3]
-    if not any(first + half in stubs[0][2] and first + 2 + half in stubs[1][2]
-               for half in (0, 1)):
-        return False
-    projected = sum(1 for layer in range(2, 6)
-                    if layer in stubs and first + layer + 2 in stubs[layer][2])
-    return projected >= CONSTS["min_layers"]
+    # some seed type finds it in the home region of its innermost stub, where it is no guest
+    region = stubs[min(stubs)][3]
+    for stype in types:
+        halves = (0, 1) if SEED_HALF[stype] is None else (SEED_HALF[stype],)
+        if not all(stored_in(stubs, layer, region, halves) for layer in SEED_LAYERS[stype]):
+            continue
+        projected = sum(stored_in(stubs, layer, region) for layer in SEED_PROJ[stype])
+        if projected >= CONSTS["min_layers"]:
+            return True
+    return False
 
 
 def match(truth_event, log_event):
@@ -120,31 +129,66 @@ def match(truth_event, log_event):
     return pairs, len(fitted)
 
 
+def regions_matched(truth_event, log_event):
+    """Regions of the fitted tracks close to each generated track, none used exclusively."""
+    fitted = [decode(word) for word in log_event["words"]]
+    regions = []
+    for track in truth_event["tracks"]:
+        regions.append({fit["region"] for fit in fitted
+                        if all(abs(difference(name, fit[name], track[name])) < MATCH_WINDOW[name]
+                               for name in PARAMS)})
+    return regions
+
+
 def row(item, value, target, met):
     print(f"{item:<34} {value:<30} {target:<22} {'met' if met else 'MISSED'}")
     return met
 
 
-def efficiency(args):
-    total = found = sent = tracks = events = 0
-    for truth_event, log_event in paired(args.truth, args.log):
+def tally(truth_path, log_path):
+    """Events, tracks, tracks sent, and per track in acceptance: found, and sent by two regions."""
+    events = tracks = sent = 0
+    found, twice = [], []
+    for truth_event, log_event in paired(truth_path, log_path):
         events += 1
         pairs, count = match(truth_event, log_event)
         sent += count
         matched = {index for index, _ in pairs}
+        regions = regions_matched(truth_event, log_event)
         for index, track in enumerate(truth_event["tracks"]):
             tracks += 1
             if accepted(track, own_stubs(truth_event, index)):
-                total += 1
-                found += index in matched
-    if total == 0:
+                found.append(index in matched)
+                twice.append(len(regions[index]) >= 2)
+    if not found:
         sys.exit("FAIL no track in acceptance")
-    value = found / total
+    return events, tracks, sent, found, twice
+
+
+def duplicate_row(found, twice, item="boundary tracks sent by two regions"):
+    total = len(found)
+    print(f"{item:<34} "
+          f"{f'{sum(twice)}/{total} = {100 * sum(twice) / total:.2f} %':<30} {'none':<22} reported")
+
+
+def efficiency(args):
+    events, tracks, sent, found, twice = tally(args.truth, args.log)
+    total = len(found)
+    value = sum(found) / total
     error = math.sqrt(value * (1 - value) / total)
     print(f"# {events} events, {tracks} tracks generated, {total} in acceptance, "
           f"{sent} tracks sent")
-    return row("efficiency", f"{found}/{total} = {100 * value:.2f} +- {100 * error:.2f} %",
+    duplicate_row(found, twice)
+    return row("efficiency", f"{sum(found)}/{total} = {100 * value:.2f} +- {100 * error:.2f} %",
                f">= {100 * EFFICIENCY_TARGET:.0f} %", value >= EFFICIENCY_TARGET)
+
+
+def duplicates(args):
+    """Boundary tracks sent by two regions, in events with a track at every region edge."""
+    events, tracks, sent, found, twice = tally(args.truth, args.log)
+    print(f"# {events} events with edge tracks, {len(found)} tracks in acceptance")
+    duplicate_row(found, twice, "sent by two regions, edge events")
+    return True
 
 
 def fit_accuracy(args):
@@ -192,6 +236,44 @@ def fit_accuracy(args):
     return met
 
 
+def stored(event):
+    """(stub, memory) pairs that the router stores, by its rule in closed form."""
+    per_cycle, per_memory, kept = {}, {}, set()
+    stubs = event["stubs"]
+    for index in sorted(range(len(stubs)), key=lambda i: (stubs[i]["cycle"], stubs[i]["link"])):
+        stub = stubs[index]
+        for memory in memories(stub["word"]):
+            key = (memory, stub["cycle"])
+            per_cycle[key] = per_cycle.get(key, 0) + 1
+            if per_cycle[key] > PORT_LIMIT or per_memory.get(memory, 0) >= MEM_DEPTH:
+                continue
+            per_memory[memory] = per_memory.get(memory, 0) + 1
+            kept.add((index, memory))
+    return kept
+
+
+def flood_pairs(event, region, stype):
+    """Flood tracks with both seed stubs of the flooded type stored."""
+    inner, outer = seed_memories(region, stype)
+    kept = stored(event)
+    parts = [{event["stubs"][index]["part"] for index, where in kept
+              if where == memory and event["stubs"][index]["track"] == -2}
+             for memory in (inner, outer)]
+    return len(parts[0] & parts[1])
+
+
+def edges_carried(event, region):
+    """Sides of the region on which a generated track has a stub with copies in both regions."""
+    sides = set()
+    for stub in event["stubs"]:
+        if stub["track"] < 0:
+            continue
+        owners = {memory // MEMS_PER_REGION for memory in memories(stub["word"])}
+        if region in owners:
+            sides |= {side for side in (-1, 1) if (region + side) % NUM_REGIONS in owners}
+    return len(sides)
+
+
 def isolation(args):
     with open(args.truth) as text:
         truth = json.load(text)
@@ -199,8 +281,10 @@ def isolation(args):
     if [event["tag"] for event in base] != [event["tag"] for event in flooded]:
         sys.exit("FAIL the two runs carry different events")
     first = MEMS_PER_REGION * args.region
-    targets = [first + index for index in range(MEMS_PER_REGION)
-               if args.type is None or index in (args.type, 2 + args.type)]
+    if args.type is None:
+        targets = range(first, first + MEMS_PER_REGION)
+    else:
+        targets = seed_memories(args.region, args.type)
     least = min(sum(memories(stub["word"]).count(memory) for stub in event["stubs"]
                     if stub["track"] == -2) for event in truth for memory in targets)
     compared = changed = own_changed = flags = 0
@@ -219,6 +303,17 @@ def isolation(args):
           f"{args.region}: {own_changed}, truncation flags {flags:06b}")
     if least < FLOOD_FACTOR * MEM_DEPTH:
         sys.exit(f"FAIL flood reached only {least} copies of a memory")
+    if any(edges_carried(event, args.region) < 2 for event in truth):
+        sys.exit(f"FAIL an event without generated tracks on both edges of region {args.region}")
+    if args.type is not None:
+        # the seed buffer holds 16 seeds, so a quota above 4 cannot be asked for four times
+        quota = CONSTS["match_quota"][args.region][args.type]
+        need = min(FLOOD_FACTOR * quota, SEEDS_PER_ENGINE)
+        pairs = min(flood_pairs(event, args.region, args.type) for event in truth)
+        print(f"# at least {pairs} stored flood pairs of type {args.type} in every event, "
+              f"{need} needed for a quota of {quota}")
+        if pairs < need:
+            sys.exit(f"FAIL flood gives only {pairs} stored pairs")
     if compared == 0:
         sys.exit("FAIL no track of another region to compare")
     return row(f"isolation, flood of {what}", f"{changed} events changed",
@@ -228,7 +323,7 @@ def isolation(args):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     commands = parser.add_subparsers(dest="command", required=True)
-    for name in ("efficiency", "fit"):
+    for name in ("efficiency", "fit", "duplicates"):
         command = commands.add_parser(name)
         command.add_argument("truth")
         command.add_argument("log")
@@ -239,7 +334,8 @@ def main():
     command.add_argument("--region", type=int, required=True)
     command.add_argument("--type", type=int)
     args = parser.parse_args()
-    check = {"efficiency": efficiency, "fit": fit_accuracy, "isolation": isolation}[args.command]
+    check = {"efficiency": efficiency, "fit": fit_accuracy, "duplicates": duplicates,
+             "isolation": isolation}[args.command]
     sys.exit(0 if check(args) else 1)
 
 

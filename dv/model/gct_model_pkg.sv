@@ -13,6 +13,7 @@ package gct_model_pkg;
   localparam logic [31:0] CrcInit = 32'hFFFF_FFFF;
   localparam int unsigned CntMax = (1 << CntW) - 1;
   localparam int unsigned UnroutedMax = (1 << (CntW - 1)) - 1;
+  localparam longint unsigned GrantCountMax = (longint'(1) << GrantCntW) - 1;
   localparam longint CovMax = (longint'(1) <<< (CovW - 1)) - 1;
   localparam int unsigned Chi2LayerMax = (1 << Chi2LayerW) - 1;
   localparam int unsigned Chi2Max = (1 << Chi2W) - 1;
@@ -174,6 +175,7 @@ package gct_model_pkg;
     trunc_flags_t                flags;
     int unsigned                 tracks;
     int unsigned                 grants      [                 $];
+    int unsigned                 type_grants [         TypeSlots];
     cand_t                       lane        [        NumRegions] [ThreadsPerLane];
     bit                          removed     [        NumRegions] [ThreadsPerLane];
     fitted_t                     sent        [                 $];
@@ -190,6 +192,7 @@ package gct_model_pkg;
       tracks = 0;
       foreach (record[word]) record[word] = '0;
       foreach (link_fail[link, cause]) link_fail[link][cause] = 0;
+      foreach (type_grants[stype]) type_grants[stype] = 0;
       for (int unsigned m = 0; m < NumMems; m++) begin
         port_trunc[m]   = 0;
         budget_trunc[m] = 0;
@@ -223,6 +226,9 @@ package gct_model_pkg;
     int unsigned             arb_credit;
     bit           [EvtW-1:0] next_number;
 
+    // grant counters per seed type, 32 bits saturating
+    bit      [GrantCntW-1:0] grant_counter      [TypeSlots];
+
     // alignment-lost tracking, loss is ALIGN_CFG bits 11:8
     int unsigned             loss               = 4;
     int unsigned             empty_run;
@@ -251,6 +257,19 @@ package gct_model_pkg;
       next_number = '0;
       empty_run = 0;
       align_lost = 1'b0;
+      clear_counters();
+    endfunction
+
+    function void clear_counters();
+      foreach (grant_counter[stype]) grant_counter[stype] = '0;
+    endfunction
+
+    function void add_grants(slot_out out);
+      foreach (grant_counter[stype]) begin
+        longint unsigned sum;
+        sum = longint'(grant_counter[stype]) + longint'(out.type_grants[stype]);
+        grant_counter[stype] = sum > GrantCountMax ? GrantCntW'(GrantCountMax) : GrantCntW'(sum);
+      end
     endfunction
 
     function void set_const(bit b, const_bank_t value);
@@ -259,6 +278,48 @@ package gct_model_pkg;
 
     function void swap();
       active = ~active;
+    endfunction
+
+    // constants check of a bank before a swap, 0 or the lowest failing code
+    function int unsigned check_constants(const_bank_t value);
+      int unsigned weights;
+      int unsigned caps;
+      int unsigned rounds;
+      int unsigned rest;
+      int unsigned period;
+
+      for (int unsigned region = 0; region < NumRegions; region++) begin
+        int unsigned quotas;
+        quotas = 0;
+        for (int unsigned stype = 0; stype < num_types; stype++) begin
+          quotas += value.fit_quota[region][stype];
+        end
+        if (quotas > ThreadsPerLane) return 1;
+      end
+
+      weights = 0;
+      for (int unsigned stype = 0; stype < num_types; stype++) begin
+        if (value.weight[stype] == 0) return 2;
+        weights += value.weight[stype];
+      end
+      period = NumRegions * weights;
+      if (period > MatchPasses) return 2;
+
+      caps = 0;
+      for (int unsigned region = 0; region < NumRegions; region++) caps += value.region_cap[region];
+      if (caps > MaxTracks) return 3;
+
+      // a requester of weight w gets at most rounds * w + min(w, rest) passes of a full event
+      if (NumRegions * num_types * SeedsPerPass > MatchPasses) begin
+        rounds = MatchPasses / period;
+        rest = MatchPasses - rounds * period;
+        for (int unsigned stype = 0; stype < num_types; stype++) begin
+          int unsigned weight;
+          weight = value.weight[stype];
+          if (rounds * weight + (weight < rest ? weight : rest) > SeedsPerPass) return 4;
+        end
+      end
+      return 0;
     endfunction
 
     function void align();
@@ -650,6 +711,7 @@ package gct_model_pkg;
       foreach (out.grants[g]) begin
         int unsigned q;
         q = out.grants[g];
+        out.type_grants[q%num_types]++;
         granted[q] += SeedsPerPass;
         if (granted[q] > eligible[q]) granted[q] = eligible[q];
       end
@@ -854,7 +916,7 @@ package gct_model_pkg;
       return track;
     endfunction
 
-    // duplicate removal
+    // duplicate removal, within a region only
 
     function int unsigned shared_stubs(fitted_t a, fitted_t b);
       int unsigned count;
@@ -877,13 +939,11 @@ package gct_model_pkg;
           a = out.fitted[region][slot];
           out.removed[region][slot] = 1'b0;
           if (!a.valid) continue;
-          for (int unsigned other_region = 0; other_region < NumRegions; other_region++) begin
-            for (int unsigned other_slot = 0; other_slot < ThreadsPerLane; other_slot++) begin
-              fitted_t b;
-              b = out.fitted[other_region][other_slot];
-              if (!b.valid || (other_region == region && other_slot == slot)) continue;
-              if (shared_stubs(a, b) >= 2 && beats(b, a)) out.removed[region][slot] = 1'b1;
-            end
+          for (int unsigned other = 0; other < ThreadsPerLane; other++) begin
+            fitted_t b;
+            b = out.fitted[region][other];
+            if (!b.valid || other == slot) continue;
+            if (shared_stubs(a, b) >= 2 && beats(b, a)) out.removed[region][slot] = 1'b1;
           end
           if (out.removed[region][slot]) out.dup_removed[region]++;
         end
@@ -1104,6 +1164,7 @@ package gct_model_pkg;
       end
 
       match(out);
+      add_grants(out);
 
       for (int unsigned region = 0; region < NumRegions; region++) begin
         admit(region, out);

@@ -82,9 +82,16 @@ module tb_model;
   // the values the hand-worked cases rely on, independent of the generated defaults
   function automatic const_bank_t test_consts();
     const_bank_t consts;
+    int unsigned gap_base[NumSeedTypes] = '{234, 234, 274, 274, 344, 344, 424, 784};
+    int unsigned gap_recip[NumSeedTypes] = '{
+        67109, 67109, 57852, 57852, 46603, 46603, 38130, 20972
+    };
+    int unsigned fit_quota[NumSeedTypes] = '{3, 3, 1, 1, 1, 1, 1, 1};
+    int unsigned win_phi[NumLayers] = '{560, 290, 93, 193, 120, 120};
+    int unsigned win_z[NumLayers] = '{4215, 2909, 621, 2795, 800, 800};
+
     consts = DefaultConsts;
-    consts.radius[2] = 12'd1000;
-    consts.radius[3] = 12'd1360;
+    consts.radius = {12'd2160, 12'd1720, 12'd1360, 12'd1000, 12'd710, 12'd460};
     consts.edge_band = 13'd1024;
     consts.z_band = 14'd80;
     consts.min_layers = 3'd2;
@@ -92,18 +99,18 @@ module tb_model;
       consts.weight[stype] = 4'd1;
       consts.pair_dphi[stype] = 16'd900;
       consts.pair_dz[stype] = 16'd3505;
-      consts.gap_base[stype] = 13'd234;
-      consts.gap_recip[stype][16] = 18'd67109;
+      consts.gap_base[stype] = GapBaseW'(gap_base[stype]);
+      consts.gap_recip[stype][16] = RecipW'(gap_recip[stype]);
       consts.rinv_max[stype] = 17'd48704;
       consts.z0_max[stype] = 17'd9600;
-      consts.win_phi[stype][2] = 16'd93;
-      consts.win_phi[stype][3] = 16'd193;
-      consts.win_z[stype][2] = 16'd621;
-      consts.win_z[stype][3] = 16'd2795;
+      for (int unsigned layer = 0; layer < NumLayers; layer++) begin
+        consts.win_phi[stype][layer] = WindowW'(win_phi[layer]);
+        consts.win_z[stype][layer] = WindowW'(win_z[layer]);
+      end
       consts.cov_init[stype] = {24'd65536, 24'd4096, 24'd4096, 24'd4096};
       for (int unsigned region = 0; region < NumRegions; region++) begin
         consts.match_quota[region][stype] = 5'd16;
-        consts.fit_quota[region][stype]   = 4'd6;
+        consts.fit_quota[region][stype]   = FitQuotaW'(fit_quota[stype]);
       end
     end
     consts.var_phi[0] = 24'd64;
@@ -278,6 +285,27 @@ module tb_model;
     check(out.words[0][76] && out.words[0][75] && out.words[0][74:71] == '0, "router flags");
   endtask
 
+  function automatic helix_t helix(int rinv, int phi0, int tanl, int z0);
+    helix_t par;
+    par.rinv = ParW'(rinv);
+    par.phi0 = ParW'(phi0);
+    par.tanl = ParW'(tanl);
+    par.z0 = ParW'(z0);
+    return par;
+  endfunction
+
+  function automatic cid_t cid(int unsigned region, int unsigned stype, int unsigned index);
+    return '{region: RegionW'(region), stype: TypeW'(stype), index: SeedIdxW'(index)};
+  endfunction
+
+  function automatic int unsigned valid_slots(slot_out out, int unsigned region);
+    int unsigned count;
+    count = 0;
+    foreach (out.lane[region][slot]) if (out.lane[region][slot].valid) count++;
+    return count;
+  endfunction
+
+  // one chain in the plus half of region 0, seeded by types 1, 3 and 4
   task automatic test_seed();
     gct_model model;
     slot_in in;
@@ -288,6 +316,14 @@ module tb_model;
     cand_t cand;
     track_word_t word;
     header_word_t header;
+    fitted_t first;
+    fitted_t second;
+    fitted_t kept;
+    bit second_loses;
+    int unsigned order[$];
+    int unsigned cand_types[5] = '{1, 3, 3, 4, 4};
+    int unsigned cand_index[5] = '{0, 0, 1, 0, 1};
+    readout_counts_t counts;
 
     model = new();
     model.set_const(1'b0, test_consts());
@@ -313,27 +349,354 @@ module tb_model;
     check(seed.par.z0 == -75, "seed z0");
     check(seed.inner_addr == 0 && seed.outer_addr == 0, "seed addresses");
 
-    check(out.grants.size() == 1 && out.grants[0] == 1, "one pass to requester 1");
-    check(out.cands[0].size() == 1, "one candidate");
+    // l2 plus with each l3 stub, and each l3 stub with l4
+    check(out.seeds[0][2].size() == 0 && out.seeds[0][3].size() == 2, "two seeds of type 3");
+    check(out.seeds[0][3][0].par == helix(-6611, 19254, 7203, -68), "first type 3 seed");
+    check(out.seeds[0][3][1].par == helix(-6498, 19273, 7203, -68) &&
+          out.seeds[0][3][1].inner_addr == 0 && out.seeds[0][3][1].outer_addr == 1,
+          "second type 3 seed");
+    check(out.seeds[0][4].size() == 2, "two seeds of type 4");
+    check(out.seeds[0][4][0].par == helix(-6509, 19278, 7213, -87), "first type 4 seed");
+    check(out.seeds[0][4][1].par == helix(-6600, 19248, 7213, -87) &&
+          out.seeds[0][4][1].inner_addr == 1 && out.seeds[0][4][1].outer_addr == 0,
+          "second type 4 seed");
+    check(out.seeds[0][5].size() + out.seeds[0][6].size() + out.seeds[0][7].size() == 0,
+          "no seed of types 5 to 7");
+
+    order = '{1, 3, 4};
+    check(out.grants == order, "one pass to each of requesters 1, 3 and 4");
+    check(out.type_grants[1] == 1 && out.type_grants[3] == 1 && out.type_grants[4] == 1 &&
+          out.type_grants.sum() == 3, "grants per seed type");
+    check(model.grant_counter[1] == 1 && model.grant_counter[3] == 1 &&
+          model.grant_counter[4] == 1 && model.grant_counter[0] == 0,
+          "grant counters after the event");
+
+    check(out.cands[0].size() == 5, "five candidates");
+    foreach (cand_types[index]) begin
+      check(out.cands[0][index].cid == cid(0, cand_types[index], cand_index[index]) &&
+            out.cands[0][index].hit == 6'b001111,
+            $sformatf("candidate %0d in canonical order", index));
+    end
     cand = out.cands[0][0];
-    check(cand.cid == cid_t'{region: 0, stype: 1, index: 0}, "candidate id");
-    check(cand.hit == 6'b001111, "candidate hit mask");
     check(cand.stub[2].phi == 5217 && cand.stub[2].origin == origin_of(0, 4),
           "l3 tie goes to the lower address");
     check(cand.stub[3].origin == origin_of(0, 6), "l4 match");
     check(cand.stub[0].origin == origin_of(0, 1) && cand.stub[1].origin == origin_of(0, 2),
           "own stubs captured");
+    check(out.cands[0][2].stub[0].origin == origin_of(0, 1) &&
+          out.cands[0][2].stub[2].origin == origin_of(0, 5), "type 3 projection into l1 plus");
+    check(out.cands[0][4].stub[1].origin == origin_of(0, 2) &&
+          out.cands[0][4].stub[0].origin == origin_of(0, 1), "type 4 projections into l1 and l2");
 
-    check(out.lane[0][6].valid && !out.lane[0][0].valid, "admitted to the first type 1 slot");
-    check(out.fitted[0][6].valid && out.fitted[0][6].hit == 6'b001111, "fitted track");
+    // the first type 3 and both type 4 candidates repeat an admitted one
+    check(out.merges[0] == 3 && out.guests[0] == 0, "three merges");
+    check(out.lane[0][3].valid && out.lane[0][3].cid == cid(0, 1, 0), "type 1 in its first slot");
+    check(out.lane[0][7].valid && out.lane[0][7].cid == cid(0, 3, 1), "type 3 in its first slot");
+    check(valid_slots(out, 0) == 2, "two threads");
+
+    // l1, l2 and l4 are shared, so the higher chi-square goes
+    first = out.fitted[0][3];
+    second = out.fitted[0][7];
+    check(first.valid && second.valid && model.shared_stubs(first, second) == 3,
+          "fitted tracks share three stubs");
+    second_loses = first.chi2 <= second.chi2;
+    kept = second_loses ? first : second;
+    check(out.removed[0][7] == second_loses && out.removed[0][3] == !second_loses &&
+          out.dup_removed[0] == 1, $sformatf(
+          "duplicate of chi-square %0d and %0d removed", first.chi2, second.chi2));
+
     check(out.words.size() == 2, "header and one track");
     header = out.words[0];
     check(header.count == 1, "track count");
     word = out.words[1];
-    check(word.cid == cand.cid && word.hit == cand.hit && word.d0 == 0 && word.spare == 0,
+    check(word.cid == kept.cid && word.hit == 6'b001111 && word.d0 == 0 && word.spare == 0,
           "track word fields");
-    check(word.chi2 == out.fitted[0][6].chi2 && word.rinv == out.fitted[0][6].par.rinv,
-          "track word carries the fit");
+    check(word.chi2 == kept.chi2 && word.rinv == kept.par.rinv, "track word carries the fit");
+    counts = {out.record[1], out.record[2], out.record[3]};
+    check(counts.merge == 3 && counts.dup_removed == 1 && counts.guest == 0, "record counts");
+  endtask
+
+  // one chain through all six layers in the minus half of region 4
+  task automatic test_minus_half();
+    gct_model model;
+    slot_in in;
+    slot_out out;
+    int unsigned radius[NumLayers] = '{460, 710, 1000, 1360, 1720, 2160};
+    int unsigned local_phi[NumLayers] = '{6084, 6130, 6183, 6249, 6315, 6396};
+    int z[NumLayers] = '{-674, -1040, -1465, -1992, -2520, -3164};
+    int unsigned types[6] = '{0, 2, 4, 5, 6, 7};
+    helix_t expected[6];
+    int unsigned order[$];
+
+    model = new();
+    model.set_const(1'b0, test_consts());
+    in = new();
+    in.threshold = 1;
+    for (int unsigned layer = 0; layer < NumLayers; layer++) begin
+      int unsigned cycles[$];
+      stub_word_t stubs[$];
+      cycles = '{2 * layer + 1};
+      stubs.push_back(make_stub(layer, radius[layer], 4, local_phi[layer], z[layer]));
+      make_frame(in, layer, Tag, cycles, stubs, 20, 1'b0);
+    end
+
+    out = model.run_slot(in);
+    check(out.mem[32].size() == 1 && out.mem[34].size() == 1 && out.mem[33].size() == 0 &&
+          out.mem[35].size() == 0, "l1 and l2 in the minus half only");
+
+    expected[0] = helix(-3015, 23997, -5997, -4);
+    expected[1] = helix(-2995, 24000, -6003, 5);
+    expected[2] = helix(-3004, 23998, -5997, -7);
+    expected[3] = helix(-3004, 23998, -6008, 23);
+    expected[4] = helix(-3017, 23993, -5996, -17);
+    expected[5] = helix(-3011, 23996, -6001, 5);
+    check(out.seeds[4][1].size() == 0 && out.seeds[4][3].size() == 0, "no seed in the plus half");
+    foreach (types[index]) begin
+      check(out.seeds[4][types[index]].size() == 1 &&
+            out.seeds[4][types[index]][0].par == expected[index],
+            $sformatf("seed of type %0d", types[index]));
+    end
+
+    order = '{32, 34, 36, 37, 38, 39};
+    check(out.grants == order, "one pass to each requester of region 4 with a seed");
+    check(out.cands[4].size() == 6, "six candidates");
+    foreach (out.cands[4][index]) begin
+      cand_t cand;
+      cand = out.cands[4][index];
+      check(cand.cid == cid(4, types[index], 0) && cand.hit == 6'b111111,
+            $sformatf("candidate of type %0d hits every layer", types[index]));
+      for (int unsigned layer = 0; layer < NumLayers; layer++) begin
+        check(cand.stub[layer].origin == origin_of(layer, 2 * layer + 1),
+              $sformatf("type %0d stub of layer %0d", types[index], layer));
+      end
+    end
+    check(out.merges[4] == 5 && out.guests[4] == 0, "five merges");
+    check(out.lane[4][0].cid == cid(4, 0, 0) && valid_slots(out, 4) == 1, "type 0 admitted");
+    check(out.sent.size() == 1 && out.sent[0].hit == 6'b111111, "one track sent");
+  endtask
+
+  function automatic slot_in boundary_slot(bit flood);
+    slot_in in;
+    int unsigned radius[NumLayers] = '{460, 710, 1000, 1360, 1720, 2160};
+    int unsigned local_phi[NumLayers] = '{16300, 61, 229, 437, 646, 900};
+    int z[NumLayers] = '{337, 520, 732, 996, 1260, 1582};
+
+    in = new();
+    in.threshold = 1;
+    for (int unsigned layer = 0; layer < NumLayers; layer++) begin
+      int unsigned cycles[$];
+      stub_word_t stubs[$];
+      cycles = '{10};
+      stubs.push_back(make_stub(layer, radius[layer], layer == 0 ? 2 : 3, local_phi[layer],
+                                z[layer]));
+      make_frame(in, layer, Tag, cycles, stubs, 20, 1'b0);
+    end
+
+    // 32 l1 stubs of region 3 ahead of the chain fill its l1 plus memory
+    if (flood) begin
+      for (int unsigned link = 8; link < 12; link++) begin
+        int unsigned cycles[$];
+        stub_word_t stubs[$];
+        for (int unsigned cycle = 0; cycle < 8; cycle++) begin
+          cycles.push_back(cycle);
+          stubs.push_back(make_stub(0, 460, 3, 8000 + 10 * (link - 8 + 4 * cycle), 400));
+        end
+        make_frame(in, link, Tag, cycles, stubs, 20, 1'b0);
+      end
+    end
+    return in;
+  endfunction
+
+  // a chain from region 2 into region 3, its l1 stub in region 3's edge band
+  task automatic test_boundary();
+    gct_model model;
+    slot_out out;
+    int unsigned shares[NumSeedTypes] = '{0, 1, 0, 2, 2, 2, 2, 2};
+
+    model = new();
+    model.set_const(1'b0, test_consts());
+
+    // region 3 finds the chain through the copy of l1 and drops it as a guest
+    out = model.run_slot(boundary_slot(1'b0));
+    check(out.guests[3] == 6 && out.merges[2] == 5 && out.merges[3] == 0, "quiet boundary guests");
+    check(out.lane[2][3].cid == cid(2, 1, 0) && valid_slots(out, 2) == 1 &&
+          valid_slots(out, 3) == 0, "only region 2 fits the chain");
+    check(out.sent.size() == 1 && out.sent[0].cid == cid(2, 1, 0) &&
+          out.sent[0].hit == 6'b111111, "quiet boundary sent once");
+
+    // the flood truncates region 3's copy of l1, so region 3 fits l2 to l6 as a home candidate
+    out = model.run_slot(boundary_slot(1'b1));
+    check(out.mem[25].size() == MemDepth && out.budget_trunc[25] == 1,
+          "l1 copy of region 3 refused");
+    check(out.mem[17].size() == 1 && out.mem[17][0].primary && out.mem[19].size() == 1 &&
+          !out.mem[19][0].primary, "region 2 holds l1 and a copy of l2");
+    check(out.seeds[2][1].size() == 1 && out.seeds[2][1][0].par == helix(-9503, 64132, 2998, 3),
+          "type 1 seed of region 2");
+    check(out.seeds[3][1].size() == 0 && out.seeds[3][3].size() == 1 &&
+          out.seeds[3][3][0].par == helix(-9492, -1402, 2994, 9), "type 3 seed of region 3");
+    foreach (shares[stype]) begin
+      check(out.type_grants[stype] == shares[stype], $sformatf("grants of type %0d", stype));
+    end
+    check(out.guests[3] == 0 && out.merges[2] == 5 && out.merges[3] == 4,
+          "flooded boundary merges");
+    check(out.lane[2][3].cid == cid(2, 1, 0) && out.lane[2][3].hit == 6'b111111, "region 2 thread");
+    check(out.lane[3][7].cid == cid(3, 3, 0) && out.lane[3][7].hit == 6'b111110, "region 3 thread");
+    check(model.shared_stubs(out.fitted[2][3], out.fitted[3][7]) == 5, "five shared stubs");
+    check(!out.removed[2][3] && !out.removed[3][7] && out.dup_removed.sum() == 0,
+          "no removal across regions");
+    check(out.sent.size() == 2, "both regions send the chain");
+  endtask
+
+  // region 3's track shares five stubs with region 2's and has the lower chi-square
+  task automatic test_region_duplicates();
+    gct_model model;
+    slot_out out;
+    fitted_t home;
+    fitted_t neighbor;
+
+    model = new();
+    model.set_const(1'b0, test_consts());
+
+    out = new();
+    out.fitted[6][4] = make_track(6, 2, 0, 30, 90, 6'b001110, 70);
+    out.fitted[6][8] = make_track(6, 5, 0, 31, 90, 6'b111100, 70);
+    model.remove_duplicates(out);
+    check(!out.removed[6][4] && out.removed[6][8] && out.dup_removed[6] == 1,
+          "type 2 track removes the type 5 track of its region on the lower id");
+
+    out = new();
+    home = make_track(2, 1, 0, -100, 500, 6'b111111, 60);
+    neighbor = make_track(3, 3, 0, -99, 100, 6'b111110, 60);
+    out.fitted[2][3] = home;
+    out.fitted[3][7] = neighbor;
+    check(model.shared_stubs(home, neighbor) == 5, "five shared stubs");
+    model.remove_duplicates(out);
+    check(!out.removed[2][3] && !out.removed[3][7] && out.dup_removed.sum() == 0,
+          "a track of another region removes nothing");
+    model.rank(out);
+    check(out.sent.size() == 2, "both tracks sent");
+
+    out = new();
+    neighbor.cid.region = 2;
+    out.fitted[2][3] = home;
+    out.fitted[2][7] = neighbor;
+    model.remove_duplicates(out);
+    check(out.removed[2][3] && !out.removed[2][7] && out.dup_removed[2] == 1,
+          "the same pair within one region");
+  endtask
+
+  task automatic test_const_check();
+    gct_model model;
+    const_bank_t consts;
+    int unsigned weights[8][NumSeedTypes] = '{
+        '{3, 1, 1, 1, 1, 1, 1, 1},
+        '{4, 4, 1, 1, 1, 1, 1, 1},
+        '{4, 2, 1, 1, 1, 1, 1, 1},
+        '{2, 2, 2, 2, 2, 2, 2, 2},
+        '{2, 2, 2, 2, 2, 2, 1, 1},
+        '{2, 1, 1, 1, 1, 1, 1, 1},
+        '{3, 3, 3, 1, 1, 1, 1, 1},
+        '{1, 1, 1, 1, 1, 1, 1, 0}
+    };
+    int unsigned codes[8] = '{4, 0, 4, 2, 0, 0, 0, 2};
+
+    model = new();
+    check(model.check_constants(test_consts()) == 0, "bench constants pass");
+    check(model.check_constants(DefaultConsts) == 0, "default constants pass");
+
+    foreach (weights[index]) begin
+      int unsigned code;
+      consts = test_consts();
+      for (int unsigned stype = 0; stype < NumSeedTypes; stype++) begin
+        consts.weight[stype] = WeightW'(weights[index][stype]);
+      end
+      code = model.check_constants(consts);
+      check(code == codes[index], $sformatf("weights %p give code %0d", weights[index], code));
+    end
+
+    // a type that is not built is not checked
+    consts = test_consts();
+    consts.weight[NumSeedTypes] = '0;
+    consts.fit_quota[5][NumSeedTypes] = 4'd15;
+    check(model.check_constants(consts) == 0, "types past the build ignored");
+
+    // the lowest failing code is reported
+    consts = test_consts();
+    consts.weight[0] = 4'd3;
+    consts.fit_quota[5][7] = 4'd2;
+    check(model.check_constants(consts) == 1, "quota code ahead of the weight code");
+    consts = test_consts();
+    consts.weight[0] = 4'd3;
+    consts.region_cap[0] = 7'd9;
+    check(model.check_constants(consts) == 3, "cap code ahead of the weight code");
+  endtask
+
+  // every requester with a full seed buffer, so the event ends on the grant limit
+  function automatic slot_out full_event();
+    slot_out out;
+    seed_t seed;
+    stub_t stub;
+    out  = new();
+    seed = '0;
+    stub = '0;
+    for (int unsigned m = 0; m < NumMems; m++) out.mem[m].push_back(stub);
+    for (int unsigned region = 0; region < NumRegions; region++) begin
+      for (int unsigned stype = 0; stype < NumSeedTypes; stype++) begin
+        repeat (SeedsPerEngine) out.seeds[region][stype].push_back(seed);
+      end
+    end
+    return out;
+  endfunction
+
+  task automatic test_grant_counts();
+    gct_model model;
+    slot_out out;
+    const_bank_t consts;
+    int unsigned shares[NumSeedTypes] = '{32, 32, 8, 8, 8, 8, 8, 8};
+
+    model = new();
+    model.set_const(1'b0, test_consts());
+
+    // at weight 1 requesters 0 to 47 get two passes and 48 to 63 one
+    out = full_event();
+    model.match(out);
+    model.add_grants(out);
+    check(out.grants.size() == MatchPasses, "saturated event ends on the grant limit");
+    for (int unsigned stype = 0; stype < NumSeedTypes; stype++) begin
+      check(out.type_grants[stype] == 14 && model.grant_counter[stype] == 14,
+            $sformatf("type %0d granted 14 passes", stype));
+    end
+    check(out.match_trunc[0][0] == 8 && out.match_trunc[5][7] == 8 && out.match_trunc[6][0] == 12 &&
+          out.match_trunc[7][7] == 12, "match truncation of full buffers");
+    check(model.arb_ptr == 48 && model.arb_credit == 0, "pointer after the grant limit");
+
+    // weights summing to 14 make one period of 112 grants from any pointer
+    consts = test_consts();
+    consts.weight[0] = 4'd4;
+    consts.weight[1] = 4'd4;
+    model.set_const(1'b1, consts);
+    model.swap();
+    out = full_event();
+    model.match(out);
+    model.add_grants(out);
+    foreach (shares[stype]) begin
+      check(out.type_grants[stype] == shares[stype] &&
+            model.grant_counter[stype] == 14 + shares[stype],
+            $sformatf("type %0d granted its weight in every region", stype));
+    end
+    check(out.match_trunc[3][0] == 0 && out.match_trunc[3][2] == 12, "shares at weights 4 and 1");
+    check(model.arb_ptr == 48 && model.arb_credit == 0, "pointer after one period");
+
+    // 32-bit counters stop at the top
+    model.grant_counter[2] = 32'hFFFF_FFFA;
+    model.grant_counter[3] = 32'hFFFF_FFF7;
+    model.add_grants(out);
+    check(model.grant_counter[2] == 32'hFFFF_FFFF && model.grant_counter[3] == 32'hFFFF_FFFF &&
+          model.grant_counter[0] == 78, "grant counters saturate");
+    model.clear_counters();
+    foreach (model.grant_counter[stype]) begin
+      check(model.grant_counter[stype] == 0, $sformatf("type %0d counter cleared", stype));
+    end
   endtask
 
   task automatic test_grant();
@@ -552,8 +915,13 @@ module tb_model;
     test_link_checks();
     test_port_budget();
     test_seed();
+    test_minus_half();
+    test_boundary();
     test_grant();
+    test_grant_counts();
+    test_const_check();
     test_duplicates();
+    test_region_duplicates();
     test_fit();
     test_arc();
     $display("PASS model unit test, %0d checks", checks);
