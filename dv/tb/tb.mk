@@ -54,44 +54,110 @@ bad-link-long: | $(TB_SIM)
 	    else echo "FAIL  bad_link_$$test seed $(SEED) (log: $$log)"; failed=$$((failed + 1)); fi; \
 	  done; echo "$$(($(words $(BAD_LINK_TESTS)) - failed)) passed, $$failed failed"; [ $$failed -eq 0 ]
 
+# readout isolation on 200 events on SEED, outside make test
+READOUT_LONG_DIR = $(TB_DIR)/readout
+READOUT_LONG_TIMEOUT ?= 7200
+
+.PHONY: readout-long
+readout-long: | $(TB_SIM)
+	@mkdir -p $(READOUT_LONG_DIR)
+	timeout -k 10 $(READOUT_LONG_TIMEOUT) $(TB_SIM) $(TB_RUN_FLAGS) +TEST=readout_isolation +EVENTS=200 \
+	  > $(READOUT_LONG_DIR)/long.seed$(SEED).log 2>&1; rc=$$?; \
+	  tail -3 $(READOUT_LONG_DIR)/long.seed$(SEED).log; $(call run_result,$(READOUT_LONG_DIR)/long.seed$(SEED).log)
+
+# grant shares of the arbiter over saturated events, one run per weight set given as eight digits,
+# outside make test. 44111111 is the most unequal set that the constants check accepts, because a
+# weight above 2 passes it only when one round of the weights takes exactly the 112 passes.
+FAIR_EVENTS ?= 1000
+FAIR_JOBS ?= 2
+FAIR_SETS := 11111111 22221111 44111111 43211111
+FAIR_DIR = $(BUILD)/fairness
+FAIR_TIMEOUT ?= 14400
+
+.PHONY: fairness
+
+fair-%: | $(TB_SIM)
+	@mkdir -p $(FAIR_DIR)
+	timeout -k 10 $(FAIR_TIMEOUT) $(TB_SIM) $(TB_RUN_FLAGS) +TEST=fairness +WEIGHTS=$* \
+	  +EVENTS=$(FAIR_EVENTS) > $(FAIR_DIR)/$*.log 2>&1; rc=$$?; \
+	  tail -3 $(FAIR_DIR)/$*.log; $(call run_result,$(FAIR_DIR)/$*.log)
+
+# a weight set without its row, or whose run failed, fails the whole measurement
+fairness: | $(TB_SIM)
+	@mkdir -p $(FAIR_DIR)
+	@$(MAKE) -s -k -j $(FAIR_JOBS) $(addprefix fair-,$(FAIR_SETS)) > $(FAIR_DIR)/make.log 2>&1; \
+	  status=$$?; \
+	  for set in $(FAIR_SETS); do \
+	    grep -h '^fairness ' $(FAIR_DIR)/$$set.log 2> /dev/null \
+	      || { echo "fairness $$set: no result, log $(FAIR_DIR)/$$set.log"; status=1; }; \
+	  done; \
+	  [ $$status -eq 0 ] || echo "FAIL a share missed its weight or a run failed, log $(FAIR_DIR)/make.log"; \
+	  exit $$status
+
 # efficiency, fit accuracy and isolation from the logged track words of generated events
 MEAS_SIZE ?= quick
 ifeq ($(MEAS_SIZE),full)
-MEAS_DIR = $(BUILD)/meas/full
+MEAS_DIR = $(MEAS_FULL_DIR)
 MEAS_EFF_EVENTS := 1000
 MEAS_FIT_EVENTS := 500
 MEAS_ISO_EVENTS := 200
+MEAS_FLOOD_REGIONS := 0 1 2 3 4 5 6 7
+MEAS_FLOOD_TYPES := 0 1 2 3 4 5 6 7
 MEAS_TIMEOUT := 14400
 else
-MEAS_DIR = $(BUILD)/meas/quick/seed$(SEED)
+MEAS_DIR = $(BUILD)/meas$(MEAS_MODEL_DIR)/quick/seed$(SEED)
 MEAS_EFF_EVENTS := 4
 MEAS_FIT_EVENTS := 4
 MEAS_ISO_EVENTS := 4
+MEAS_FLOOD_REGIONS := 2
+MEAS_FLOOD_TYPES := 0
 MEAS_TIMEOUT := $(RUN_TIMEOUT)
 endif
 MEAS_GEN := python3 dv/gen/gen_events.py --tracks 8 --pt-min 2
 MEAS_PY := python3 dv/gen/measure.py
-MEAS_FLOOD_REGION := 2
+MEAS_EFF_SEED ?= 21
 MEAS_FLOOD_TYPE_REGION := 5
 
-# one stub file of MEAS_DIR through the bench, logging its track words
-define meas_run
-nice timeout -k 10 $(MEAS_TIMEOUT) $(TB_SIM) $(TB_RUN_FLAGS) +TEST=case +CASE=$(MEAS_DIR)/$(1).stubs \
-  +TRACKS=$(MEAS_DIR)/$(1).trk > $(MEAS_DIR)/$(1).log 2>&1 && grep -q '^PASS' $(MEAS_DIR)/$(1).log \
-  || { tail -3 $(MEAS_DIR)/$(1).log; echo "FAIL bench run $(1)"; exit 1; }
+# MEAS_ON=model runs the events through the reference model alone instead of the chip, with the
+# quotas, weights and caps of MODEL_ARGS (+MATCH_QUOTA=12,12,... +FIT_QUOTA=... +WEIGHT=...
+# +REGION_CAP=n) in place of the defaults, and MEAS_EFF_SEED selects other efficiency events
+MEAS_ON ?= chip
+MODEL_DIR = $(BUILD)/model_run
+ifeq ($(MEAS_ON),model)
+MEAS_SIM = $(MODEL_DIR)/sim
+MEAS_MODEL_DIR = /model$(if $(MODEL_ARGS),/$(shell echo '$(MODEL_ARGS)' | md5sum | cut -c1-8))
+else
+MEAS_SIM = $(TB_SIM)
+endif
+
+$(MODEL_DIR)/sim: rtl/gct_pkg.sv rtl/gct_const_pkg.sv dv/model/gct_model_pkg.sv dv/gen/model_run.sv
+	@mkdir -p $(MODEL_DIR)
+	$(VERILATOR) $(SIM_FLAGS) rtl/gct_pkg.sv rtl/gct_const_pkg.sv dv/model/gct_model_pkg.sv \
+	  dv/gen/model_run.sv --top-module model_run --Mdir $(MODEL_DIR) -o sim \
+	  > $(MODEL_DIR)/build.log 2>&1 || { tail -30 $(MODEL_DIR)/build.log; exit 1; }
+
+# one stub file of MEAS_DIR through the bench, logging its track words, as a recipe line or as a
+# shell condition inside a loop, at low priority unless MEAS_NICE is cleared
+MEAS_NICE ?= nice
+define meas_run_shell
+{ $(MEAS_NICE) timeout -k 10 $(MEAS_TIMEOUT) $(MEAS_SIM) $(TB_RUN_FLAGS) +TEST=case \
+  +CASE=$(MEAS_DIR)/$(1).stubs +TRACKS=$(MEAS_DIR)/$(1).trk $(if $(MEAS_MODEL_DIR),$(MODEL_ARGS)) \
+  > $(MEAS_DIR)/$(1).log 2>&1 && grep -q '^PASS' $(MEAS_DIR)/$(1).log \
+  || { tail -3 $(MEAS_DIR)/$(1).log; echo "FAIL $(MEAS_ON) run $(1)"; false; }; }
 endef
+meas_run = $(call meas_run_shell,$(1)) || exit 1
 
 .PHONY: measure meas-efficiency meas-fit meas-isolation
 
-meas-efficiency: | $(TB_SIM)
+meas-efficiency: | $(MEAS_SIM)
 	@mkdir -p $(MEAS_DIR) && rm -f $(MEAS_DIR)/eff.*
 	$(MEAS_GEN) $(MEAS_DIR)/eff.stubs --truth $(MEAS_DIR)/eff.json --events $(MEAS_EFF_EVENTS) \
-	  --fill 0.6 --seed 21
+	  --fill 0.6 --seed $(MEAS_EFF_SEED)
 	$(call meas_run,eff)
 	$(MEAS_PY) efficiency $(MEAS_DIR)/eff.json $(MEAS_DIR)/eff.trk | tee $(MEAS_DIR)/eff.rows; \
 	  exit $${PIPESTATUS[0]}
 
-meas-fit: | $(TB_SIM)
+meas-fit: | $(MEAS_SIM)
 	@mkdir -p $(MEAS_DIR) && rm -f $(MEAS_DIR)/fit.*
 	$(MEAS_GEN) $(MEAS_DIR)/fit.stubs --truth $(MEAS_DIR)/fit.json --events $(MEAS_FIT_EVENTS) \
 	  --seed 22
@@ -111,29 +177,56 @@ fit-split:
 	python3 dv/gen/fit_split.py $(FIT_SPLIT_DIR)/fit.json $(if $(CHIP),--chip $(CHIP)) \
 	  | tee $(FIT_SPLIT_DIR)/split.rows; exit $${PIPESTATUS[0]}
 
-# the region flood takes 1,024 stubs, so the events are filled to 30 % to leave room on the links
-meas-isolation: | $(TB_SIM)
-	@mkdir -p $(MEAS_DIR) && rm -f $(MEAS_DIR)/{base,region,type,iso}.*
-	$(MEAS_GEN) $(MEAS_DIR)/base.stubs --events $(MEAS_ISO_EVENTS) --fill 0.3 --seed 23
-	$(MEAS_GEN) $(MEAS_DIR)/region.stubs --truth $(MEAS_DIR)/region.json \
-	  --events $(MEAS_ISO_EVENTS) --fill 0.3 --seed 23 --flood $(MEAS_FLOOD_REGION)
-	$(MEAS_GEN) $(MEAS_DIR)/type.stubs --truth $(MEAS_DIR)/type.json \
-	  --events $(MEAS_ISO_EVENTS) --fill 0.3 --seed 23 --flood $(MEAS_FLOOD_TYPE_REGION) --flood-type 0
-	$(call meas_run,base)
-	$(call meas_run,region)
-	$(call meas_run,type)
-	{ $(MEAS_PY) isolation $(MEAS_DIR)/region.json $(MEAS_DIR)/base.trk $(MEAS_DIR)/region.trk \
-	    --region $(MEAS_FLOOD_REGION); first=$$?; \
-	  $(MEAS_PY) isolation $(MEAS_DIR)/type.json $(MEAS_DIR)/base.trk $(MEAS_DIR)/type.trk \
-	    --region $(MEAS_FLOOD_TYPE_REGION) --type 0; second=$$?; \
-	  exit $$((first | second)); } | tee $(MEAS_DIR)/iso.rows; exit $${PIPESTATUS[0]}
+# each region and each seed type of one region flooded in turn, in events that carry a track at
+# every region edge, and the region flood takes 1,024 stubs, so the events are filled to 30 %
+MEAS_ISO_GEN = $(MEAS_GEN) --events $(MEAS_ISO_EVENTS) --fill 0.3 --seed 23 --edge-tracks 1
+MEAS_ISO_RUNS = base $(addprefix region,$(MEAS_FLOOD_REGIONS)) $(addprefix type,$(MEAS_FLOOD_TYPES))
 
-# all three at full size, about 50 minutes, then one table
-measure: | $(TB_SIM)
-	@mkdir -p $(BUILD)/meas/full
-	@$(MAKE) -s -k -j 3 meas-efficiency meas-fit meas-isolation MEAS_SIZE=full \
-	  > $(BUILD)/meas/full/make.log 2>&1; status=$$?; \
+.PHONY: meas-iso-base
+
+meas-iso-base: | $(MEAS_SIM)
+	$(MEAS_ISO_GEN) $(MEAS_DIR)/base.stubs --truth $(MEAS_DIR)/base.json
+	$(call meas_run,base)
+
+meas-iso-region%: | $(MEAS_SIM)
+	$(MEAS_ISO_GEN) $(MEAS_DIR)/region$*.stubs --truth $(MEAS_DIR)/region$*.json --flood $*
+	$(call meas_run,region$*)
+
+meas-iso-type%: | $(MEAS_SIM)
+	$(MEAS_ISO_GEN) $(MEAS_DIR)/type$*.stubs --truth $(MEAS_DIR)/type$*.json \
+	  --flood $(MEAS_FLOOD_TYPE_REGION) --flood-type $*
+	$(call meas_run,type$*)
+
+# the runs share the job slots of the calling make, which has built the bench already, and a run
+# without its PASS line has no row
+meas-isolation: | $(MEAS_SIM)
+	@mkdir -p $(MEAS_DIR) && rm -f $(MEAS_DIR)/{base,region*,type*,iso}.*
+	@$(MAKE) -s -k -o $(MEAS_SIM) $(addprefix meas-iso-,$(MEAS_ISO_RUNS)); status=$$?; \
+	  passed() { grep -q '^PASS' $(MEAS_DIR)/$$1.log 2> /dev/null \
+	    || { echo "FAIL no isolation row for $$1, log $(MEAS_DIR)/$$1.log"; false; }; }; \
+	  for region in $(MEAS_FLOOD_REGIONS); do \
+	    passed base && passed region$$region && $(MEAS_PY) isolation $(MEAS_DIR)/region$$region.json \
+	      $(MEAS_DIR)/base.trk $(MEAS_DIR)/region$$region.trk --region $$region \
+	      >> $(MEAS_DIR)/iso.rows || status=1; \
+	  done; \
+	  for type in $(MEAS_FLOOD_TYPES); do \
+	    passed base && passed type$$type && $(MEAS_PY) isolation $(MEAS_DIR)/type$$type.json \
+	      $(MEAS_DIR)/base.trk $(MEAS_DIR)/type$$type.trk --region $(MEAS_FLOOD_TYPE_REGION) \
+	      --type $$type >> $(MEAS_DIR)/iso.rows || status=1; \
+	  done; \
+	  passed base && $(MEAS_PY) duplicates $(MEAS_DIR)/base.json $(MEAS_DIR)/base.trk \
+	    >> $(MEAS_DIR)/iso.rows || status=1; \
+	  cat $(MEAS_DIR)/iso.rows; exit $$status
+
+# all three at full size, MEAS_JOBS simulations at a time, then one table
+MEAS_FULL_DIR = $(BUILD)/meas$(MEAS_MODEL_DIR)/full
+MEAS_JOBS ?= 3
+
+measure: | $(MEAS_SIM)
+	@mkdir -p $(MEAS_FULL_DIR)
+	@$(MAKE) -s -k -j $(MEAS_JOBS) meas-efficiency meas-fit meas-isolation MEAS_SIZE=full \
+	  > $(MEAS_FULL_DIR)/make.log 2>&1; status=$$?; \
 	  printf '%-34s %-30s %-22s %s\n' Item Value Target Result; \
-	  cat $(BUILD)/meas/full/{eff,fit,iso}.rows 2>/dev/null; \
-	  [ $$status -eq 0 ] || echo "FAIL missed target or failed run, log $(BUILD)/meas/full/make.log"; \
+	  cat $(MEAS_FULL_DIR)/{eff,fit,iso}.rows 2>/dev/null; \
+	  [ $$status -eq 0 ] || echo "FAIL missed target or failed run, log $(MEAS_FULL_DIR)/make.log"; \
 	  exit $$status

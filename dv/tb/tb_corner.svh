@@ -297,10 +297,10 @@
     corner_setup();
     start_run();
     foreach (regions[index]) begin
-      for (int unsigned stype = 0; stype < NumSeedTypes + 1; stype++) begin
+      for (int unsigned stype = 0; stype < 3; stype++) begin
         tb_event event_item;
         bit central;
-        central = stype == NumSeedTypes;
+        central = stype == 2;
         event_item = new(random_tag());
         if (!gen.add_track(
                 event_item, central ? 0 : stype, regions[index], sides[index], 0.4, 1'b0, central
@@ -346,8 +346,14 @@
       end
       phi0 = 4.0 * (inner_phi - (outer_phi - inner_phi) * inner_r / (outer_r - inner_r));
 
-      guest_count = centrals[index] ? NumSeedTypes : 1;
-      merge_count = centrals[index] ? 1 : 0;
+      // the candidates of every seed type that finds the chain in the other region are guests
+      rules = new(DefaultConsts, events[index].tag, index);
+      rules.run(events[index]);
+      guest_count = rules.guests[others[index]];
+      merge_count = rules.merges[homes[index]];
+      if (guest_count == 0 || (centrals[index] && merge_count == 0))
+        fail($sformatf("boundary event %0d: %0d guests and %0d merges by the rules", index,
+                       guest_count, merge_count));
       guests[others[index]] += guest_count;
       merges[homes[index]] += merge_count;
 
@@ -363,6 +369,7 @@
              seen.words.size() - 1
              ));
       track = seen.words[1];
+      if (rules.sent.size() == 1) types[index] = rules.sent[0].stype;
       if (track.cid.region != homes[index] || track.cid.stype != types[index])
         fail($sformatf(
              "boundary event %0d: track of region %0d type %0d, expected region %0d type %0d",
@@ -391,8 +398,6 @@
              ));
 
       // then every word of the event
-      rules = new(DefaultConsts, events[index].tag, index);
-      rules.run(events[index]);
       corner_check_event("boundary", index, rules);
     end
 
@@ -517,6 +522,11 @@
       end
     end
     bank.win_phi[1][NumLayers-1] = '1;
+
+    // the edges are those of seed types 0 and 1, so the other types get no pass
+    for (int unsigned region = 0; region < NumRegions; region++) begin
+      for (int unsigned stype = 2; stype < NumSeedTypes; stype++) bank.match_quota[region][stype] = '0;
+    end
     for (int unsigned layer = 0; layer < NumLayers; layer++) begin
       bank.var_phi[layer] = layer < 2 ? CovW'(1 << 20) : CovW'(1);
       bank.var_z[layer]   = layer < 2 ? CovW'(1 << 20) : CovW'(1);
@@ -745,8 +755,8 @@
         end
       end
       for (int unsigned region = NumRegions / 2; region < NumRegions; region++) begin
-        for (int unsigned count = 0; count < 2 * (ThreadsPerLane / NumSeedTypes + 1); count++) begin
-          void'(gen.add_track(event_item, count % NumSeedTypes, region));
+        for (int unsigned count = 0; count < ThreadsPerLane + 2; count++) begin
+          void'(gen.add_track(event_item, count % 2, region));
         end
       end
       for (int unsigned count = 0; count < 6; count++) begin
@@ -755,7 +765,8 @@
 
       rules = new(DefaultConsts, event_item.tag, number);
       rules.run(event_item);
-      if (rules.flags() == 6'b111011) return event_item;
+      // the match quotas are below the seed buffer, so the match flag may be set too
+      if ((rules.flags() & 6'b111011) == 6'b111011) return event_item;
     end
     fail("no saturated event reaches the router, seeding, fit and cap limits together");
     return null;
@@ -968,19 +979,17 @@
     localparam int unsigned Events = 8;
     localparam int unsigned SwapEvent = 2;
 
-    // zero initial covariance in both banks, so each track carries its seed helix, and no
-    // matched layer needed, so a seed of either bank becomes a track
-    banks[0] = DefaultConsts;
-    banks[0].min_layers = '0;
-    for (int unsigned stype = 0; stype < NumSeedTypes; stype++) begin
-      for (int unsigned k = 0; k < 4; k++) banks[0].cov_init[stype][k] = '0;
-    end
+    // Both banks match and fit every seed type. The new bank has gap reciprocals 1/16 lower and
+    // four times the phi variances, so the same stubs give another seed helix and another fit.
+    banks[0] = all_types_bank();
     banks[1] = banks[0];
     for (int unsigned stype = 0; stype < NumSeedTypes; stype++) begin
       for (int unsigned index = 0; index < GapEntries; index++) begin
-        banks[1].gap_recip[stype][index] = RecipW'(banks[0].gap_recip[stype][index] * 3 / 4);
+        banks[1].gap_recip[stype][index] = RecipW'(banks[0].gap_recip[stype][index] * 15 / 16);
       end
     end
+    for (int unsigned layer = 0; layer < NumLayers; layer++)
+      banks[1].var_phi[layer] = CovW'(banks[0].var_phi[layer] * 4);
 
     corner_setup();
     corner_load_bank(1'b1, banks[0]);
@@ -989,17 +998,21 @@
     old_bank = corner_active;
     start_run();
 
-    // each event one chain whose single track has a different helix in each bank
+    // each event one chain of its own seed type, whose single track has another helix in each bank
     for (int unsigned index = 0; index < Events; index++) begin
       bit found;
+      int unsigned stype;
+      int unsigned region;
       found = 1'b0;
-      for (int attempt = 0; attempt < 20 && !found; attempt++) begin
+      stype = index % NumSeedTypes;
+      region = index % NumRegions;
+      for (int attempt = 0; attempt < 50 && !found; attempt++) begin
         tb_event event_item;
         tb_rules_pkg::tb_rules_event item[2];
         track_word_t old_word;
         track_word_t new_word;
         event_item = new(random_tag());
-        if (!gen.add_track(event_item, index % NumSeedTypes, index)) continue;
+        if (!gen.add_typed_track(event_item, stype, region)) continue;
         foreach (item[bank]) begin
           item[bank] = new(banks[bank], event_item.tag, index);
           item[bank].run(event_item);
@@ -1007,6 +1020,7 @@
         if (item[0].sent.size() != 1 || item[1].sent.size() != 1) continue;
         old_word = item[0].track_word(0);
         new_word = item[1].track_word(0);
+        if (old_word.cid.stype != stype || new_word.cid.stype != stype) continue;
         if ({old_word.rinv, old_word.phi0, old_word.tanl, old_word.z0} ==
             {new_word.rinv, new_word.phi0, new_word.tanl, new_word.z0})
           continue;
@@ -1014,7 +1028,8 @@
         foreach (item[bank]) rules[bank].push_back(item[bank]);
         found = 1'b1;
       end
-      if (!found) fail($sformatf("no chain for event %0d tells the banks apart", index));
+      if (!found)
+        fail($sformatf("no chain of seed type %0d tells the banks apart for event %0d", stype, index));
     end
     send_all(events);
 

@@ -18,7 +18,7 @@ package tb_pkg;
   localparam logic [ApbAddrW-1:0] RegCounterClear = 16'h0F00;
 
   localparam logic [ApbDataW-1:0] IdValue = 32'h4743_5446;
-  localparam logic [ApbDataW-1:0] BuildValue = 32'h0010_0200;
+  localparam logic [ApbDataW-1:0] BuildValue = 32'h0020_0800;
   localparam logic [ApbDataW-1:0] LinkEnReset = 32'h00FF_FFFF;
   localparam logic [ApbDataW-1:0] AlignCfgReset = 32'h0000_040D;
 
@@ -38,6 +38,9 @@ package tb_pkg;
   localparam logic [ApbAddrW-1:0] CntReadoutDrop = 16'h0E88;
   localparam logic [ApbAddrW-1:0] CntUnrouted = 16'h0E8C;
   localparam logic [ApbAddrW-1:0] CntReadoutWritten = 16'h0E90;
+  localparam logic [ApbAddrW-1:0] CntGrantBase = 16'h0F40;
+  localparam logic [ApbAddrW-1:0] CntGrantLast = CntGrantBase + 4 * (NumSeedTypes - 1);
+  localparam longint unsigned GrantCntMax = (longint'(1) << GrantCntW) - 1;
   localparam logic [ApbAddrW-1:0] CounterFirst = 16'h0100;
   localparam logic [ApbAddrW-1:0] CounterLast = 16'h0EFC;
   localparam int unsigned LinkCauses = 3;
@@ -136,6 +139,7 @@ package tb_pkg;
   function automatic int expected_waits(logic [ApbAddrW-1:0] address);
     /* verilator no_inline_task */
     if (address >= CounterFirst && address <= CntReadoutWritten) return 2;
+    if (address >= CntGrantBase && address <= CntGrantLast) return 2;
     if (address <= RegEventCount || address >= BankBase) return 0;
     return -1;
   endfunction
@@ -318,6 +322,25 @@ package tb_pkg;
     return ApbAddrW'(int'(BankBase) + (int'(bank) << BankOffsetW) + int'(offset));
   endfunction
 
+  // code 4 of the constants check, a full seed buffer never runs short of passes
+  function automatic bit weights_fair(const_bank_t bank);
+    int unsigned round;
+    int unsigned rounds;
+    round = 0;
+    for (int unsigned stype = 0; stype < NumSeedTypes; stype++) round += bank.weight[stype];
+    round *= NumRegions;
+    if (NumRegions * NumSeedTypes * SeedsPerPass <= MatchPasses || round == 0) return 1'b1;
+    rounds = MatchPasses / round;
+    for (int unsigned stype = 0; stype < NumSeedTypes; stype++) begin
+      int unsigned weight;
+      int unsigned rest;
+      weight = bank.weight[stype];
+      rest = MatchPasses - rounds * round;
+      if (rounds * weight + (weight < rest ? weight : rest) > SeedsPerPass) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
   // constants check run on a swap request, 0 when it passes
   function automatic int unsigned const_check(const_bank_t bank);
     /* verilator no_inline_task */
@@ -340,6 +363,7 @@ package tb_pkg;
     caps = 0;
     for (int unsigned region = 0; region < NumRegions; region++) caps += bank.region_cap[region];
     if (caps > MaxTracks) return 3;
+    if (!weights_fair(bank)) return 4;
     return 0;
   endfunction
 
@@ -452,11 +476,14 @@ package tb_pkg;
     function void add(int unsigned address, int unsigned value);
       if (value == 0) return;
       if (!counts.exists(address)) counts[address] = 0;
-      counts[address] += value;
+      counts[address] = longint'(counts[address]) + value > GrantCntMax ? GrantCntMax :
+          counts[address] + value;
     endfunction
 
+    // grant counters are 32 bits wide, the others 16
     function int unsigned counter(int unsigned address);
       if (!counts.exists(address)) return 0;
+      if (address >= CntGrantBase && address <= CntGrantLast) return counts[address];
       return counts[address] > CntMax ? CntMax : counts[address];
     endfunction
 
@@ -584,6 +611,7 @@ package tb_pkg;
       end
       add(CntOverflow, out.overflow);
       add(CntUnrouted, out.unrouted);
+      foreach (out.grants[grant]) add(CntGrantBase + 4 * (out.grants[grant] % NumSeedTypes), 1);
     endfunction
 
     function tb_expect finish_slot();
@@ -941,8 +969,12 @@ package tb_pkg;
 
     // side 0 keeps the chain inside the region, -1 and +1 keep it in the lower or upper edge band,
     // a central chain has its L1 and L2 stubs inside the z band, so both halves seed it
+    // layers selects the layers that get a stub, exact_z leaves z without jitter, and a crossing
+    // chain has its L1 stub below the z band and its L2 stub above it
     function bit add_track(tb_event event_item, int unsigned stype, int region = -1, int side = 0,
-                           real slope_limit = 2.5, bit drop_layer = 1'b0, bit central = 1'b0);
+                           real slope_limit = 2.5, bit drop_layer = 1'b0, bit central = 1'b0,
+                           logic [NumLayers-1:0] layers = '1, bit exact_z = 1'b0,
+                           bit crossing = 1'b0);
       real slope;
       real local_phi;
       real low;
@@ -996,6 +1028,12 @@ package tb_pkg;
         z_slope = (z_outer - z_inner) / (radius(1) - radius(0));
         z_center = z_inner - z_slope * radius(0);
         ok = 1'b1;
+      end else if (crossing) begin
+        z_inner = -(real'(consts.z_band) + 24.0 + real'(urange(0, 100)));
+        z_slope = (real'(consts.z_band) + 24.0 + real'(urange(0, 100)) - z_inner) /
+            (radius(1) - radius(0));
+        z_center = z_inner - z_slope * radius(0);
+        ok = 1'b1;
       end
       for (int attempt = 0; attempt < 1000 && !ok; attempt++) begin
         z_center = real'(srange(-600, 600));
@@ -1019,10 +1057,12 @@ package tb_pkg;
         int z;
         int phi_jitter;
         int z_jitter;
-        if (layer == skip) continue;
+        if (layer == skip || !layers[layer]) continue;
         phi_jitter = 0;
         z_jitter   = 0;
-        if (layer >= 2) begin
+        if (layer >= 2 && exact_z) begin
+          phi_jitter = srange(-PhiJitter, PhiJitter);
+        end else if (layer >= 2) begin
           phi_jitter = srange(-PhiJitter, PhiJitter);
           z_jitter = layer < FirstStripLayer ? srange(-PixelZJitter, PixelZJitter) :
               srange(-StripZJitter, StripZJitter);
@@ -1036,6 +1076,22 @@ package tb_pkg;
       end
       tracks_made++;
       return 1'b1;
+    endfunction
+
+    // a chain whose lowest seeding type is stype, the layers that would give a lower type a pair
+    // are left out, and z is exact, because a pair with a strip stub projects z too coarsely for
+    // the pixel windows, so its candidate would keep a hit mask of its own
+    function bit add_typed_track(tb_event event_item, int unsigned stype, int region = -1,
+                                 int side = 0);
+      case (stype)
+        0, 1: return add_track(event_item, stype, region, side);
+        2, 3: return add_track(event_item, stype, region, side, 2.5, 1'b0, 1'b0, 6'b111110, 1'b1);
+        4: return add_track(event_item, stype, region, side, 2.5, 1'b0, 1'b0, 6'b111100, 1'b1);
+        5: return add_track(event_item, stype, region, side, 2.5, 1'b0, 1'b0, 6'b111010, 1'b1);
+        6: return add_track(event_item, stype, region, side, 2.5, 1'b0, 1'b0, 6'b110101, 1'b1);
+        default:
+        return add_track(event_item, stype, region, side, 2.5, 1'b0, 1'b0, 6'b101011, 1'b1, 1'b1);
+      endcase
     endfunction
 
     function bit add_central_track(tb_event event_item, int region = -1);
@@ -1073,6 +1129,30 @@ package tb_pkg;
       return event_item;
     endfunction
   endclass
+
+  // the reference model's result for one event on its own, used to choose a stimulus before it is sent
+  function automatic slot_out preview_event(tb_event event_item, const_bank_t bank);
+    gct_model model;
+    slot_in in;
+    model = new();
+    model.set_const(1'b0, bank);
+    model.set_const(1'b1, bank);
+    in = new();
+    in.enable = LinkEnReset[NumLinks-1:0];
+    in.threshold = AlignCfgReset[4:0];
+    for (int unsigned link = 0; link < NumLinks; link++) begin
+      link_cycle_t line[$];
+      event_item.frame_of(link).expand(line);
+      for (int unsigned cycle = 0; cycle < SlotCycles; cycle++) begin
+        in.stub_valid[link][cycle] = line[cycle].stub_valid;
+        in.stub[link][cycle] = line[cycle].stub;
+        in.frame_valid[link][cycle] = line[cycle].frame_valid;
+        in.frame_kind[link][cycle] = line[cycle].frame_kind;
+        in.frame[link][cycle] = line[cycle].frame;
+      end
+    end
+    return model.run_slot(in);
+  endfunction
 
   // stub files: "event <tag>", "stub <link> <cycle> <word>", "end", "empty"
   function automatic void read_cases(string path, ref tb_event events[$]);

@@ -59,6 +59,10 @@
     end
     if (address >= CntGuestBase && address <= CntReadoutWritten) return ADDR_COUNTER;
     if (address == RegCounterClear) return ADDR_WRITE_ONLY;
+
+    // grant counters of seed types 0 to 10
+    if (address >= CntGrantBase && address < CntGrantBase + 4 * NumSeedTypesMax)
+      return address <= CntGrantLast ? ADDR_COUNTER : ADDR_UNBUILT;
     return ADDR_UNMAPPED;
   endfunction
 
@@ -344,27 +348,48 @@
                      ));
   endtask
 
-  // the swap rule's inputs of the shadow bank set to base values, then changed by the trial
-  task automatic probe_swap_trial(string what, int unsigned code, int unsigned quota_a,
-                                  int unsigned quota_b, int unsigned weight_a,
-                                  int unsigned weight_b, int unsigned unbuilt_quota,
-                                  int unsigned unbuilt_weight, int unsigned caps[NumRegions]);
+  typedef int unsigned probe_types_t[NumSeedTypesMax];
+
+  function automatic probe_types_t probe_types(int unsigned t0, int unsigned t1, int unsigned t2,
+                                               int unsigned t3, int unsigned t4, int unsigned t5,
+                                               int unsigned t6, int unsigned t7,
+                                               int unsigned unbuilt = 0);
+    probe_types_t values;
+    values = '{t0, t1, t2, t3, t4, t5, t6, t7, unbuilt, unbuilt, unbuilt};
+    return values;
+  endfunction
+
+  // fit quotas of region 3 and the weights from the trial, every other region on the base quotas,
+  // and the fit quota of an unbuilt type in region 4
+  task automatic probe_swap_trial(string what, int unsigned code, probe_types_t quotas,
+                                  probe_types_t weights, int unsigned unbuilt_quota,
+                                  int unsigned caps[NumRegions]);
     logic shadow;
     logic old_active;
     logic [ApbDataW-1:0] value;
     longint unsigned done;
     string label;
+    probe_types_t base;
     old_active = sb.state.active;
     shadow = !old_active;
+    base = probe_types(2, 2, 2, 2, 1, 1, 1, 1);
     for (int unsigned region = 0; region < NumRegions; region++) begin
-      reg_write(bank_address(shadow, 'hE00 + 64 * region), region == 3 ? quota_a : 6);
-      reg_write(bank_address(shadow, 'hE04 + 64 * region), region == 3 ? quota_b : 6);
-      reg_write(bank_address(shadow, 'hE00 + 64 * region + 4 * 5), region == 4 ? unbuilt_quota : 0);
+      for (int unsigned stype = 0; stype < NumSeedTypesMax; stype++) begin
+        int unsigned quota;
+        quota = region == 3 ? quotas[stype] : stype < NumSeedTypes ? base[stype] : 0;
+        if (region == 4 && stype == NumSeedTypes) quota = unbuilt_quota;
+        reg_write(bank_address(shadow, 'hE00 + 64 * region + 4 * stype), quota);
+      end
       reg_write(bank_address(shadow, 'h1200 + 4 * region), caps[region]);
     end
-    reg_write(bank_address(shadow, 'h40), weight_a);
-    reg_write(bank_address(shadow, 'h44), weight_b);
-    reg_write(bank_address(shadow, 'h40 + 4 * 6), unbuilt_weight);
+    for (int unsigned stype = 0; stype < NumSeedTypesMax; stype++)
+      reg_write(bank_address(shadow, 'h40 + 4 * stype), weights[stype]);
+    if (const_check(sb.state.banks[shadow]) != code)
+      fail($sformatf("%s: the bench's constants check gives code %0d, the trial plans %0d", what,
+                     const_check(sb.state.banks[shadow]), code));
+    if (sb.state.model.check_constants(sb.state.banks[shadow]) != code)
+      fail($sformatf("%s: the model's constants check gives code %0d, the trial plans %0d", what,
+                     sb.state.model.check_constants(sb.state.banks[shadow]), code));
     reg_write(RegIrqStatus, 32'hF);
 
     reg_write(RegSwap, 32'h1);
@@ -395,6 +420,8 @@
     int unsigned caps[NumRegions];
     int unsigned one_cap[NumRegions];
     int unsigned wide_cap[NumRegions];
+    probe_types_t quotas;
+    probe_types_t ones;
     tb_event events[$];
     probe_mismatches = 0;
     apply_reset();
@@ -404,26 +431,76 @@
       one_cap[region] = region == 0 ? 64 : 0;
       wide_cap[region] = region == NumRegions - 1 ? 127 : 0;
     end
+    quotas = probe_types(2, 2, 2, 2, 1, 1, 1, 1);
+    ones = probe_types(1, 1, 1, 1, 1, 1, 1, 1, 1);
 
-    probe_swap_trial("defaults", 0, 6, 6, 1, 1, 0, 1, caps);
-    probe_swap_trial("fit quotas 7 and 6", 1, 7, 6, 1, 1, 0, 1, caps);
-    probe_swap_trial("fit quotas 0 and 12", 0, 0, 12, 1, 1, 0, 1, caps);
-    probe_swap_trial("fit quota 15 of seed type 5", 0, 6, 6, 1, 1, 15, 1, caps);
-    probe_swap_trial("fit quotas 12 and 1", 1, 12, 1, 1, 1, 0, 1, caps);
-    probe_swap_trial("weight 0 of seed type 0", 2, 6, 6, 0, 1, 0, 1, caps);
-    probe_swap_trial("weight 0 of seed type 1", 2, 6, 6, 1, 0, 0, 1, caps);
-    probe_swap_trial("weights 7 and 7", 0, 6, 6, 7, 7, 0, 1, caps);
-    probe_swap_trial("weights 7 and 8", 2, 6, 6, 7, 8, 0, 1, caps);
-    probe_swap_trial("weight 0 of seed type 6", 0, 6, 6, 1, 1, 0, 0, caps);
-    probe_swap_trial("weight 15 of seed type 6 beside 7 and 7", 0, 6, 6, 7, 7, 0, 15, caps);
+    // fit quotas, code 1
+    probe_swap_trial("base quotas, weights 1", 0, quotas, ones, 0, caps);
+    probe_swap_trial("fit quotas summing to 13", 1, probe_types(3, 2, 2, 2, 1, 1, 1, 1), ones, 0,
+                     caps);
+    probe_swap_trial("fit quota 12 of seed type 7", 0, probe_types(0, 0, 0, 0, 0, 0, 0, 12), ones,
+                     0, caps);
+    probe_swap_trial("fit quotas 12 and 1", 1, probe_types(12, 1, 0, 0, 0, 0, 0, 0), ones, 0, caps);
+    probe_swap_trial("fit quotas 6 and 6 of seed types 0 and 1", 0,
+                     probe_types(6, 6, 0, 0, 0, 0, 0, 0), ones, 0, caps);
+    probe_swap_trial("fit quota 15 of seed type 8", 0, quotas, ones, 15, caps);
+
+    // weights, codes 2 and 4
+    probe_swap_trial("weight 0 of seed type 0", 2, quotas, probe_types(0, 1, 1, 1, 1, 1, 1, 1, 1),
+                     0, caps);
+    probe_swap_trial("weight 0 of seed type 7", 2, quotas, probe_types(1, 1, 1, 1, 1, 1, 1, 0, 1),
+                     0, caps);
+    probe_swap_trial("weights summing to 16", 2, quotas, probe_types(2, 2, 2, 2, 2, 2, 2, 2, 1), 0,
+                     caps);
+    probe_swap_trial("weights 4, 4, 2 and five 1", 2, quotas,
+                     probe_types(4, 4, 2, 1, 1, 1, 1, 1, 1), 0, caps);
+    probe_swap_trial("weights 4, 4 and six 1", 0, quotas, probe_types(4, 4, 1, 1, 1, 1, 1, 1, 1),
+                     0, caps);
+    probe_swap_trial("weights 4, 3, 2 and five 1", 0, quotas,
+                     probe_types(4, 3, 2, 1, 1, 1, 1, 1, 1), 0, caps);
+    probe_swap_trial("weights 2, 2, 2, 2 and four 1", 0, quotas,
+                     probe_types(2, 2, 2, 2, 1, 1, 1, 1, 1), 0, caps);
+    probe_swap_trial("weights five 2 and three 1", 0, quotas,
+                     probe_types(2, 2, 2, 2, 2, 1, 1, 1, 1), 0, caps);
+    probe_swap_trial("weight 3 beside seven 1", 4, quotas,
+                     probe_types(3, 1, 1, 1, 1, 1, 1, 1, 1), 0, caps);
+    probe_swap_trial("weight 3 of seed type 7 beside 2 and six 1", 4, quotas,
+                     probe_types(2, 1, 1, 1, 1, 1, 1, 3, 1), 0, caps);
+    probe_swap_trial("weights 5, 2 and six 1", 4, quotas, probe_types(5, 2, 1, 1, 1, 1, 1, 1, 1), 0,
+                     caps);
+    probe_swap_trial("weights 5, 3 and six 1", 4, quotas, probe_types(1, 1, 1, 1, 1, 1, 3, 5, 1), 0,
+                     caps);
+    probe_swap_trial("weights 3, 3, 2, 2 and four 1", 0, quotas,
+                     probe_types(3, 3, 2, 2, 1, 1, 1, 1, 1), 0, caps);
+    probe_swap_trial("weights 3, 2, 2, 2 and four 1", 4, quotas,
+                     probe_types(3, 2, 2, 2, 1, 1, 1, 1, 1), 0, caps);
+    probe_swap_trial("weights 4, 2 and six 1", 4, quotas, probe_types(4, 2, 1, 1, 1, 1, 1, 1, 1), 0,
+                     caps);
+    probe_swap_trial("weights six 2 and two 1", 0, quotas, probe_types(2, 2, 2, 2, 2, 2, 1, 1, 1),
+                     0, caps);
+    probe_swap_trial("weights seven 2 and 1", 2, quotas, probe_types(1, 2, 2, 2, 2, 2, 2, 2, 1), 0,
+                     caps);
+    probe_swap_trial("weight 0 of seed type 8", 0, quotas,
+                     probe_types(1, 1, 1, 1, 1, 1, 1, 1, 0), 0, caps);
+    probe_swap_trial("weight 15 of seed type 8 beside 4, 4 and six 1", 0, quotas,
+                     probe_types(4, 4, 1, 1, 1, 1, 1, 1, 15), 0, caps);
+
+    // caps, code 3, and the lowest of several failing codes
     caps[2] = 9;
-    probe_swap_trial("caps summing to 65", 3, 6, 6, 1, 1, 0, 1, caps);
-    probe_swap_trial("quota, weight and caps failing", 1, 13, 0, 0, 1, 0, 1, caps);
-    probe_swap_trial("weight and caps failing", 2, 6, 6, 15, 1, 0, 1, caps);
-    probe_swap_trial("one cap of 64", 0, 6, 6, 1, 1, 0, 1, one_cap);
-    probe_swap_trial("one cap of 127", 3, 6, 6, 1, 1, 0, 1, wide_cap);
+    probe_swap_trial("caps summing to 65", 3, quotas, ones, 0, caps);
+    probe_swap_trial("quota, weight and caps failing", 1, probe_types(13, 0, 0, 0, 0, 0, 0, 0),
+                     probe_types(0, 1, 1, 1, 1, 1, 1, 1, 1), 0, caps);
+    probe_swap_trial("weight and caps failing", 2, quotas, probe_types(15, 1, 1, 1, 1, 1, 1, 1, 1),
+                     0, caps);
+    probe_swap_trial("caps and the weight rule failing", 3, quotas,
+                     probe_types(3, 1, 1, 1, 1, 1, 1, 1, 1), 0, caps);
+    probe_swap_trial("quota and the weight rule failing", 1, probe_types(13, 0, 0, 0, 0, 0, 0, 0),
+                     probe_types(3, 1, 1, 1, 1, 1, 1, 1, 1), 0, one_cap);
+    probe_swap_trial("one cap of 64", 0, quotas, ones, 0, one_cap);
+    probe_swap_trial("one cap of 127", 3, quotas, ones, 0, wide_cap);
     caps[2] = 8;
-    probe_swap_trial("defaults again", 0, 6, 6, 1, 1, 0, 1, caps);
+    probe_swap_trial("weights 4, 4 and six 1 again", 0, quotas,
+                     probe_types(4, 4, 1, 1, 1, 1, 1, 1, 1), 0, caps);
 
     // events on the bank of the last swap
     start_run();
@@ -554,8 +631,13 @@
     probe_mismatches = 0;
     apply_reset();
 
-    // a match quota of 5 for region 7, seed type 0, in bank 1, swapped in before the run
+    // a match quota of 5 for region 7, seed type 0, in bank 1, swapped in before the run, with
+    // the fit quotas of types 0 and 1 at 6, so the chains found by the other types are truncated
     reg_write(bank_address(1'b1, 'hC00 + 64 * 7), 32'd5);
+    for (int unsigned region = 0; region < NumRegions; region++) begin
+      for (int unsigned stype = 0; stype < NumSeedTypes; stype++)
+        reg_write(bank_address(1'b1, 'hE00 + 64 * region + 4 * stype), stype < 2 ? 6 : 0);
+    end
     reg_write(RegSwap, 32'h1);
     wait_cycles(6);
     reg_read(RegStatus, value);
@@ -982,6 +1064,8 @@
     end
     addresses.push_back(CntOverflow);
     addresses.push_back(CntUnrouted);
+    for (int unsigned stype = 0; stype < NumSeedTypes; stype++)
+      addresses.push_back(CntGrantBase + 4 * stype);
   endfunction
 
   // tracks, noise on every layer code and up to three failing links
@@ -1084,4 +1168,53 @@
                      ));
     sb.state.counts[CntReadoutWritten] = value;
     probe_verdict("the counter clear");
+  endtask
+
+  // 16-bit counters held at their maximum
+
+  localparam int unsigned CrowdedRegion = 3;
+  localparam int unsigned CrowdedPortEvents = 46;
+  localparam int unsigned CrowdedUnroutedEvents = 38;
+
+  // every link sends a stub in every cycle, all of them L3 stubs of one region, so 20 of the 24
+  // copies of each cycle are refused by the port limit, or all of them on layer codes 6 and 7
+  function automatic tb_event probe_crowded_event(bit unrouted);
+    tb_event event_item;
+    event_item = new(random_tag());
+    for (int unsigned link = 0; link < NumLinks; link++) begin
+      for (int unsigned at_cycle = 0; at_cycle < SlotCycles; at_cycle++) begin
+        int local_phi;
+        local_phi = 4000 + 100 * link + at_cycle;
+        if (unrouted)
+          probe_add(event_item, link, at_cycle, gen.stub_word(
+                    NumLayers + link % 2, int'(urange(0, (1 << RadiusW) - 1)),
+                    longint'(urange(0, NumRegions * RegionSpan - 1)), srange(-2000, 2000)));
+        else probe_add(event_item, link, at_cycle, probe_stub(2, CrowdedRegion, local_phi, 0));
+      end
+    end
+    return event_item;
+  endfunction
+
+  task automatic test_counter_saturation();
+    tb_event events[$];
+    logic [ApbAddrW-1:0] addresses[2];
+    probe_mismatches = 0;
+    apply_reset();
+    start_run();
+    repeat (CrowdedPortEvents) events.push_back(probe_crowded_event(1'b0));
+    repeat (CrowdedUnroutedEvents) events.push_back(probe_crowded_event(1'b1));
+    watchdog = DefaultWatchdog + longint'(events.size()) * SlotCycles;
+    send_all(events);
+    drain();
+
+    // the model must take both counters past their width, check_counters then reads them all
+    addresses = '{CntPortBase + 4 * (MemsPerRegion * CrowdedRegion + mem_of_layer(2, 1'b0)),
+                  CntUnrouted};
+    foreach (addresses[index]) begin
+      if (sb.state.counts[addresses[index]] <= gct_model_pkg::CntMax)
+        probe_mismatch($sformatf("stimulus void, counter %04h reaches only %0d in the model",
+                                 addresses[index], sb.state.counts[addresses[index]]));
+      probe_read(addresses[index], ADDR_COUNTER, gct_model_pkg::CntMax, "saturated counter");
+    end
+    probe_verdict("the counter saturation");
   endtask

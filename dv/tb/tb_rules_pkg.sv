@@ -526,7 +526,7 @@ package tb_rules_pkg;
       return (longint'(magnitude(track.par[0])) << CidW) | cid_value(track);
     endfunction
 
-    // duplicate removal over all pairs, then ranking and caps
+    // duplicate removal over the pairs of each region, then ranking and caps
     function void select();
       rule_track_t kept[$];
       int unsigned per_region[NumRegions];
@@ -535,7 +535,8 @@ package tb_rules_pkg;
         bit removed;
         removed = 1'b0;
         foreach (fitted[other]) begin
-          if (other == index || shared_stubs(fitted[index], fitted[other]) < 2) continue;
+          if (other == index || fitted[other].region != fitted[index].region) continue;
+          if (shared_stubs(fitted[index], fitted[other]) < 2) continue;
           if (fitted[other].chi2 < fitted[index].chi2 || (fitted[other].chi2 == fitted[index].chi2 &&
                                                            cid_value(
                   fitted[other]

@@ -336,6 +336,8 @@ module tb_top;
     addresses.push_back(CntReadoutDrop);
     addresses.push_back(CntUnrouted);
     addresses.push_back(CntReadoutWritten);
+    for (int unsigned stype = 0; stype < NumSeedTypes; stype++)
+      addresses.push_back(CntGrantBase + 4 * stype);
     foreach (addresses[index]) begin
       reg_read(addresses[index], value);
       if (value !== 32'(sb.expected_counter(addresses[index])))
@@ -485,16 +487,14 @@ module tb_top;
     tb_event events[$];
     int regions[4] = '{0, NumRegions - 1, 3, 4};
     int sides[4] = '{-1, 1, -1, 1};
-    apply_reset();
+    types_setup(all_types_bank());
     start_run();
-    foreach (regions[index]) begin
-      for (int unsigned stype = 0; stype < NumSeedTypes; stype++) begin
-        tb_event event_item;
-        event_item = new(random_tag());
-        if (!gen.add_track(event_item, stype, regions[index], sides[index]))
-          fail("no boundary track could be placed");
-        events.push_back(event_item);
-      end
+    for (int unsigned stype = 0; stype < NumSeedTypes; stype++) begin
+      tb_event event_item;
+      event_item = new(random_tag());
+      if (!gen.add_typed_track(event_item, stype, regions[stype%4], sides[stype%4]))
+        fail("no boundary track could be placed");
+      events.push_back(event_item);
     end
     send_all(events);
   endtask
@@ -694,7 +694,7 @@ module tb_top;
     wait_cycles(8);
     reg_check(RegStatus, sb.expected_status(), "STATUS after refused swap");
     reg_check(RegSwap, 32'h0, "SWAP after refusal");
-    reg_write(bank_address(1'b0, 'hE00), 32'd6);
+    reg_write(bank_address(1'b0, 'hE00), 32'(DefaultConsts.fit_quota[0][0]));
 
     // interrupts follow the enables
     reg_write(RegIrqEnable, 32'h6);
@@ -910,15 +910,33 @@ module tb_top;
   task automatic test_single_tracks();
     tb_event events[$];
     gct_model_pkg::slot_out results[$];
-    apply_reset();
+    int unsigned regions[$];
+    types_setup(all_types_bank());
     start_run();
-    for (int unsigned region = 0; region < NumRegions; region++) begin
-      for (int unsigned stype = 0; stype < NumSeedTypes; stype++) begin
-        tb_event event_item;
+
+    // every seed type twice and every region twice, each chain chosen so that the model sends
+    // exactly one track of its region and type
+    for (int unsigned index = 0; index < 2 * NumSeedTypes; index++) begin
+      tb_event event_item;
+      int unsigned region;
+      int unsigned stype;
+      bit found;
+      stype  = index % NumSeedTypes;
+      region = (index + index / NumSeedTypes) % NumRegions;
+      found  = 1'b0;
+      for (int attempt = 0; attempt < 40 && !found; attempt++) begin
+        gct_model_pkg::slot_out out;
+        cid_t cid;
         event_item = new(random_tag());
-        if (!gen.add_track(event_item, stype, region)) fail("no track could be placed");
-        events.push_back(event_item);
+        if (!gen.add_typed_track(event_item, stype, region)) continue;
+        out = preview_event(event_item, sb.state.banks[sb.state.active]);
+        if (track_count(out) != 1) continue;
+        cid = out.words[1][30:20];
+        found = cid.region == region && cid.stype == stype;
       end
+      if (!found) fail($sformatf("no chain gives one track of region %0d type %0d", region, stype));
+      events.push_back(event_item);
+      regions.push_back(region);
     end
     send_and_wait(events, results);
 
@@ -928,7 +946,7 @@ module tb_top;
       cid_t cid;
       tracks = track_count(results[index]);
       cid = results[index].words[tracks][30:20];
-      if (tracks != 1 || cid.region != index / NumSeedTypes || cid.stype != index % NumSeedTypes)
+      if (tracks != 1 || cid.region != regions[index] || cid.stype != index % NumSeedTypes)
         fail($sformatf(
              "single track event %0d gives %0d tracks, the last of region %0d type %0d",
              index,
@@ -939,33 +957,48 @@ module tb_top;
     end
   endtask
 
+  // both halves seed the track, and the type 1 candidate merges into the type 0 one, so the
+  // lane holds no candidate of type 1
+  function automatic bit central_merged(gct_model_pkg::slot_out out, int unsigned region);
+    foreach (out.lane[region][slot]) begin
+      cand_t cand;
+      cand = out.lane[region][slot];
+      if (cand.valid && cand.cid.stype == 1) return 1'b0;
+    end
+    return track_count(out) == 1 && out.words[1][27:24] == 0 && out.merges[region] >= 1;
+  endfunction
+
   task automatic test_central_track();
     tb_event events[$];
     gct_model_pkg::slot_out results[$];
     int unsigned regions[4] = '{0, 2, 5, NumRegions - 1};
     apply_reset();
     start_run();
+
+    // a chain found by a strip pair on a hit mask of its own may win the duplicate removal, so the
+    // chains are chosen through the model
     foreach (regions[index]) begin
       tb_event event_item;
-      event_item = new(random_tag());
-      if (!gen.add_central_track(event_item, regions[index]))
-        fail("no central track could be placed");
+      bit found;
+      found = 1'b0;
+      for (int attempt = 0; attempt < 40 && !found; attempt++) begin
+        event_item = new(random_tag());
+        if (!gen.add_central_track(event_item, regions[index])) continue;
+        found = central_merged(preview_event(event_item, sb.state.banks[sb.state.active]),
+                               regions[index]);
+      end
+      if (!found) fail("no central track could be placed");
       events.push_back(event_item);
     end
     send_and_wait(events, results);
 
-    // both halves seed the track, and the type 1 candidate merges into the type 0 one
     foreach (results[index]) begin
-      int unsigned tracks;
-      int unsigned merges;
-      tracks = track_count(results[index]);
-      merges = results[index].merges[regions[index]];
-      if (tracks != 1 || results[index].words[1][27:24] != 0 || merges != 1)
+      if (!central_merged(results[index], regions[index]))
         fail($sformatf(
              "central track in region %0d gives %0d tracks and %0d merges",
              regions[index],
-             tracks,
-             merges
+             track_count(results[index]),
+             results[index].merges[regions[index]]
              ));
     end
   endtask
@@ -981,7 +1014,7 @@ module tb_top;
     // every stub of two chains in cycle 71, so each of those links sends one stub and its trailer there
     event_item = new(random_tag());
     event_item.place_cycle = LastCycle;
-    for (int unsigned stype = 0; stype < NumSeedTypes; stype++) begin
+    for (int unsigned stype = 0; stype < 2; stype++) begin
       if (!gen.add_track(event_item, stype, 2 * stype + 1)) fail("no track could be placed");
     end
     events.push_back(event_item);
@@ -1139,6 +1172,9 @@ module tb_top;
   `include "tb/tb_corner.svh"
   `include "tb/tb_bad_link.svh"
   `include "tb/tb_probe.svh"
+  `include "tb/tb_types.svh"
+  `include "tb/tb_readback.svh"
+  `include "tb/tb_readout.svh"
 
   // test selector
 
@@ -1167,6 +1203,7 @@ module tb_top;
       "backpressure": test_backpressure();
       "readout_backpressure": test_readout_backpressure();
       "readout_fifo_edge": test_readout_fifo_edge();
+      "readout_isolation": test_readout_isolation();
       "reset_mid_traffic": test_reset_mid_traffic();
       "swap_first_cycle": test_swap_first_cycle();
       "single_tracks": test_single_tracks();
@@ -1200,6 +1237,12 @@ module tb_top;
       "reset_state": test_reset_state();
       "swap_positions": test_swap_positions();
       "counter_clear": test_counter_clear();
+      "flood_boundary": test_flood_boundary();
+      "grant_counters": test_grant_counters();
+      "fairness": test_fairness();
+      "fairness_quick": test_fairness_quick();
+      "apb_readback_saturated": test_apb_readback_saturated();
+      "counter_saturation": test_counter_saturation();
       "case": test_case();
       default: fail($sformatf("unknown test %s", test_name));
     endcase

@@ -1,0 +1,398 @@
+  // boundary flood, grant counters and arbiter fairness at eight seed types
+
+  localparam int unsigned ChainCycle = 34;
+  localparam int unsigned ChainLink = 8;
+  localparam int unsigned FloodFactor = 4;
+  localparam int unsigned FloodPhi = 6000;
+  localparam int unsigned FloodSpacing = 40;
+  localparam int unsigned SaturatedLines = 5;
+  localparam int unsigned SaturatedPhi = 8000;
+  localparam int unsigned SaturatedSpacing = 40;
+  localparam int unsigned QuotaAboveSaturation = 31;
+  localparam real FairTolerance = 0.05;
+
+  // every seed type matched and fitted, whatever the default quotas, with weights that pass the
+  // constants check
+  function automatic const_bank_t all_types_bank();
+    int unsigned weights[NumSeedTypes] = '{2, 2, 2, 2, 2, 2, 1, 1};
+    int unsigned quotas[NumSeedTypes] = '{2, 2, 2, 2, 1, 1, 1, 1};
+    const_bank_t bank;
+    bank = DefaultConsts;
+    for (int unsigned stype = 0; stype < NumSeedTypesMax; stype++) begin
+      bank.weight[stype] = stype < NumSeedTypes ? WeightW'(weights[stype]) : WeightW'(1);
+      for (int unsigned region = 0; region < NumRegions; region++) begin
+        bank.match_quota[region][stype] = stype < NumSeedTypes ? MatchQuotaW'(8) : '0;
+        bank.fit_quota[region][stype] = stype < NumSeedTypes ? FitQuotaW'(quotas[stype]) : '0;
+      end
+    end
+    return bank;
+  endfunction
+
+  // bank 1 loaded and made active before the run bit is set
+  task automatic types_setup(const_bank_t bank);
+    corner_setup();
+    corner_load_bank(1'b1, bank);
+    corner_swap_idle();
+  endtask
+
+  // boundary flood
+
+  // a chain that leaves region A into region B (B = A + side) between L1 and L2, every stub in the
+  // edge band, the L1 stub off the line by offset phi units, z on the minus side
+  function automatic void flood_chain(tb_event event_item, int unsigned region, int side,
+                                      int unsigned depth, real slope, int offset, real z_slope);
+    longint boundary;
+    boundary = side > 0 ? longint'(region + 1) * RegionSpan : longint'(region) * RegionSpan;
+    for (int unsigned layer = 0; layer < NumLayers; layer++) begin
+      longint phi;
+      int z;
+      real lever;
+      lever = real'(DefaultConsts.radius[layer]) - real'(DefaultConsts.radius[0]);
+      phi = boundary - side * longint'(depth) + side * longint'($rtoi($floor(slope * lever + 0.5)));
+      if (layer == 0) phi += offset;
+      phi = (phi + NumRegions * RegionSpan) % (NumRegions * RegionSpan);
+      if (phi % RegionSpan >= DefaultConsts.edge_band &&
+          phi % RegionSpan < RegionSpan - DefaultConsts.edge_band)
+        fail($sformatf("boundary chain stub of layer %0d outside the edge band", layer));
+      if (layer == 0 && phi / RegionSpan != region)
+        fail("boundary chain L1 stub outside its home region");
+      z = -$rtoi($floor(z_slope * real'(DefaultConsts.radius[layer]) + 0.5));
+      if (!event_item.add_stub(ChainLink + layer, ChainCycle, gen.stub_word(
+              layer, int'(DefaultConsts.radius[layer]), phi, z)))
+        fail("boundary chain stub placed twice");
+    end
+  endfunction
+
+  // every memory of region B takes four times its budget at z = 0 away from its edges, the L1
+  // stubs before the chain, so B's copy of the chain's L1 stub is refused, and the L2 to L6 stubs
+  // after it, so B keeps its copies of the others
+  function automatic void flood_region(tb_event event_item, int unsigned region);
+    for (int unsigned layer = 0; layer < NumLayers; layer++) begin
+      for (int unsigned index = 0; index < FloodFactor * MemDepth; index++) begin
+        int unsigned link;
+        int unsigned at_cycle;
+        link = (layer == 0 ? 0 : PortLimit * (layer - 1)) + index % PortLimit;
+        at_cycle = index / PortLimit + (layer == 0 ? 0 : ChainCycle + 1);
+        if (!event_item.add_stub(link, at_cycle, gen.stub_word(
+                layer,
+                int'(DefaultConsts.radius[layer]),
+                longint'(region) * RegionSpan + FloodPhi + FloodSpacing * index,
+                0
+            )))
+          fail("flood stub placed twice");
+      end
+    end
+  endfunction
+
+  // the track of the chain, known by the origin of its lowest hit layer
+  function automatic int flood_track(gct_model_pkg::slot_out out, int unsigned region,
+                                     logic [NumLayers-1:0] hit, int unsigned stype);
+    for (int unsigned slot = 0; slot < ThreadsPerLane; slot++) begin
+      fitted_t track;
+      int unsigned lowest;
+      track = out.fitted[region][slot];
+      if (!track.valid || track.hit != hit || track.cid.stype != stype) continue;
+      lowest = 0;
+      while (!hit[lowest]) lowest++;
+      if (track.origin[lowest].link == ChainLink + lowest && track.origin[lowest].cycle == ChainCycle)
+        return int'(slot);
+    end
+    return -1;
+  endfunction
+
+  // the stimulus holds when the flood leaves B a home track of type 2 on L2 to L6 that shares five
+  // stubs with A's track of type 0 and has the smaller chi-square, and B has no such track without
+  // the flood
+  function automatic bit flood_pair(const_bank_t bank, int unsigned region, int side,
+                                    output tb_event quiet, output tb_event flooded);
+    int unsigned other;
+    other = (region + NumRegions + side) % NumRegions;
+    for (int attempt = 0; attempt < 50; attempt++) begin
+      int unsigned depth;
+      real slope;
+      int offset;
+      real z_slope;
+      gct_model_pkg::slot_out quiet_out;
+      gct_model_pkg::slot_out flooded_out;
+      int home;
+      int guest;
+      int quiet_guest;
+
+      depth = urange(30, 80);
+      slope = (real'(depth) + 30.0) / 250.0 + real'(urange(0, 1000)) / 1000.0 * 0.1;
+      offset = srange(2, 5) * (urange(0, 1) == 0 ? -1 : 1);
+      z_slope = 0.3 + real'(urange(0, 1000)) / 1000.0 * 0.8;
+      quiet = new(random_tag());
+      flood_chain(quiet, region, side, depth, slope, offset, z_slope);
+      flooded = new(random_tag());
+      flood_region(flooded, other);
+      flood_chain(flooded, region, side, depth, slope, offset, z_slope);
+
+      quiet_out = preview_event(quiet, bank);
+      flooded_out = preview_event(flooded, bank);
+      home = flood_track(flooded_out, region, 6'b111111, 0);
+      guest = flood_track(flooded_out, other, 6'b111110, 2);
+      quiet_guest = flood_track(quiet_out, other, 6'b111110, 2);
+      if (home < 0 || guest < 0 || quiet_guest >= 0) continue;
+      if (flooded_out.fitted[other][guest].chi2 >= flooded_out.fitted[region][home].chi2) continue;
+      for (int unsigned mem = 0; mem < MemsPerRegion; mem++) begin
+        if (flooded_out.budget_trunc[other*MemsPerRegion+mem] < (FloodFactor - 1) * MemDepth)
+          fail($sformatf("boundary flood leaves memory %0d of region %0d under four times its budget",
+                         mem, other));
+      end
+      $display("boundary flood: region %0d into %0d, chi-square %0d of A against %0d of B", region,
+               other, flooded_out.fitted[region][home].chi2, flooded_out.fitted[other][guest].chi2);
+      return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  task automatic test_flood_boundary();
+    int unsigned regions[4] = '{2, NumRegions - 1, 5, 0};
+    int sides[4] = '{1, 1, -1, -1};
+    const_bank_t bank;
+    tb_event events[$];
+
+    bank = all_types_bank();
+    types_setup(bank);
+    start_run();
+    foreach (regions[index]) begin
+      tb_event quiet;
+      tb_event flooded;
+      if (!flood_pair(bank, regions[index], sides[index], quiet, flooded))
+        fail($sformatf("no boundary chain of region %0d meets the flood case", regions[index]));
+      events.push_back(quiet);
+      events.push_back(flooded);
+    end
+    send_all(events);
+    corner_wait_outputs(events.size());
+
+    // region A's words are the same with and without the flood of region B
+    foreach (regions[index]) begin
+      logic [TrackW-1:0] quiet_words[$];
+      logic [TrackW-1:0] flooded_words[$];
+      for (int unsigned run = 0; run < 2; run++) begin
+        tb_rules_pkg::tb_port_event seen;
+        seen = corner_tracks[2*index+run];
+        for (int unsigned word = 1; word < seen.words.size(); word++) begin
+          track_word_t track;
+          track = seen.words[word];
+          if (track.cid.region != regions[index]) continue;
+          if (run == 0) quiet_words.push_back(seen.words[word]);
+          else flooded_words.push_back(seen.words[word]);
+        end
+      end
+      if (quiet_words.size() == 0)
+        fail($sformatf("boundary flood: region %0d sends no track without the flood",
+                       regions[index]));
+      if (flooded_words.size() != quiet_words.size())
+        fail($sformatf("boundary flood: region %0d sends %0d tracks without the flood, %0d with it",
+                       regions[index], quiet_words.size(), flooded_words.size()));
+      foreach (quiet_words[word]) begin
+        if (flooded_words[word] !== quiet_words[word])
+          fail($sformatf("boundary flood: region %0d track %0d is %032h alone, %032h flooded",
+                         regions[index], word, quiet_words[word], flooded_words[word]));
+      end
+    end
+  endtask
+
+  // saturation
+
+  // five lines of constant azimuth at z = 0 in every region and layer, so every engine sees 25
+  // pairs that pass its cuts and fills its seed buffer, one copy per memory and cycle
+  function automatic tb_event saturated_event();
+    tb_event event_item;
+    event_item = new(random_tag());
+    for (int unsigned line = 0; line < SaturatedLines; line++) begin
+      for (int unsigned region = 0; region < NumRegions; region++) begin
+        for (int unsigned layer = 0; layer < NumLayers; layer++) begin
+          int unsigned position;
+          position = (line * NumRegions + region) * NumLayers + layer;
+          if (!event_item.add_stub(position % NumLinks, position / NumLinks, gen.stub_word(
+                  layer,
+                  int'(DefaultConsts.radius[layer]),
+                  longint'(region) * RegionSpan + SaturatedPhi + SaturatedSpacing * line,
+                  0
+              )))
+            fail("saturating stub placed twice");
+        end
+      end
+    end
+    return event_item;
+  endfunction
+
+  function automatic const_bank_t saturated_bank(int unsigned weights[NumSeedTypes]);
+    const_bank_t bank;
+    bank = DefaultConsts;
+    for (int unsigned stype = 0; stype < NumSeedTypes; stype++) begin
+      bank.weight[stype] = WeightW'(weights[stype]);
+      for (int unsigned region = 0; region < NumRegions; region++)
+        bank.match_quota[region][stype] = MatchQuotaW'(QuotaAboveSaturation);
+    end
+    return bank;
+  endfunction
+
+  task automatic check_saturated(const_bank_t bank);
+    gct_model_pkg::slot_out out;
+    out = preview_event(saturated_event(), bank);
+    for (int unsigned region = 0; region < NumRegions; region++) begin
+      for (int unsigned stype = 0; stype < NumSeedTypes; stype++) begin
+        if (out.seeds[region][stype].size() != SeedsPerEngine)
+          fail($sformatf("saturating event gives %0d seeds to region %0d type %0d",
+                         out.seeds[region][stype].size(), region, stype));
+      end
+    end
+    if (out.grants.size() != MatchPasses)
+      fail($sformatf("saturating event gives %0d grants", out.grants.size()));
+  endtask
+
+  // grant counters over apb and the model's grants since the last clear
+  task automatic read_grants(output longint unsigned grants[NumSeedTypes]);
+    logic [ApbDataW-1:0] value;
+    for (int unsigned stype = 0; stype < NumSeedTypes; stype++) begin
+      reg_read(CntGrantBase + 4 * stype, value);
+      grants[stype] = value;
+      if (value !== 32'(sb.expected_counter(CntGrantBase + 4 * stype)))
+        fail($sformatf("grant counter of type %0d reads %0d, the model gives %0d", stype, value,
+                       sb.expected_counter(CntGrantBase + 4 * stype)));
+    end
+  endtask
+
+  // weights as eight digits, from +WEIGHTS
+  function automatic void fair_weights(string text, output int unsigned weights[NumSeedTypes]);
+    if (text.len() != NumSeedTypes) fail($sformatf("+WEIGHTS=%s is not eight digits", text));
+    for (int unsigned stype = 0; stype < NumSeedTypes; stype++) begin
+      byte digit;
+      digit = text.getc(stype);
+      if (digit < "1" || digit > "9") fail($sformatf("+WEIGHTS=%s is not eight digits", text));
+      weights[stype] = digit - "0";
+    end
+  endfunction
+
+  // saturated events on one weight set, then one row of shares against the weights
+  task automatic fair_run(int unsigned weights[NumSeedTypes], int unsigned count, bit check_share);
+    const_bank_t bank;
+    tb_event events[$];
+    longint unsigned grants[NumSeedTypes];
+    longint unsigned total;
+    int unsigned weight_sum;
+    real worst;
+    string row;
+    bit missed;
+
+    bank = saturated_bank(weights);
+    if (const_check(bank) != 0)
+      fail($sformatf("weight set %p fails the constants check with code %0d", weights,
+                     const_check(bank)));
+    check_saturated(bank);
+    corner_setup();
+    corner_load_bank(1'b1, bank);
+    corner_swap_idle();
+    start_run();
+    repeat (count) events.push_back(saturated_event());
+    send_all(events);
+    drain();
+    read_grants(grants);
+
+    total = 0;
+    weight_sum = 0;
+    foreach (grants[stype]) begin
+      total += grants[stype];
+      weight_sum += weights[stype];
+    end
+    if (total != longint'(count) * MatchPasses)
+      fail($sformatf("%0d grants in %0d saturated events, expected %0d", total, count,
+                     count * MatchPasses));
+
+    worst = 0.0;
+    missed = 1'b0;
+    row = "";
+    foreach (grants[stype]) begin
+      real share;
+      real target;
+      real error;
+      share = real'(grants[stype]) / real'(total);
+      target = real'(weights[stype]) / real'(weight_sum);
+      error = (share - target) / target;
+      if (error < 0.0) error = -error;
+      if (error > worst) worst = error;
+      if (error > FairTolerance) missed = 1'b1;
+      row = {row, $sformatf(" %6.4f/%6.4f", share, target)};
+    end
+    $display("fairness %0d%0d%0d%0d%0d%0d%0d%0d %0d events:%s worst %0.2f %% %s", weights[0],
+             weights[1], weights[2], weights[3], weights[4], weights[5], weights[6], weights[7],
+             count, row, 100.0 * worst, missed ? "FAIL" : "pass");
+    if (check_share && missed)
+      fail($sformatf("a grant share misses its weight share by %0.2f %%, over the 5 %% limit",
+                     100.0 * worst));
+  endtask
+
+  task automatic test_fairness();
+    int unsigned weights[NumSeedTypes];
+    int unsigned count;
+    string text;
+    if (!$value$plusargs("WEIGHTS=%s", text)) text = "43211111";
+    if (!$value$plusargs("EVENTS=%d", count)) count = 1000;
+    fair_weights(text, weights);
+    watchdog = longint'(count + 40) * SlotCycles * 4 + DefaultWatchdog;
+    fair_run(weights, count, 1'b1);
+  endtask
+
+  // a few saturated events, the counters equal to the model's grants and the shares to the weights
+  task automatic test_fairness_quick();
+    int unsigned weights[NumSeedTypes] = '{4, 3, 2, 1, 1, 1, 1, 1};
+    fair_run(weights, 3, 1'b1);
+  endtask
+
+  // grant counters from reset, accumulating over events and banks, and cleared
+
+  task automatic test_grant_counters();
+    int unsigned unequal[NumSeedTypes] = '{4, 4, 1, 1, 1, 1, 1, 1};
+    longint unsigned grants[NumSeedTypes];
+    tb_event events[$];
+    logic shadow;
+    apply_reset();
+
+    for (int unsigned stype = 0; stype < NumSeedTypes; stype++) begin
+      reg_check(CntGrantBase + 4 * stype, '0, "grant counter after reset");
+      reg_write(CntGrantBase + 4 * stype, 32'h1, 1'b1);
+    end
+    read_grants(grants);
+
+    // tracks, then saturated events on the default constants
+    start_run();
+    repeat (3) events.push_back(track_event(urange(4, 12), urange(10, 40)));
+    events.push_back(saturated_event());
+    events.push_back(saturated_event());
+    send_all(events);
+    drain();
+    read_grants(grants);
+    if (grants.sum() < 2 * MatchPasses) fail("saturated events grant fewer than 112 passes each");
+
+    // cleared, then saturated events on unequal weights after a swap while running
+    reg_write(RegCounterClear, 32'h1);
+    for (int unsigned stype = 0; stype < NumSeedTypes; stype++)
+      reg_check(CntGrantBase + 4 * stype, '0, "grant counter after a clear");
+    shadow = !sb.state.active;
+    do @(posedge clk_i); while (sb.bank_in_use(shadow));
+    for (int unsigned stype = 0; stype < NumSeedTypes; stype++) begin
+      reg_write(bank_address(shadow, 'h40 + 4 * stype), unequal[stype]);
+      for (int unsigned region = 0; region < NumRegions; region++)
+        reg_write(bank_address(shadow, 'hC00 + 64 * region + 4 * stype), QuotaAboveSaturation);
+    end
+    reg_write(RegSwap, 32'h1);
+    do @(posedge clk_i); while (sb.state.pending);
+    if (sb.state.active != shadow) fail("swap to the unequal weights refused");
+    events.delete();
+    repeat (3) events.push_back(saturated_event());
+    send_all(events);
+    drain();
+
+    // with 112 passes in one round of the weights, each requester gets its weight in every event
+    read_grants(grants);
+    foreach (grants[stype]) begin
+      if (grants[stype] != 3 * NumRegions * unequal[stype])
+        fail($sformatf("type %0d has %0d grants in three saturated events, the weights give %0d",
+                       stype, grants[stype], 3 * NumRegions * unequal[stype]));
+    end
+  endtask
