@@ -9,7 +9,58 @@ table=dv/mutants/mutants.tsv
 enabled=${MUTANT_UNITS:-dv/mutants/enabled_units.txt}
 parallel=${PARALLEL:-$(nproc)}
 seeds=${SEEDS:-1 2}
+ids=${MUTANT_IDS:-}
+base_results=${BASE_RESULTS:+$(cd "$BASE_RESULTS" 2> /dev/null && pwd)}
 mkdir -p "$build"
+
+# a row runs when its unit is enabled and, where MUTANT_IDS lists rows, it is one of them
+selected() {
+  grep -qx "$1" "$enabled" 2> /dev/null && { [ -z "$ids" ] || [[ " $ids " == *" $2 "* ]]; }
+}
+
+# a test that fails without a mutant can kill none, so its rows are not run and count as failed
+run_base() {
+  local test=$1 root=$2 build=$3 seeds=$4 reuse=$5
+  local copy=$build/base/$test
+  [ -n "$test" ] && [ -n "$build" ] || return 1
+  rm -rf "$copy"
+  mkdir -p "$copy"
+
+  # make ci passes the results of its own unit runs on the same tree and seeds, which then
+  # stand for the base run
+  if [ -n "$reuse" ]; then
+    local seed passed=1 result wall longest=0
+    for seed in $seeds; do
+      read -r result wall _ < "$reuse/unit-$test.seed$seed.status" 2> /dev/null || result=
+      [ "$result" = pass ] || passed=0
+      [[ ${wall:-} =~ ^[0-9]+$ ]] && [ "$wall" -gt "$longest" ] && longest=$wall
+    done
+    if [ $passed = 1 ]; then
+      echo "$longest" > "$copy/seconds"
+      echo "PASSED" > "$copy/status"
+      echo "$reuse" > "$copy/reused"
+      return
+    fi
+  fi
+  cp -r "$root/rtl" "$root/dv" "$root/Makefile" "$copy/"
+  if ! ( cd "$copy" && make -s "build/unit/$test/sim" BUILD=build JOBS=1 > build.log 2>&1 ); then
+    echo "NOBUILD" > "$copy/status"
+    return
+  fi
+  # limited by CPU time like the mutant runs below, so that a loaded machine fails no base
+  local seed begin longest=0
+  for seed in $seeds; do
+    begin=$SECONDS
+    if ! ( ulimit -t 600 && cd "$copy" && make -s -o "build/unit/$test/sim" "unit-$test" \
+      BUILD=build SEED="$seed" RUN_TIMEOUT=3600 > "seed$seed.log" 2>&1 ); then
+      echo "FAILED seed $seed" > "$copy/status"
+      return
+    fi
+    [ $((SECONDS - begin)) -gt "$longest" ] && longest=$((SECONDS - begin))
+  done
+  echo "$longest" > "$copy/seconds"
+  echo "PASSED" > "$copy/status"
+}
 
 run_one() {
   local id=$1 unit=$2 file=$3 line=$4 old=$5 new=$6 test=$7
@@ -18,6 +69,10 @@ run_one() {
   [ -n "$id" ] && [ -n "$build" ] || return 1
   rm -rf "$copy"
   mkdir -p "$copy"
+  if [ "$(cat "$build/base/$test/status" 2> /dev/null)" != PASSED ]; then
+    echo "NOBASE" > "$copy/status"
+    return
+  fi
   cp -r "$root/rtl" "$root/dv" "$root/Makefile" "$copy/"
   if [ "$(sed -n "${line}p" "$copy/$file")" != "$old" ]; then
     echo "GONE" > "$copy/status"
@@ -32,11 +87,16 @@ run_one() {
     return
   fi
 
-  # the first seed that fails kills the mutant, and a wall-clock timeout never does
-  local seed
+  # the first seed that fails kills the mutant, and a timeout never does. A run may use ten
+  # times the longest base run and one minute more of CPU, up to 600 s, so that a hung mutant
+  # frees its core early. The limit is on CPU time because a starved run on a loaded machine
+  # took ten times its CPU time in wall time, and the wall-clock limit is only a backstop.
+  local seed limit
+  limit=$(($(cat "$build/base/$test/seconds" 2> /dev/null || echo 60) * 10 + 60))
+  [ "$limit" -gt 600 ] && limit=600
   for seed in $seeds; do
-    if ! ( cd "$copy" && make -s -o "build/unit/$test/sim" "unit-$test" BUILD=build SEED="$seed" \
-      RUN_TIMEOUT=600 > "seed$seed.log" 2>&1 ); then
+    if ! ( ulimit -t "$limit" && cd "$copy" && make -s -o "build/unit/$test/sim" "unit-$test" \
+      BUILD=build SEED="$seed" RUN_TIMEOUT=3600 > "seed$seed.log" 2>&1 ); then
       if grep -q '^FAIL timeout' "$copy/seed$seed.log"; then
         echo "TIMEOUT" > "$copy/status"
       else
@@ -56,7 +116,7 @@ run_one() {
 prove() {
   local id=$1 copy=$2
   local start=$SECONDS
-  ( cd "$copy" && timeout -k 10 900 eqy -j 2 -d eqy -f "dv/mutants/eqy/$id.eqy" \
+  ( cd "$copy" && timeout -k 10 1800 eqy -j 2 -d eqy -f "dv/mutants/eqy/$id.eqy" \
     > eqy.log 2>&1 )
   local rc=$?
   echo "$((SECONDS - start))" > "$copy/eqy_seconds"
@@ -70,6 +130,7 @@ prove() {
 }
 export -f prove
 export -f run_one
+export -f run_base
 
 if [ ! -f "$table" ]; then
   echo "FAIL  no mutant table"
@@ -77,25 +138,50 @@ if [ ! -f "$table" ]; then
   exit 1
 fi
 
+# the time line gives the CPU time of every build, run and proof, which CI must fit on two cores
+TIMEFORMAT='mutant run: %0R s elapsed, %0U s user, %0S s system'
+time {
+rm -rf "$build/base"
+while IFS=$'\t' read -r id unit kind file line old new test; do
+  [[ $id =~ ^# ]] && continue
+  [ -z "$id" ] && continue
+  selected "$unit" "$id" && echo "$test"
+done < "$table" | sort -u | while read -r test; do
+  printf '%s\0%s\0%s\0%s\0%s\0' "$test" "$root" "$build" "$seeds" "$base_results"
+done | xargs -0 -r -n 5 -P "$parallel" bash -c 'run_base "$@"' _
+
 # mutants with an equivalence proof start first, because a survivor's proof takes longest
 for proved in 1 0; do
   while IFS=$'\t' read -r id unit kind file line old new test; do
     [[ $id =~ ^# ]] && continue
     [ -z "$id" ] && continue
-    grep -qx "$unit" "$enabled" 2> /dev/null || continue
+    selected "$unit" "$id" || continue
     [ -f "dv/mutants/eqy/$id.eqy" ] && has_proof=1 || has_proof=0
     [ "$has_proof" = "$proved" ] || continue
     printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$unit" "$file" "$line" "$old" \
       "$new" "$test" "$root" "$build" "$seeds"
   done < "$table"
 done | xargs -0 -r -n 10 -P "$parallel" bash -c 'run_one "$@"' _
+}
+
+for status_file in "$build"/base/*/status; do
+  [ -f "$status_file" ] || continue
+  test=$(basename "$(dirname "$status_file")")
+  reused=$(cat "$(dirname "$status_file")/reused" 2> /dev/null)
+  echo "BASE      unit-$test $(cat "$status_file")${reused:+ (runs of $reused)}"
+done
 
 passed=0
 failed=0
+skipped=0
 while IFS=$'\t' read -r id unit kind file line old new test; do
   [[ $id =~ ^# ]] && continue
   [ -z "$id" ] && continue
-  grep -qx "$unit" "$enabled" 2> /dev/null || continue
+  if ! selected "$unit" "$id"; then
+    skipped=$((skipped + 1))
+    echo "SKIPPED   $id $unit $file:$line"
+    continue
+  fi
   status=$(cat "$build/$id/status" 2> /dev/null || echo MISSING)
   seed=
   if [[ $status == KILLED* ]]; then
@@ -115,10 +201,14 @@ while IFS=$'\t' read -r id unit kind file line old new test; do
     echo "WAIVED    $id $unit $file:$line: $waived"
   elif [ "$status" = SURVIVED ] && [ -n "$known" ]; then
     echo "KNOWN     $id $unit $file:$line: $known"
+  elif [ "$status" = NOBASE ]; then
+    failed=$((failed + 1))
+    echo "NOBASE    $id $unit $file:$line (unit-$test fails without the mutant)"
   else
     failed=$((failed + 1))
     echo "$status  $id $unit $file:$line ($test)"
   fi
 done < "$table"
+[ "$skipped" -eq 0 ] || echo "$skipped rows skipped, not in $enabled${ids:+ or not in MUTANT_IDS}"
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]

@@ -3,10 +3,10 @@
 # free inputs.
 
 [gold]
-read_slang -D SYNTHESIS -I gold gold/gct_pkg.sv gold/gct_const_pkg.sv gold/gct_kf_pkg.sv gold/gct_kf_delay.sv gold/gct_kf_recip.sv --top gct_kf_recip
+read_slang -D SYNTHESIS -I gold gold/gct_pkg.sv gold/gct_const_pkg.sv gold/gct_kf_pkg.sv gold/gct_ram_1r1w.sv gold/gct_recip_table.sv gold/gct_kf_delay.sv gold/gct_kf_recip.sv --top gct_kf_recip --blackboxed-module gct_ram_1r1w
 
 [gate]
-read_slang -D SYNTHESIS -I rtl rtl/gct_pkg.sv rtl/gct_const_pkg.sv rtl/gct_kf_pkg.sv rtl/gct_kf_delay.sv rtl/gct_kf_recip.sv --top gct_kf_recip
+read_slang -D SYNTHESIS -I rtl rtl/gct_pkg.sv rtl/gct_const_pkg.sv rtl/gct_kf_pkg.sv rtl/gct_ram_1r1w.sv rtl/gct_recip_table.sv rtl/gct_kf_delay.sv rtl/gct_kf_recip.sv --top gct_kf_recip --blackboxed-module gct_ram_1r1w
 
 [script]
 hierarchy -top gct_kf_recip

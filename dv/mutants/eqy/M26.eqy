@@ -1,5 +1,6 @@
-# the mutant adds a comparator past the last track, whose result has nowhere to go. the
-# proof takes gct_dup_row at its default size, which is the size gct_dup builds.
+# the mutant adds a compare past the last stored slot, whose results are written past the
+# end of beats_stored and beats_new, which SystemVerilog ignores, so nothing it computes is
+# kept. the proof takes gct_dup_row, the row that gct_dup builds for every region.
 
 [gold]
 read_slang -D SYNTHESIS -I gold gold/gct_pkg.sv gold/gct_const_pkg.sv gold/gct_dup_row.sv --top gct_dup_row
@@ -14,6 +15,10 @@ proc
 [collect *]
 join *
 
-[strategy induction]
+[strategy sat]
+use sat
+depth 2
+
+[strategy pdr]
 use sby
-depth 3
+engine abc pdr
