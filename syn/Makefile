@@ -6,15 +6,19 @@ NUM_CORES ?= 4
 UNIT ?= gct_seed_engine
 UNIT_F ?= rtl/gct_prompt.f
 
-# timing runs, one a unit of the prompt build, and the arbiter at 8 and 11 seed types
+# timing runs, one a unit of the prompt build, the admission lane, the candidate buffer, and
+# the arbiter at 2, 8 and 11 seed types. The reduced match unit has one engine, so its
+# candidate buffer loses the queue and is timed alone at full size.
 TIMING_RUNS := gct_ctrl gct_monitor gct_unpack gct_router gct_stubmem gct_seed gct_match \
-               gct_dupr gct_kf gct_format gct_match_arb gct_match_arb_t8 gct_match_arb_t11
+               gct_dupr gct_admit_lane gct_cand_buf gct_kf gct_format gct_match_arb \
+               gct_match_arb_t8 gct_match_arb_t11
 
 # reduced sizes, where the whole unit takes too long to synthesize
 PARAMS_gct_stubmem := -G NumMems=1
-PARAMS_gct_seed := -G NumRegions=1 -G NumTypes=1
+PARAMS_gct_seed := -G NumRegions=1 -G NumTypes=8
 PARAMS_gct_match := -G NumMatchEngines=1
 PARAMS_gct_kf := -G NumLanes=1
+PARAMS_gct_match_arb := -G NumTypes=2
 UNIT_gct_match_arb_t8 := gct_match_arb
 PARAMS_gct_match_arb_t8 := -G NumTypes=8
 UNIT_gct_match_arb_t11 := gct_match_arb
@@ -34,12 +38,21 @@ timing:
 timing-%:
 	./timing.sh $(or $(UNIT_$*),$*) $(BUILD)/timing/$* $(PARAMS_$*)
 
+# input bits of one module as Yosys reads it, with PARAMS_<module> where it has them
+ports-%:
+	@mkdir -p $(BUILD)/ports
+	cd $(REPO) && yosys -q -p "read_slang -Irtl -f $(UNIT_F) --top $* -D SYNTHESIS $(PARAMS_$*); \
+	  hierarchy -top $*; tee -q -o $(BUILD)/ports/$*.txt portlist $*" > /dev/null
+	@awk '$$1 == "input" { split(substr($$2, 2), r, ":"); bits += r[1] - r[2] + 1 } \
+	  END { print "$* input bits", bits }' $(BUILD)/ports/$*.txt
+
 timing-all: $(addprefix timing-,$(TIMING_RUNS))
 	cat $(foreach run,$(TIMING_RUNS),$(BUILD)/timing/$(run)/summary.txt) \
 	  > $(BUILD)/timing/summary.txt
 
-# Every unit's outputs traced back to registers, on a generic netlist of the unit alone.
-# Units too large for 2 GB are built with at least two of each copied part.
+# Every unit output checked by OpenSTA on the unit's own netlist, mapped as for timing: no
+# path from a data input, and every path launched on clk by a register or register file.
+# The large units are built with at least two of each copied part.
 BOUNDARY_UNITS := gct_ctrl gct_unpack gct_router gct_stubmem gct_seed gct_match gct_kf gct_dupr \
   gct_format gct_monitor
 BOUNDARY_PARAMS_gct_router := -G NumLinks=4 -G NumRegions=2
@@ -70,6 +83,10 @@ PNR_PARAMS_gct_format := NumLanes 1
 PNR_PARAMS_gct_dup := NumRegions 2
 PNR_PARAMS_gct_monitor := NumLinks 1 NumRegions 1
 PNR_PARAMS_gct_stubmem := NumMems 1
+# The 16 register files of one stub memory with their halos fill more than the die
+# that the default utilization gives the few cells around them, and macro placement
+# finds no tiling.
+PNR_UTIL_gct_stubmem := 20
 UNIT_PARAMS ?= $(PNR_PARAMS_$(UNIT))
 
 # Sub-modules of the units too large to lay out whole. Their inputs come straight
@@ -89,7 +106,8 @@ pnr:
 	cd $(PNR_DIR) && $(MAKE) -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(REPO)/syn/config.mk REPO=$(REPO) UNIT=$(UNIT) UNIT_F=$(UNIT_F) \
 	  UNIT_PARAMS="$(UNIT_PARAMS)" INPUT_MAX_SHARE=$(INPUT_MAX_SHARE) \
-	  NUM_CORES=$(NUM_CORES) WORK_HOME=$(PNR_DIR)
+	  NUM_CORES=$(NUM_CORES) WORK_HOME=$(PNR_DIR) \
+	  $(if $(PNR_UTIL_$(UNIT)),CORE_UTILIZATION=$(PNR_UTIL_$(UNIT)))
 	set -o pipefail; python3 $(REPO)/syn/pnr_row.py $(PNR_DIR) $(UNIT) --params "$(UNIT_PARAMS)" \
 	  | tee $(PNR_DIR)/row.txt
 
@@ -129,12 +147,12 @@ RESET_X_CHECK_gct_ctrl := pready_o pslverr_o irq_o mon_req_o[49] link_enable_o w
 RESET_X_LOW_gct_unpack := link_stub_valid_i link_frame_valid_i link_enable_i win_unpack_i \
   win_route_i align_threshold_i
 RESET_X_CHECK_gct_unpack := vote_o rpt_valid_o replay_valid_o
-RESET_X_LOW_gct_router := win_route_i replay_valid_i cfg_i
+RESET_X_LOW_gct_router := win_route_i replay_valid_i const_wr_i
 RESET_X_CHECK_gct_router := mem_cnt_valid_o rpt_valid_o
-RESET_X_LOW_gct_format := win_format_i win_emit_i keep_valid_i cfg_i
+RESET_X_LOW_gct_format := win_format_i win_emit_i keep_valid_i const_wr_i
 RESET_X_HIGH_gct_format := trk_tready_i
 RESET_X_CHECK_gct_format := trk_tvalid_o trk_tlast_o rpt_valid_o
-RESET_X_LOW_gct_dupr := win_admit_i win_dup_i cfg_i
+RESET_X_LOW_gct_dupr := win_admit_i win_dup_i const_wr_i
 RESET_X_CHECK_gct_dupr := keep_valid_o adm_rpt_valid_o dup_rpt_valid_o
 RESET_X_LOW_gct_monitor := win_unpack_i reg_req_i lnk_rpt_valid_i rtr_rpt_valid_i \
   seed_rpt_valid_i match_rpt_valid_i adm_rpt_valid_i dup_rpt_valid_i fmt_rpt_valid_i
@@ -154,14 +172,15 @@ reset-x:
 	grep -q '^PASS' $(RESET_X_DIR)/sim.log
 
 # register files of the ASAP7 build, counted per shape over every unit of the prompt build
-MACROS := fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+MACROS := fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64 fakeram7_2048x39
 MACRO_LIBS := $(foreach macro,$(MACROS),read_liberty -lib $(FLOW_HOME)/platforms/asap7/lib/NLDM/$(macro).lib;)
 MACRO_COUNT := $(foreach macro,$(MACROS),select -count t:$(macro);)
 
 macros:
 	@mkdir -p $(BUILD)/macros
 	cd $(REPO) && yosys -q -l $(BUILD)/macros/yosys.log -p "$(MACRO_LIBS) read_slang -Irtl \
-	  -f rtl/gct_prompt.f --top gct_top -D SYNTHESIS -D GCT_ASAP7_MACROS --keep-hierarchy; \
+	  -f rtl/gct_prompt.f --top gct_top -D SYNTHESIS -D GCT_ASAP7_MACROS --keep-hierarchy \
+	  --unroll-limit=1000000; \
 	  hierarchy -top gct_top; $(MACRO_COUNT)" > /dev/null
 	@counts=($$(grep -o '^[0-9]* objects\.$$' $(BUILD)/macros/yosys.log | grep -o '^[0-9]*')); \
 	  macros=($(MACROS)); \

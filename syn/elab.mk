@@ -22,7 +22,7 @@ ELAB_CHECK := hierarchy -check; proc; opt_clean; \
 $(ELAB_DIR)/%.ok: $(wildcard rtl/*.sv rtl/*.svh) $(PROMPT_F)
 	@mkdir -p $(ELAB_DIR)
 	$(YOSYS) -q -l $(ELAB_DIR)/$*.log -p "read_slang -Irtl -f $(PROMPT_F) --top $* \
-	  -D SYNTHESIS $(ELAB_PARAMS_$*); $(ELAB_CHECK)" > /dev/null
+	  -D SYNTHESIS --unroll-limit=1000000 $(ELAB_PARAMS_$*); $(ELAB_CHECK)" > /dev/null
 	@touch $@
 
 $(ELAB_DIR)/gct_top.ok: $(wildcard rtl/*.sv rtl/*.svh) $(PROMPT_F)

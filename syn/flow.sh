@@ -2,7 +2,8 @@
 lib_dir=${FLOW_HOME:-/opt/orfs/flow}/platforms/asap7/lib/NLDM
 lef_dir=${FLOW_HOME:-/opt/orfs/flow}/platforms/asap7/lef
 seq_lib=$lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
-macro_libs="$lib_dir/fakeregfile_64x64.lib $lib_dir/fakeregfile_32x46.lib"
+macro_libs="$lib_dir/fakeregfile_64x64.lib $lib_dir/fakeregfile_32x46.lib $lib_dir/fakeregfile_128x64.lib
+  $lib_dir/fakeram7_2048x39.lib"
 macro_read=$(for lib in $macro_libs; do printf 'read_liberty -lib %s; ' "$lib"; done)
 macro_args=$(for lib in $macro_libs; do printf -- '-liberty %s ' "$lib"; done)
 dont_use="-dont_use *x1p*_ASAP7* -dont_use *xp*_ASAP7* -dont_use SDF* -dont_use ICG*"
@@ -162,6 +163,17 @@ port_delays \$far \$far
 set internal [worst_slack -max]
 puts "internal_slack [expr {\$internal > -\$far / 2 ? "none" : [format %.1f \$internal]}]"
 port_delays \$input_max \$output_max
+
+# read and address paths of the register files and RAMs
+set macros [get_cells -hierarchical *u_macro]
+if { [llength \$macros] > 0 } {
+  report_checks -path_delay max -from \$macros -group_path_count 5 -fields {fanout} -digits 1 \
+    > $out/macro_paths.txt
+  report_checks -path_delay max -to \$macros -group_path_count 5 -fields {fanout} -digits 1 \
+    >> $out/macro_paths.txt
+  puts "macro_read_slack [first_slack [find_timing_paths -from \$macros -path_delay max]]"
+  puts "macro_write_slack [first_slack [find_timing_paths -to \$macros -path_delay max]]"
+}
 EOF
   [ -z "${sta_model_out:-}" ] || echo "write_timing_model -library_name ${unit}_model $sta_model_out"
 }

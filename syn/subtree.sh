@@ -10,7 +10,7 @@ walk() {
   for kid in $(awk -F'\t' -v name="$1" '$1 == name && $4 != "-" {
     n = split($4, kids, ","); for (i = 1; i <= n; i++) { sub(/\*.*/, "", kids[i]); print kids[i] } }' \
     "$synth/modules.tsv"); do
-    [[ $kid == fakeregfile_* ]] || walk "$kid"
+    [[ $kid == fakeregfile_* || $kid == fakeram7_* ]] || walk "$kid"
   done
   echo "$synth/modules/$1/netlist.v"
 }

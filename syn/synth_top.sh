@@ -50,33 +50,26 @@ min_slack() {
   | tee "$out/distinct.txt"
 
 # rows of modules.tsv: name, module, instances, children as name*count, first instance
-mapfile -t names < <(awk -F'\t' '$2 !~ /^fakeregfile_/ { print $1 }' "$out/modules.tsv")
+mapfile -t names < <(awk -F'\t' '$2 !~ /^fake(regfile|ram7)_/ { print $1 }' "$out/modules.tsv")
 children_of() {
   awk -F'\t' -v name="$1" '$1 == name && $4 != "-" {
     n = split($4, kids, ","); for (i = 1; i <= n; i++) { sub(/\*.*/, "", kids[i]); print kids[i] } }' \
     "$out/modules.tsv"
 }
 
-# The seed buffers of gct_seed are one array written by all 16 engines, and Yosys spent over
-# 25 minutes deciding write priorities between those ports before it was stopped. Their
-# memory is therefore mapped to flops straight after elaboration.
-early_map=" gct_seed "
-
 # every module mapped alone, its submodules as black boxes. REUSE=1 keeps the netlists of
 # an earlier run, for a new timing pass only.
 map_module() {
-  local name=$1 dir=$out/modules/$1 kids early=""
-  [[ $early_map == *" $name "* ]] && early="proc; opt_clean; memory_collect; memory_map"
+  local name=$1 dir=$out/modules/$1 kids
   [ "${REUSE:-0}" = 1 ] && [ -f "$dir/map.ok" ] && return 0
   mkdir -p "$dir"
   rm -f "$dir/map.ok"
   flow_abc_files "$dir"
-  kids=$(children_of "$name" | { grep -v '^fakeregfile' || true; } | tr '\n' ' ')
+  kids=$(children_of "$name" | { grep -Ev '^fake(regfile|ram7)_' || true; } | tr '\n' ' ')
   measure "$dir/yosys.log" "yosys -q -l $dir/yosys.log -p '
     $macro_read
     read_rtlil $out/distinct.il
     ${kids:+blackbox $kids}
-    $early
 $(flow_map_commands "$name" "$dir")
 ' > /dev/null" && touch "$dir/map.ok"
 }
@@ -92,7 +85,7 @@ time_module() {
   # dropped, so each stub is named after its module
   python3 syn/lef_stub.py "$dir/netlist.v" "$name" > "$dir/$name.lef"
   sta_models=""
-  for kid in $(children_of "$name" | { grep -v '^fakeregfile' || true; }); do
+  for kid in $(children_of "$name" | { grep -Ev '^fake(regfile|ram7)_' || true; }); do
     sta_models+=" $out/modules/$kid/$kid"
   done
   sta_model_out=$dir/$name.lib flow_sta_script "$name" "$dir" "$dir/netlist.v" > "$dir/sta.tcl"
@@ -105,7 +98,7 @@ declare -A level
 level_of() {
   local name=$1 kid depth=0 below
   if [ -z "${level[$name]:-}" ]; then
-    for kid in $(children_of "$name" | { grep -v '^fakeregfile' || true; }); do
+    for kid in $(children_of "$name" | { grep -Ev '^fake(regfile|ram7)_' || true; }); do
       below=$(level_of "$kid")
       [ "$below" -lt "$depth" ] || depth=$((below + 1))
     done
@@ -137,7 +130,7 @@ subtree_cells() {
       "$out/modules.tsv"); do
       kid=${entry%\**}
       count=${entry#*\*}
-      [[ $kid == fakeregfile_* ]] && continue
+      [[ $kid == fakeregfile_* || $kid == fakeram7_* ]] && continue
       subtree_cells "$kid" > /dev/null
       total=$((total - count + count * size[$kid]))
     done
@@ -179,7 +172,7 @@ for name in "${names[@]}"; do
   own=$(awk '$1 ~ /^[0-9]+$/ && $NF ~ /^gct_/ { n += $1 } END { print n + 0 }' "$dir/stat.txt")
   area=$(awk '/Chip area for module/ { a = $NF } END { print a }' "$dir/stat.txt")
   flops=$(awk '$1 ~ /^[0-9]+$/ && $NF ~ /^DFF/ { n += $1 } END { print n + 0 }' "$dir/stat.txt")
-  macros=$(awk '$1 ~ /^[0-9]+$/ && $NF ~ /^fakeregfile/ { n += $1 } END { print n + 0 }' \
+  macros=$(awk '$1 ~ /^[0-9]+$/ && $NF ~ /^fake(regfile|ram7)_/ { n += $1 } END { print n + 0 }' \
     "$dir/stat.txt")
   # a module of submodules only has no area line of its own
   [ -n "$area" ] || [ "$cells" != "$own" ] || area=0
@@ -199,7 +192,7 @@ for name in "${names[@]}"; do
     done
     internal[$name]=$value
     subtree=$(flow_field worst_slack "$dir/sta.log")
-    for kid in $(children_of "$name" | { grep -v '^fakeregfile' || true; }); do
+    for kid in $(children_of "$name" | { grep -Ev '^fake(regfile|ram7)_' || true; }); do
       [ -n "${internal[$kid]:-}" ] || { subtree="not timed"; break; }
       internal[$name]=$(min_slack "${internal[$name]}" "${internal[$kid]}")
       subtree=$(min_slack "$subtree" "${internal[$kid]}")
@@ -269,4 +262,15 @@ awk -F'\t' -v units=" $units " -v top="$top" '
   }' units_file="$out/units.txt" "$out/modules.txt" | tee "$out/top_timing.txt"
 
 # the unit outputs, which the figure between units relies on
-python3 syn/boundary.py "$out/modules" "$top" | tee "$out/boundary.txt"
+units="gct_ctrl gct_unpack gct_router gct_stubmem gct_seed gct_match gct_kf gct_dupr gct_format gct_monitor"
+boundary_status=0
+for unit in $units; do
+  mkdir -p "$out/boundary/$unit"
+  files=$(syn/subtree.sh "$unit" "$out") && cat $files > "$out/boundary/$unit/netlist.v" \
+    || boundary_status=1
+  NETLIST="$out/boundary/$unit/netlist.v" syn/boundary_unit.sh "$unit" "$out/boundary/$unit" \
+    > /dev/null || boundary_status=1
+  cat "$out/boundary/$unit/boundary.txt" 2> /dev/null || echo "$unit no boundary result"
+done > "$out/boundary.txt"
+cat "$out/boundary.txt"
+exit $boundary_status

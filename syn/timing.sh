@@ -35,7 +35,7 @@ failing=$(flow_field endpoints_failing "$out/sta.log")
 cells=$(awk '$1 ~ /^[0-9]+$/ && $NF == "cells" { n = $1 } END { print n }' "$out/stat.txt")
 area=$(awk '/Chip area for module/ { a = $NF } END { print a }' "$out/stat.txt")
 flops=$(awk '$1 ~ /^[0-9]+$/ && $3 ~ /^DFF/ { n += $1 } END { print n + 0 }' "$out/stat.txt")
-macros=$(awk '$1 ~ /^[0-9]+$/ && $3 ~ /^fakeregfile/ { n += $1 } END { print n + 0 }' "$out/stat.txt")
+macros=$(awk '$1 ~ /^[0-9]+$/ && $3 ~ /^fake(regfile|ram7)_/ { n += $1 } END { print n + 0 }' "$out/stat.txt")
 for value in "$cells" "$area" "$flops" "$macros"; do
   [[ $value =~ ^[0-9.]+$ ]] || { echo "timing.sh: unparsed $out/stat.txt" >&2; exit 1; }
 done
