@@ -19,12 +19,14 @@ SIM_FLAGS := --binary --timing --assert -j $(JOBS) -Wno-lint -Wno-style -Wno-fat
              -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED) +SEED=$(SEED)
 SEEDS ?= 1 2
+TB_SEEDS ?= 1
 LONG_SEEDS ?= 1 2 3 4 5 6 7 8 9 10
 RUN_TIMEOUT ?= 1800
 
 # a run passes on exit code 0 with a PASS line in its log, with rc set by the recipe
 define run_result
-if [ $$rc -eq 124 ] || [ $$rc -eq 137 ]; then echo "FAIL timeout after $(RUN_TIMEOUT) s"; exit 1; fi; \
+if [ $$rc -eq 124 ] || [ $$rc -eq 137 ] || [ $$rc -eq 152 ]; then \
+  echo "FAIL timeout after $(RUN_TIMEOUT) s or at the CPU limit"; exit 1; fi; \
   [ $$rc -eq 0 ] && grep -q '^PASS' $(1)
 endef
 
@@ -44,7 +46,7 @@ endif
 
 UNIT_TESTS := $(sort $(notdir $(wildcard dv/unit/*)))
 
-.PHONY: ci lint elab test seeds coverage unit-tests mutants synth pnr clean cases
+.PHONY: ci lint elab test seeds coverage unit-tests mutants eqy-tables synth pnr clean cases
 
 ci:
 	dv/ci.sh
@@ -57,17 +59,30 @@ elab:
 	$(MAKE) -j $(JOBS) -f syn/elab.mk BUILD=$(BUILD) elab-units elab-top
 
 # one unit testbench, dv/unit/NAME/files.f with top module tb_NAME, run on SEED
-UNIT_DEPS := $(wildcard rtl/*.sv rtl/*.svh dv/unit/*/*.sv dv/unit/*/*.svh dv/unit/*/files.f \
+UNIT_DEPS := $(wildcard rtl/*.sv rtl/*.svh dv/unit/*/*.sv dv/unit/*/*.svh dv/unit/*/files.f dv/tb/tb_const_bus.sv \
              dv/formal/*.sv dv/formal/*.svh dv/model/*.sv dv/coverage/coverage.vlt) $(COV_STAMP)
 
 # kept after a run, because make would delete it as an intermediate of unit-%
 .PRECIOUS: $(BUILD)/unit/%/sim
 
-# a unit bench compiles as one file, which takes about half the time of the precompiled
-# header and split files for these sizes
+# a unit bench compiles as one file, which takes about two thirds of the time of the precompiled
+# header and split files. A bench that the mutant table runs compiles as split files when ccache
+# is there, because a mutant then recompiles only the few files its change touches. Output groups
+# are turned off for it, because -j would otherwise join the split files again.
+MUTANT_TESTS := $(shell awk -F'\t' '!/^\#/ && NF >= 8 { print $$8 }' dv/mutants/mutants.tsv 2> /dev/null)
+unit_split = $(if $(OBJCACHE),$(if $(filter $(1),$(MUTANT_TESTS)),1,0),0)
+unit_groups = $(if $(filter 1,$(call unit_split,$(1))),--output-groups 0)
+
+# the match bench runs about nine times faster with its fast code at -O1, which pays for the
+# longer compile in its first run
+UNIT_OPT_FAST := match
+unit_opt = $(if $(filter $(1),$(UNIT_OPT_FAST)),-MAKEFLAGS "OPT_FAST=-O1")
+
 $(BUILD)/unit/%/sim: $(UNIT_DEPS)
 	@mkdir -p $(@D)
-	$(VERILATOR) $(SIM_FLAGS) -MAKEFLAGS "VM_PARALLEL_BUILDS=0" -f dv/unit/$*/files.f --top-module tb_$* \
+	$(VERILATOR) $(SIM_FLAGS) -MAKEFLAGS "VM_PARALLEL_BUILDS=$(call unit_split,$*)" $(call unit_opt,$*) \
+	  $(call unit_groups,$*) \
+	  -f dv/unit/$*/files.f --top-module tb_$* \
 	  --Mdir $(@D) -o sim > $(@D)/build.log 2>&1 || { tail -30 $(@D)/build.log; exit 1; }
 
 unit-%: $(BUILD)/unit/%/sim
@@ -93,10 +108,10 @@ $(TB_SIM): $(COV_STAMP) $(wildcard dv/coverage/coverage.vlt)
 endif
 
 test:
-	BUILD=$(BUILD) COVERAGE=$(COVERAGE) SEEDS="$(SEEDS)" dv/run_tests.sh
+	BUILD=$(BUILD) COVERAGE=$(COVERAGE) SEEDS="$(SEEDS)" TB_SEEDS="$(TB_SEEDS)" dv/run_tests.sh
 
 seeds:
-	BUILD=$(BUILD) COVERAGE=$(COVERAGE) SEEDS="$(LONG_SEEDS)" dv/run_tests.sh
+	BUILD=$(BUILD) COVERAGE=$(COVERAGE) SEEDS="$(LONG_SEEDS)" TB_SEEDS="$(LONG_SEEDS)" dv/run_tests.sh
 
 coverage:
 	BUILD=$(BUILD) dv/coverage/report.sh
@@ -111,6 +126,10 @@ coverage-run:
 
 mutants:
 	dv/mutants/run.sh
+
+# units with table copies against the RTL of commit GOLD
+eqy-tables:
+	BUILD=$(BUILD) dv/eqy/tables/run.sh $(GOLD)
 
 synth:
 	$(MAKE) -C syn synth
@@ -135,6 +154,11 @@ repro-%:
 	@cd $(BUILD)/repro/$*/workaround && ./sim > run.log 2>&1; rc=$$?; \
 	  [ $$rc -eq 0 ] && grep -q '^PASS' run.log && echo "workaround passes" \
 	  || { echo "FAIL workaround"; exit 1; }
+
+# pulls of the double-precision five-parameter fit on generated displaced tracks, not run in ci
+.PHONY: fit5-check
+fit5-check:
+	cd dv/gen && python3 fit5.py --tracks 2000 --d0-max 20 --seed 1
 
 # committed directed inputs, regenerated from fixed seeds
 CASES := dv/tests/cases

@@ -9,12 +9,15 @@ mkdir -p "$results"
 rm -f "$results"/*
 start=$SECONDS
 
-# a step leaves its log in build and a line in results: passed, failed, seconds and a note
+# a step leaves its log in build and a line in results: passed, failed, seconds and a note,
+# and the CPU seconds of all its processes in a file of its own
+TIMEFORMAT='%U %S'
 run_check() {
   local name=$1
   shift
   local begin=$SECONDS
-  if timeout -k 30 "$step_timeout" "$@" > "$build/$name.log" 2>&1; then
+  if { time timeout -k 30 "$step_timeout" "$@" > "$build/$name.log" 2>&1; } 2> "$results/$name.cpu"
+  then
     echo "1 0 $((SECONDS - begin))" > "$results/$name"
   else
     echo "0 1 $((SECONDS - begin))" > "$results/$name"
@@ -28,7 +31,7 @@ run_totals() {
   shift
   local begin=$SECONDS
   local status line passed=0 failed=1 note=
-  timeout -k 30 "$step_timeout" "$@" > "$build/$name.log" 2>&1
+  { time timeout -k 30 "$step_timeout" "$@" > "$build/$name.log" 2>&1; } 2> "$results/$name.cpu"
   status=$?
   line=$(tail -1 "$build/$name.log")
   if [[ $line =~ ^([0-9]+)\ passed,\ ([0-9]+)\ failed$ ]]; then
@@ -59,12 +62,17 @@ run_totals() {
 side=$!
 
 # coverage is left out, because the instrumented tests take about 40 minutes on two cores
-run_totals tests env BUILD="$build" dv/run_tests.sh
-run_totals mutants env BUILD="$build" COVERAGE=0 dv/mutants/run.sh
+# the top-level tests run on seed 1 only, because the second seed does not fit in the time of
+# a CI run on two cores, and make seeds runs them on seeds 1 to 10
+run_totals tests env BUILD="$build" SEEDS="1 2" TB_SEEDS=1 dv/run_tests.sh
+# the unit runs of the tests step stand for the base runs of the mutants, on the same seeds
+run_totals mutants env BUILD="$build" COVERAGE=0 SEEDS="1 2" BASE_RESULTS="$build/results" \
+  dv/mutants/run.sh
 wait "$side"
 
 passed=0
 failed=0
+cpu_total=0
 for tool in verilator slang yosys sby eqy python3 make; do
   if ! command -v "$tool" > /dev/null; then
     failed=$((failed + 1))
@@ -89,10 +97,12 @@ for name in lint elab tests formal mutants; do
       [ -n "$note" ] && echo "FAIL  $name: $note"
       ;;
   esac
-  echo "time  $name $seconds s"
+  cpu=$(awk 'NF == 2 { printf "%.0f", $1 + $2 }' "$results/$name.cpu" 2> /dev/null)
+  echo "time  $name $seconds s, cpu ${cpu:-unknown} s"
+  cpu_total=$((cpu_total + ${cpu:-0}))
   passed=$((passed + step_passed))
   failed=$((failed + step_failed))
 done
-echo "time  total $((SECONDS - start)) s"
+echo "time  total $((SECONDS - start)) s, cpu $cpu_total s"
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]

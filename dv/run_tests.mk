@@ -2,6 +2,7 @@
 SHELL := /bin/bash
 BUILD ?= build
 SEEDS ?= 1 2
+TB_SEEDS ?= $(SEEDS)
 COVERAGE ?= 0
 TB_JOBS ?= 2
 RESULTS := $(BUILD)/results
@@ -11,8 +12,19 @@ ifneq ($(wildcard dv/tb/tb.mk),)
 TB_TESTS := $(shell grep -v '^\#' dv/tb/tests.txt)
 MEAS := meas-efficiency meas-fit meas-isolation
 endif
-TESTS := $(addprefix unit-,$(UNITS)) $(addprefix tb-,$(TB_TESTS)) $(MEAS)
-RUNS := $(foreach test,$(TESTS),$(foreach seed,$(SEEDS),$(test).seed$(seed)))
+UNIT_RUNS := $(addprefix unit-,$(UNITS))
+TB_RUNS := $(addprefix tb-,$(TB_TESTS)) $(MEAS)
+TESTS := $(UNIT_RUNS) $(TB_RUNS)
+
+# the longest top-level runs start first, so the last run to finish is a short one
+LONG_RUNS := tb-fairness_quick meas-isolation tb-flood_boundary tb-isolation tb-full_links \
+             tb-random tb-backpressure tb-readout_backpressure meas-efficiency meas-fit
+TB_ORDER := $(filter $(TB_RUNS),$(LONG_RUNS)) $(filter-out $(LONG_RUNS),$(TB_RUNS))
+
+# top-level runs go ahead of unit runs, whose builds and runs fill the other cores while
+# the top-level bench builds
+RUNS := $(foreach test,$(TB_ORDER),$(foreach seed,$(TB_SEEDS),$(test).seed$(seed))) \
+        $(foreach test,$(UNIT_RUNS),$(foreach seed,$(SEEDS),$(test).seed$(seed)))
 
 SUB := $(MAKE) --no-print-directory -s BUILD=$(BUILD) COVERAGE=$(COVERAGE)
 run_seed = $(patsubst .seed%,%,$(suffix $(1)))
@@ -21,16 +33,17 @@ run_test = $(basename $(1))
 .PHONY: all list
 .SECONDEXPANSION:
 
-# the top-level bench goes first, because its build is the longest and most tests wait for it
+# the top-level bench goes first, because its build is the longest and most runs wait for it
 all: $(if $(MEAS)$(TB_TESTS),$(RESULTS)/build-tb.status) $(patsubst %,$(RESULTS)/%.status,$(RUNS))
 
 list:
 	@printf '%s\n' $(TESTS)
 
-# a status file holds pass or fail and the seconds taken
+# a status file holds pass or fail, the wall seconds and the CPU seconds of every process
 define record
-start=$$SECONDS; { $(1); } > $(2) 2>&1 && result=pass || result=fail; \
-  echo "$$result $$((SECONDS - start))" > $@
+TIMEFORMAT='%0R %0U %0S'; { time { $(1); } > $(2) 2>&1; } 2> $@.time && result=pass || result=fail; \
+  read -r wall user system < $@.time; rm -f $@.time; \
+  echo "$$result $$wall $$((user + system))" > $@
 endef
 
 $(RESULTS)/build-tb.status:

@@ -1,17 +1,19 @@
 #!/usr/bin/env bash
-# runs every unit and top-level test on each seed of SEEDS, one line per run and the totals
+# runs every unit test on each seed of SEEDS and every top-level test on each seed of TB_SEEDS,
+# one line per run and the totals
 set -u
 cd "$(dirname "$0")/.."
 build=${BUILD:-build}
 parallel=${PARALLEL:-$(nproc)}
 seeds=${SEEDS:-1 2}
+tb_seeds=${TB_SEEDS:-$seeds}
 coverage=${COVERAGE:-0}
 results=$build/results
 mkdir -p "$results" "$build/coverage"
 rm -f "$results"/*
 [ "$coverage" = 1 ] && rm -f "$build/coverage"/*.dat
 
-runs=(make -f dv/run_tests.mk BUILD="$build" SEEDS="$seeds" COVERAGE="$coverage")
+runs=(make -f dv/run_tests.mk BUILD="$build" SEEDS="$seeds" TB_SEEDS="$tb_seeds" COVERAGE="$coverage")
 mapfile -t tests < <("${runs[@]}" -s list)
 if [ ${#tests[@]} -eq 0 ]; then
   echo "FAIL  no tests found"
@@ -26,7 +28,9 @@ failed=0
 known=0
 # a known failure names a test, or one seed of it as in unit-match.seed3
 for test in "${tests[@]}"; do
-  for seed in $seeds; do
+  test_seeds=$seeds
+  [[ $test == unit-* ]] || test_seeds=$tb_seeds
+  for seed in $test_seeds; do
     reason=$(grep -E "^${test}(\.seed${seed})?[[:space:]]" dv/known_failures.txt 2> /dev/null |
       head -1 | cut -f2-)
     status=$(cut -d' ' -f1 "$results/$test.seed$seed.status" 2> /dev/null)
