@@ -1,3 +1,7 @@
+============
+Verification
+============
+
 Reference model
 ===============
 
@@ -9,22 +13,22 @@ applied in closed form, from the tag vote and the link checks through routing,
 seeding, the grant sequence, matching, admission, the Kalman fit, duplicate
 removal and ranking to the header and track words and the readout record. The
 model never follows the pipeline of the block, so its results do not depend on
-cycle timing. The stored stubs, seeds, candidates and fitted tracks of the event
-are returned with the words and the counter increments, so a unit test can check
-a single step.
+cycle timing. It also returns the stored stubs, seeds, candidates and fitted
+tracks of the event and the counter increments, which lets a unit test check a
+single step.
 
 The model has no notion of time. The testbench finds the alignment cycle, calls
 the model once per slot, swaps the banks at the slot where a swap takes effect,
 and keeps the registers, the counters and the readout FIFO. Page drops under
-backpressure are applied by the testbench scoreboard, which removes the words of
-a dropped event and sets the page drop bit of its readout record.
+backpressure are applied by the scoreboard, which removes the words of a dropped
+event and sets the page drop bit of its readout record.
 
 Testbench
 =========
 
 The top-level testbench (``dv/tb/tb_top.sv``) holds one ``gct_top`` with
 ``Build = BUILD_PROMPT``, a link driver for each of the 24 links, an APB master, a
-sink on each output stream and a scoreboard. The clock runs at 450 MHz. Cycles are
+sink on each output stream and a scoreboard. The clock runs at 450 MHz. A cycle is
 counted at the rising edge that samples the ports, so the cycle of a word is the
 cycle in which the block sees or presents it. Every test runs with
 ``+verilator+rand+reset+2`` and with assertions enabled.
@@ -56,21 +60,21 @@ cycle in which the block sees or presents it. Every test runs with
      - Bad-link tests, their port capture, link checks of the failing link and cover points, included in ``tb_top``
    * - ``dv/tb/tb_probe.svh``
      - Tests of the register map, the constants check, the limits, stream patterns, interrupts, link enables, the run bit, reset values, swap positions and the counter clear, included in ``tb_top``
+   * - ``dv/tb/tb_types.svh``
+     - Boundary flood, grant counter and fairness tests, included in ``tb_top``
 
 Link drivers
 ------------
 
 A test builds a list of events and queues the frame of every link for every
-event, one slot after the other, so consecutive events fill consecutive slots. A
-list queued while the links are idle and the block is aligned starts at the next
-slot boundary. The driver places the header with the event tag in cycle 0, each
-stub in its arrival cycle and the trailer in the cycle of the last stub, or in
-cycle 1 when the last stub arrives in cycle 0. A trailer delay moves the trailer
-later. The trailer carries the CRC-32 of the header and of every stub up to and
-including the trailer cycle. Data lines carry random values while their valid is
-low.
-
-Faults are set per link and per event.
+event, so consecutive events fill consecutive slots. A list queued while the
+links are idle and the block is aligned starts at the next slot boundary. The
+driver places the header with the event tag in cycle 0, each stub in its arrival
+cycle and the trailer in the cycle of the last stub, or in cycle 1 when the last
+stub arrives in cycle 0. A trailer delay moves the trailer later. The trailer
+carries the CRC-32 of the header and of every stub up to and including the
+trailer cycle. Data lines carry random values while their valid is low. Faults
+are set per link and per event.
 
 .. list-table:: Link faults
    :header-rows: 1
@@ -103,17 +107,40 @@ Event sources
 
 The generator places straight-line chains, which is the helix model of seeding
 and matching, using the radii, bands and cuts of the default constant set. A
-chain of seed type ``s`` has one stub on each of L1 to L6 at the layer radius,
-with phi and z linear in r. The phi slope is at most 2.5 phi units per r unit,
-inside the ``rinv_max`` cut of 2.97. The L1 and L2 stubs of a type 0 chain lie
-below ``-(z_band + 16)``, those of a type 1 chain above ``z_band + 16``, and the
+chain has one stub on each of L1 to L6 at the layer radius, with phi and z linear
+in r. The phi slope is at most 2.5 phi units per r unit, inside the ``rinv_max``
+cut of 2.97. The L1 and L2 stubs of a chain of seed type 0 or 2 lie below
+``-(z_band + 16)``, those of the other seed types above ``z_band + 16``, and the
 line crosses r = 0 within 600 z units of z = 0. The L3 to L6 stubs are moved off
 the line by up to one phi unit, and in z by up to 4 units on L3 and 100 units on
 L4 to L6. A chain keeps every stub at least 64 phi units inside the edge bands of
-one region, unless a boundary chain is asked for, in which case every stub lies
-inside the edge band on one side. Noise stubs take a random layer, phi and z
-within 6000 z units, and an r within 8 units of the layer radius. Stubs go to
-random free link cycles, and a full event fills all 72 cycles of every link.
+one region, except a boundary chain, which has every stub inside the edge band on
+one side. Noise stubs take a random layer, phi and z within 6000 z units, and an
+r within 8 units of the layer radius. Stubs go to random free link cycles, and a
+full event fills all 72 cycles of every link.
+
+A typed chain is found first by its own seed type. It leaves out the layers that
+would give a lower seed type a pair, and its stubs carry no z offset, because a
+pair with a strip stub projects z too coarsely for the pixel windows and its
+candidate would keep a hit mask of its own.
+
+.. list-table:: Layers of a typed chain
+   :header-rows: 1
+
+   * - Seed type
+     - Layers with a stub
+   * - 0, 1
+     - L1 to L6
+   * - 2, 3
+     - L2 to L6
+   * - 4
+     - L3 to L6
+   * - 5
+     - L2, L4, L5, L6
+   * - 6
+     - L1, L3, L5, L6
+   * - 7
+     - L1, L2, L4, L6, with the L1 stub below the z band and the L2 stub above it
 
 A stub file describes one slot per block. Tags and stub words are hexadecimal,
 and the link and cycle are decimal. Lines starting with ``#`` are ignored.
@@ -139,6 +166,8 @@ constant tables and two for counters.
 Stream sinks
 ------------
 
+Each sink asserts that TVALID, TDATA and TLAST hold while a word waits.
+
 .. list-table:: TREADY modes
    :header-rows: 1
 
@@ -157,8 +186,6 @@ Stream sinks
    * - Periodic
      - Low in the first cycles of every period, counted from a given cycle
 
-Each sink asserts that TVALID, TDATA and TLAST hold while a word waits.
-
 Scoreboard
 ----------
 
@@ -168,11 +195,10 @@ The scoreboard keeps its own copy of ``CTRL``, ``LINK_EN``, ``ALIGN_CFG``,
 the model with ``set_const``. While the run bit is set and no event is in flight,
 the first cycle with a majority header becomes cycle 0 of slot 0 and ``align`` is
 called on the model. The tests send no header within eight cycles of setting the
-run bit.
-
-Every slot is captured from the link ports as a ``slot_in``, with the enables and
-the threshold of its cycle 0, and ``run_slot`` is called after cycle 71. The
-model must find the same slot valid and the same tag as the scoreboard's own vote.
+run bit. Every slot is captured from the link ports as a ``slot_in``, with the
+enables and the threshold of its cycle 0, and ``run_slot`` is called after cycle
+71. The model must find the same slot valid and the same tag as the scoreboard's
+own vote.
 
 The track stream is checked in every cycle. The header of an event is due in its
 cycle 1024, or in the cycle after the previous event's last word is accepted if
@@ -185,15 +211,15 @@ The page of event ``n`` is checked in its cycle 720. The page is still occupied
 when the last event that took page ``n mod 8`` has a word that was not accepted
 before cycle 720, so a last word accepted in cycle 720 itself makes event ``n``
 a page drop. A dropped event is removed from the expected stream and counted. Its
-readout record is expected with tracks sent 0, no region-cap drops or overflow, the
-output truncation flag clear and the page drop bit set, and its region-cap drops
+readout record is expected with tracks sent 0, no region-cap drops or overflow,
+the output truncation flag clear and the page drop bit set. Its region-cap drops
 and overflow are not added to the counters, because the report of a dropped event
 has no cap or overflow counts.
 
 Readout records are compared word by word, in event order, with ``TLAST`` on word
 3 only. A record that never arrives, because the next record belongs to a later
 event or the test ends, counts as dropped. The specification gives no cycle for
-the record write, and the formatter may finish at any point of its window, so the
+the record write and the formatter may finish at any point of its window, so the
 scoreboard takes the write to lie between cycles 720 and 1024 of the event. A
 record may be dropped only if fewer than four FIFO words were free in cycle 720,
 and must be dropped if fewer than four were free in cycle 1024. The free words
@@ -213,7 +239,8 @@ started in reset must complete in the first cycle after reset ends.
 
 At the end of a test the links fall idle, both sinks are set high and the outputs
 drain. Every counter of the instantiated seed types is then read and compared with
-the sum of the model's increments, saturated at 16 bits. The page drops and the
+the sum of the model's increments, saturated at 16 bits, or at 32 bits for the
+grant counters. The page drops and the
 readout records dropped and written are compared with the scoreboard's own counts.
 ``STATUS``, ``IRQ_STATUS``, ``EVENT_COUNT`` and ``irq_o`` are checked last.
 ``EVENT_COUNT`` is expected to count the non-empty slots since reset.
@@ -227,51 +254,34 @@ closed-form rules, written from the interface specification alone: routing,
 seeding, matching, admission, the fit arithmetic, duplicate removal, ranking and
 the header, track words and readout record of one event. It grants every eligible
 seed and stops a test whose events need more than 112 passes, because it does not
-follow the grant loop. A corner test captures the words at the ports and compares
-them with these rules while the scoreboard compares them with the model, so a rule
-that the model and the design get wrong in the same way fails the corner test.
-Every corner test first checks that its stimulus reaches the corner, and fails if
-it does not.
+follow the grant loop. A corner test compares the words at the ports with these
+rules while the scoreboard compares them with the model, so a rule that the model
+and the design get wrong in the same way fails the corner test. Every corner test
+first checks that its stimulus reaches the corner, and fails if it does not.
 
-Each corner test was also run, from a copy of the tree, on a behavioural stand-in
-of ``gct_top`` that the testbench had at the time. In the copy one rule of the
-reference model or of the block state was changed, so that the stand-in and the
-scoreboard shared the wrong rule. The stand-in has since been removed from the
-testbench, and the copies are not kept.
+On the two-type build, each corner test was run with seed 1 on copies of the
+tree in which one rule of the reference model or of the block state was changed,
+against a behavioural stand-in of ``gct_top`` that shared the wrong rule with the
+scoreboard. The stand-in and the copies are not part of the tree, and the check
+was not repeated at eight seed types.
 
-.. list-table:: Wrong rules caught, seed 1
+.. csv-table:: Wrong rules caught, seed 1, two-type build, commit ``bf77c1b``
    :header-rows: 1
+   :delim: |
 
-   * - Test
-     - Rule changed in the copy
-     - Corner test
-     - Older test of the same corner
-   * - ``corner_boundary``
-     - A candidate with a secondary innermost stub is not dropped as a guest
-     - Fails, no guest in the record
-     - ``boundary`` passes
-   * - ``corner_range_edges``
-     - The tracklet ``rinv`` wraps to 18 bits instead of saturating
-     - Fails, 11 tracks in the header instead of 10
-     - ``range_edges`` passes
-   * - ``corner_empty_between``
-     - The port limit is five copies per memory and cycle instead of four
-     - Fails, router counts of the first saturated event
-     - ``empty_between_full`` passes
-   * - ``corner_crc_last_word``
-     - A link that fails keeps its stubs
-     - Fails, port truncation flag set in the header
-     - ``crc_last_word`` passes
-   * - ``corner_swap_last_cycle``
-     - A swap takes effect at the first slot start one cycle after the request
-     - Fails, event 3 carries the new helix
-     - ``swap_last_cycle`` fails too, on the pending bit
+   Test | Rule changed in the copy | Corner test | Older test of the same corner
+   ``corner_boundary`` | A candidate with a secondary innermost stub is not dropped as a guest | Fails, no guest in the record | ``boundary`` passes
+   ``corner_range_edges`` | The tracklet ``rinv`` wraps to 18 bits instead of saturating | Fails, 11 tracks in the header instead of 10 | ``range_edges`` passes
+   ``corner_empty_between`` | The port limit is five copies per memory and cycle instead of four | Fails, router counts of the first saturated event | ``empty_between_full`` passes
+   ``corner_crc_last_word`` | A link that fails keeps its stubs | Fails, port truncation flag set in the header | ``crc_last_word`` passes
+   ``corner_swap_last_cycle`` | A swap takes effect at the first slot start one cycle after the request | Fails, event 3 carries the new helix | ``swap_last_cycle`` fails too, on the pending bit
 
 Each corner test has one cover point in ``dv/tb/tb_corner.svh``, and ``make
-coverage`` lists them with those of the RTL. They were measured with the five
-corner tests alone (``make tb-<test> COVERAGE=1`` with seed 1, then ``make
-coverage``), so the report of that run fails on the data of the other tests and on
-the file targets. The full coverage run has not been repeated with them.
+coverage`` lists them with those of the RTL. The hits below are of the two-type
+build at commit ``bf77c1b``, from the five corner tests alone (``make
+tb-<test> COVERAGE=1`` with seed 1, then ``make coverage``). That report fails on
+the missing data of the other tests and on the file targets. The hits were not
+counted at eight seed types.
 
 .. list-table:: Cover points of the corner tests
    :header-rows: 1
@@ -295,11 +305,11 @@ the file targets. The full coverage run has not been repeated with them.
      - A swap request completes in cycle 71 of a slot
      - 1
 
-The run of ``tb-corner_range_edges`` saturates z projections at both limits and an
-L6 phi projection at its maximum, and the hit masks of the track words follow the
-saturated values. The report still counts no hit on the two saturation arms of
-``sat_par`` in ``rtl/gct_match_proj.sv``, and the RTL was not examined to find out
-why.
+The run of ``tb-corner_range_edges`` at commit ``bf77c1b`` saturates z
+projections at both limits and an L6 phi projection at its maximum, and the hit
+masks of the track words follow the saturated values. The report of that run
+counts no hit on the two saturation arms of ``sat_par`` in
+``rtl/gct_match_proj.sv``, and the RTL was not examined to find out why.
 
 Two limits are not checked, because no port can show them. A seed whose inner stub
 is a primary copy has a stored azimuth of at least 0 and ``|rinv|`` of at most
@@ -326,8 +336,7 @@ Each test runs the same events twice from reset, with the same random header bit
 31:12, trailer delays and idle insertion on every link. In run A the link fails in
 every event. In run B it sends no stub, and its header and trailer come in the
 cycles that its frame would take without the failure, with the correct tag and
-CRC. The scoreboard compares both
-runs with the reference model as in every other test.
+CRC. The scoreboard compares both runs with the reference model.
 
 .. list-table:: Failures
    :header-rows: 1
@@ -345,28 +354,25 @@ runs with the reference model as in every other test.
      - Missing trailer, spurious header, spurious trailer and stub after trailer in turn
      - Frame (cause 2)
 
-A port monitor applies the link checks of the specification to the failing link.
-It must find the injected cause in every event of run A and no cause in run B.
+A port monitor applies the link checks of the specification to the failing link
+and must find the injected cause in every event of run A and no cause in run B.
 The link's three counters are read over APB in cycle 36 of every slot, from slot 0
 until 17 slots after the last event. In run A the counter of the injected cause
 must rise by exactly one between consecutive reads, in as many consecutive slots
 as there are events, and stay unchanged otherwise. In run B all three must read 0.
 The link error mask of every header and readout record must hold exactly the
 link's bit in run A and be zero in run B. The runs are then compared word for
-word. The headers and the first readout record words are compared with the
-link's error bit masked, and the track words and the other record words in full.
-Every counter except the link's own three, ``STATUS``, ``IRQ_STATUS`` and
-``EVENT_COUNT`` must also be equal after the outputs have drained.
-
-The interface specification has no per-link flag register and no interrupt for a
-link failure. The link's flag is therefore checked as its bit of the error mask in
-the header and readout record, and the interrupt status only as equal in both
-runs.
+word, the headers and the first readout record words with the link's error bit
+masked and the other words in full. Every counter except the link's own three,
+``STATUS``, ``IRQ_STATUS`` and ``EVENT_COUNT`` must also be equal after the
+outputs have drained. The interface specification has no per-link flag register
+and no interrupt for a link failure, so the link's flag is checked as its bit of
+the error mask, and the interrupt status only as equal in both runs.
 
 A test fails as void when an event has no stub on the failing link, or when the
 reference model gives the same words for every event whether the link passes with
-its stubs or sends none. On seeds 1 and 2, between 18 and 20 of the 20 events
-change with the link's stubs.
+its stubs or sends none. On seeds 1 and 2 of the two-type build (commit
+``06d7d83``), between 18 and 20 of the 20 events changed with the link's stubs.
 
 .. list-table:: Cover points of the bad-link tests
    :header-rows: 1
@@ -384,186 +390,125 @@ Every test counts the hits of its own cover point and fails unless every event
 of run A hits it. ``make bad-link-long`` runs the nine tests with 200 events each
 on ``SEED`` (1 by default) and the links of region 0 unless ``BAD_LINK_REGION``
 is given, outside ``make test``. Link 0 is the one whose tag decides the vote
-whenever it passes. On seed 1 it took 2,524 s with two tests at a time, and
-between 195 and 200 of the 200 events changed with the link's stubs.
-
-Running
--------
-
-The rules are in ``dv/tb/tb.mk``. ``make tb-build`` builds the testbench into
-``build/tb`` from ``dv/tb/files.f``, the reference model and ``dv/tb/tb_files.f``.
-``make tb-<test>`` runs one test on that build with ``SEED`` (default 1), and
-passes when the simulation exits with 0 and prints a line starting with ``PASS``.
-A test does not rebuild the bench, so ``make tb-build`` must run first. The tests are
-listed in ``dv/tb/tests.txt``, and ``make tb-tests`` runs them all. The bench is
-built only against the RTL.
-
-.. list-table:: Plusargs
-   :header-rows: 1
-
-   * - Plusarg
-     - Effect
-   * - ``+TEST=<name>``
-     - Selects the test, ``smoke`` by default
-   * - ``+SEED=<n>``
-     - Seeds the stimulus, 1 by default
-   * - ``+CASE=<file>``
-     - Stub file for the test ``case`` (``make tb-case CASE=<file>``)
-   * - ``+DUMP=<file>``
-     - Writes the events of the test as a stub file
-   * - ``+VERBOSE``
-     - Prints alignment, events, page drops and record drops
-   * - ``+NO_FIT_CHECK``
-     - Compares only the hit mask, canonical ID and zero bits of track words, for triage while the fit results differ
-   * - ``+MAX_TRACKS=<n>``
-     - Limits the chains of a generated event to ``n``
-   * - ``+WATCHDOG=<n>``
-     - Fails the test at cycle ``n``, 400,000 by default
-   * - ``+REGION=<r>``
-     - Region of the failing link in the bad-link tests
+whenever it passes.
 
 Test plan
 =========
 
-Every test ends with the counter, status and interrupt checks of the scoreboard.
-The status gives the result on the design with seeds 1 and 2, as run by ``make test``.
+The tests are listed in ``dv/tb/tests.txt``. ``make test`` runs each of them on
+seed 1, and ``make seeds`` on seeds 1 to 10. Every test ends with the counter, status and interrupt checks of
+the scoreboard. Tests that need a seed type other than 0 and 1 to match and fit
+load constants with match quotas of 8 and fit quotas of 2, 2, 2, 2, 1, 1, 1 and 1
+for seed types 0 to 7 and weights of 2, 2, 2, 2, 2, 2, 1 and 1, which pass the
+constants check. The outcome of ``make test`` is given in the section "Measured
+results".
 
 .. list-table::
    :header-rows: 1
 
    * - Test
      - What it checks
-     - Status
    * - ``smoke``
      - Register reset values, ``PSLVERR`` on an unmapped read and on a write to ``ID``, four single-track events, then ``COUNTER_CLEAR``
-     - Passes
    * - ``random``
      - 20 events of one to six chains and up to 80 noise stubs, with random header bits 31:12, trailer delays and idle insertion
-     - Passes
    * - ``empty_between_full``
      - Full events with 48 chains each, separated by empty slots
-     - Passes
    * - ``crc_last_word``
      - Full events in which the last stub of link 0, 11 or 23 is corrupted, so the link fails on its CRC while the other full links pass
-     - Passes
    * - ``full_links``
      - Three events with 72 stubs on every link, 1728 per event
-     - Passes
    * - ``boundary``
-     - Chains inside the edge band on either side of regions 0, 7, 3 and 4, for both seed types, found in two regions and sent once
-     - Passes
+     - One typed chain of each seed type inside an edge band of region 0, 7, 3 or 4, found in two regions and sent once
    * - ``range_edges``
      - Every stub field at the edges of its range, layers 6 and 7, tags 000 and FFF, header bits 31:12 set, chains at the ``rinv_max`` cut and stubs on the edge and z bands
-     - Passes
    * - ``spurious_header``
      - Headers on twelve links and on one link before alignment, neither aligning, then a wrong tag on link 0, a tag shared by links 1 to 13 only, and a second header on link 5
-     - Passes
    * - ``link_errors``
      - Every link fault and a disabled link carrying a bad frame, then random faults
-     - Passes
    * - ``swap_last_cycle``
      - Shadow writes and read-back during traffic, a swap request completing in cycle 71, a second request while pending, writes to banks in use, the old bank freed after its last release, a refused swap and the swap interrupts
-     - Passes
    * - ``backpressure``
      - A last word accepted in cycle 720 of the event eight slots later (dropped) and one cycle earlier (kept), then random and long track stream stalls against the drop rule
-     - Passes
    * - ``readout_backpressure``
      - Readout stream held low for long stretches while the track stream stays on time, records dropped and counted, and the readout drop interrupt
-     - Passes
    * - ``readout_fifo_edge``
      - Readout stream held low until the FIFO is full, then four words accepted from cycle 760 of event 17 and four from cycle 700 of event 19, whose record must then be written
-     - Passes
+   * - ``readout_isolation``
+     - 20 events of one to eight chains and up to 40 noise stubs with random framing, run twice from reset with the track stream's TREADY high. In the first run the readout TREADY stays high. In the second it is low for 3,000 to 6,000 cycles at a time with 20 to 300 cycles high between, until the last track word has left and one stall has reached 3,000 cycles. The accepted track words, their last flags and their cycles from alignment must be equal in both runs, the first run must drop no record and the second at least one. ``make readout-long`` runs it with 200 events outside ``make test``
    * - ``reset_mid_traffic``
      - Reset while events are in flight, an APB read started in reset, then frames and an APB write in the first cycle after reset, and a new alignment
-     - Passes
    * - ``swap_first_cycle``
      - Shadow writes during traffic that change every track word, a swap request completing in cycle 0 and a second one in cycle 70 while it is pending, both taken at the next slot start, a request in cycle 69 taken at the next slot start, and writes to the active, pending and old bank refused with their values read back
-     - Passes
    * - ``single_tracks``
-     - One track per event in every region for both seed types, so in both z halves, each sent once with its own region and type
-     - Passes
+     - One typed chain per event, two of each seed type and two in every region, each chosen through the model to give one track, sent with its own region and type
    * - ``central_track``
-     - A track whose L1 and L2 stubs lie inside the z band, seeded in both halves and sent once as a type 0 track after one merge, in four regions
-     - Passes
+     - A track whose L1 and L2 stubs lie inside the z band, seeded in both halves and sent once as a type 0 track after one merge, in four regions. The chains are chosen through the model, because a chain found by a strip pair on a hit mask of its own may win the duplicate removal
    * - ``last_cycle_stub``
      - Two chains with every stub in cycle 71, where each link sends its only stub and its trailer, and six copies for one memory in cycle 71, of which the two on the highest links are refused
-     - Passes
    * - ``reset_ports``
      - Reset while words wait on both streams, then in the first cycle after reset an APB write of the run bit started in reset completes, both TREADY rise and every link sends a header, which does not align because the run bit counts from the next cycle
-     - Passes
    * - ``isolation``
-     - One event sent after a flood of region 2 and again after a quiet event, starting the grants at different requesters, with equal headers and track words
-     - Passes
+     - One event sent after a flood of region 2 with 24 chains of random seed types and again after a quiet event, starting the grants at different requesters, with equal headers and track words
    * - ``merges``
      - Two events of 40 chains near z = 0, five per region, where every chain is seeded in both halves and gives a track after the merge
-     - Passes
    * - ``corner_boundary``
-     - Fifteen chains in the edge bands of five regions, one per event and ten of them outside the z band. Each is sent once by its home region with the home phi0, and the record and the guest and merge counters show one guest (two for a chain in the z band, which also merges once at home). Every word of each event is also compared with the rules
-     - Passes
+     - Fifteen chains in the edge bands of five regions, one per event, three in each region (seed type 0, seed type 1 and a chain inside the z band). Each is sent once by its home region with the home phi0, and the record and the guest and merge counters show the guests and merges that the rules give, at least one guest and, for a chain in the z band, at least one merge. Every word of each event is also compared with the rules
    * - ``corner_range_edges``
-     - Fourteen seed pairs that put ``rinv``, ``tanl``, ``phi0`` and ``z0`` exactly at, above and below their 18-bit limits, z projections past both limits with a stub only in the window of the saturated value, an L6 phi projection past its maximum with a stub only in the window of the wrapped value, a phi0 update that saturates in the fit and layer chi-squares at their clamp. Both events are compared word for word with the rules, with constants that make the fit move only phi0 of type 0
-     - Passes
+     - Fourteen seed pairs that put ``rinv``, ``tanl``, ``phi0`` and ``z0`` exactly at, above and below their 18-bit limits, z projections past both limits with a stub only in the window of the saturated value, an L6 phi projection past its maximum with a stub only in the window of the wrapped value, a phi0 update that saturates in the fit and layer chi-squares at their clamp. Both events are compared word for word with the rules, with constants that make the fit move only phi0 of type 0 and match quotas of 0 for seed types 2 to 7
    * - ``corner_empty_between``
-     - An event without stubs between two saturated events, in which regions 0 to 3 overflow their L1 and L2 memories and regions 4 to 7 carry seven chains of each seed type, more than the fit quotas and region caps take. The empty event's header of zero tracks comes in cycle 1024, and both neighbours are compared word for word, 32 tracks each with the full fit, with their router, pair, seed-buffer and fit truncation and cap drops also read from the counters
-     - Passes
+     - An event without stubs between two saturated events, in which regions 0 to 3 overflow their L1 and L2 memories and regions 4 to 7 carry 14 chains of seed types 0 and 1, more than the fit quotas and region caps take. The empty event's header of zero tracks comes in cycle 1024, and both neighbours are compared word for word, 32 tracks each with the full fit, with their router, pair, seed-buffer and fit truncation and cap drops also read from the counters
    * - ``corner_crc_last_word``
      - A corrupted stub in cycle 71 of one link, together with its trailer, between two clean events. The router counts of that event are those of the other links alone, the link flag and its CRC counter are set, and the next event counts the link's stubs again
-     - Passes
    * - ``corner_swap_last_cycle``
-     - A swap request completing in cycle 71, between banks that differ in ``gap_recip`` and carry zero initial covariance, so each track carries its seed helix. The events up to the next slot keep the old helix, and the event of the slot start after that takes the new one. Every word of each event is also compared with the rules of its bank
-     - Passes
+     - A swap request completing in cycle 71, between banks that differ in ``gap_recip`` (1/16 lower in the new bank) and ``var_phi`` (four times higher), so the same stubs give another seed helix and another fit. Both banks match and fit every seed type. Event ``n`` of eight carries a typed chain of seed type ``n`` in region ``n``, chosen through the rules to give one track of that seed type with a different helix in each bank. The events up to the next slot keep the old helix, and the event of the slot start after that takes the new one. Every word of each event is also compared with the rules of its bank
    * - ``bad_link_tag_l1l3``, ``_l2l4``, ``_l5l6``
      - 20 generated events run with one link of the layer group failing on its tag in every event and again with the link sending empty frames. Equal words with the link's error bit masked, the bit set in every header and record, the header counter rising by one for every event
-     - Passes
    * - ``bad_link_crc_l1l3``, ``_l2l4``, ``_l5l6``
      - The same with the link failing on its CRC, by a bad trailer and by a corrupted last stub, and the CRC counter rising for every event
-     - Passes
    * - ``bad_link_frame_l1l3``, ``_l2l4``, ``_l5l6``
      - The same with the link failing on its framing, by a missing trailer, a spurious header, a spurious trailer or a stub after the trailer, and the frame counter rising for every event
-     - Passes
    * - ``apb_map``
-     - Every address from 0x0000 to 0x0FFC after reset, after writes to every read-only and unmapped address of that range, and while events run, against the register tables: reset values, wait states, ``PSLVERR`` and a zero read at unmapped addresses (cause 3 of each link, seed types 11 to 15, 0x0E94 to 0x0EFC and one address in 128 above), counters of the seed types that are not built reading 0, and a write of 0 to ``COUNTER_CLEAR``
-     - Passes
+     - Every address from 0x0000 to 0x0FFC after reset, after writes to every read-only and unmapped address of that range, and while events run, against the register tables: reset values, wait states, ``PSLVERR`` and a zero read at unmapped addresses (cause 3 of each link, seed types 11 to 15, 0x0E94 to 0x0EFC and one address in 128 above), counters of the seed types that are not built reading 0, the grant counters of seed types 8 to 10 among them, and a write of 0 to ``COUNTER_CLEAR``
    * - ``apb_tables``
      - Every offset of bank 0 after reset, with ``PSLVERR`` at the offsets that hold no entry, every entry of bank 1 written with ones and read back at its width after all writes, bank 0 refusing writes while active, and both banks read while events run
-     - Passes
    * - ``const_check``
-     - Seventeen swap requests with the run bit clear, each rule of the constants check at and one over its limit (fit quotas summing to 12 and 13, ``NumRegions * sum(weight)`` of 112 and 120, a zero weight, caps summing to 64, 65 and 127), quotas and weights of seed types that are not built, and the lowest code of several failing rules, with the bank, pending bit, code, ``SWAP``, interrupt status and ``irq_o`` after each request
-     - Passes
+     - 33 swap requests with the run bit clear, each rule of the constants check at and one over its limit (fit quotas summing to 12 and 13, ``NumRegions * sum(weight)`` of 112, 120 and 128, a zero weight of seed type 0 and of 7, caps summing to 64, 65 and 127), the weight rule of code 4 at its bounds on weight sets it accepts (4, 4 and six 1, 4, 3, 2 and five 1, 3, 3, 2, 2 and four 1, six 2 and two 1) and refuses (3 beside seven 1, 3, 2, 2, 2 and four 1, 4, 2 and six 1, 5, 2 and six 1), quotas and weights of seed types that are not built, and the lowest code of several failing rules, with the bank, pending bit, code, ``SWAP``, interrupt status and ``irq_o`` after each request. The bench's and the model's constants checks must give the planned code before each request
    * - ``limits``
-     - Two events at and one over the port limit (four copies for one memory in a cycle, edge copies among them, and z-band stubs that copy to both halves), the budget of 32, the pair issue deadline (47 and 48 pairs) and the seed buffer (16 and 17 seeds), then two events at and one over a fit quota, a region cap and a match quota of 5 set in bank 1 before the run. The model's counts must show each event at its limit
-     - Passes
+     - Two events at and one over the port limit (four copies for one memory in a cycle, edge copies among them, and z-band stubs that copy to both halves), the budget of 32, the pair issue deadline (47 and 48 pairs) and the seed buffer (16 and 17 seeds), then two events at and one over a fit quota, a region cap and a match quota of 5 set in bank 1 before the run, with fit quotas of 6 for seed types 0 and 1 and 0 for the others. The model's counts must show each event at its limit
    * - ``stream_patterns``
      - Track and readout TREADY low in every other cycle under events of 40 chains, low in cycle 1024 of every slot, low for 30 of every 73 cycles, and held low for 20 slots before a slow drain, with page drops of events that carry region-cap drops
-     - Passes
    * - ``irq_run``
      - Alignment lost after two empty slots in a row and not after one (``ALIGN_CFG`` loss of 2), writes of zeros and of unused bits to ``IRQ_STATUS``, each bit cleared alone, swap done, swap refused and readout drop while events run, and ``irq_o`` against the status and enables at every read
-     - Passes
    * - ``link_enable``
      - Enables and threshold changed between events: link 0 disabled with a wrong tag and another disabled link with a bad CRC, twelve links against a threshold of 13, a threshold of 0 with a different tag on every link, a threshold of 24 with one header missing, and the lowest twelve links disabled
-     - Passes
    * - ``run_restart``
-     - The run bit cleared in cycle 31 of a slot while events run, set again while events are in flight, so that the new alignment waits for the emission strobe of the last event, then a swap with the run bit clear and the run bit set again
-     - Passes. Its first version found that the specification did not say until when an event counts as in flight for this rule, and took the constants release, while the block waits for the emission strobe. The specification (section "Alignment and slots") now names the emission strobe, and the scoreboard follows it
+     - The run bit cleared in cycle 31 of a slot while events run, set again while events are in flight, so that the new alignment waits for the emission strobe of the last event (interface specification, section "Alignment and slots"), then a swap with the run bit clear and the run bit set again
    * - ``reset_state``
      - Reset with a swap pending, both banks changed and bank 1 active, then every register, every entry of bank 0 and a sample of bank 1 at its reset value, and events after it
-     - Passes
    * - ``swap_positions``
      - Twenty swap requests completing at distinct random cycles of the slot while events run, between banks that differ in every quality bit, each taken at the first slot start at least three cycles after it
-     - Passes
    * - ``counter_clear``
      - A write of 0 and of every bit but bit 0 to ``COUNTER_CLEAR`` that clears nothing, a clear after a burst of busy events with link faults, then a clear at a random cycle inside a burst, after which each counter lies between the sums of the events wholly after the clear and of those with any step after it
-     - Passes
+   * - ``flood_boundary``
+     - Four pairs of events, each a chain that leaves region A (2, 7, 5 and 0) for its neighbour B between L1 and L2 with every stub in the edge band and its L1 stub in A, once alone and once with every memory of B offered four times its budget. The L1 flood arrives before the chain, so B refuses its copy of the chain's L1 stub, and the flood of L2 to L6 arrives after it, so B keeps its copies of the other stubs. Each chain is chosen through the model so that the flood turns B's candidate of seed type 2 (L2 to L6) into a home track with a smaller chi-square than A's track, and B has no such track without the flood. Region A's track words must be equal with and without the flood
+   * - ``grant_counters``
+     - Grant counters at 0 after reset and refusing writes, three events of tracks and two saturated events on the default constants with at least 224 grants, a clear, then a swap while running to weights of 4, 4 and six 1 with match quotas of 31, after which three saturated events give every seed type 24 times its weight. The counters must equal the model's grants at every read
+   * - ``apb_readback_saturated``
+     - Saturated events in every slot while both banks are written in full in turn, with weight sets that pass the constants check, and every entry of both banks read back, writes to the bank in use refused, and swaps completing in cycles 71 and 0. Then four more swaps in cycles 71, 70, 1 and 36, each after new weights are written and read back, and both banks read back in full after the last swap
+   * - ``counter_saturation``
+     - 46 events in which every link sends an L3 stub of region 3 in every cycle, so the port limit refuses 20 of the 24 copies of each cycle, then 38 events of stubs on layer codes 6 and 7 only. The port truncation counter of that memory and the unrouted stub counter must read 65,535, and the model must take both past it
+   * - ``fairness_quick``
+     - Three saturated events on weights of 4, 3, 2 and five 1 with match quotas of 31, the form of ``make fairness`` (section "Measured results") with three events. Every engine must fill its seed buffer and every event take 112 grants, the counters must equal the model's grants, and each seed type's share must lie within 5 % of its weight share
 
 Unit tests
 ==========
 
 Every unit has a testbench of its own under ``dv/unit/``, each with a checker
-written from the interface specification. The router, the arbiter and the Kalman
-fitter have the largest ones. Each generated engine array also has unit-pulse
-traces at one, two and full size: a single stub, grant, candidate or track is
-driven into one instance, and in every cycle only that instance may respond, at
-the cycle the specification gives.
+written from the interface specification. Each generated engine array also has
+unit-pulse traces at one, two and full size: a single stub, grant, candidate or
+track is driven into one instance, and in every cycle only that instance may
+respond, at the cycle the specification gives. ``make unit-<name>`` runs one test.
 
 .. list-table::
    :header-rows: 1
@@ -578,41 +523,79 @@ the cycle the specification gives.
      - ``router``
      - 40 events, every write, count and truncation report against a closed-form router
    * - Stub memories
-     - ``stubmem``, ``stubmem_n1``, ``stubmem_n2``
-     - Pulses at 64, 1 and 2 memories through both streams
+     - ``stubmem``, ``stubmem_n1``, ``stubmem_n2``, ``stubmem_macro``
+     - Pulses at 64, 1 and 2 memories through both streams, and at 2 memories with the banks on the models of the ASAP7 register files
    * - Seeding engines
-     - ``seed``, ``seed_types``, ``seed_pulse_1x1``, ``_1x2``, ``_2x1``, ``_8x2``
-     - 64 events at full size with the deadline, range edges and cuts at their limits, and 48 events of seed types 0 to 7
+     - ``seed``, ``seed_types``, ``seed_pulse_1x1``, ``_1x2``, ``_2x1``, ``_8x2``, ``_8x8``
+     - 192 events at full size (8 regions, 8 seed types) with the deadline, range edges, cuts at their limits, tracks through every seed type and late pairs per memory, and 144 events of seed types 0 to 7 in one region, against the reference model. Both banks are loaded before the first event, and events start at the slot rate except for drawn gaps of 15 to 40 cycles. An event whose kind needs a reciprocal table of its own waits for its writes while filler events on every table of the other bank take the slots, which makes about 60 % of the events fillers. Pulses at 1x1, 1x2, 2x1, 8x2 and 8x8 regions and seed types, one event per slot
    * - Projection and match
-     - ``arb``, ``arb_sat``, ``arb_n2``, ``arb_t11``, ``arb_swap``, ``match``, ``match_n1``, ``match_n2``, ``match_n16``, ``cand_buf``
-     - Grant sequence against the closed-form loop and the reference model over 400 to 1,000 events, bank swaps that lower a weight below the carried credit (``arb_swap``, two match engines), 400 match events with every corner reached. ``cand_buf`` writes two rows of one region in one cycle (a pass pair of one seed type, then the last pass of type 0 with the first of type 1 while the first queued row waits, then two rows of another region while the first drains), and then 300 events of the rows of all eight regions, zero to two a cycle, in random order or grouped by region so that the queue fills, while every region reads the other page at random positions, out of range ones included
+     - ``arb``, ``arb_sat``, ``arb_n2``, ``arb_t11``, ``arb_swap``, ``match``, ``match_n1``, ``match_n2``, ``match_n16``, ``cand_buf``, ``cand_buf_t11``
+     - Grant sequence against the closed-form loop and the reference model over 400 to 1,000 events at 64 requesters (88 in ``arb_t11``), with the passes granted per seed type checked in every event. ``arb_sat`` saturates every requester for 1,000 events on each of four weight sets (all 1, 2 on types 0 to 3, 4 on types 0 and 1, and 4, 3, 2 on types 0 to 2, the others 1). ``arb_swap`` swaps banks that lower a weight below the carried credit (four regions, two match engines). ``match`` runs 200 events at eight seed types against the reference model, and the pulse benches trace every match engine at 1, 2 and 16 engines. ``cand_buf`` writes two rows of one region in one cycle (a pass pair of one seed type, then the last pass of type 0 with the first of type 1 while the first queued row waits, then two rows of another region while the first drains), then 200 events of the rows of all eight regions at eight seed types, zero to two a cycle, in random order or grouped by region so that the queue fills, while every region reads the other page at random rows, out of range ones included. ``cand_buf_t11`` runs the same at eleven seed types
    * - Admission and duplicate removal
-     - ``admit``, ``dup``, ``dupr_n1``, ``dupr_n2``, ``dupr_n8``
-     - Guests, merges, quotas, ties and chains of removals
+     - ``admit``, ``admit_wide``, ``dup``, ``dupr_n1``, ``dupr_n2``, ``dupr_n8``
+     - Admission against the model: guests, merges within a row, across rows and over all 128 positions, fit quotas per seed type, and twins of two seed types with one quota full (``admit``), and regions with more guests or merges than six bits hold (``admit_wide``). Duplicate removal within a region: boundary copies beaten on chi-square by a track of another region and kept, chi-square ties, chains of removals, shuffled slots and random events (``dup``). Pulses at 1, 2 and 8 lanes, each track with a copy in the next lane and a removing copy in its own
    * - Kalman fitter
      - ``kf``, ``kf_n1``, ``kf_n2``, ``kf_n8``
      - 576 slots against a sequential implementation of the fit arithmetic, with saturation, table edges and interleaved banks. Directed slots take one update in L6 at the pT cut, the largest ``rinv`` and ``tanl`` (``p1`` and ``p2`` saturate), six-stub fits of low-pT helices with stubs on the exact circle, and a first update with ``det = 1``
    * - Output formatter
      - ``format``, ``format_n1``, ``format_n2``, ``format_n8``
-     - Ranking, caps, emission at E + 8 and the drop rule under long backpressure
+     - Ranking, caps, emission at E + 8 and the drop rule under long backpressure. The last flag must be low while no word is valid, and every run of fitted-track reads must follow a window start, read that window's page and take slots 0 to 11 on consecutive cycles
    * - Constants and control
      - ``ctrl_apb``, ``ctrl_seq``, ``ctrl_swap``
      - Every register, alignment and loss, strobe cycles, swaps and refused swaps, and a run bit set, cleared and set again back to back with a header majority in every cycle
    * - Monitor and readout
      - ``monitor``
-     - Counters, saturation, clear, readout records under long backpressure
+     - Counters, the 32-bit grant counters, saturation, clear, readout records under long backpressure
    * - Reference model
      - ``model``
-     - 173 checks against hand-worked values, and the prediction of fit step 2 against the exact circle for ``|a| <= 0.31``
+     - Checks against hand-worked values, among them eight seed types, duplicate removal within a region on a flooded boundary chain, the weight check of code 4 and the grant counts, and the prediction of fit step 2 against the exact circle for ``|a| <= 0.31``
+
+Running the tests
+=================
+
+The rules are in ``dv/tb/tb.mk``. ``make tb-build`` builds the testbench into
+``build/tb`` from ``dv/tb/files.f``, the reference model and ``dv/tb/tb_files.f``.
+The bench is built only against the RTL. ``make tb-<test>`` runs one test on that
+build with ``SEED`` (default 1), and passes when the simulation exits with 0 and
+prints a line starting with ``PASS``. A test does not rebuild the bench, so
+``make tb-build`` must run first. The tests are listed in ``dv/tb/tests.txt``, and
+``make tb-tests`` runs them all.
+
+.. list-table:: Plusargs
+   :header-rows: 1
+
+   * - Plusarg
+     - Effect
+   * - ``+TEST=<name>``
+     - Selects the test, ``smoke`` by default
+   * - ``+SEED=<n>``
+     - Seeds the stimulus, 1 by default
+   * - ``+CASE=<file>``
+     - Stub file for the test ``case`` (``make tb-case CASE=<file>``)
+   * - ``+DUMP=<file>``
+     - Writes the events of the test as a stub file
+   * - ``+TRACKS=<file>``
+     - Writes every accepted header and track word to the file
+   * - ``+VERBOSE``
+     - Prints alignment, events, page drops and record drops
+   * - ``+NO_FIT_CHECK``
+     - Compares only the hit mask, canonical ID and zero bits of track words, for triage while the fit results differ
+   * - ``+MAX_TRACKS=<n>``
+     - Limits the chains of a generated event to ``n``
+   * - ``+WATCHDOG=<n>``
+     - Fails the test at cycle ``n``, 400,000 by default
+   * - ``+REGION=<r>``
+     - Region of the failing link in the bad-link tests
 
 Regression runs
-===============
+---------------
 
 ``make test`` builds every unit testbench and the top-level testbench once, and
-runs each folder of ``dv/unit``, each test of ``dv/tb/tests.txt`` and the three
-quick measurements on seeds 1 and 2. ``make seeds`` runs the same list on seeds 1
-to 10 and is not part of CI. ``SEEDS`` overrides the list of either target, and
-``make unit-<name> SEED=<n>`` runs one unit test on one seed.
+runs each folder of ``dv/unit`` on seeds 1 and 2 (``SEEDS``) and each test of
+``dv/tb/tests.txt`` and the three quick measurements on seed 1 (``TB_SEEDS``).
+The top-level runs start first, the longest of them ahead of the others. ``make
+seeds`` runs every unit and top-level test on seeds 1 to 10 and is not part of
+CI. ``make unit-<name> SEED=<n>`` runs one unit test on one seed.
 
 The seed is passed as ``+verilator+seed+<n>`` and ``+SEED=<n>``. It sets the
 random initial value of every register and variable, and it seeds the stimulus
@@ -627,8 +610,8 @@ failure listed in ``dv/known_failures.txt`` is reported as known and does not fa
 the run. A row there names a test for every seed, or one seed of a test
 (``unit-match.seed3``). The builds and runs are scheduled by ``make`` from
 ``dv/run_tests.mk``, with as many jobs as the machine has cores unless
-``PARALLEL`` is set, and every run leaves its log and a status line in
-``build/results``.
+``PARALLEL`` is set, and every run leaves its log and a status line with its
+result, wall time and CPU time in ``build/results``.
 
 ``make ci`` runs ``make lint``, ``make elab`` and ``make formal`` one after the
 other beside ``make test`` and ``make mutants``, to fill the cores that the last
@@ -637,45 +620,19 @@ missing tool, a step without its total line, a crash and a step stopped after
 ``STEP_TIMEOUT`` (3,600 s) count as failed, and the time of each step is printed
 after its results.
 
-.. list-table:: Run of ``.ci/run`` (``make ci``) at commit ``9492e44`` on a fresh clone with an empty HOME, two cores of an eight-core machine (``taskset -c 0,1``)
-   :header-rows: 1
-
-   * - Step
-     - Time (s)
-     - Result
-   * - Lint
-     - 28
-     - Passed
-   * - Elaboration
-     - 100
-     - Passed
-   * - Formal proofs
-     - 138
-     - 6 passed
-   * - Tests, seeds 1 and 2
-     - 1,336
-     - 180 passed, the 2 runs of ``meas-efficiency`` failed as a known issue
-   * - Mutants
-     - 476
-     - 42 killed, 10 proved equivalent, 2 waived, 5 known survivors
-   * - Total
-     - 1,812
-     - 242 passed, 0 failed
-
-Lint, elaboration and the proofs ran beside the tests, so the total is the sum of
-the tests and the mutants. A layout and a synthesis run used the other cores during
-the run, and they share the two cores of the run as well, because they are not bound
-to cores. An earlier run of commit ``906ab7d``, with 35 top-level tests and 37
-mutant rows, took 1,410 s on two cores.
-
 Measured results
 ================
 
-Every figure below was measured on the prompt build with the default constant
-set, from random initial state and with assertions enabled. Figures in cycles do
-not depend on the machine.
+Every figure of this section was measured on the prompt build from random
+initial state with assertions enabled, and names its make target and commit.
+Figures in cycles do not depend on the machine. The default constant set
+(``gct_const_pkg``) gives seed types 0 to 3 match quotas of 12, 12, 16 and 16,
+fit quotas of 2, 2, 4 and 4 and weights of 2, 2, 3 and 3. Seed types 4 to 7 have
+weight 1 and no quota, so with these constants only seed types 0 to 3 find
+tracks. Figures of the two-type build (release 1.0, seed types 0 and 1)
+that have no eight-type counterpart are given in a table of their own.
 
-.. list-table::
+.. list-table:: Eight seed types
    :header-rows: 1
 
    * - Item
@@ -683,115 +640,170 @@ not depend on the machine.
      - Conditions
      - Measured by
    * - Latency of the first word
-     - 1,024 cycles for every event
-     - TREADY held high, events with and without tracks, empty events, full links, link errors
-     - ``make tb-smoke``, ``tb-random``, ``tb-empty_between_full``, ``tb-full_links``, ``tb-crc_last_word``, ``tb-link_errors``
-   * - Agreement with the reference model
-     - Every header, track word, readout record and counter equal
-     - All top-level tests that pass
-     - ``make test``
+     - 1,024 cycles for every event of every passing run
+     - TREADY held high, events with and without tracks, empty events, full links, link errors, the top-level runs below
+     - ``make test``, commit ``09cf4cc``
+   * - Agreement of the top-level tests with the reference model
+     - 52 of 52 tests passed, ``readout_isolation`` among them
+     - Every test of ``dv/tb/tests.txt``, seed 1, in the CI run on a fresh clone
+     - ``make test``, commit ``09cf4cc``
+   * - Unit tests
+     - 90 of 92 runs passed. ``cand_buf_t11`` fails on both seeds, a listed known failure
+     - The 46 unit tests on seeds 1 and 2
+     - ``make test``, commit ``09cf4cc``
+   * - Efficiency
+     - 98.58 % ± 0.24 % (2,358 of 2,392 tracks in acceptance, 15,158 tracks sent). Target at least 98 %, met
+     - The first 300 of the 1,000 events of ``make measure``, 8 prompt tracks each, pile-up filling every memory to 20 of its 32 entries, seed 21, default constants. The chip did not run all 1,000 events, for lack of time on the shared machine
+     - ``make meas-efficiency MEAS_SIZE=full MEAS_EFF_EVENTS=300``, commit ``c502602``
+   * - Efficiency, reference model alone
+     - 98.52 % ± 0.14 % (7,848 of 7,966 tracks in acceptance)
+     - All 1,000 events. On the 300 events run on both, the chip's track log equals the model's byte for byte
+     - ``make meas-efficiency MEAS_ON=model MEAS_SIZE=full``, commit ``c502602``
+   * - Boundary tracks sent by two regions
+     - 0 of 2,392 tracks in acceptance. No target
+     - The 300 efficiency events on the chip
+     - ``make meas-efficiency MEAS_SIZE=full MEAS_EFF_EVENTS=300``, commit ``c502602``
+   * - Boundary tracks sent by two regions, edge tracks
+     - 0 of 3,147 tracks in acceptance. No target
+     - The 200 isolation events without a flood, with a track across every region edge, on the chip
+     - ``make meas-iso-base MEAS_SIZE=full``, then ``dv/gen/measure.py duplicates``, commit ``c502602``
+   * - Fit accuracy, RMS of ``rinv``, ``phi0``, ``tanl`` and ``z0`` against truth over that of a double-precision fit
+     - Not measured at eight seed types. Target at most 1.05 for each
+     - 500 events of 8 prompt tracks each without pile-up, seed 22
+     - ``make measure`` (``meas-fit``)
+   * - Isolation from a flooded region
+     - Region 5 flooded: no track word of another region changed in any of the 200 events (5,737 tracks compared). Target no change, met. The other regions were not flooded on the chip
+     - 200 events of 8 prompt tracks each and one track across every region edge, pile-up filling every memory to 10 of its 32 entries, seed 23. The flood puts at least 128 copies in each of the eight memories of region 5, sets all six truncation flags and changes the tracks of region 5 in every event
+     - ``make meas-iso-base meas-iso-region5 MEAS_SIZE=full``, then ``dv/gen/measure.py isolation``, commit ``c502602``
+   * - Isolation from a flooded seed type
+     - Seed type 0 of region 5 flooded: no track word of another region changed in any of the 200 events (5,737 tracks compared). Target no change, met. Seed types 1 and 3 to 7 were not flooded on the chip
+     - The same events, with 128 copies in each of the minus-half L1 and L2 memories of region 5 and at least 25 stored flood pairs of type 0 in every event (16 needed for four times its quota of 12, capped by the seed buffer). All six truncation flags are set, and the tracks of region 5 change in 182 events
+     - ``make meas-iso-type0 MEAS_SIZE=full``, then ``dv/gen/measure.py isolation``, commit ``c502602``
+   * - Isolation from a flooded seed type, seed type 2
+     - Seed type 2 of region 5 flooded: no track word of another region changed in any of the 200 events (5,737 tracks compared). Met
+     - The same events, with 128 copies in each of the minus-half L2 and the L3 memories of region 5 and at least 25 stored flood pairs of type 2 in every event. The tracks of region 5 change in 198 events
+     - ``make meas-iso-type2 MEAS_SIZE=full``, then ``dv/gen/measure.py isolation``, commit ``c502602``
+   * - Isolation, reference model alone
+     - No track word of another region changed in any event, for each of regions 0 to 7 and each of seed types 0 to 7 of region 5 flooded in turn. The chip's track logs of the base, region 5 and seed type 0 runs equal the model's byte for byte
+     - The same events, 16 runs of 200 events against one run without a flood
+     - ``make meas-isolation MEAS_ON=model MEAS_SIZE=full``, commit ``c502602``
+   * - Boundary flood
+     - Region A's track words equal bit for bit with and without the flood. Passed
+     - Four chains across a region edge, every memory of the neighbour region flooded to four times its budget, test ``flood_boundary``, seed 1
+     - ``make tb-flood_boundary``, commit ``09cf4cc``
+   * - Isolation from a failing link
+     - 9 of 9 tests passed
+     - 20 events of 8 prompt tracks each, pile-up filling every memory to 10 of its 32 entries, a link of each layer group failing on its tag, CRC or framing in every event, seed 1
+     - ``make tb-bad_link_<cause>_<layers> SEED=1``, commit ``09cf4cc``
+   * - Isolation of the track stream from readout stalls
+     - Every accepted track word equal, with its last flag and cycle, with and without stalls (1,077 words on seed 1, 1,071 on seed 2). 150 and 146 of the 200 records dropped in the stalled runs, none in the free runs
+     - 200 events of one to eight chains, readout TREADY low for 3,000 to 6,000 cycles at a time (longest 5,792 and 5,601), seeds 1 and 2, about 237 s of CPU each
+     - ``make readout-long SEED=1`` and ``SEED=2``, commit ``d3794d7``
+   * - Grant shares, weights 4, 4, 1, 1, 1, 1, 1, 1
+     - 0.2857 for seed types 0 and 1 and 0.0714 for the others, equal to the weight shares (worst deviation 0.00 %). Target within 5 % of each weight share, met
+     - 1,000 saturated events, match quotas of 31, every grant counter read over APB equal to the model's grants. One round of these weights takes the 112 passes, so every event gives each requester its weight
+     - ``make fair-44111111``, commit ``c502602``
+   * - Grant shares, weights 4, 3, 2, 1, 1, 1, 1, 1
+     - 0.2857, 0.2143, 0.1429 and 0.0714 for the others, worst deviation 0.00 %. Met
+     - 200 saturated events instead of 1,000, otherwise as above. One round of these weights also takes the 112 passes
+     - ``make fair-43211111 FAIR_EVENTS=200``, commit ``c502602``
+   * - Grant shares, weights 2, 2, 2, 2, 1, 1, 1, 1
+     - 0.1667 for seed types 0 to 3 and 0.0833 for the others, worst deviation 0.01 %. Met
+     - 1,000 saturated events, otherwise as above
+     - ``make fair-22221111``, commit ``c502602``
+   * - Grant shares, all weights 1
+     - 0.1250 for every seed type, worst deviation 0.00 %. Met
+     - 200 saturated events instead of 1,000
+     - ``make fair-11111111 FAIR_EVENTS=200``, commit ``c502602``
+   * - Grant shares at the arbiter alone
+     - Every share within 5 % of its weight share in each set. Passed on seeds 1 and 2
+     - The four weight sets of ``make fairness``, 1,000 saturated events each, 64 requesters
+     - ``make unit-arb_sat``, commit ``09cf4cc``
+
+.. list-table:: Two-type build, not measured at eight seed types
+   :header-rows: 1
+
+   * - Item
+     - Value
+     - Conditions
+     - Commit and make target
    * - Backpressure on the track stream
      - 11 of 48 events dropped by the page rule, all as the rule predicts, and no word altered
      - Random and long TREADY low periods
-     - ``make tb-backpressure``
+     - ``81b755c``, ``make tb-backpressure``
    * - Backpressure on the readout stream
      - 28 of 60 records dropped and counted, track stream equal to the model
      - Readout TREADY held low for long periods
-     - ``make tb-readout_backpressure``
-   * - Arbiter shares under saturation
-     - Each seed type's share of grants equals its weight to four decimals
-     - 1,000 saturated events, unequal weights
-     - ``make unit-arb_sat``
-   * - Tracklet pipeline layout
-     - Routed without DRC or antenna violations. Worst setup slack 534.8 ps at the slow corner, worst hold slack 9.9 ps at the fast corner
-     - ``gct_seed_calc`` alone, ASAP7, both corners, commit ``168e2df2c9c5``
-     - ``make -C syn pnr UNIT=gct_seed_calc``
-   * - Efficiency
-     - 95.3 % ± 0.2 % (7,542 of 7,914 tracks in acceptance). Target at least 98 %, missed
-     - 1,000 events of 8 prompt tracks each, pile-up filling every memory to 20 of its 32 entries, seed 21
-     - ``make measure`` (``meas-efficiency``)
+     - ``81b755c``, ``make tb-readout_backpressure``
    * - Fit accuracy of ``rinv``
      - RMS 0.179 against 0.177 for the double-precision fit (10\ :sup:`-3` m\ :sup:`-1`), ratio 1.010. Target at most 1.05, met
      - 500 events of 8 prompt tracks each without pile-up, 3,957 matched tracks, seed 22
-     - ``make measure`` (``meas-fit``)
+     - ``eca321a``, ``make measure`` (``meas-fit``)
    * - Fit accuracy of ``phi0``
      - RMS 0.0688 against 0.0679 mrad, ratio 1.014. Target at most 1.05, met
      - The same 3,957 tracks
-     - ``make measure`` (``meas-fit``)
+     - ``eca321a``, ``make measure`` (``meas-fit``)
    * - Fit accuracy of ``tanl``
      - RMS 2.223 against 2.223 (10\ :sup:`-3`), ratio 1.000. Target at most 1.05, met
      - The same 3,957 tracks
-     - ``make measure`` (``meas-fit``)
+     - ``eca321a``, ``make measure`` (``meas-fit``)
    * - Fit accuracy of ``z0``
      - RMS 0.846 against 0.846 mm, ratio 1.000. Target at most 1.05, met
      - The same 3,957 tracks
-     - ``make measure`` (``meas-fit``)
-   * - Isolation from a flooded region
-     - No bit of the 5,276 tracks of the other regions changed. Target met
-     - 200 events of 8 prompt tracks each, pile-up filling every memory to 10 of its 32 entries, region 2 flooded with 128 copies in each of its memories, seed 23
-     - ``make measure`` (``meas-isolation``)
-   * - Isolation from a flooded seed type
-     - No bit of the 5,311 tracks of the other regions changed. Target met
-     - The same events, with 128 copies in each of the minus-half L1 and L2 memories of region 5 (seed type 0)
-     - ``make measure`` (``meas-isolation``)
+     - ``eca321a``, ``make measure`` (``meas-fit``)
    * - Isolation from a failing link
-     - Every word and counter equal to those of a run with the link sending empty frames, the link's error bit masked. The bit is set and the counter of the cause rises by one in every event. 9 of 9 tests pass
-     - 200 events of 8 prompt tracks each, pile-up filling every memory to 10 of its 32 entries, links 0, 1 and 2 failing on their tag, CRC or framing in every event, seed 1
-     - ``make bad-link-long``
+     - Every word and counter equal to those of a run with the link sending empty frames, the link's error bit masked. The bit is set and the counter of the cause rises by one in every event. 9 of 9 tests pass, and between 195 and 200 of the 200 events change with the link's stubs
+     - 200 events of 8 prompt tracks each, pile-up filling every memory to 10 of its 32 entries, links 0, 1 and 2 failing on their tag, CRC or framing in every event, seed 1, two tests at a time, 2,524 s
+     - ``5dd4b54``, ``make bad-link-long``
 
-The bench writes every header and track word it accepts to a file when it is
-given ``+TRACKS=<file>``, and ``dv/gen/measure.py`` compares these words with the
-truth written by the event generator. The prompt tracks are generated with pT
-between 2 and 50 GeV, η between -1.2 and 1.2 and z0 drawn with a standard
-deviation of 50 mm. Pile-up is added until every memory is offered the given number of copies,
-prompt tracks included, and no memory is offered more.
+In the fit accuracy run of the two-type build, the RMS of the chip's parameters
+against the double-precision fit itself was 0.027 (10\ :sup:`-3` m\ :sup:`-1`),
+0.0119 mrad, 0.050 (10\ :sup:`-3`) and 0.019 mm, and the ratios below and above 5
+GeV were 0.995 and 1.012 for ``rinv`` and 1.000 and 1.015 for ``phi0``. The
+default measurement variances follow the strip resolution of each layer, and the
+initial covariance is eight times the seed resolution.
 
-A generated track is in acceptance when its pT is at least 2 GeV, η lies between
--1.2 and 1.2 and z0 between -150 and 150 mm. Its L1 and L2 stubs must have copies in the same
-half of its L1 home region, because seed types 0 and 1 pair L1 and L2 in one half
-only, and at least two of its L3 to L6 stubs must have a copy in that region. A
-fitted track is matched to a generated one when ``rinv``, ``phi0``, ``tanl`` and
-``z0`` differ by less than 0.04 m\ :sup:`-1`, 5 mrad, 0.02 and 5 mm.
+Run of ``make ci``
+------------------
 
-Fit accuracy compares the RMS of each parameter against the generated value with
-that of a double-precision fit of the same stubs, which takes the layers of the
-track's hit mask and the exact helix. The RMS of the chip's parameters against
-that fit itself is 0.027 (10\ :sup:`-3` m\ :sup:`-1`), 0.0119 mrad, 0.050
-(10\ :sup:`-3`) and 0.019 mm. The ratios below and above 5 GeV are 0.995 and
-1.012 for ``rinv`` and 1.000 and 1.015 for ``phi0``. The default measurement
-variances follow the strip resolution of each layer, and the initial covariance
-is eight times the seed resolution. The causes of the remaining excess are
-given in the fit accuracy split below.
+The target for ``make ci`` is 45 minutes on two cores. The run below was made by
+``.ci/run`` on a fresh clone with an empty HOME, bound to six cores of the
+eight-core machine (``taskset -c 2-7``), while other jobs and a layout shared the
+machine. It passed, and it used 12,908 s of CPU, so on two cores it would take at
+least 6,454 s, 108 minutes, and the target is missed. No run bound to two cores
+has finished at eight seed types.
 
-The region flood adds 1,024 stubs to every event, so the isolation events are
-filled to 10 of 32 entries to leave room for it on the links. The flooded
-tracks start at least one edge band inside the region, and a stub with a copy
-in another region is left out. Each flood sets both router truncation flags and
-the seeding flag in every event, and the region flood also sets the fit and output
-flags in 193 of the 200 events. Isolation compares the track words of the other
-regions with those of the same events run without the flood.
+.. csv-table:: Run of ``.ci/run`` (``make ci``) at eight seed types, commit ``09cf4cc``, six cores
+   :header-rows: 1
+   :delim: |
 
-The quick forms of these checks run 4 events each with ``make meas-efficiency``,
-``make meas-fit`` and ``make meas-isolation``. ``make measure`` runs the sizes
-above and takes about 50 minutes. Every figure was measured with the rounding
-steps 2 and 11 of the fit arithmetic, the fit figures on the design that
-introduced them and the efficiency and isolation figures on the design after
-it. Later changes of the arbiter issue logic, the candidate buffer read word and
-the match engine keep the words at the ports, which the model comparison of every
-top-level test checks, and the measurements were not repeated after them.
-Fairness is measured at the arbiter alone (``unit-arb_sat``).
+   Step | Time (s) | CPU (s) | Result
+   Lint | 85 | 71 | Passed
+   Elaboration | 212 | 410 | Passed
+   Formal proofs | 149 | 257 | 6 passed
+   Tests, unit tests on seeds 1 and 2, top-level tests and quick measurements on seed 1 | 1,609 | 7,801 | 145 passed, ``cand_buf_t11`` failed on both seeds as listed
+   Mutants | 813 | 4,392 | 84 passed, 0 failed: 60 killed, 24 proved equivalent, M38 a known survivor
+   Total | 2,422 | 12,908 | 237 passed, 0 failed
+
+Of the CPU time of the tests, the bench builds took 3,276 s (1,012 s for the
+top-level bench, whose Verilator step inlines every test task into one coroutine,
+and 2,264 s for the 46 unit benches), the 52 top-level runs and the three quick
+measurements 3,155 s and the 92 unit runs 542 s. The top-level runs are compiled
+at ``-O0``, because an ``-O1`` build of the top-level bench, even with the file
+of the test selector kept at ``-O0``, takes about 1,190 s of CPU to compile.
 
 Fit accuracy split
-==================
+------------------
 
-The fit accuracy is split into its causes by ``dv/gen/fit_split.py`` without the
-chip. It takes the events of ``meas-fit`` at full size (500 events, seed 22),
-seeds every track in acceptance from its own L1 and L2 stubs with the tracklet
-arithmetic, and fits the same seed and the same stored stubs in several ways.
-The stubs are those of the track's own layers that the seed's region stores.
-Every ratio is the RMS of a fit against the generated value over that of the
-least-squares helix fit used by ``meas-fit``. Every figure of this section is
-measured by ``make fit-split``, which takes about two minutes.
+``make fit-split`` (``dv/gen/fit_split.py``) splits the fit accuracy into its
+causes without the chip, in about two minutes. The figures below are of the
+two-type build, the tables at commit ``93bb37a`` and the comparison with the chip
+at commit ``eca321a``. They were not measured at eight seed types. The split
+takes the events of ``meas-fit`` at full size (500 events, seed 22), seeds every
+track in acceptance from its own L1 and L2 stubs with the tracklet arithmetic, and fits the same seed
+and the same stored stubs in several ways. The stubs are those of the track's own
+layers that the seed's region stores. Every ratio is the RMS of a fit against the
+generated value over that of the least-squares helix fit used by ``meas-fit``.
 
 .. list-table:: Fits
    :header-rows: 1
@@ -805,7 +817,7 @@ measured by ``make fit-split``, which takes about two minutes.
    * - Bit-true, one step group in double precision
      - The prediction (step 2), the covariance (steps 3, 4 and 12), the reciprocal (step 6), the gain (steps 7 to 10) or the state (step 11) without rounding or saturation, and the other steps bit-true
    * - Truncating
-     - The bit-true fit without the rounding terms of steps 2 and 11, which is the arithmetic of the fitter before they were added. It gives the ratios of 1.056 and 1.146 that ``meas-fit`` measured on that fitter. The truncating rows with one group in double precision and with only step 11 truncating follow the same rule
+     - The bit-true fit without the rounding terms of steps 2 and 11. It gives the ratios of 1.056 and 1.146 that ``meas-fit`` measured on a fitter without them. The truncating rows with one group in double precision and with only step 11 truncating follow the same rule
    * - Double precision, initial covariance times 1024
      - The double-precision fit with a prior that carries almost no weight
    * - Double precision, exact slopes
@@ -813,510 +825,198 @@ measured by ``make fit-split``, which takes about two minutes.
    * - Double precision, strip variances
      - The double-precision fit with the azimuth variances of the least-squares fit, which leave out the stub word LSB
 
-The split measures the algorithm first, as the double-precision fit against least
-squares, and then the arithmetic, as the bit-true fit against the double-precision
-one with one step group at a time. A fit with a fifth parameter (``d0`` in the
+The split measures the algorithm as the double-precision fit against least
+squares, and the arithmetic as the bit-true fit against the double-precision one
+with one step group at a time. A fit with a fifth parameter (``d0`` in the
 displaced build) adds its entry to the state, covariance and gain groups, and the
 split gives it a table of its own in the same form.
 
-.. list-table:: ``rinv``, RMS against the generated value over that of least squares
+.. csv-table:: ``rinv``, RMS against the generated value over that of least squares
    :header-rows: 1
+   :delim: |
 
-   * - Fit
-     - 2 to 3 GeV
-     - 3 to 5 GeV
-     - 5 to 10 GeV
-     - 10 to 50 GeV
-     - All
-   * - Tracks
-     - 73
-     - 172
-     - 383
-     - 3,329
-     - 3,957
-   * - Least squares, RMS (10\ :sup:`-3` m\ :sup:`-1`)
-     - 0.2076
-     - 0.2144
-     - 0.1675
-     - 0.1751
-     - 0.1769
-   * - Kalman fit in double precision
-     - 1.013
-     - 1.004
-     - 0.998
-     - 0.998
-     - 0.999
-   * - Bit-true
-     - 0.995
-     - 0.995
-     - 1.010
-     - 1.012
-     - 1.010
-   * - Bit-true, prediction in double precision
-     - 1.005
-     - 1.003
-     - 1.012
-     - 1.008
-     - 1.008
-   * - Bit-true, covariance in double precision
-     - 0.988
-     - 0.991
-     - 1.001
-     - 1.011
-     - 1.009
-   * - Bit-true, reciprocal in double precision
-     - 0.993
-     - 0.998
-     - 1.006
-     - 1.010
-     - 1.008
-   * - Bit-true, gain in double precision
-     - 1.012
-     - 1.009
-     - 1.023
-     - 1.008
-     - 1.009
-   * - Bit-true, state in double precision
-     - 0.987
-     - 1.003
-     - 1.003
-     - 1.004
-     - 1.004
-   * - Truncating, bit-true
-     - 0.998
-     - 1.052
-     - 1.104
-     - 1.053
-     - 1.056
-   * - Truncating, prediction in double precision
-     - 1.004
-     - 1.049
-     - 1.107
-     - 1.056
-     - 1.059
-   * - Truncating, state in double precision
-     - 1.007
-     - 1.011
-     - 1.010
-     - 1.005
-     - 1.006
-   * - Truncating in step 11 only
-     - 0.979
-     - 1.048
-     - 1.103
-     - 1.053
-     - 1.055
-   * - Double precision, initial covariance times 1024
-     - 1.012
-     - 1.003
-     - 0.997
-     - 0.998
-     - 0.999
-   * - Double precision, exact slopes
-     - 1.000
-     - 1.003
-     - 0.997
-     - 0.998
-     - 0.999
-   * - Double precision, strip variances
-     - 1.017
-     - 1.002
-     - 1.001
-     - 1.000
-     - 1.001
+   Fit | 2 to 3 GeV | 3 to 5 GeV | 5 to 10 GeV | 10 to 50 GeV | All
+   Tracks | 73 | 172 | 383 | 3,329 | 3,957
+   Least squares, RMS (10\ :sup:`-3` m\ :sup:`-1`) | 0.2076 | 0.2144 | 0.1675 | 0.1751 | 0.1769
+   Kalman fit in double precision | 1.013 | 1.004 | 0.998 | 0.998 | 0.999
+   Bit-true | 0.995 | 0.995 | 1.010 | 1.012 | 1.010
+   Bit-true, prediction in double precision | 1.005 | 1.003 | 1.012 | 1.008 | 1.008
+   Bit-true, covariance in double precision | 0.988 | 0.991 | 1.001 | 1.011 | 1.009
+   Bit-true, reciprocal in double precision | 0.993 | 0.998 | 1.006 | 1.010 | 1.008
+   Bit-true, gain in double precision | 1.012 | 1.009 | 1.023 | 1.008 | 1.009
+   Bit-true, state in double precision | 0.987 | 1.003 | 1.003 | 1.004 | 1.004
+   Truncating, bit-true | 0.998 | 1.052 | 1.104 | 1.053 | 1.056
+   Truncating, prediction in double precision | 1.004 | 1.049 | 1.107 | 1.056 | 1.059
+   Truncating, state in double precision | 1.007 | 1.011 | 1.010 | 1.005 | 1.006
+   Truncating in step 11 only | 0.979 | 1.048 | 1.103 | 1.053 | 1.055
+   Double precision, initial covariance times 1024 | 1.012 | 1.003 | 0.997 | 0.998 | 0.999
+   Double precision, exact slopes | 1.000 | 1.003 | 0.997 | 0.998 | 0.999
+   Double precision, strip variances | 1.017 | 1.002 | 1.001 | 1.000 | 1.001
 
-.. list-table:: ``phi0``, RMS against the generated value over that of least squares
+.. csv-table:: ``phi0``, RMS against the generated value over that of least squares
    :header-rows: 1
+   :delim: |
 
-   * - Fit
-     - 2 to 3 GeV
-     - 3 to 5 GeV
-     - 5 to 10 GeV
-     - 10 to 50 GeV
-     - All
-   * - Tracks
-     - 73
-     - 172
-     - 383
-     - 3,329
-     - 3,957
-   * - Least squares, RMS (mrad)
-     - 0.07356
-     - 0.0784
-     - 0.064
-     - 0.06757
-     - 0.06786
-   * - Kalman fit in double precision
-     - 1.016
-     - 1.004
-     - 0.998
-     - 0.999
-     - 0.999
-   * - Bit-true
-     - 1.010
-     - 0.996
-     - 1.012
-     - 1.015
-     - 1.014
-   * - Bit-true, prediction in double precision
-     - 1.002
-     - 1.017
-     - 1.025
-     - 1.014
-     - 1.015
-   * - Bit-true, covariance in double precision
-     - 0.993
-     - 0.992
-     - 0.997
-     - 1.014
-     - 1.011
-   * - Bit-true, reciprocal in double precision
-     - 1.006
-     - 0.998
-     - 1.012
-     - 1.012
-     - 1.011
-   * - Bit-true, gain in double precision
-     - 1.020
-     - 1.008
-     - 1.024
-     - 1.010
-     - 1.011
-   * - Bit-true, state in double precision
-     - 0.994
-     - 1.000
-     - 1.002
-     - 1.003
-     - 1.003
-   * - Truncating, bit-true
-     - 1.064
-     - 1.142
-     - 1.215
-     - 1.141
-     - 1.146
-   * - Truncating, prediction in double precision
-     - 1.059
-     - 1.114
-     - 1.181
-     - 1.115
-     - 1.120
-   * - Truncating, state in double precision
-     - 1.000
-     - 1.017
-     - 1.025
-     - 1.011
-     - 1.012
-   * - Truncating in step 11 only
-     - 1.003
-     - 1.107
-     - 1.162
-     - 1.099
-     - 1.103
-   * - Double precision, initial covariance times 1024
-     - 1.015
-     - 1.004
-     - 0.997
-     - 0.999
-     - 0.999
-   * - Double precision, exact slopes
-     - 1.003
-     - 1.001
-     - 0.997
-     - 0.999
-     - 0.999
-   * - Double precision, strip variances
-     - 1.015
-     - 1.004
-     - 1.001
-     - 1.000
-     - 1.001
+   Fit | 2 to 3 GeV | 3 to 5 GeV | 5 to 10 GeV | 10 to 50 GeV | All
+   Tracks | 73 | 172 | 383 | 3,329 | 3,957
+   Least squares, RMS (mrad) | 0.07356 | 0.0784 | 0.064 | 0.06757 | 0.06786
+   Kalman fit in double precision | 1.016 | 1.004 | 0.998 | 0.999 | 0.999
+   Bit-true | 1.010 | 0.996 | 1.012 | 1.015 | 1.014
+   Bit-true, prediction in double precision | 1.002 | 1.017 | 1.025 | 1.014 | 1.015
+   Bit-true, covariance in double precision | 0.993 | 0.992 | 0.997 | 1.014 | 1.011
+   Bit-true, reciprocal in double precision | 1.006 | 0.998 | 1.012 | 1.012 | 1.011
+   Bit-true, gain in double precision | 1.020 | 1.008 | 1.024 | 1.010 | 1.011
+   Bit-true, state in double precision | 0.994 | 1.000 | 1.002 | 1.003 | 1.003
+   Truncating, bit-true | 1.064 | 1.142 | 1.215 | 1.141 | 1.146
+   Truncating, prediction in double precision | 1.059 | 1.114 | 1.181 | 1.115 | 1.120
+   Truncating, state in double precision | 1.000 | 1.017 | 1.025 | 1.011 | 1.012
+   Truncating in step 11 only | 1.003 | 1.107 | 1.162 | 1.099 | 1.103
+   Double precision, initial covariance times 1024 | 1.015 | 1.004 | 0.997 | 0.999 | 0.999
+   Double precision, exact slopes | 1.003 | 1.001 | 0.997 | 0.999 | 0.999
+   Double precision, strip variances | 1.015 | 1.004 | 1.001 | 1.000 | 1.001
 
-.. list-table:: ``tanl``, RMS against the generated value over that of least squares
+.. csv-table:: ``tanl``, RMS against the generated value over that of least squares
    :header-rows: 1
+   :delim: |
 
-   * - Fit
-     - 2 to 3 GeV
-     - 3 to 5 GeV
-     - 5 to 10 GeV
-     - 10 to 50 GeV
-     - All
-   * - Tracks
-     - 73
-     - 172
-     - 383
-     - 3,329
-     - 3,957
-   * - Least squares, RMS (10\ :sup:`-3`)
-     - 2.256
-     - 2.152
-     - 2.101
-     - 2.239
-     - 2.223
-   * - Kalman fit in double precision
-     - 1.000
-     - 0.999
-     - 1.000
-     - 1.000
-     - 1.000
-   * - Bit-true
-     - 1.003
-     - 0.999
-     - 1.001
-     - 1.000
-     - 1.000
-   * - Bit-true, prediction in double precision
-     - 1.005
-     - 1.001
-     - 1.001
-     - 1.000
-     - 1.001
-   * - Bit-true, covariance in double precision
-     - 1.003
-     - 0.999
-     - 1.001
-     - 1.000
-     - 1.000
-   * - Bit-true, reciprocal in double precision
-     - 1.003
-     - 0.999
-     - 1.001
-     - 1.000
-     - 1.000
-   * - Bit-true, gain in double precision
-     - 0.997
-     - 0.998
-     - 1.001
-     - 1.000
-     - 1.000
-   * - Bit-true, state in double precision
-     - 1.001
-     - 1.001
-     - 1.000
-     - 1.000
-     - 1.000
-   * - Truncating, bit-true
-     - 1.005
-     - 1.001
-     - 1.004
-     - 1.001
-     - 1.001
-   * - Truncating, prediction in double precision
-     - 1.002
-     - 1.002
-     - 1.003
-     - 1.001
-     - 1.001
-   * - Truncating, state in double precision
-     - 1.004
-     - 0.998
-     - 1.001
-     - 1.000
-     - 1.000
-   * - Truncating in step 11 only
-     - 1.004
-     - 1.001
-     - 1.002
-     - 1.000
-     - 1.001
-   * - Double precision, initial covariance times 1024
-     - 1.003
-     - 1.000
-     - 1.000
-     - 1.000
-     - 1.000
-   * - Double precision, exact slopes
-     - 0.998
-     - 0.999
-     - 1.000
-     - 1.000
-     - 1.000
-   * - Double precision, strip variances
-     - 1.000
-     - 0.999
-     - 1.000
-     - 1.000
-     - 1.000
+   Fit | 2 to 3 GeV | 3 to 5 GeV | 5 to 10 GeV | 10 to 50 GeV | All
+   Tracks | 73 | 172 | 383 | 3,329 | 3,957
+   Least squares, RMS (10\ :sup:`-3`) | 2.256 | 2.152 | 2.101 | 2.239 | 2.223
+   Kalman fit in double precision | 1.000 | 0.999 | 1.000 | 1.000 | 1.000
+   Bit-true | 1.003 | 0.999 | 1.001 | 1.000 | 1.000
+   Bit-true, prediction in double precision | 1.005 | 1.001 | 1.001 | 1.000 | 1.001
+   Bit-true, covariance in double precision | 1.003 | 0.999 | 1.001 | 1.000 | 1.000
+   Bit-true, reciprocal in double precision | 1.003 | 0.999 | 1.001 | 1.000 | 1.000
+   Bit-true, gain in double precision | 0.997 | 0.998 | 1.001 | 1.000 | 1.000
+   Bit-true, state in double precision | 1.001 | 1.001 | 1.000 | 1.000 | 1.000
+   Truncating, bit-true | 1.005 | 1.001 | 1.004 | 1.001 | 1.001
+   Truncating, prediction in double precision | 1.002 | 1.002 | 1.003 | 1.001 | 1.001
+   Truncating, state in double precision | 1.004 | 0.998 | 1.001 | 1.000 | 1.000
+   Truncating in step 11 only | 1.004 | 1.001 | 1.002 | 1.000 | 1.001
+   Double precision, initial covariance times 1024 | 1.003 | 1.000 | 1.000 | 1.000 | 1.000
+   Double precision, exact slopes | 0.998 | 0.999 | 1.000 | 1.000 | 1.000
+   Double precision, strip variances | 1.000 | 0.999 | 1.000 | 1.000 | 1.000
 
-.. list-table:: ``z0``, RMS against the generated value over that of least squares
+.. csv-table:: ``z0``, RMS against the generated value over that of least squares
    :header-rows: 1
+   :delim: |
 
-   * - Fit
-     - 2 to 3 GeV
-     - 3 to 5 GeV
-     - 5 to 10 GeV
-     - 10 to 50 GeV
-     - All
-   * - Tracks
-     - 73
-     - 172
-     - 383
-     - 3,329
-     - 3,957
-   * - Least squares, RMS (mm)
-     - 0.8576
-     - 0.8043
-     - 0.8142
-     - 0.8512
-     - 0.8458
-   * - Kalman fit in double precision
-     - 0.999
-     - 0.999
-     - 1.000
-     - 1.000
-     - 1.000
-   * - Bit-true
-     - 1.000
-     - 0.997
-     - 1.001
-     - 1.000
-     - 1.000
-   * - Bit-true, prediction in double precision
-     - 1.002
-     - 1.000
-     - 1.001
-     - 1.000
-     - 1.000
-   * - Bit-true, covariance in double precision
-     - 1.001
-     - 0.997
-     - 1.001
-     - 1.000
-     - 1.000
-   * - Bit-true, reciprocal in double precision
-     - 1.000
-     - 0.997
-     - 1.001
-     - 1.000
-     - 1.000
-   * - Bit-true, gain in double precision
-     - 1.002
-     - 0.997
-     - 1.001
-     - 1.000
-     - 1.000
-   * - Bit-true, state in double precision
-     - 1.001
-     - 1.000
-     - 1.000
-     - 1.000
-     - 1.000
-   * - Truncating, bit-true
-     - 1.017
-     - 1.006
-     - 1.000
-     - 1.003
-     - 1.003
-   * - Truncating, prediction in double precision
-     - 1.013
-     - 1.005
-     - 1.002
-     - 1.010
-     - 1.009
-   * - Truncating, state in double precision
-     - 1.001
-     - 0.998
-     - 1.001
-     - 1.000
-     - 1.000
-   * - Truncating in step 11 only
-     - 1.016
-     - 1.007
-     - 0.999
-     - 1.006
-     - 1.006
-   * - Double precision, initial covariance times 1024
-     - 1.001
-     - 1.000
-     - 1.000
-     - 1.000
-     - 1.000
-   * - Double precision, exact slopes
-     - 0.998
-     - 0.999
-     - 1.000
-     - 1.000
-     - 1.000
-   * - Double precision, strip variances
-     - 0.999
-     - 0.999
-     - 1.000
-     - 1.000
-     - 1.000
+   Fit | 2 to 3 GeV | 3 to 5 GeV | 5 to 10 GeV | 10 to 50 GeV | All
+   Tracks | 73 | 172 | 383 | 3,329 | 3,957
+   Least squares, RMS (mm) | 0.8576 | 0.8043 | 0.8142 | 0.8512 | 0.8458
+   Kalman fit in double precision | 0.999 | 0.999 | 1.000 | 1.000 | 1.000
+   Bit-true | 1.000 | 0.997 | 1.001 | 1.000 | 1.000
+   Bit-true, prediction in double precision | 1.002 | 1.000 | 1.001 | 1.000 | 1.000
+   Bit-true, covariance in double precision | 1.001 | 0.997 | 1.001 | 1.000 | 1.000
+   Bit-true, reciprocal in double precision | 1.000 | 0.997 | 1.001 | 1.000 | 1.000
+   Bit-true, gain in double precision | 1.002 | 0.997 | 1.001 | 1.000 | 1.000
+   Bit-true, state in double precision | 1.001 | 1.000 | 1.000 | 1.000 | 1.000
+   Truncating, bit-true | 1.017 | 1.006 | 1.000 | 1.003 | 1.003
+   Truncating, prediction in double precision | 1.013 | 1.005 | 1.002 | 1.010 | 1.009
+   Truncating, state in double precision | 1.001 | 0.998 | 1.001 | 1.000 | 1.000
+   Truncating in step 11 only | 1.016 | 1.007 | 0.999 | 1.006 | 1.006
+   Double precision, initial covariance times 1024 | 1.001 | 1.000 | 1.000 | 1.000 | 1.000
+   Double precision, exact slopes | 0.998 | 0.999 | 1.000 | 1.000 | 1.000
+   Double precision, strip variances | 0.999 | 0.999 | 1.000 | 1.000 | 1.000
 
 The algorithm is within 1.6 % of least squares in every bin and within 0.1 %
 overall. Its small excess below 3 GeV disappears with the exact slopes, and
 neither the prior nor the variances change it.
 
-The arithmetic carried the whole excess of the truncating fit, and step 11 almost
+Steps 2 and 11 round to nearest, which leaves offsets below 0.1 LSB and ratios
+of 1.010 for ``rinv`` and 1.014 for ``phi0``. The remaining excess is the 18-bit
+state, because the fit with step 11 in double precision is within 0.5 % of the
+algorithm. In double precision, the covariance, reciprocal and gain steps each
+change a ratio by less than 0.02 in any bin and by at most 0.003 overall.
+
+In the truncating fit the arithmetic carries the whole excess, and step 11 almost
 all of it. With step 11 in double precision the truncating fit falls from 1.056
 to 1.006 for ``rinv`` and from 1.146 to 1.012 for ``phi0``, while the prediction
 in double precision moves it by 0.003 and 0.026. The truncating shift of step 11
 lowers every parameter by half an LSB per update on average, and the six updates
-left the fitted ``rinv`` 4.4 LSB and ``phi0`` 2.9 LSB below the least-squares
+leave the fitted ``rinv`` 4.4 LSB and ``phi0`` 2.9 LSB below the least-squares
 fit. The least-squares resolution is about 15 LSB of ``rinv`` and 5.7 LSB of
 ``phi0``, so the offset of ``phi0`` alone raises its RMS by about 12 %. The
 truncation of ``a`` in step 2 adds a further 0.04 to ``phi0``.
-
-Steps 2 and 11 now round to nearest, which leaves offsets below 0.1 LSB and
-ratios of 1.010 for ``rinv`` and 1.014 for ``phi0``. The remaining excess is the
-18-bit state, because the fit with step 11 in double precision is within 0.5 %
-of the algorithm. In double precision, the covariance, reciprocal and gain steps
-each change a ratio by less than 0.02 in any bin and by at most 0.003 overall.
 
 ``make fit-split CHIP=build/meas/full/fit.trk`` also compares the bit-true fit
 with the chip's track words of a ``meas-fit`` run at full size, for the tracks
 whose hit mask and region equal those of the rebuilt candidate. The bit-true fit
 equals the chip for all 3,957 tracks of the run above.
 
-Parameter ranges
-================
+Displaced reference fit
+-----------------------
 
-.. list-table::
+The ``d0`` accuracy of the displaced build is to be measured against
+``helix_fit5`` in ``dv/gen/fit5.py``, a weighted least-squares fit of the five
+parameters to the exact circle with impact parameter, in double precision. ``make
+fit5-check`` fits 2,000 displaced tracks of the event generator and requires the
+pull of every parameter to have a mean within 0.1 of 0 and an RMS between 0.9 and
+1.1. It is not part of ``make ci``. The stubs carry the strip and pixel binning of
+the generator and no multiple scattering, so the pulls test the fit and its error
+model only. The displaced build itself has not been run.
+
+.. list-table:: Pulls and resolution of the five-parameter fit
    :header-rows: 1
 
    * - Parameter
-     - Values simulated
-     - Values elaborated by Yosys
-     - Values synthesized and timed
-   * - Links (``NumLinks``)
-     - 1, 2, 24
-     - 24
-     - 24
-   * - Memories (``NumMems``)
-     - 1, 2, 64
-     - 64
-     - 1 (unit), 64 (router)
-   * - Regions and seed types of the seeding array
-     - 1x1, 1x2, 2x1, 8x2, 1x8
-     - 2x2 (unit), 8x2 (top level)
-     - 1x1
-   * - Match engines
-     - 1, 2, 16
-     - 16
-     - 1 (unit), 16 (arbiter)
-   * - Regions of the match unit
-     - 8
-     - 2 (unit), 8 (top level)
-     - 8
-   * - Kalman lanes
-     - 1, 2, 8
-     - 2 (unit), 8 (top level)
-     - 1
-   * - Regions of admission and duplicate removal, lanes of the formatter
-     - 1, 2, 8
-     - 8
-     - 8
-   * - Seed types of the arbiter
-     - 2, 11
-     - 2
-     - 2, 8, 11
+     - Pull mean
+     - Pull RMS
+     - Resolution (RMS)
+   * - ``rinv``
+     - -0.028
+     - 1.005
+     - 4.37e-4 m\ :sup:`-1`
+   * - ``phi0``
+     - -0.022
+     - 1.005
+     - 0.248 mrad
+   * - ``tanl``
+     - -0.043
+     - 0.999
+     - 2.25e-3
+   * - ``z0``
+     - 0.055
+     - 0.998
+     - 0.849 mm
+   * - ``d0``
+     - -0.016
+     - 1.002
+     - 63.5 µm
+
+The conditions are seed 1, pT from 2 to 50 GeV, ``|eta| <= 1.2``, ``z0`` with a
+spread of 50 mm, ``d0`` drawn evenly within 20 mm and a stub on every layer that
+the track crosses inside the barrel. All 2,000 tracks were fitted. Measured by
+``make fit5-check``, commit ``7f4329b``.
+
+Parameter ranges
+================
+
+The last column gives the sizes synthesized and timed alone by ``make -C syn
+timing-<unit>``. ``make synth`` also synthesizes and times the whole prompt build
+at full size (section "Synthesis and timing").
+
+.. csv-table::
+   :header-rows: 1
+   :delim: |
+
+   Parameter | Values simulated | Values elaborated by Yosys | Values synthesized and timed
+   Links (``NumLinks``) | 1, 2, 24 | 24 | 24
+   Memories (``NumMems``) | 1, 2, 64 | 64 | 1 (unit), 64 (router)
+   Regions and seed types of the seeding array | 1x1, 1x2, 2x1, 8x2, 1x8, 8x8 | 2x8 (unit), 8x8 (top level) | 1x8
+   Match engines | 1, 2, 16 | 16 | 1 (unit), 16 (arbiter)
+   Regions of the match unit | 8 | 2 (unit), 8 (top level) | 8
+   Kalman lanes | 1, 2, 8 | 2 (unit), 8 (top level) | 1
+   Regions of admission and duplicate removal, lanes of the formatter | 1, 2, 8 | 8 | 8
+   Seed types of the arbiter | 2 (proofs), 8, 11 | 8 | 2, 8, 11
+   Seed types of the candidate buffer | 8, 11 | 8 | 8
 
 ``make elab`` checks each unit alone, the seeding, match and fitter units at two
-instances of their arrays, and then the top level with its own connections. A
-check of the whole flattened design was stopped at 9.5 GB of memory before it
-finished, so it is not part of the flow. Combinational loops across unit
-boundaries are found by Verilator, which flattens the whole design in
-``make lint`` and reports any loop.
+instances of their arrays, and then the top level with its own connections. The
+whole flattened design is not checked by Yosys, because its check of the two-type
+build (commit ``dd5a8ca``) did not finish within 9.5 GB of memory. Combinational
+loops across unit boundaries are found by Verilator, which flattens the whole
+design in ``make lint`` and reports any loop.
 
 Synthesis and timing
 ====================
@@ -1324,155 +1024,143 @@ Synthesis and timing
 Every unit of the prompt build is synthesized alone for ASAP7 and timed at the
 slow corner by ``syn/timing.sh``. The unit is read from ``rtl/gct_prompt.f`` as
 the top module with ``GCT_ASAP7_MACROS`` defined, so every RAM of more than 4,096
-bits is built from ``fakeregfile_64x64`` macros. Yosys flattens the unit, builds
-multipliers as Booth arrays and maps it with ABC onto the RVT cells of the SS
-libraries (0.63 V, 100 °C) against the 2,222 ps cycle, without the cells that the
-layout flow does not use. OpenROAD then buffers every net to at most 16 loads
-(``repair_design -pre_placement``), and its OpenSTA checks setup against
-``syn/constraints.sdc``. The clock is ideal, wires carry no load and the recovery
-checks of the asynchronous reset pins are left out, so only data pins are timed and
-the figures hold before placement only.
+bits is built from register file macros (``fakeregfile_32x46`` or
+``fakeregfile_64x64``). Yosys flattens the unit, builds multipliers as Booth arrays
+and maps it with ABC onto the RVT cells of the SS libraries (0.63 V, 100 °C)
+against the 2,222 ps cycle, without the cells that the layout flow does not use.
+OpenROAD then buffers every net to at most 16 loads (``repair_design
+-pre_placement``), and its OpenSTA checks setup against ``syn/constraints.sdc``.
+The clock is ideal, wires carry no load and the recovery checks of the
+asynchronous reset pins are left out, so only data pins are timed and the figures
+hold before placement only.
 
-Where the whole unit would take too long to synthesize, it is built at a reduced
-size from its own parameters. The seeding unit is built with one engine, the match unit
-with one engine for its eight regions, the fitter with one lane and the stub
-memories with one memory, each with its array logic. The arbiter is built at 2, 8
-and 11 seed types (16, 64 and 88 requesters).
+A unit that would take too long to synthesize whole is built at a reduced size
+from its own parameters: the seeding unit with one region of eight engines (one per
+seed type), the match unit with one engine for its eight regions, the fitter with
+one lane and the stub memories with one memory, each with its array logic. With
+one match engine every candidate write comes on port 0, so synthesis removes the
+queue of the candidate buffer, and the buffer is therefore timed alone at full
+size. The arbiter is built at 2, 8 and 11 seed types (16, 64 and 88 requesters).
 
-.. list-table::
+``make -C syn timing-<unit>`` writes the reports of one row into
+``build/timing/<unit>``, and ``make -C syn timing-all`` runs every row and
+collects the summaries. A run fails when a report is missing or one of its
+figures cannot be read. ``make -C syn timing UNIT=<module> PARAMS="-G
+<name>=<value>"`` times any other module or size. Cells and area are those of the
+mapped netlist before buffering.
+
+The rows of commit ``727fc3f`` have the constant tables as copies at their units.
+Those of commit ``4392b7d`` predate the copies, in units whose tables did not
+change. The later table copy module holds the same registers with the same logic,
+proved equal by eqy (section "Table copy proofs"). At commit ``d322366`` the
+formatter gave 869.0 ps and one region of admission (``make -C syn timing
+UNIT=gct_admit PARAMS="-G NumRegions=1"``) 1,066.3 ps, with no failing endpoint.
+The rows of commit ``b2f4540`` are of the two-type build and were not run on the
+eight-type RTL. The link unpacker is unchanged since that commit, but the package
+constants that it imports have changed. The arbiter at two seed types was left out
+for lack of machine time.
+
+.. csv-table:: Units alone at the slow corner
+   :header-rows: 1
+   :delim: |
+
+   Unit | Parameters | Cells | Flops | Macros | Area (µm²) | Worst slack (ps) | Measured by | Commit
+   Link unpacker (``gct_unpack``) | Full size | 106,869 | 19,326 | 72 | 33,851 | 352 | ``make -C syn timing-gct_unpack`` | ``b2f4540``
+   Stub router (``gct_router``) | Full size | 751,613 | 40,750 | 0 | 77,379 | 1,029.3 | ``make -C syn timing-gct_router`` | ``727fc3f``
+   Stub memories (``gct_stubmem``) | ``NumMems`` = 1 | 329 | 64 | 16 | 1,365 | 1,287.4 | ``make -C syn timing-gct_stubmem`` | ``4392b7d``
+   Seeding (``gct_seed``) | ``NumRegions`` = 1, ``NumTypes`` = 8 | 523,125 | 63,564 | 8 | 69,094 | 546.1 | ``make -C syn timing-gct_seed`` | ``727fc3f``
+   Projection and match (``gct_match``) | ``NumMatchEngines`` = 1 | 431,012 | 44,615 | 224 | 107,362 | 445.7 | ``make -C syn timing-gct_match`` | ``727fc3f``
+   Candidate buffer (``gct_cand_buf``) | Full size | 638,620 | 45,136 | 224 | 120,685 | 458.0 | ``make -C syn timing-gct_cand_buf`` | ``4392b7d``
+   Match arbiter (``gct_match_arb``) | ``NumTypes`` = 2 (16 requesters) | 22,505 | 1,895 | 0 | 2,793 | 656 | ``make -C syn timing-gct_match_arb`` | ``b2f4540``
+   Match arbiter (``gct_match_arb``) | ``NumTypes`` = 8 (64 requesters) | 104,146 | 7,888 | 0 | 12,751 | 579.5 | ``make -C syn timing-gct_match_arb_t8`` | ``4392b7d``
+   Match arbiter (``gct_match_arb``) | ``NumTypes`` = 11 (88 requesters) | 143,338 | 10,809 | 0 | 17,560 | 630.5 | ``make -C syn timing-gct_match_arb_t11`` | ``4392b7d``
+   Admission and duplicate removal (``gct_dupr``) | Full size | 709,126 | 91,078 | 0 | 92,516 | 1,002.2 | ``make -C syn timing-gct_dupr`` | ``4392b7d``
+   Admission lane (``gct_admit_lane``) | Full size | 83,365 | 10,110 | 0 | 10,611 | 889.4 | ``make -C syn timing-gct_admit_lane`` | ``4392b7d``
+   Control and constants (``gct_ctrl``) | Full size | 26,318 | 4,286 | 2 | 10,421 | 33.9 | ``make -C syn timing-gct_ctrl`` | ``727fc3f``
+   Monitor and readout (``gct_monitor``) | Full size | 144,327 | 17,959 | 0 | 19,066 | 787.5 | ``make -C syn timing-gct_monitor`` | ``4392b7d``
+   Kalman fitter (``gct_kf``) | ``NumLanes`` = 1 | 251,346 | 24,190 | 20 | 38,651 | 382.2 | ``make -C syn timing-gct_kf`` | ``727fc3f``
+   Output formatter (``gct_format``) | Full size | 207,477 | 35,506 | 18 | 33,196 | 880.2 | ``make -C syn timing-gct_format`` | ``727fc3f``
+
+.. csv-table:: Worst path of each eight-type run
+   :header-rows: 1
+   :delim: |
+
+   Run | Worst slack (ps) | Start | End | Commit
+   ``timing-gct_ctrl`` | 33.9 | Input ``paddr_i[2]`` | ``u_const_regs.loaded_q[1095]_reg`` | ``727fc3f``
+   ``timing-gct_kf`` | 382.2 | ``u_predict.ratio_q[11]_reg`` | ``u_predict.turn_q[19]_reg`` | ``727fc3f``
+   ``timing-gct_match`` | 445.7 | ``radius_q[4]_reg`` | ``u_proj.rinv_prod_q[402]_reg`` | ``727fc3f``
+   ``timing-gct_seed`` | 546.1 | Gap reciprocal register file of seed type 5 | ``u_calc.prod_phi_q[32]_reg`` | ``727fc3f``
+   ``timing-gct_format`` | 880.2 | Input ``win_emit_i[38]`` | ``u_emit.q_count_q[1]_reg`` | ``727fc3f``
+   ``timing-gct_router`` | 1,029.3 | Input ``replay_stub_i[792]`` | ``region_mask_q[89]_reg`` | ``727fc3f``
+   ``timing-gct_cand_buf`` | 458.0 | Input ``wr_region_i[2]`` | ``slot_row_q[9][1000]_reg`` | ``4392b7d``
+   ``timing-gct_match_arb_t8`` | 579.5 | ``credit_q[1]_reg`` | ``upto_q[69]_reg`` | ``4392b7d``
+   ``timing-gct_match_arb_t11`` | 630.5 | ``weight_q[42]_reg`` | ``upto_q[106]_reg`` | ``4392b7d``
+   ``timing-gct_monitor`` | 787.5 | Input ``lnk_err_i[5]`` | ``u_counters.link_q[87]_reg`` | ``4392b7d``
+   ``timing-gct_admit_lane`` | 889.4 | Input ``fill_slot_i[3]`` | ``fit_wr_o[11]_reg`` | ``4392b7d``
+   ``timing-gct_dupr`` | 1,002.2 | ``u_admit.g_region[0].u_lane.a_first_q_reg`` | ``u_admit.g_region[2].u_lane.slot_q[2283]_reg`` | ``4392b7d``
+   ``timing-gct_stubmem`` | 1,287.4 | Register file of the match copy of bank 0 | Output ``match_stream_o[0]`` | ``4392b7d``
+
+Every eight-type run meets 450 MHz at the slow corner before placement, with no
+failing endpoint. The input paths are charged with an input delay of 30 % of the
+cycle (666.6 ps), and the table write bus and the candidate writes come from
+registers of the neighbouring unit. The control unit has the least margin, 33.9 ps
+on the APB address into the loaded bits of its read-back RAM, and the APB address
+reaches the RAM's address pins with 208.4 ps. From commit ``8944d75`` the paths
+from a register file read are also written to ``macro_paths.txt`` of each run. The
+gap reciprocal read of the seeding engine into its multiplier has 546.1 ps
+(635.3 ps with ``gct_seed_calc`` alone), the read multiplexer after the fit
+reciprocal register file of the Kalman lane and the Newton product 396.8 ps, and
+the read-back RAM to ``prdata_o`` 1,108.0 ps. The candidate buffer at eight types
+has 64 rows a page and 224 ``fakeregfile_64x64``.
+
+``make -C syn macros`` elaborates the prompt build with every hierarchy kept and
+counts the register file macros by shape. On commit ``d6760c4`` it gives 1,564
+macros.
+
+.. list-table:: Register file macros of the prompt build
    :header-rows: 1
 
-   * - Unit
-     - Parameters
-     - Cells
-     - Flops
-     - Macros
-     - Area (µm²)
-     - Worst slack (ps)
-     - Measured by
-   * - Link unpacker (``gct_unpack``)
-     - Full size
-     - 106,869
-     - 19,326
-     - 72
-     - 33,851
-     - 352
-     - ``make -C syn timing-gct_unpack``
-   * - Stub router (``gct_router``)
-     - Full size
-     - 750,317
-     - 40,696
-     - 0
-     - 77,246
-     - 1,025
-     - ``make -C syn timing-gct_router``
-   * - Stub memories (``gct_stubmem``)
-     - ``NumMems`` = 1
-     - 53,480
-     - 8,360
-     - 0
-     - 7,183
-     - 1,161
-     - ``make -C syn timing-gct_stubmem``
-   * - Seeding (``gct_seed``)
-     - ``NumRegions`` = 1, ``NumTypes`` = 1
-     - 70,490
-     - 8,322
-     - 0
-     - 9,049
-     - 456
-     - ``make -C syn timing-gct_seed``
-   * - Projection and match (``gct_match``)
-     - ``NumMatchEngines`` = 1
-     - 218,035
-     - 17,019
-     - 312
-     - 52,247
-     - 597
-     - ``make -C syn timing-gct_match``
-   * - Match arbiter (``gct_match_arb``)
-     - ``NumTypes`` = 2 (16 requesters)
-     - 22,505
-     - 1,895
-     - 0
-     - 2,793
-     - 656
-     - ``make -C syn timing-gct_match_arb``
-   * - Match arbiter (``gct_match_arb``)
-     - ``NumTypes`` = 8 (64 requesters)
-     - 103,404
-     - 7,840
-     - 0
-     - 12,639
-     - 479
-     - ``make -C syn timing-gct_match_arb_t8``
-   * - Match arbiter (``gct_match_arb``)
-     - ``NumTypes`` = 11 (88 requesters)
-     - 142,711
-     - 10,743
-     - 0
-     - 17,450
-     - 590
-     - ``make -C syn timing-gct_match_arb_t11``
-   * - Admission and duplicate removal (``gct_dupr``)
-     - Full size
-     - 151,706
-     - 30,573
-     - 0
-     - 23,790
-     - 1,117
-     - ``make -C syn timing-gct_dupr``
-   * - Kalman fitter (``gct_kf``)
-     - ``NumLanes`` = 1
-     - 259,881
-     - 20,946
-     - 16
-     - 37,279
-     - 454
-     - ``make -C syn timing-gct_kf``
-   * - Output formatter (``gct_format``)
-     - Full size
-     - 206,311
-     - 35,324
-     - 18
-     - 33,076
-     - 869
-     - ``make -C syn timing-gct_format``
-   * - Control and constants (``gct_ctrl``)
-     - Full size
-     - 210,657
-     - 33,913
-     - 0
-     - 27,354
-     - 215
-     - ``make -C syn timing-gct_ctrl``
-   * - Monitor and readout (``gct_monitor``)
-     - Full size
-     - 101,301
-     - 13,967
-     - 0
-     - 13,589
-     - 753
-     - ``make -C syn timing-gct_monitor``
+   * - Macro
+     - Count
+     - Contents
+   * - ``fakeregfile_32x46``
+     - 1,024
+     - The 512 stub memory banks, two per bank
+   * - ``fakeregfile_64x64``
+     - 506
+     - The candidate buffers and one gap reciprocal table per seeding engine
+   * - ``fakeregfile_128x64``
+     - 32
+     - The fit reciprocal tables of the Kalman lanes
+   * - ``fakeram7_2048x39``
+     - 2
+     - The control unit's read-back copy of the tables
 
-Every unit meets 450 MHz at the slow corner before placement, the arbiter at all
-three sizes included. The arbiter rows were measured after its issue logic was
-rebuilt on ranks computed once per event (architecture manual, section "Match
-arbiter"). The earlier issue loop over a token vector met 450 MHz at 16 and 64
-requesters but missed by 46 ps at 88, on a path from the token vector through the
-first-token search and the reduction of the one-hot position to a pass number.
-Every row was measured again at commit ``b2f4540``, after the unit outputs were
-registered, with ``make -C syn -j2 timing-all``. Before that change the link
-unpacker had 411 ps and the control unit 210 ps. With one match engine every
-candidate write comes on port 0, so synthesis removes the candidate queue, and the
-buffer alone at full size has 815 ps of slack in 48,947 µm² (``make -C syn timing
-UNIT=gct_cand_buf``, measured before this run).
+The 64 seed buffers are flops. One buffer holds two pages of 16 seeds of 82 bits
+in four banks and is read by both grants of a cycle, four seeds each, so as 1R1W
+register files it would need eight read ports of 82 bits. Every port would be two
+``fakeregfile_32x46`` side by side, of which 8 of the 32 words are used, because
+the engines of a region write in the same cycles and cannot share a write port.
+The flops are those of engine 0 (``g_region[0].g_type[0].buffer_q``) in the
+netlist of ``make -C syn timing-gct_seed`` on commit ``4392b7d``, and the areas are
+Liberty areas.
 
-Cells and area are those of the mapped netlist before buffering. ``make -C syn
-timing-<unit>`` writes the reports of one row into ``build/timing/<unit>``, and
-``make -C syn timing-all`` runs every row and collects the summaries. A run fails
-when a report is missing or one of its figures cannot be read. ``make -C syn timing
-UNIT=<module> PARAMS="-G <name>=<value>"`` times any other module or size.
+.. csv-table:: One seed buffer, flops against register files
+   :header-rows: 1
+   :delim: |
+
+   Build | Instances | Area (µm²)
+   Flops as synthesized (``DFFHQx4``) | 2,624 | 956.4
+   Flops at the smallest size (``DFFHQNx1``) | 2,624 | 765.2
+   ``fakeregfile_32x46``, two a port | 16 | 1,318.6
+   ``fakeregfile_64x64``, two a port | 16 | 3,669.2
+   ``fakeregfile_32x46`` with the placement halo of 2 µm on each side | 16 | 3,354.6
+
+The flops take 956.4 µm² against 1,318.6 µm² for the smallest register files.
+The comparison leaves out the write select in front of every flop and the read
+multiplexers of the banks, which the register files would replace, and the engine
+selection and address logic, which both need. For the 64 engines the register
+files would add 1,024 macros, as many as the stub memories have.
 
 Full design
 -----------
@@ -1480,365 +1168,196 @@ Full design
 ``make synth`` synthesizes the prompt build at full size, one distinct module at a
 time (``syn/synth_top.sh``). With ``--keep-hierarchy``, read_slang elaborates one
 module for every instance and names it after the instance path, whether or not the
-instances differ, so the design reads as 1,223 modules. ``syn/distinct.py`` merges
-the modules whose bodies are the same once the automatic names are numbered in
-order of use and every submodule is named by its class. 69 distinct modules remain
-besides the two register file macros, and ``build/synth/modules.tsv`` lists each
-with its instance count and first instance. Elements of a generate array stay apart
-only where a parameter changes the body. The seeding engines form two classes by
-``SeedType``, ``gct_ram_1r1w`` has nine classes (one a shape), ``gct_kf_delay`` ten
-and ``gct_monitor_sum`` five. The 64 router memories, 64 stub memory cells, 512 stub
-memory banks, 256 match lanes, 16 match engines, 16 tracklet pipelines and 8 Kalman
-lanes are one class each.
+instances differ. ``syn/distinct.py`` merges the modules whose bodies are the same
+once the automatic names are numbered in order of use and every submodule is named
+by its class, and ``build/synth/modules.tsv`` lists each class with its instance
+count and first instance. Elements of a generate array stay apart only where a
+parameter changes the body. At commit ``727fc3f`` the design reads as 3,160
+module instances in 97 classes. Four of them are the register file and RAM
+macros, which leaves 93 classes to map.
+The seeding engines and their tracklet pipelines form eight classes each by
+``SeedType``, ``gct_ram_1r1w`` has eleven classes (one a shape), ``gct_kf_delay``
+ten, ``gct_recip_table`` nine and ``gct_monitor_sum`` four. The 64 router
+memories, 64 stub memory cells, 512 stub memory banks, 384 match lanes, 16 match
+engines, 8 admission lanes and 8 Kalman lanes are one class each. Every seeding
+engine has its own seed buffer array, which Yosys infers and maps.
 
 Each class is mapped alone by the steps of the unit runs, with its submodules as
-black boxes. The design was read in 11 s with 871 MB, and no class took more than
-3,232 MB to map (``gct_seed``). Multiplying each class by its instances gives the
-whole design and its units:
+black boxes. Multiplying each class by its instances gives the whole design and
+its units. Each class is then timed in OpenROAD at the slow corner with its
+submodules replaced by the timing models that their own runs wrote
+(``write_timing_model``), and writes its own model in turn, so the classes are
+timed level by level from the leaves. The top level is linked from the models of
+the ten units and the reset synchronizer. A model carries the setup times of its
+inputs, its clock-to-output delays and its combinational arcs. OpenROAD needs a
+LEF macro to link an instance, so ``syn/lef_stub.py`` writes one with the model's
+pins, in a file named after the module because OpenROAD drops a second LEF library
+of the same name. Every run buffers its fanout with ``repair_design`` and is timed
+against the port delays of ``syn/constraints.sdc``. Below a unit these delays
+stand for a neighbour that may not be registered, so the run of the module above
+decides.
 
-.. list-table::
+Input delays are set only on the input ports that reach a timing arc, and the
+timed inputs are spread over virtual clocks of the waveform of ``clk``, 256 ports
+to a clock. OpenSTA makes a tag for every input delay and leaves the delay out of
+the tag's hash, so the tags of one clock share a hash bucket and each arrival
+search takes time quadratic in their number. Most constant bank inputs drive
+nothing, or only a model pin without an arc where the submodule leaves the field
+unused, and such a port starts no path. The clocks are ideal, so the reference pin
+of the constraints would add no latency and is left out. The list of inputs is
+made before the constraints are read, because ``repair_design`` crashed (signal
+11) after ``unset_input_delay``.
+
+.. list-table:: Checks of the timing method, two-type build
    :header-rows: 1
 
-   * - Unit
-     - Cells
-     - Flops
-     - Macros
-     - Area (µm²)
-   * - Link unpacker (``gct_unpack``)
-     - 112,684
-     - 18,310
-     - 72
-     - 34,254
-   * - Stub router (``gct_router``)
-     - 905,368
-     - 40,696
-     - 0
-     - 90,968
-   * - Stub memories (``gct_stubmem``)
-     - 5,370,603
-     - 1,032,988
-     - 0
-     - 751,309
-   * - Seeding (``gct_seed``)
-     - 1,120,037
-     - 122,885
-     - 0
-     - 143,432
-   * - Projection and match (``gct_match``)
-     - 2,179,650
-     - 139,776
-     - 312
-     - 291,698
-   * - Admission and duplicate removal (``gct_dupr``)
-     - 176,322
-     - 30,673
-     - 0
-     - 25,871
-   * - Kalman fitter (``gct_kf``)
-     - 2,100,312
-     - 171,600
-     - 128
-     - 301,929
-   * - Output formatter (``gct_format``)
-     - 236,649
-     - 40,609
-     - 18
-     - 36,471
-   * - Control and constants (``gct_ctrl``)
-     - 214,664
-     - 33,862
-     - 0
-     - 27,894
-   * - Monitor and readout (``gct_monitor``)
-     - 102,220
-     - 13,927
-     - 0
-     - 13,687
-   * - Whole design (``gct_top``)
-     - 12,518,514
-     - 1,645,328
-     - 530
-     - 1,717,515
-
-The figures are from ``make synth`` on the RTL of commit ``a6e3bfd``, before
-buffering, and the whole design also holds the two flops of the reset synchronizer.
-The stub memories are 43 % of the cells and 44 % of the area. Their 512 banks are
-flops by design, 10,464 cells each.
-
-Each class is then timed in OpenROAD at the slow corner with its submodules replaced
-by the timing models that their own runs wrote (``write_timing_model``), and writes
-its own model in turn. The classes are therefore timed level by level from the
-leaves, and the top level is linked from the models of the ten units and the reset
-synchronizer. A model carries the setup times of its inputs, its clock-to-output
-delays and its combinational arcs. OpenROAD needs a LEF macro to link an instance,
-so ``syn/lef_stub.py`` writes one with the model's pins, in a file named after the
-module because OpenROAD drops a second LEF library of the same name. Every run
-buffers its fanout with ``repair_design`` before it is timed, and is timed against
-the port delays of ``syn/constraints.sdc``. Below a unit these delays stand for a
-neighbour that may not be registered, so the run of the module above decides.
-
-Input delays are set only on the input ports that reach a timing arc. OpenSTA makes
-a tag for every input delay and leaves the delay out of the tag's hash, so the tags
-of one clock share a hash bucket and each arrival search takes time quadratic in
-their number. A profile of the router run showed 74 % of the time in ``Tag::cmp``
-and ``ClkInfo::cmp``, and with all 32,596 constant bank inputs delayed the run had
-not ended after 31 minutes. Most of these inputs drive nothing, or only a model pin
-without an arc where the submodule leaves the field unused, and such a port starts
-no path. Of the router's 34,213 inputs, 1,344 are timed. The timed inputs are
-spread over virtual clocks of the waveform of ``clk``, 256 ports to a clock, so
-that their tags fall in separate buckets. The clocks are ideal, so the reference
-pin of the constraints would add no latency and is left out. The list of inputs is
-made before the constraints are read, because ``repair_design`` crashed (signal 11)
-after ``unset_input_delay``. Both steps leave the figures unchanged. With all 38,341
-inputs delayed, ``gct_dupr`` gave the same worst, input, output and register slacks
-as with its 4,643 live inputs, in 15 min 9 s instead of 1 min 43 s, and
-``gct_dup_row`` gave the same figures with one clock (2 min 8 s) and with 40 (34 s).
-For ``gct_link_lane`` the run with the model of its buffer gave the same worst slack
-(138.1 ps) as a run with the buffer's netlist. For ``gct_match_engine`` a run with
-the netlists of its 16 lanes gave the same worst, input and output slacks as the run
-with their models (814.7, 814.7 and 977.8 ps), and 1,269.2 ps between registers
-where the models give 1,278.2 ps.
+   * - Check
+     - Result
+   * - Router with all 32,596 constant bank inputs delayed
+     - Not ended after 31 minutes, 74 % of the time in ``Tag::cmp`` and ``ClkInfo::cmp``. Of the router's 34,213 inputs, 1,344 reach an arc and are timed
+   * - ``gct_dupr`` with all 38,341 inputs delayed against its 4,643 live inputs
+     - Same worst, input, output and register slacks, in 15 min 9 s instead of 1 min 43 s
+   * - ``gct_dup_row`` with one virtual clock against 40
+     - Same figures, in 2 min 8 s and 34 s
+   * - ``gct_link_lane`` with the model of its buffer against the buffer's netlist
+     - Same worst slack (138.1 ps)
+   * - ``gct_match_engine`` with the netlists of its 16 lanes against their models
+     - Same worst, input and output slacks (814.7, 814.7 and 977.8 ps), and 1,269.2 ps between registers where the models give 1,278.2 ps
 
 A run sees the register-to-register paths below it only through the models. Each
 run therefore also reports its slack between registers, with both port delays made
 harmless, and the slack of a unit is the lower of its own worst slack and the slack
-between registers of every class below it. Every class was timed:
+between registers of every class below it.
 
-.. list-table::
+At eight seed types ``make synth`` has not finished (section "Known issues"). The
+run on commit ``727fc3f`` (93 classes, ``PARALLEL=2``) was stopped after 45
+classes, and the run on commit ``4392b7d`` (74 classes) after 23, when the
+seeding class alone had taken 45 min 14 s and 3,985 MB to map. No class was
+timed, so neither run gives a slack, a total for the whole design or a check of
+the unit outputs. The table gives the units whose classes were all mapped, as the
+sum of each class times its instances.
+
+.. csv-table:: Units before buffering, eight seed types (``make synth``, stopped)
    :header-rows: 1
+   :delim: |
 
-   * - Unit
-     - Worst slack of the unit's run (ps)
-     - Worst slack with the classes below (ps)
-     - Timing run of the unit
-   * - Link unpacker (``gct_unpack``)
-     - 619.0
-     - 619.0
-     - 8 s, 355 MB
-   * - Stub router (``gct_router``)
-     - 1,025.4
-     - 1,025.4
-     - 2 min 21 s, 619 MB
-   * - Stub memories (``gct_stubmem``)
-     - 1,112.8
-     - 1,112.8
-     - 1 min 8 s, 593 MB
-   * - Seeding (``gct_seed``)
-     - 489.9
-     - 489.9
-     - 4 min 21 s, 2,696 MB
-   * - Projection and match (``gct_match``)
-     - 750.7
-     - 652.2
-     - 2 min 19 s, 646 MB
-   * - Admission and duplicate removal (``gct_dupr``)
-     - 1,188.8
-     - 1,188.8
-     - 1 min 46 s, 540 MB
-   * - Kalman fitter (``gct_kf``)
-     - 1,156.1
-     - 465.4
-     - 1 min 54 s, 928 MB
-   * - Output formatter (``gct_format``)
-     - 864.3
-     - 864.3
-     - 1 min 4 s, 385 MB
-   * - Control and constants (``gct_ctrl``)
-     - 155.9
-     - 155.9
-     - 10 s, 548 MB
-   * - Monitor and readout (``gct_monitor``)
-     - 773.3
-     - 773.3
-     - 2 s, 238 MB
-   * - Whole design (``gct_top``)
-     - 155.9
-     - 155.9
-     - 27 s, 1,415 MB
+   Unit | Cells | Flops | Register files and RAMs | Area (µm²) | Commit
+   Link unpacker (``gct_unpack``) | 117,852 | 19,846 | 72 | 35,153 | ``727fc3f``
+   Stub router (``gct_router``) | 905,327 | 40,750 | 0 | 90,922 | ``727fc3f``
+   Stub memories (``gct_stubmem``) | 15,083 | 2,332 | 1,024 | 86,337 | ``727fc3f``
+   Control and constants (``gct_ctrl``) | 26,372 | 4,286 | 2 | 10,423 | ``727fc3f``
+   Seeding (``gct_seed``), before the table copies | 4,425,785 | 489,465 | 0 | 565,575 | ``4392b7d``
 
-No unit run and no run of the top level has a failing endpoint. The worst figure of
-the whole design is the APB response of the top level, from ``paddr_i`` through the
-control unit to ``pslverr_o``, which is combinational by design and is charged with
-both port delays of the constraints. Between registers the top level has 615.8 ps,
-and no class has less than 465.4 ps (``gct_kf_predict``). The worst figures below
-the units are those of modules whose inputs are not registered, where the port
-delays are pessimistic: ``gct_kf_predict`` has -39.3 ps (5 endpoints) and
-``gct_kf_update`` the same path (2 endpoints), an input that passes through 1.5 ns
-of logic before its first register, and ``gct_link_lane`` 94.3 ps, ``gct_kf_commit``
-130.1 ps and ``gct_match_proj`` 174.9 ps. In the Kalman lane, where that input comes
-from a register, the path has 526.1 ps. The cross-check from the units' port
-figures bounds every path between units at 175.7 ps or more.
+The area includes the Liberty area of the register files. The match, admission
+and duplicate removal, fitter, formatter and monitor units and the top level were
+not mapped in either run.
 
-The figures are from ``make synth`` on the RTL of commit ``0dd9ec6``, after the
-unit outputs were registered, in one run from scratch on the shared machine with
-``PARALLEL=2``: 71 classes, mapping 1,231 s summed over the classes with at most
-3,252 MB, timing 2,151 s summed with at most 2,696 MB (``gct_seed``). The run passes.
-The whole design is 12,530,267 cells, 1,647,131 flops, 530 register files and
-1,719,062 µm² before buffering. The first full timing, on commit ``a6e3bfd`` before
-the outputs were registered, gave 195.6 ps for the control unit and the whole
-design, and a second timing pass from the same netlists gave the same figures for
-every class.
+The only complete run of ``make synth`` is of the two-type build, on the RTL of
+commit ``0dd9ec6`` with ``PARALLEL=2``: 71 classes, mapping 1,231 s summed over
+the classes with at most 3,252 MB, timing 2,151 s summed with at most 2,696 MB
+(``gct_seed``). It passes, and every class was timed.
 
-The architecture manual (section "Unit interfaces") states that every unit
-boundary carries registered signals only, so a path between units would run from
-a register to a register over wires. ``syn/boundary.py`` checks this. It follows
-every output bit of a unit back through buffers, inverters and submodule ports,
-counts it as registered when it reaches a flop, a register file macro or a
-constant, and for the other bits names the unit inputs that reach them through
-logic. ``make synth`` runs it on the full-size netlists, each written as Yosys JSON
-by a run of its own, one unit at a time. On commit ``a6e3bfd``, before the fixes
-below, it checked all ten units in 3 min 37 s with 1,154 MB. It found 1,946 output
-bits through logic in five units: 1,536 bits of the unpacker's replay stub behind
-the row select of its register files, 49 bits of the control unit's monitor
-request taken straight from its APB inputs, and the stream outputs and buffer read
-requests of the monitor, the formatter and admission and duplicate removal, which
-had no unit input behind them.
-
-``make -C syn boundary`` checks every unit without the full synthesis.
-``syn/boundary_unit.sh`` reads one unit with its register files as black boxes,
-maps it to generic gates and flops with ``synth -flatten -noabc`` and runs
-``syn/boundary.py`` on the result. The target fails when a netlist is missing or
-any unit output is not registered. Before the fixes below it found, besides the
-two faults above, the monitor's interrupt and readout stream, the formatter's
-track stream and the fitted-track read requests of the formatter and of duplicate
-removal, and the candidate read requests of admission, all driven through logic.
-Every output is now registered. The APB response of the control unit
-(``prdata_o``, ``pready_o``, ``pslverr_o``) is the one exception that the
-architecture manual names, and the check counts it apart. The figures are from
-``make -C syn boundary`` (16 min 6 s, at most 1,969 MB):
-
-.. list-table::
+.. csv-table:: Whole design before buffering, two-type build, commit ``0dd9ec6`` (``make synth``)
    :header-rows: 1
+   :delim: |
 
-   * - Unit
-     - Size built
-     - Output bits registered
-     - Output bits constant
-     - Output bits through logic
-     - Peak memory
-   * - Link unpacker (``gct_unpack``)
-     - Full
-     - 1,661
-     - 0
-     - 0
-     - 436 MB
-   * - Stub router (``gct_router``)
-     - 4 links, 2 regions
-     - 4,439
-     - 192
-     - 0
-     - 290 MB
-   * - Stub memories (``gct_stubmem``)
-     - 2 memories
-     - 1,016
-     - 0
-     - 0
-     - 145 MB
-   * - Seeding (``gct_seed``)
-     - 2 regions
-     - 793
-     - 0
-     - 0
-     - 944 MB
-   * - Projection and match (``gct_match``)
-     - 2 regions, 2 match engines
-     - 948
-     - 19
-     - 0
-     - 1,449 MB
-   * - Kalman fitter (``gct_kf``)
-     - 2 lanes
-     - 1,000
-     - 0
-     - 0
-     - 1,923 MB
-   * - Admission and duplicate removal (``gct_dupr``)
-     - Full
-     - 4,171
-     - 24
-     - 0
-     - 586 MB
-   * - Output formatter (``gct_format``)
-     - Full
-     - 274
-     - 0
-     - 0
-     - 460 MB
-   * - Control and constants (``gct_ctrl``)
-     - Full
-     - 33,122
-     - 34
-     - 34, the APB response
-     - 435 MB
-   * - Monitor and readout (``gct_monitor``)
-     - Full
-     - 90
-     - 17
-     - 0
-     - 417 MB
+   Cells | Flops | Register files | Area (µm²)
+   12,530,267 | 1,647,131 | 530 | 1,719,062
 
-The full router, stub memories, seeding, match and fitter units need more than the
-3 GB a run may take here, so they are built with two of each copied part (four
-links for the router). The copies are instances of one module, so the copies left
-out have the outputs of those built, but an output whose logic depends on the size
-itself is seen at the built size only.
+.. csv-table:: Timing by class, two-type build, commit ``0dd9ec6`` (``make synth``)
+   :header-rows: 1
+   :delim: |
 
-The unpacker now registers the replay stub after the row select and reads its link
-buffers one cycle earlier, from the next value of the replay position, so the
-replay latency (``ReplayLatency``) is unchanged. The control unit registers the
-monitor request, so a counter access takes two wait states instead of one, and
-registers its interrupt from the next value of the interrupt status, so the
-interrupt keeps its timing. The monitor delays its drop interrupt by one cycle.
-The readout FIFO and the formatter load their stream outputs from the next head
-of their output queues, so the streams keep their timing word for word. The
-first version of the readout FIFO still left 64 bits through logic, because Yosys
-took its two-word queue for a memory and moved the output register to the read
-address. The queue is now a packed array, which Yosys does not infer as a memory.
-The read
-requests of admission, duplicate removal and the formatter are counted in
-registers of their own, and assertions tie them to the phase counters that drove
-them before.
+   Unit | Worst slack of the unit's run (ps) | Worst slack with the classes below (ps) | Timing run of the unit
+   Link unpacker (``gct_unpack``) | 619.0 | 619.0 | 8 s, 355 MB
+   Stub router (``gct_router``) | 1,025.4 | 1,025.4 | 2 min 21 s, 619 MB
+   Stub memories (``gct_stubmem``) | 1,112.8 | 1,112.8 | 1 min 8 s, 593 MB
+   Seeding (``gct_seed``) | 489.9 | 489.9 | 4 min 21 s, 2,696 MB
+   Projection and match (``gct_match``) | 750.7 | 652.2 | 2 min 19 s, 646 MB
+   Admission and duplicate removal (``gct_dupr``) | 1,188.8 | 1,188.8 | 1 min 46 s, 540 MB
+   Kalman fitter (``gct_kf``) | 1,156.1 | 465.4 | 1 min 54 s, 928 MB
+   Output formatter (``gct_format``) | 864.3 | 864.3 | 1 min 4 s, 385 MB
+   Control and constants (``gct_ctrl``) | 155.9 | 155.9 | 10 s, 548 MB
+   Monitor and readout (``gct_monitor``) | 773.3 | 773.3 | 2 s, 238 MB
+   Whole design (``gct_top``) | 155.9 | 155.9 | 27 s, 1,415 MB
+
+In that run no unit run and no run of the top level has a failing endpoint. The
+worst figure of the whole design is the APB response of the top level, from
+``paddr_i`` through the control unit to ``pslverr_o``, which is combinational by
+design and is charged with both port delays of the constraints. Between registers
+the top level has 615.8 ps, and no class has less than 465.4 ps
+(``gct_kf_predict``). The worst figures below the units are those of modules whose
+inputs are not registered, where the port delays are pessimistic.
+``gct_kf_predict`` has -39.3 ps (5 endpoints) and ``gct_kf_update`` the same path
+(2 endpoints), on an input that passes through 1.5 ns of logic before its first
+register. In the Kalman lane that input comes from a register and the path has
+526.1 ps. ``gct_link_lane`` has 94.3 ps, ``gct_kf_commit`` 130.1 ps and
+``gct_match_proj`` 174.9 ps. The cross-check from the units' port figures bounds
+every path between units at 175.7 ps or more.
 
 ``make synth`` fails when a class is not mapped or not timed, when a report is
-missing or a figure cannot be read, and when a unit output is not registered. On
-commit ``a6e3bfd`` it failed on the unregistered outputs only. ``build/synth/modules.txt`` gives one row a class
-(instances, cells of the subtree, own cells, flops, macros and area, worst slack,
-total negative slack and failing endpoints, the slack of input-to-register,
-register-to-output, input-to-output and register-to-register paths, the worst slack
-with the classes below, and the peak memory and time of mapping and timing).
-``units.txt``, ``stat.txt``, ``top_timing.txt`` and ``boundary.txt`` give the units,
-the totals and the checks. ``REUSE=1`` keeps the elaboration and the netlists,
-models and JSON files of an earlier run.
+missing or a figure cannot be read, and when a unit output is not registered.
+``build/synth/modules.txt`` gives one row a class (instances, cells of the
+subtree, own cells, flops, macros and area, worst slack, total negative slack and
+failing endpoints, the slack of input-to-register, register-to-output,
+input-to-output and register-to-register paths, the worst slack with the classes
+below, and the peak memory and time of mapping and timing). ``units.txt``,
+``stat.txt``, ``top_timing.txt`` and ``boundary.txt`` give the units, the totals
+and the checks. ``REUSE=1`` keeps the elaboration and the netlists, models and
+JSON files of an earlier run.
 
-The full-size run found one thing that the unit runs at reduced size hid. The
-seed buffers of ``gct_seed`` are one array written by all 16 engines. Yosys was
-stopped after 26 minutes in ``opt_mem_priority``, which decides the priority
-between the 16 write ports, because the single engine of the unit run has one
-port. ``syn/synth_top.sh`` maps this memory to flops straight after elaboration
-(``memory_collect`` and ``memory_map``), and ``gct_seed`` then mapped in 2 min 40 s
-with 3,232 MB, to 291,213 cells of its own. Writing the buffer as one array per
-engine would avoid the workaround.
+Registered unit outputs
+-----------------------
+
+Every unit boundary must carry registered signals only (architecture manual,
+section "Unit interfaces"), so a path between units runs from a register to a
+register over wires. ``syn/boundary_unit.sh`` checks every output bit of a unit
+with OpenSTA on the unit's own netlist, mapped as for the timing runs. Every
+output bit is classed by the paths that reach it: from a data input, launched on
+``clk`` by a flop or a register file, or by none, for a constant. Preset and clear
+arcs are left out, so the asynchronous reset reaches no output. A bit reached from
+a data input, or from no register on ``clk``, fails the check. The APB response of
+the control unit (``prdata_o``, ``pready_o``, ``pslverr_o``) is the one exception
+that the architecture manual names, and the check counts it apart.
+
+``make -C syn boundary`` checks the ten units, the router, stub memory, seeding,
+match and fitter units with two of each copied part (four links for the router),
+and fails when a netlist or a figure is missing or any unit output is not
+registered. The copies are instances of one module, so the copies left out have
+the outputs of those built, but an output whose logic depends on the size itself
+is seen at the built size only. ``make synth`` runs the same check on the
+full-size netlist of every unit.
+
+``make -C syn boundary`` was not run on the eight-type build for lack of machine
+time, and no ``make synth`` run at eight seed types reached its own check, so no
+figure of the OpenSTA check is recorded. The only recorded check of the unit
+outputs is that of ``make synth`` on the two-type build at commit ``0dd9ec6``,
+made by an earlier structural checker, and it passed.
 
 Netlist checks
---------------
+==============
+
+Every netlist check below is of the two-type build, and none was run at eight
+seed types.
+
+Netlist simulation
+------------------
 
 ``make gate-test GATE_UNIT=<unit>`` runs one top-level test (``GATE_TEST``,
 ``smoke`` by default) with the netlist of ``make synth`` in place of the RTL of the
 unit and every module below it. ``dv/gate/gate_netlist.sh`` reads the unit's
 netlists, replaces every cell by the logic of its Liberty function and writes the
-result as assignments, which Verilator builds with less memory than cell instances.
-``dv/gate/gate_wrap.py`` puts a module with the unit's RTL ports around it, so the
-rest of the RTL connects to it unchanged, and ``dv/gate/fakeregfile.v``
-models the register file macros (the models in the PDK have other pins). The bench,
-model and flags are those of ``make tb-smoke``. With ``GATE_UNIT=gct_top`` the
-whole design is the netlist. The target is not part of ``make ci``.
+result as assignments, which Verilator builds with less memory than cell
+instances. It breaks port connections longer than the 40,000 tokens a line that
+Verilator reads. ``dv/gate/gate_wrap.py`` puts a module with the unit's RTL ports
+around it, so the rest of the RTL connects to it unchanged, and assigns
+two-dimensional ports element by element, because the C++ compiler rejects their
+stream. ``dv/gate/fakeregfile.v`` models the register file macros, because the
+models in the PDK have other pins. The bench, model and flags are those of ``make
+tb-smoke``. With ``GATE_UNIT=gct_top`` the whole design is the netlist. The
+target is not part of ``make ci``.
 
-The smoke test passed on seed 1 with three units as netlists, each equal to the
-model word for word as the RTL build is. The figures are from ``make gate-test
-GATE_UNIT=<unit>`` with ``JOBS=2`` on the shared machine, on the netlists of a
-``make synth`` run on the RTL of commit ``01a37bc``.
-
-.. list-table::
+.. list-table:: ``make gate-test GATE_UNIT=<unit>``, seed 1, ``JOBS=2`` on a shared machine, netlists of ``make synth`` on commit ``01a37bc``
    :header-rows: 1
 
    * - Netlist in place of the RTL
@@ -1852,13 +1371,19 @@ GATE_UNIT=<unit>`` with ``JOBS=2`` on the shared machine, on the netlists of a
      - 16 min 42 s
      - 2,820 MB
      - 110 s
-     - Pass
+     - Pass, equal to the model word for word
    * - Link unpacker (``gct_unpack``)
      - 112,684
      - 15 min 22 s
      - 2,142 MB
      - 49 s
-     - Pass
+     - Pass, equal to the model word for word
+   * - Monitor and readout (``gct_monitor``)
+     - 102,272
+     - Not measured
+     - Not measured
+     - 11 s
+     - Pass, equal to the model word for word. The build ran in two parts, so its time and memory were not measured
    * - Admission and duplicate removal (``gct_dupr``)
      - 176,324
      - 15 min 14 s
@@ -1870,34 +1395,31 @@ GATE_UNIT=<unit>`` with ``JOBS=2`` on the shared machine, on the netlists of a
      - 49 s
      - 1,859 MB
      - None
-     - Not built, a port connection of the netlist held more than the 40,000 tokens a line that Verilator reads. ``gate_netlist.sh`` now breaks such lines, and the rebuild was stopped by the machine running out of memory
-   * - Monitor and readout (``gct_monitor``)
-     - 102,272
-     - Not measured
-     - Not measured
-     - 11 s
-     - Pass. The first build failed because the C++ compiler rejected the stream of a two-dimensional port in the wrapper, and ``gate_wrap.py`` now assigns such ports element by element. The second build was stopped during compilation and finished in a third run, so its time and memory were not measured
+     - Not built. The first build failed on a port connection longer than Verilator reads, and the rebuild with the lines broken was stopped by the machine running out of memory
 
-The whole design was not built. Between the formatter and unpacker builds the memory grows by
-about 5 kB a cell, so its 12.4 million cells would need some 60 GB, and
-``--hierarchical`` builds, which would compile each class once, were not tried.
-The router, stub memory, seeding, match and fitter units are each larger than
-900,000 cells and were not built either.
+The whole design was not built. Between the formatter and unpacker builds the
+memory grows by about 5 kB a cell, so its 12.4 million cells would need some 60 GB,
+and ``--hierarchical`` builds, which would compile each class once, were not
+tried. The router, stub memory, seeding, match and fitter units are each larger
+than 900,000 cells and were not built either.
+
+Reset from X
+------------
 
 ``make -C syn reset-x UNIT=<unit>`` starts a netlist from X in Icarus with the
 PDK's cell models. The bench of ``syn/reset_x.py`` holds reset for four cycles and
 then requires the listed control outputs to be known in each of 64 cycles. Inputs
 that carry a valid, start or request bit, the configuration inputs and the APB
-address are held low, and the ready inputs high. Every other input is left open and
-reads as X. The configuration is held because the control unit resets it in the
-block, and the APB address because ``pready_o`` depends on it through the counter
-window. ``SOURCE=synth`` takes the unit's netlist from ``make synth``, and without
-it the routed netlist of the unit's layout is read (``RESET_X_NETLIST`` names
-another). The lists of each unit are in ``syn/Makefile``.
+address are held low, and the ready inputs high. Every other input is left open
+and reads as X. The configuration is held because the control unit resets it in
+the block, and the APB address because ``pready_o`` depends on it through the
+counter window. ``SOURCE=synth`` takes the unit's netlist from ``make synth``, and
+without it the routed netlist of the unit's layout is read (``RESET_X_NETLIST``
+names another). The lists of each unit are in ``syn/Makefile``.
 
-The results are below. Those marked synthesized are the full-size netlists of a
-``make synth`` run on the RTL of commit ``01a37bc``, the others the routed netlists
-of the unit layouts at commit ``01a37bce7c09``.
+Netlists marked synthesized are the full-size netlists of a ``make synth`` run on
+the RTL of commit ``01a37bc``, and the routed ones those of the unit layouts
+(section "Layout").
 
 .. list-table::
    :header-rows: 1
@@ -1922,10 +1444,10 @@ of the unit layouts at commit ``01a37bce7c09``.
      - Register response ready and error, ``irq_o``, ``ro_tvalid_o``, ``ro_tlast_o``
      - Pass
      - ``make -C syn reset-x UNIT=gct_monitor SOURCE=synth``
-   * - Output formatter (``gct_format``), synthesized
+   * - Output formatter (``gct_format``), synthesized alone by ``make -C syn timing-gct_format``, whose timing was stopped before it ended
      - ``trk_tvalid_o``, ``trk_tlast_o``, ``rpt_valid_o``
-     - Fail, ``trk_tlast_o`` unknown in every cycle
-     - ``make -C syn reset-x UNIT=gct_format SOURCE=synth``
+     - Pass
+     - ``make -C syn reset-x UNIT=gct_format RESET_X_NETLIST=../build/timing/gct_format/netlist.v``
    * - Link unpacker, routed, ``NumLinks`` 2
      - As above
      - Pass
@@ -1938,200 +1460,312 @@ of the unit layouts at commit ``01a37bce7c09``.
      - ``aligned_o``, ``slot_start_o``, ``event_start_o``, ``align_lost_o``, ``win_o``
      - Pass
      - ``make -C syn reset-x UNIT=gct_seq``
+   * - Tracklet pipeline (``gct_seed_calc``), routed, every data input left open
+     - ``valid_o`` low and known for 16 cycles
+     - Pass
+     - ``make -C syn reset-x``
 
-The formatter drove ``trk_tlast_o`` straight from its stream buffer, which is not
-reset, so the flag read X while no word was valid. ``gct_format_emit`` now drives it
-low unless ``trk_tvalid_o`` is high, and ``unit-format`` (seeds 1 and 2),
-``unit-format_n1``, ``unit-format_n2`` and ``unit-format_n8`` pass with the change.
-The same formatter synthesized again with the change (``make -C syn
-timing-gct_format``, whose timing was stopped before it ended) passes the check on
-all three outputs (``make -C syn reset-x UNIT=gct_format
-RESET_X_NETLIST=../build/timing/gct_format/netlist.v``).
+``trk_tlast_o`` is driven low by ``gct_format_emit`` unless ``trk_tvalid_o`` is
+high, because the stream buffer behind it is not reset. The formatter netlist of
+the ``make synth`` run at commit ``01a37bc`` predates this gating and fails the
+check with ``trk_tlast_o`` unknown in every cycle (``make -C syn reset-x
+UNIT=gct_format SOURCE=synth``). The check has not been run on a later ``make
+synth`` netlist. ``unit-format`` (seeds 1 and 2),
+``unit-format_n1``, ``unit-format_n2`` and ``unit-format_n8`` pass with the gating.
 
-The first runs of the unpacker and the control unit left the alignment threshold
-and the APB address open, and ``vote_o`` and ``pready_o`` were X. Both depend on
-these inputs through logic, so the lists now hold them low. The whole design, the
-stub memories, the seeding unit, the match unit and the fitter were not run. Icarus
-took 2,788 MB for the 214,664 cells of the control unit, and each of these is larger
-than 900,000 cells. Reset of the whole block from X is therefore checked only unit
-by unit.
+The whole design, the stub memories, the seeding unit, the match unit and the
+fitter were not run. Icarus took 2,788 MB for the 214,664 cells of the control
+unit, and each of these is larger than 900,000 cells. Reset of the whole block
+from X is therefore checked only unit by unit. The routed netlist of
+``gct_seed_calc`` has not been run against a unit test, because the tracklet
+pipeline has no test of its own.
 
 Mutants
 =======
 
-The mutant table ``dv/mutants/mutants.tsv`` holds 59 one-line faults, drawn by
-``dv/mutants/draw.py`` with ``shuf`` from a fixed random source. The first draw
-took 30 rows over the RTL of every unit, 15 in control logic and 15 in data
-paths. A second draw (``--seed 2``) added M31 to M37 over the lines of the units
-changed since, the arbiter, the fitter's prediction and commit stages, the
-tracklet pipeline, the monitor counters, the match unit and the sequencer, four
-in control logic and three in data paths.
-
-A third draw (``--seed 3``) added M38 to M49. With ``--since`` a draw takes only
-the lines that ``git diff`` shows as changed since the given commit, here the
-commit of each unit's last draw. The candidate buffer was rebuilt after the match
-unit's draw and got eight rows (``--since dec146f``), three in control logic and
-five in data paths, over its region copies, its shared queue and the search of
-the queued rows of each region. The formatter's last flag got one control row
-(``--since 5131b0c``). The gain, reciprocal, update and commit stages of the
-fitter changed after its first draw, and the second draw had taken the
-prediction stage only, so three data rows were drawn over them (``--since
-5131b0c``), all of which fell in the commit stage. The other lines changed since
-a unit's last draw have no row. Those of ``gct_match.sv`` only connect the buffer,
-those of ``gct_router.sv`` declare a parameter, and the changed line of
-``gct_ram_1r1w.sv`` lies in the register file branch, which is built only for
-ASAP7 and never simulated.
-
-A fourth draw (``--seed 4``) added M50 to M59 over the lines changed since commit
-``a6e3bfd``, where six units were given registered outputs. Each unit was drawn
-on its own: two data rows in the link unpacker, one control and one data row each
-in the control unit (tested by ``unit-ctrl_apb``), in the monitor and readout and
-in the formatter, and one control row each in admission and in duplicate removal.
-Both rows of the monitor fell in ``gct_readout.sv``, so the registered drop
-interrupt of ``gct_monitor.sv`` has no row. The formatter's draw was run as
-follows.
+The mutant table ``dv/mutants/mutants.tsv`` holds 85 one-line faults. Each row
+gives the unit, the kind (control or data), the file and line, the old line, the
+new line and the unit test that is expected to catch it. The rows are drawn by
+``dv/mutants/draw.py`` with ``shuf`` from a fixed random source, split between
+control logic and data paths. With ``--since`` a draw takes only the lines that
+``git diff`` shows as changed since the given commit, for example:
 
 .. code-block:: text
 
    dv/mutants/draw.py --seed 4 --since a6e3bfd --control 1 --data 1 format format \
      rtl/gct_format_emit.sv rtl/gct_format_load.sv
 
-A row keeps its line when edits above it
-move it or Verible realigns it, and leaves the table only when its line is gone or
-it does not build. These are deliberate test
-bugs, applied by ``make mutants`` to a copy of the tree, never to the product.
-Each row gives the old line, the new line and the unit test that is expected to
-catch it. Each mutant is built once and run on seeds 1 and 2, and it is killed
-when that test fails on either seed, its assertions or its cycle watchdog
-included. A build error or a wall-clock time-out is not a kill. Two survivors are
-waived as equivalent by a written argument (``waived.txt``), and the other
-survivors are listed as known issues (``known_survivors.txt``) unless eqy proves
-them equivalent.
+Rows M60 to M78 were drawn over the lines that the eight-type change touched in
+seeding, match, the candidate buffer, the arbiter, duplicate removal, the constant
+bank and the stub memory, and rows M79 to M85 over the changed lines of admission
+and the monitor. A row follows its line when edits above it move it, and no row is
+redrawn or rewritten. The rows of the register file branch (M77 in
+``gct_ram_1r1w`` and M78 in ``gct_stubmem_cell``) run on ``stubmem_macro``, the
+only bench that builds that branch, and M75 runs on ``ctrl_apb``, whose weight edges reach a weight share of
+exactly four.
 
-A survivor with a file ``dv/mutants/eqy/<id>.eqy`` is proved in the same run. The
-unmutated RTL of its copy is read as gold and the mutated RTL as gate, and the row
-counts as equivalent only when eqy ends with PASS. An eqy failure, an error or the
-15-minute time-out is a failed row. Each proof covers the registers written by the
-changed statement or, where the reset value changes, the registers and outputs that
-read the changed register. The rest of the module is the same text on both sides,
-so these decide the equivalence of the whole module. The logic outside their input
-cone is deleted before partitioning, and the units below the mutated module are
-black boxes. To keep each proof within a few minutes, some unchanged registers
-that feed the cone are cut to free inputs, which can only add behaviour. A register
-whose reset value differs stays out of the match points, and the gold control logic
-it depends on is amended into its partition so that abc pdr can find the invariant
-that holds from reset.
-
-Every proof uses the sby strategy of eqy, with k-induction to depth 3 or with
-abc pdr. The sat strategy is not used. With the installed Yosys its constraints on
-the initial state of gate flip-flops cannot be met, so it passed a deliberately
-non-equivalent ``gct_seq`` without checking it. Each proof below was also run once
-against a gate with a real change in the same cone, and eqy rejected every one.
+Seven rows were dropped from the table when the eight-type change rewrote their
+lines, although the logic that they mutate stayed in the design. They are back at
+the end of the table with their old ids and faults, each on the line that took
+over the job of its old one:
 
 .. list-table::
    :header-rows: 1
 
    * - Row
-     - Module and cone
-     - Engine
-     - Time (s)
-   * - M12
-     - ``gct_seq``, alignment loss output, slot timing amended
-     - abc pdr
-     - 7
-   * - M15
-     - ``gct_monitor_totals``, outputs of the ten sum trees
-     - k-induction
-     - 2
-   * - M16
-     - ``gct_monitor_totals``, the twelve totals rings
-     - abc pdr
-     - 25
-   * - M18
-     - ``gct_match``, registers of the event constants
-     - k-induction
-     - 16
-   * - M21
-     - ``gct_kf_recip``, registers of the Newton step
-     - k-induction
-     - 3
-   * - M22
-     - ``gct_kf_lane``, registers loaded from the ring entry
-     - k-induction
-     - 15
-   * - M23
-     - ``gct_kf_gain``, gain and w registers
-     - k-induction
-     - 3
+     - Fault
+     - Line now
+   * - M24
+     - truncation count of a seed type decremented instead of incremented
+     - ``gct_admit_lane.sv`` 324, which adds the refusals of a row
+   * - M25
+     - truncation count taken for every seed type but the row's own
+     - ``gct_admit_lane.sv`` 323, the same line and fault as M82
    * - M26
-     - ``gct_dup_row`` at 96 tracks, whole module
-     - k-induction
-     - 7
-   * - M05
-     - ``gct_router_mem`` through ``gct_router_mem_stored``, write words
-     - abc pdr
-     - 15
-   * - M49
-     - ``gct_kf_commit``, quadratic form register
-     - k-induction
-     - 1
+     - compare loop over the stored tracks runs one past the last
+     - ``gct_dup_row.sv`` 84
+   * - M27
+     - valid bits of the stored tracks set at reset
+     - ``gct_dup_row.sv`` 59, since the valid bits moved from ``gct_dup`` into the row
+   * - M36
+     - layers of the pass type looked up for every other type
+     - ``gct_match_engine.sv`` 318, where the lookup now reads the pass register
+   * - M45
+     - read valid taken when the request is valid or in range instead of both
+     - ``gct_cand_buf.sv`` 253, which now builds the four read-seed bits of a row
+   * - M56
+     - last read of the read counter compared one past the end
+     - ``gct_admit.sv`` 79, where the counter now counts rows
 
-The times are from the run of ``make mutants`` at commit ``7f5421c``, two rows at a
-time on an eight-core machine shared with other jobs, and they cover eqy only. The
-run at commit ``764ebd6``, beside two layouts, took between 2 and 69 s for the
-same proofs.
+The mutants are deliberate test bugs, applied by ``make mutants`` to a copy of the
+tree and never to the product. Each test that the rows name must first pass
+without a mutant on seeds 1 and 2. In ``make ci`` the unit runs of the test step
+stand for this base run, and ``make mutants`` alone builds and runs the tests
+itself. A row whose test fails there is reported as ``NOBASE`` and counts as
+failed, because that test cannot kill anything. Each mutant is then built once and
+run on seeds 1 and 2, and it is killed when its test fails on either seed, its
+assertions or its cycle watchdog included. The benches of the table are compiled
+as split files under ccache, so a mutant recompiles only the files that its change
+touches. A mutant's run may use ten times the wall time of its longest base run
+and one minute more of CPU time, at most 600 s, with a wall-clock limit of one
+hour behind it. The limit is on CPU time because on a loaded machine a bench took
+ten times its CPU time in wall time. A build error or a time-out is not a kill,
+and counts as a failed row.
+
+A survivor must be proved equivalent by eqy, or waived by a written argument in
+``dv/mutants/waived.txt`` (at most two rows), or listed as a known issue in
+``dv/mutants/known_survivors.txt`` with what was tried. ``MUTANT_UNITS`` names a
+file of units and ``MUTANT_IDS`` a list of rows, to run part of the table. Rows
+left out are printed as ``SKIPPED`` with a count, and the total line covers only
+the rows that ran. The run prints its elapsed, user and system time on a line that
+starts with ``mutant run:``.
+
+Some lines changed since a unit's last draw have no row. Those of
+``gct_match.sv`` only connect the candidate buffer and those of ``gct_router.sv``
+declare a parameter. The registered drop interrupt of ``gct_monitor.sv`` has no
+row either, because both monitor rows of its draw fell in ``gct_readout.sv``. The
+table copy module has no row of its own, and its registers are proved equal to
+the registers that they replace (section "Table copy proofs").
+
+Equivalence proofs
+------------------
+
+A survivor with a file ``dv/mutants/eqy/<id>.eqy`` is proved in the same run. The
+unmutated RTL of its copy is read as gold and the mutated RTL as gate, and the row
+counts as equivalent only when eqy ends with PASS. An eqy failure, an error or the
+30-minute time-out is a failed row. Each proof covers the registers written by the
+changed statement or, where the reset value changes, the registers and outputs that
+read the changed register. The rest of the module is the same text on both sides,
+so these decide the equivalence of the whole module. The logic outside their input
+cone is deleted before partitioning, and the units below the mutated module are
+black boxes. Some unchanged registers that feed the cone are cut to free inputs to
+keep each proof within a few minutes, which can only add behaviour, and no cut
+register is written by the changed line.
+
+A reset-value mutant is proved from reset. Its proof either keeps the changed
+register out of the match points and amends the gold control logic that it
+depends on into its partition, so that abc pdr finds the invariant that holds
+from reset, or reads the module through a wrapper that asserts reset in the first
+cycle of every trace (``gct_match_engine_built``, ``gct_match_array_written``,
+``gct_cand_buf_taken``, ``gct_stubmem_bank``). A wrapper also masks the outputs as
+their readers do. ``gct_router_mem_stored`` zeroes the write words whose enable is
+low, ``gct_match_array_written`` and ``gct_match_engine_built`` mask the fields by
+their valid bits, ``gct_cand_buf_taken`` masks each region's read word by a copy
+of its read request, and ``gct_ram_1r1w_ports`` stands in for the register files
+of the candidate buffer with its write port zeroed while the enable is low.
+
+``gct_match_engine_built`` loads the engine through a 3-bit seed type. This states
+the arbiter's guarantee that only the built seed types 0 to 7 are granted, on which
+M63 and M65 rest. The engine assertion ``load_known_type`` checks it in every run
+of ``unit-match``, and the arbiter proof checks ``grant_known`` at two seed types.
+
+Every proof uses the sby strategy of eqy, with k-induction or abc pdr. The sat
+strategy must not be used, because with the installed Yosys its constraints on the
+initial state of gate flip-flops cannot be met, and it passed a deliberately
+non-equivalent ``gct_seq`` without checking it. Yosys takes a read past the end of
+a memory as undefined, and a proof of one stub memory bank passed a gate whose
+read row register resets to 1 before the bank was read from reset in its wrapper.
+Each proof was therefore run by hand against a gate with a real change in its cone
+(the negative control in the table), and eqy rejected every one. A proof that
+passes such a change checks nothing and is not used. The times are those of eqy in
+the ``make ci`` run of section "Run of ``make ci``".
+
+.. csv-table::
+   :header-rows: 1
+   :delim: |
+
+   Row | Module and cone | Engine | Negative control rejected | Time (s)
+   M01 | ``gct_link_lane``, stage 2 flags from reset, stage 1 cut | abc pdr | stage 2 valid and last also set at reset | 16
+   M05 | ``gct_router_mem`` through ``gct_router_mem_stored``, write words | abc pdr | enable reset to ones; a pick bit flipped every cycle | 66
+   M10 | ``gct_seed``, seed counts of both pages, engines black boxes | abc pdr | page 0 counts not reset | 306
+   M12 | ``gct_seq``, alignment loss output, slot timing amended | abc pdr | a real change in the same cone | 17
+   M15 | ``gct_monitor_totals``, outputs of the ten sum trees | k-induction | a real change in the same cone | 9
+   M16 | ``gct_monitor_totals``, the twelve totals rings | abc pdr | a real change in the same cone | 93
+   M18 | ``gct_match``, registers of the event constants, table copy outputs cut | k-induction | ``win_phi_q`` loaded with the table value inverted | 65
+   M21 | ``gct_kf_recip``, registers of the Newton step | k-induction | a real change in the same cone | 9
+   M22 | ``gct_kf_lane``, registers loaded from the ring entry, table copy outputs cut | k-induction | ``var_phi_q`` loaded with the table value inverted | 34
+   M23 | ``gct_kf_gain``, gain and w registers | k-induction | a real change in the same cone | 14
+   M26 | ``gct_dup_row`` at full size, compare results | k-induction | loop one slot short; removal loop widened | 16
+   M27 | ``gct_dup`` at one region, from reset | abc pdr | a second register of the row set at reset | 288
+   M31 | ``gct_match_arb``, truncation outputs, granted passes cut | k-induction | cast one bit narrower | 41
+   M35 | ``gct_match_array`` through ``gct_match_array_written`` | abc pdr | write valid set at reset | 13
+   M39 | ``gct_cand_buf`` through ``gct_cand_buf_taken``, one region a partition | k-induction, depth 2 | read word kept at its reset value (found at depth 4) | 209
+   M49 | ``gct_kf_commit``, quadratic form register | k-induction | shift by one bit less | 4
+   M61 | ``gct_seed``, read registers of the grant ports | k-induction | port 0 never loaded | 29
+   M63 | ``gct_match_engine`` through ``gct_match_engine_built``, projection layers | abc pdr | type 7 left to the default; an unbuilt type after reset | 59
+   M64 | ``gct_match_engine`` through ``gct_match_engine_built``, done layers from reset | abc pdr | done set at reset (abc pdr reported the failure and sby then ended with an error) | 80
+   M65 | ``gct_match_engine`` through ``gct_match_engine_built``, outer layer | abc pdr | type 7 left to the default | 64
+   M69 | ``gct_match_arb``, grant count outputs, granted pass registers cut | k-induction | the tree leaves out the last region | 31
+   M71 | ``gct_dup_row``, removed flags from reset | k-induction | pair load or removed flag set at reset | 14
+   M76 | ``gct_const_regs``, shares and weight check in one partition | k-induction | one added to a share | 14
+   M77 | one stub memory bank copy through ``gct_stubmem_bank``, from reset | k-induction | read row register reset to 1 | 22
 
 M49 turns the arithmetic shift of the quadratic form into a logical one. The sum
 is taken one bit wider than its products and cut to the width of the register
 after the shift, which drops exactly the top bits in which the two shifts differ.
-The proof cuts the half products to free inputs, and it was also run against a
-gate that shifts by one bit less, which eqy rejected.
+M69 lets the sum tree of the per-type grant counts add the region one past the
+last wherever ``r + 2^l`` equals the region count, which with eight regions no step
+of the tree reaches. ``dv/mutants/waived.txt`` holds no row.
 
-M05 resets the pick register of ``gct_router_mem`` to ones. The first write word
-after reset then carries the stub of another link with its enable low, so the
-module outputs differ in that word, but a test would have to check write data
-that is never stored. The stub memory stores a word only while its enable is
-high, so the proof reads both sides through
-``dv/mutants/eqy/gct_router_mem_stored.sv``, a wrapper that zeroes every write
-word whose enable is low. The pick and write registers stay out of the match
-points and the enable register is amended into their partition. The proof was
-also run against a gate whose enable register resets to ones and against one that
-flips a pick bit in every cycle, and eqy rejected both.
-
-M27 sets the valid bits of ``gct_dup`` at reset. A window start clears them and
-the data phase loads them again before the comparator rows or the keep stage read
-them, so the mutant is equivalent. ``dv/mutants/eqy/M27_long.eqy`` proves it. The
-stored track fields are cut to free inputs, the valid bits and the row registers
-loaded from them stay out of the match points, and the window and row control is
-amended into their partitions. The proof passed in 1,169 s, 16 minutes of it in the
-partition of ``removed_q``, which holds both rows. That is beyond the 15-minute
-limit of ``make mutants``, so the file is not named after its row, the mutant run
-does not use it and the row is still listed. The proof is run by hand in the copy
-that ``make mutants`` leaves in ``build/mutants/M27``, and it was also run against
-a gate that inverts the loaded valid bit, which eqy rejected. K-induction to depth
-20 passed its base case but not its induction step on the ``removed_q`` partition.
-After ``gct_dup`` was given its registered read requests, the proof was run again
-by hand in the copy of commit ``7f5421c`` and passed in 392 s, 354 s of it in the
-``removed_q`` partition. The row stays listed, because the earlier run beside two
-layouts needed more than the 15-minute limit.
-
-.. code-block:: text
-
-   cd build/mutants/M27
-   eqy -j 2 -d eqy_long -f dv/mutants/eqy/M27_long.eqy
+M39's proof holds by induction at depth 2, and its negative control needs four
+cycles to show, so at depth 2 eqy reports that control as unknown, which is a
+failed proof. A copy of the file at depth 4 rejects it with a counterexample.
 
 Results
 -------
 
-``make mutants`` ran the 59 rows at commit ``7f5421c``, two at a time on an
-eight-core machine shared with other jobs, in 208 s, and ended with
-``54 passed, 0 failed``. Of the rows, 42 were killed, 10 were proved equivalent by
-eqy and 2 are waived. M27, M31, M35, M36 and M38 survive as equivalent and are
-listed in ``known_survivors.txt``. Every kill came on seed 1. The earlier run of
-the 49 rows at commit ``764ebd6``, beside two layouts, took 1,040 s and gave the
-same result for each of them.
+The whole table ran in the ``make ci`` run at commit ``09cf4cc`` (section "Run of
+``make ci``"): ``84 passed, 0 failed``, with 60 rows killed, 24 proved equivalent
+by eqy and M38 a known survivor. No row is waived. The mutant step took 813 s on
+six cores and 4,392 s of CPU, with the base runs taken from the test step. The
+rows that their benches killed are listed below with the rows of the eight-type
+change and of the candidate buffer rebuild. The killed rows M01 to M37 that are
+not listed are killed by the bench that the table names.
 
-The rows of the third draw gave these results.
+M38 is the one survivor, listed in ``dv/mutants/known_survivors.txt``. It sets
+the default pick of a region in ``gct_cand_buf``, which is read only while the
+region has no queued row, and then the region's register file write enable is
+low, so no test can see it. An eqy proof of the candidate buffer at its real size,
+with ``gct_ram_1r1w_ports`` and the pick, enable, address, row and page of each
+region kept out of the match points, did not end within 900 s with abc pdr or with
+the sat strategy, because partitioning the eight regions of 1,776-bit row
+multiplexers takes about seven minutes. The partitions that it reached were
+proved. No proof file is committed for it.
+
+.. list-table:: Rows drawn over the eight-type change
+   :header-rows: 1
+
+   * - Row
+     - Change
+     - Result
+   * - M60
+     - ``gct_seed``, engine of a seed read takes the type index off instead of adding it
+     - Killed by ``unit-seed``
+   * - M61
+     - ``gct_seed``, loop of the read registers runs one grant port past the last
+     - Survived the test, proved equivalent by eqy
+   * - M62
+     - ``gct_match_engine``, a layer counts as matched when its projection is done, with or without a best stub
+     - Killed by ``unit-match``
+   * - M63
+     - ``gct_match_engine``, projection layers of a type outside the built types set to all layers
+     - Survived the test, proved equivalent by eqy
+   * - M64
+     - ``gct_match_engine``, projection done bits set at reset
+     - Survived the test, proved equivalent by eqy
+   * - M65
+     - ``gct_match_engine``, outer layer of a type outside the built types set to all layers
+     - Survived the test, proved equivalent by eqy
+   * - M66
+     - ``gct_cand_buf``, read word of a position that is not read set to ones
+     - Killed by ``unit-cand_buf``
+   * - M67
+     - ``gct_cand_buf``, read seeds taken when the read is valid or in range instead of both
+     - Killed by ``unit-cand_buf``
+   * - M68
+     - ``gct_match_arb``, per-type grant sum also taken for one type past the last
+     - Killed by ``unit-arb`` (assertion ``grants_counted`` of the arbiter checker) through a simulator fault, equivalent in SystemVerilog
+   * - M69
+     - ``gct_match_arb``, sum tree of the grant counts adds the region one past the last where ``r + 2^l`` equals the region count
+     - Survived the test, proved equivalent by eqy
+   * - M70
+     - ``gct_dup_row``, removed flag of a beaten stored track cleared instead of set
+     - Killed by ``unit-dup``
+   * - M71
+     - ``gct_dup_row``, pair load register set at reset
+     - Survived the test, proved equivalent by eqy
+   * - M72
+     - ``gct_dup_row``, every stored track removed on a pair load
+     - Killed by ``unit-dup`` (assertion ``removed_is_valid``)
+   * - M73
+     - ``gct_dup_row``, a pair found whenever the new track is valid
+     - Killed by ``unit-dup`` (assertion ``removed_is_valid``)
+   * - M74
+     - ``gct_const_regs``, a region cap sum equal to the track limit refused
+     - Killed by ``unit-ctrl_swap``
+   * - M75
+     - ``gct_const_regs``, a weight share equal to the passes of a requester refused
+     - Survived ``unit-ctrl_swap``, killed by ``unit-ctrl_apb``
+   * - M76
+     - ``gct_const_regs``, whole-round shares start at all ones
+     - Survived the test, proved equivalent by eqy
+   * - M77
+     - ``gct_ram_1r1w``, read row register built for a memory of one register file row
+     - Survived the test, proved equivalent by eqy
+   * - M78
+     - ``gct_stubmem_cell``, banks no longer forced onto register files
+     - Killed by ``unit-stubmem_macro`` (check that every bank copy is on register files)
+   * - M79
+     - ``gct_admit_lane``, filled flags set by a window clear
+     - Killed by ``unit-admit`` (assertion ``admit_into_free_slot``)
+   * - M80
+     - ``gct_admit_lane``, key loop of the incoming row runs one seed past the last
+     - Killed by ``unit-admit`` through a simulator fault, equivalent in SystemVerilog
+   * - M81
+     - ``gct_admit_lane``, admitted seed stored in every slot but its own
+     - Killed by ``unit-admit``
+   * - M82
+     - ``gct_admit_lane``, refusals of a row counted for every type but its own
+     - Killed by ``unit-admit``
+   * - M83
+     - ``gct_monitor_counters``, read data of a write or an unknown address set to ones
+     - Killed by ``unit-monitor``
+   * - M84
+     - ``gct_monitor_counters``, every read decoded as a grant counter read
+     - Killed by ``unit-monitor``
+   * - M85
+     - ``gct_monitor_counters``, grant counters set to all ones at reset
+     - Killed by ``unit-monitor``
+
+M68 and M80 add a loop pass one index past the last, whose writes SystemVerilog
+ignores, so both are equivalent in SystemVerilog. Their kills rest on Verilator
+5.052, which in the generated C++ stores the write past the end of ``grants_q``
+(M68) in entry 0 and clears bit 0 of ``in_guest`` for the write past its end
+(M80). The table counts both as killed, as it does M41 below.
+
+The rows M38 to M59 cover the candidate buffer as rebuilt before the eight-type
+change, the formatter's last flag, the fitter's commit stage and the registered
+unit outputs.
 
 .. list-table::
    :header-rows: 1
@@ -2141,10 +1775,10 @@ The rows of the third draw gave these results.
      - Result
    * - M38
      - ``gct_cand_buf``, pick of a region without a queued row set to the last slot
-     - Survivor, equivalent, because that pick is read only with the write enable low
+     - Survived, known survivor (section "Results")
    * - M39
-     - ``gct_cand_buf``, read word set to ones when no candidate is read
-     - Killed by ``unit-cand_buf``
+     - ``gct_cand_buf``, read word set to ones at reset
+     - Survived the test, proved equivalent by eqy
    * - M40
      - ``gct_cand_buf``, queue written when the two rows belong to different regions
      - Killed by ``unit-cand_buf``
@@ -2160,9 +1794,6 @@ The rows of the third draw gave these results.
    * - M44
      - ``gct_cand_buf``, valid bits set at reset
      - Killed by ``unit-cand_buf``
-   * - M45
-     - ``gct_cand_buf``, read valid no longer needs a stored candidate
-     - Killed by ``unit-cand_buf``
    * - M46
      - ``gct_format_emit``, last flag driven while no word is valid
      - Killed by ``unit-format``
@@ -2175,37 +1806,6 @@ The rows of the third draw gave these results.
    * - M49
      - ``gct_kf_commit``, logical shift of the quadratic form
      - Equivalent, proved by eqy
-
-Two of the kills needed checks that ``unit-cand_buf`` did not make before. M44
-passed the earlier bench on both seeds, and was killed once the bench read every
-position of both pages between reset and the first clear. M42 survived the first
-run and was killed once the bench queued rows of both pages for one region at once
-and read page 0 as soon as its row had been written. The lowest queued row must go
-first, so the row of page 1 still waits in that cycle. The match unit itself never
-queues rows of two pages at once, because every row of an event is written by
-cycle 79 of its match window and the rows of the next event arrive later.
-
-The formatter bench now also requires the last flag to be low while no word is
-valid. The interface leaves the flag free in that state, but the stream buffer is
-not reset, so the flag is gated to stay known from reset, and this check is the
-simulation twin of the reset-from-X check of the formatter netlist. M46 does not
-need it, because the mutated flag is high on every valid word and the earlier
-bench killed it on both seeds as well.
-
-M41 reads ``used_q`` and writes ``region_slots`` one index past the last slot. In
-SystemVerilog the extra iteration changes nothing that is read, so the mutant is
-equivalent. With that iteration guarded by ``s < QueueRows`` the mutant passes both
-seeds, so its kill rests on the way Verilator 5.052 handles an index past the end,
-the fault that ``make repro-verilator_packed_index`` shows for writes.
-
-The rows of the fourth draw gave these results.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Row
-     - Change
-     - Result
    * - M50
      - ``gct_link_lane``, page 1 of the link buffer read below the buffer instead of above page 0
      - Killed by ``unit-unpack`` (assertion ``read_in_range`` of ``gct_ram_1r1w``)
@@ -2224,9 +1824,6 @@ The rows of the fourth draw gave these results.
    * - M55
      - ``gct_readout``, queue count lowered by a pending read
      - Killed by ``unit-monitor`` (assertion ``queue_bounded``)
-   * - M56
-     - ``gct_admit``, candidate reads compared with a position past the last, so they do not stop at the last one
-     - Killed by ``unit-admit``
    * - M57
      - ``gct_dup``, fitted-track reads stop after the first slot
      - Killed by ``unit-dup`` (assertion ``read_in_phase``)
@@ -2237,31 +1834,70 @@ The rows of the fourth draw gave these results.
      - ``gct_format_load``, read request register reset to ones
      - Killed by ``unit-format`` (assertion ``read_position``)
 
-Seven of these kills came from an assertion of the RTL. To see what the benches
-catch alone, the seven mutated copies were built again with ``GCT_ASSERT`` defined
-empty in their copy of ``rtl/gct_assert.svh`` and run on seeds 1 and 2. The bench
-checks then killed M50, M52, M54, M55 and M57 on seed 1. M58 and M59 passed both
-seeds. M58 changes ``held``, which only the assertion ``output_valid`` reads, so
-in the product the mutant is equivalent and only that assertion can see it. M59
-sends a run of read requests of page 3 from reset, without a window. The formatter
-bench checked only that a read stays inside the lane, so it now also requires
-every run of reads to follow a window start, to read that window's page and to
-take slots 0 to 11 on consecutive cycles. With that check M59 is killed on both
-seeds without the assertions.
+Seven of the kills of M50 to M59 came from an assertion of the RTL. Built with
+``GCT_ASSERT`` defined empty in their copy of ``rtl/gct_assert.svh`` and run on
+seeds 1 and 2, the bench checks alone killed M50, M52, M54, M55 and M57 on seed 1
+and M59 on both seeds. M59 sends a run of read requests of page 3 from reset,
+without a window, which the formatter bench checks against the windows (section
+"Unit tests"). M58 passes both seeds. It changes ``held``, which only the
+assertion ``output_valid`` reads, so in the product the mutant is equivalent and
+only that assertion can see it.
+
+M41 reads ``used_q`` and writes ``region_slots`` one index past the last slot,
+which in SystemVerilog changes nothing that is read. With that iteration guarded
+by ``s < QueueRows`` the mutant passes both seeds, so its kill rests on the way
+Verilator 5.052 handles an index past the end, the fault that ``make
+repro-verilator_packed_index`` shows for writes.
+
+Table copy proofs
+=================
+
+Every unit that holds table copies was proved equivalent to its RTL at commit
+``727fc3f``, where each unit decoded the table write bus into registers of its
+own, with ``make eqy-tables GOLD=727fc3f``. The RTL of that commit is read as gold
+and the current RTL as gate. In the gate, the register of every ``gct_table_copy``
+instance is renamed to the register that it replaces and the other wires of the
+instance are hidden, so the registers match one to one and each proof covers their
+reset values, the write decode and the bank read. Every proof uses the sby strategy
+of eqy with abc pdr.
+
+Except in the admission unit, the logic outside the input cone of the tables and of
+the registers and nets that read them is deleted before partitioning. The rest of
+each module is the same text on both sides. Proofs of the whole router and the
+whole formatter did not get through the partition step of eqy, which was stopped
+at about 8.5 GB of memory.
+
+.. csv-table::
+   :header-rows: 1
+   :delim: |
+
+   Unit | Cone proved | Black boxes | Time (s) | Commit
+   ``gct_router`` | band tables, event setup registers | ``gct_router_mem`` | 7 | ``623235d``
+   ``gct_admit`` | whole unit | ``gct_admit_lane`` | 66 | ``623235d``
+   ``gct_format`` | cap and quality tables, caps as read, quality inputs of the load stage | none | 15 | ``623235d``
+   ``gct_match`` | tables, event constants, quotas and weights to the arbiter | arbiter, match array, candidate buffer | 813 | ``623235d``
+   ``gct_kf_lane`` | tables, ``cov_init`` as read, measurement variances | ``gct_kf_update``, RAMs | 561 | ``623235d``
+   ``gct_const_regs`` | check tables, shadow bank as read, table write bus register | read-back RAM | 109 | ``623235d``
+   ``gct_seed`` | seeding cuts of both banks, registered table writes | ``gct_seed_engine`` | 239 | ``623235d``
+
+The control unit's masked write data are left out of the match points, so that its
+check tables see them derived from the APB data as before. The proofs were also run
+against a gate whose copies read the bank that is not selected, where the router
+and formatter proofs failed, and against one whose copies reset their two banks to
+different values, where the router proof failed.
 
 Formal proofs
 =============
 
 SymbiYosys proves the stub router and the match arbiter at small sizes. For each
-unit a checker (``dv/formal/gct_router_check.sv``, ``dv/formal/gct_match_arb_check.sv``)
-keeps reference counts written from the interface specification and states every
-property twice: as a clocked assertion of a single expression, which is the only
-form Yosys proves, and as its concurrent twin, which Verilator runs. The unit
-tests ``router``, ``arb``, ``arb_n2``, ``arb_sat``, ``arb_t11`` and ``arb_swap``
-bind the checker to the unit at their own sizes, so the twins run in every
-simulation of those units. They bind ``gct_formal_reset`` in the same way. The
-assumptions and their covers are listed in the interface specification, section
-"Formal assumptions", and the coverage report counts the covers.
+unit a checker (``dv/formal/gct_router_check.sv``,
+``dv/formal/gct_match_arb_check.sv``) keeps reference counts written from the
+interface specification and states every property twice: as a clocked assertion
+of a single expression, which is the only form Yosys proves, and as its
+concurrent twin, which Verilator runs. The unit tests ``router``, ``arb``,
+``arb_n2``, ``arb_sat``, ``arb_t11`` and ``arb_swap`` bind the checker and
+``gct_formal_reset`` to the unit at their own sizes, so the twins run in every
+simulation of those units.
 
 Both proofs are by k-induction and hold for traces of any length. Induction needs
 the counters that outlive the pipeline tied to the checker, so each formal top
@@ -2283,55 +1919,53 @@ requester with the right seed mask, that grant ``g`` goes to engine
 ``g mod 16`` on port ``g mod 2``, and that no engine receives a second grant within
 8 cycles. A requester with a pending pass must be granted within
 ``NumRegions * sum(weight)`` grants. At the report every pass must have been
-granted and each truncation count must equal the seeds not granted. The weights
+granted, each truncation count must equal the seeds not granted, and the passes
+reported per seed type, which the grant counters add, must equal the passes the
+checker counted. The weights
 are free at every start, so the bound is proved across weight changes. At 16
 match engines no credit is carried, so the carry jobs build one match engine.
 Its grant limit of 7 passes lets an event end with credit left, and the next
 start may lower the weight below that credit. The cover ``credit_cut`` reaches a
 credit at least 2 above the new weight.
 
-.. list-table::
+.. csv-table::
    :header-rows: 1
+   :delim: |
 
-   * - Proof
-     - Size
-     - Depth
-     - Result
-     - Make target
-   * - Router properties
-     - 2 links, 1 region, memories L1 minus and L1 plus
-     - Unbounded (induction length 8)
-     - Pass
-     - ``make formal`` (``router_prove``)
-   * - Router covers
-     - As above
-     - 86 cycles
-     - 6 of 6 reached
-     - ``make formal`` (``router_cover``)
-   * - Arbiter properties
-     - 1 region, seed types 0 and 1 (2 requesters), 16 match engines
-     - Unbounded (induction length 6)
-     - Pass
-     - ``make formal`` (``arb_prove``)
-   * - Arbiter covers
-     - As above
-     - 76 cycles
-     - 5 of 5 reached
-     - ``make formal`` (``arb_cover``)
-   * - Arbiter properties with carried credit
-     - 1 region, seed types 0 and 1, 1 match engine
-     - Unbounded (induction length 6)
-     - Pass
-     - ``make formal`` (``arb_provecarry``)
-   * - Arbiter covers with carried credit
-     - As above
-     - 100 cycles
-     - 5 of 5 reached
-     - ``make formal`` (``arb_covercarry``)
+   Proof | Size | Depth | Result | Make target
+   Router properties | 2 links, 1 region, memories L1 minus and L1 plus | Unbounded (induction length 8) | Pass (298 s) | ``make formal`` (``router_prove``)
+   Router covers | As above | 86 cycles | Stopped by the 600 s timeout under load | ``make formal`` (``router_cover``)
+   Arbiter properties | 1 region, seed types 0 and 1 (2 requesters), 16 match engines | Unbounded (induction length 6) | Pass (86 s) | ``make formal`` (``arb_prove``)
+   Arbiter covers | As above | 76 cycles | Pass (59 s) | ``make formal`` (``arb_cover``)
+   Arbiter properties with carried credit | 1 region, seed types 0 and 1, 1 match engine | Unbounded (induction length 6) | Pass (97 s) | ``make formal`` (``arb_provecarry``)
+   Arbiter covers with carried credit | As above | 100 cycles | Pass (334 s) | ``make formal`` (``arb_covercarry``)
 
-``make formal`` runs the six jobs two at a time and ends with the line
-``N passed, M failed``. A job that fails, stays undecided, times out or does not
-build counts as failed. The rules are in ``dv/formal/formal.mk``.
+The results and times above are those of the CI run at commit ``147acb7`` on a
+heavily loaded machine. In the ``make ci`` run at commit ``09cf4cc`` all six jobs
+passed (section "Run of ``make ci``"). ``make formal`` runs the six jobs two at a
+time and ends with the line ``N passed, M failed``. A job that fails, stays undecided, times out or does not
+build counts as failed. The rules are in ``dv/formal/formal.mk``. The covers of
+the formal tops are built only by the proofs, and the cover jobs must reach them.
+
+The assumptions and their covers are listed in the interface specification,
+section "Formal assumptions". Every assumption has a cover that shows its trigger
+is reached, and the same covers run in simulation as concurrent properties. The
+checkers state them with ``GCT_FORMAL_COVER``, and ``gct_formal_reset`` is bound
+to ``gct_router`` and ``gct_match_arb`` beside the checkers. Its first-cycle reset
+assumption is an immediate assumption in the proof and a concurrent one in
+simulation. The coverage report counts their hits, and a cover that is not hit,
+or not built, fails the report.
+
+.. csv-table:: Assumption covers in simulation, coverage run of the two-type build, figures entered at commit ``2d99b50``
+   :header-rows: 1
+   :delim: |
+
+   Cover | Checker | Unit tests | Hits
+   ``reset_released`` | ``gct_formal_reset`` | ``router``, ``arb``, ``arb_n2``, ``arb_sat``, ``arb_swap``, ``arb_t11`` | 260,460
+   ``start_back_to_back`` | ``gct_router_check`` | ``router`` | 34
+   ``replay_last_cycle`` | ``gct_router_check`` | ``router`` | 17
+   ``start_back_to_back`` | ``gct_match_arb_check`` | ``arb``, ``arb_n2``, ``arb_sat``, ``arb_swap``, ``arb_t11`` | 2,830
+   ``weight_one`` | ``gct_match_arb_check`` | ``arb``, ``arb_n2``, ``arb_sat``, ``arb_swap``, ``arb_t11`` | 737
 
 Some behaviour is outside these proofs:
 
@@ -2346,8 +1980,12 @@ Some behaviour is outside these proofs:
   carried credit is at most 1 and the cut of the credit to the new weight never
   acts. It acts only in builds with fewer match engines, which is why
   ``arb_swap`` and the carry proof use them.
-* A run with two regions (four requesters) did not finish its induction step in
-  15 minutes and is not part of ``make formal``.
+* The arbiter is proved at two requesters, while the prompt build has 64. A run
+  with two regions (four requesters) did not finish its induction step in 15
+  minutes, and a run with one region of eight seed types (eight requesters) did
+  not finish its induction step either. Neither is part of ``make formal``. At 64
+  requesters the bound and the grant counts are checked in simulation only, by
+  the twins in ``arb``, ``arb_sat``, ``arb_n2`` and ``arb_swap``.
 
 Coverage
 ========
@@ -2355,25 +1993,33 @@ Coverage
 Line and branch coverage come from instrumented builds of every unit and
 top-level test. ``make coverage-run`` runs the whole test list two at a time with
 ``COVERAGE=1``, so every build adds ``--coverage-line --coverage-user`` and the
-configuration file ``dv/coverage/coverage.vlt`` and every test writes its own
-data file to ``build/coverage``. It then runs the report, which merges the files
-with ``verilator_coverage`` and checks them against the targets. ``make coverage``
-runs the report alone on the data already present. ``make ci`` builds its tests
-without coverage, so the figures come from ``make coverage-run`` only.
-
-.. code-block:: text
-
-   make coverage-run
+configuration file ``dv/coverage/coverage.vlt``, and every test writes its own
+data file to ``build/coverage``, named after the make target of the test. It then
+runs the report, which merges the files with ``verilator_coverage`` and checks
+them against the targets. ``make coverage`` runs the report alone on the data
+already present. ``make ci`` builds its tests without coverage, so the figures
+come from ``make coverage-run`` only.
 
 The figures use the coverage points as Verilator defines them. A line point stands
 for one block of statements, and a branch point for one arm of an ``if``, of a
 ``case`` item or of a conditional operator, so line coverage counts blocks rather
 than source lines. An ``if`` followed by ``else if`` gets line points for its arms
 instead of branch points. Continuous assignments have no points, so a file that
-only instantiates and connects units has none. A point is identified by its
-source position and is hit when any instance in any test reaches it. The
-configuration file turns line coverage off for everything under ``dv/``, but the
-cover points of ``dv/formal`` are still counted.
+only instantiates and connects units has none, and package functions have none
+either. A point is identified by its source position and is hit when any instance
+in any test reaches it. The configuration file turns line coverage off for
+everything under ``dv/``, but the cover points of ``dv/formal`` are still counted.
+
+Verilator 5.052 does not count the arm of an ``if`` that ends in a ``return``,
+however often it runs, while the ``else`` arm of the same ``if`` is counted
+correctly. ``dv/coverage/return_arm.sh`` builds the smallest case
+(``dv/coverage/return_arm.sv``): a saturating function whose in-range arm returns
+runs that arm 4 times and counts 0, and the same function written with one return
+counts 4. The functions of ``rtl/`` that had such an arm (``sat_par`` in
+``gct_seed_calc`` and ``gct_match_proj``, ``bump`` in ``gct_monitor_counters``)
+therefore return once, at the end. None of these arms was unreached. The same
+pattern in ``gct_kf_pkg`` and ``gct_pkg`` needs no change, because package
+functions have no points.
 
 Targets
 -------
@@ -2395,146 +2041,72 @@ cover point, and ends with a line ``N passed, M failed``. It leaves the annotate
 sources in ``build/coverage/annotate`` and an lcov file in
 ``build/coverage/merged.info``.
 
-Assumption covers
------------------
-
-Every formal assumption has a cover that shows its trigger is reached (interface
-specification, section "Formal assumptions"). The same covers run in simulation
-as concurrent properties. The checkers state them with ``GCT_FORMAL_COVER``, and
-``gct_formal_reset`` is bound to ``gct_router`` and ``gct_match_arb`` beside the
-checkers. Its first-cycle reset assumption is an immediate assumption in the
-proof and a concurrent one in simulation. A cover that is not hit, or not built,
-fails the report.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Cover
-     - Checker
-     - Unit tests
-     - Hits
-   * - ``reset_released``
-     - ``gct_formal_reset``
-     - ``router``, ``arb``, ``arb_n2``, ``arb_sat``, ``arb_swap``, ``arb_t11``
-     - 260,460
-   * - ``start_back_to_back``
-     - ``gct_router_check``
-     - ``router``
-     - 34
-   * - ``replay_last_cycle``
-     - ``gct_router_check``
-     - ``router``
-     - 17
-   * - ``start_back_to_back``
-     - ``gct_match_arb_check``
-     - ``arb``, ``arb_n2``, ``arb_sat``, ``arb_swap``, ``arb_t11``
-     - 2,830
-   * - ``weight_one``
-     - ``gct_match_arb_check``
-     - ``arb``, ``arb_n2``, ``arb_sat``, ``arb_swap``, ``arb_t11``
-     - 737
-
-Return counting fault
----------------------
-
-Verilator 5.052 does not count the arm of an ``if`` that ends in a ``return``.
-Such an arm counts no hit however often it runs, while the ``else`` arm of the
-same ``if`` is counted correctly. ``dv/coverage/return_arm.sh``
-builds the smallest case (``dv/coverage/return_arm.sv``): a saturating function
-whose in-range arm returns runs that arm 4 times and counts 0, and the same
-function written with one return counts 4. For this reason the functions of
-``rtl/`` that had such an arm (``sat_par`` in ``gct_seed_calc`` and
-``gct_match_proj``, ``bump`` in ``gct_monitor_counters``) return once, at the end.
-None of these arms was unreached. Before the change ``unit-match`` ran the two
-saturation arms of ``sat_par`` 182,897 and 184,083 times and counted none. Package
-functions have no points, so the same pattern in ``gct_kf_pkg`` and ``gct_pkg``
-needs no change.
-
 Results
 -------
 
-The figures below were measured by ``make coverage-run`` at commit ``695f61b``
-from the 42 unit tests, the 35 top-level tests and the three quick measurements
-on seeds 1 and 2, two at a time on an eight-core machine shared with other jobs.
+Coverage was not measured at eight seed types. The figures below are of the
+two-type build, measured by ``make coverage-run`` at commit ``695f61b`` from the
+42 unit tests, the 35 top-level tests and the three quick measurements on seeds 1
+and 2 of that commit, two at a time on an eight-core machine shared with other jobs.
 The run took 947 s. Every run passed in the instrumented build except the two
 runs of ``meas-efficiency``, which miss their target as a listed known issue and
 still write their data. The report reads the data of seed 1 and passes with two
-known misses. The commit holds the registered outputs of the link unpacker, the
-control unit, the monitor and readout, admission, duplicate removal and the
-formatter. Against the run at commit ``1b9b250`` their new registers added 18
-line points and 22 branch points, and every one of them is hit.
+known misses.
 
-.. list-table::
+.. csv-table::
    :header-rows: 1
+   :delim: |
 
-   * - Unit group
-     - Line points hit
-     - Branch points hit
-   * - Link unpacker
-     - 100 % (37 of 37)
-     - 100 % (64 of 64)
-   * - Stub router
-     - 100 % (40 of 40)
-     - 100 % (54 of 54)
-   * - Stub memories
-     - 100 % (6 of 6)
-     - 100 % (16 of 16)
-   * - Seeding engines
-     - 100 % (75 of 75)
-     - 100 % (62 of 62)
-   * - Projection and match
-     - 100 % (202 of 202)
-     - 97.8 % (176 of 180)
-   * - Admission and duplicate removal
-     - 100 % (63 of 63)
-     - 100 % (64 of 64)
-   * - Kalman fitter
-     - 100 % (107 of 107)
-     - 100 % (40 of 40)
-   * - Output formatter
-     - 100 % (80 of 80)
-     - 100 % (106 of 106)
-   * - Constants and control
-     - 100 % (136 of 136)
-     - 100 % (66 of 66)
-   * - Monitor and readout
-     - 100 % (64 of 64)
-     - 100 % (66 of 66)
-   * - Top level and shared
-     - 100 % (2 of 2)
-     - 100 % (6 of 6)
-   * - Total
-     - 100 % (812 of 812)
-     - 99.4 % (720 of 724)
+   Unit group | Line points hit | Branch points hit
+   Link unpacker | 100 % (37 of 37) | 100 % (64 of 64)
+   Stub router | 100 % (40 of 40) | 100 % (54 of 54)
+   Stub memories | 100 % (6 of 6) | 100 % (16 of 16)
+   Seeding engines | 100 % (75 of 75) | 100 % (62 of 62)
+   Projection and match | 100 % (202 of 202) | 97.8 % (176 of 180)
+   Admission and duplicate removal | 100 % (63 of 63) | 100 % (64 of 64)
+   Kalman fitter | 100 % (107 of 107) | 100 % (40 of 40)
+   Output formatter | 100 % (80 of 80) | 100 % (106 of 106)
+   Constants and control | 100 % (136 of 136) | 100 % (66 of 66)
+   Monitor and readout | 100 % (64 of 64) | 100 % (66 of 66)
+   Top level and shared | 100 % (2 of 2) | 100 % (6 of 6)
+   Total | 100 % (812 of 812) | 99.4 % (720 of 724)
 
-Every file with points reaches 90 % of its line and branch points, and every
-file but one reaches 100 %. ``gct_match_arb.sv`` has 94.9 % of its branch points
+At that commit every file with points reached 90 % of its line and branch points,
+and every file but one reached 100 %. ``gct_match_arb.sv`` had 94.9 % of its branch points
 (74 of 78). Two of the four missed arms replace a zero weight by 1 (lines 153 and
 626), and the constants check refuses a bank with a zero weight, so they are not
 reached in the product. The other two belong to conditions that are constant at
 every size the benches build, a block position past the last requester (line 245)
 and a build with a single match engine (line 482).
 
-The first run of this kind, at commit ``3f36c80``, passed every test, but its
-report failed on an exclusion that named the line after the table write arm. The
-range was moved to the arm and the run repeated. An earlier run at commit
-``a6e3bfd`` found that the nine bad-link tests wrote their data under the stem of
-their make rule (``tb-tag_l1l3.dat`` for ``tb-bad_link_tag_l1l3``), so the report
-failed on nine missing data files and three unhit covers. The Makefile now names
-every data file after the make target of its test.
+.. list-table:: Cover points other than the assumption covers
+   :header-rows: 1
 
-Of the covers of the router checker that are not assumption covers,
-``budget_refused`` is hit 5 times. ``follow_stored_last`` and ``follow_refused``
-are not hit, because the simulation follows one randomly picked link, arrival
-cycle and memory per event and no pick has yet landed on such a copy. Both are
-listed in the known misses, and the router cover proof reaches both. The RTL
-covers ``queue_full`` and ``push_into_drained_slot`` (``gct_cand_buf``),
-``credit_clamped`` and ``round_bound_reached`` (``gct_match_arb``) and
-``page_reused_during_replay`` (``gct_unpack``) are hit 369, 5,423, 46, 7,148 and
-9,607 times. The cover point of every corner test and of every kind of bad-link
-test is hit. The covers of the formal tops
-(``gct_router_formal.sv`` and ``gct_match_arb_formal.sv``) are built only by the
-proofs, and their cover jobs in ``make formal`` must reach them.
+   * - Cover point
+     - Hits
+   * - ``budget_refused`` (``gct_router_check``)
+     - 5
+   * - ``follow_stored_last`` (``gct_router_check``)
+     - 0, known miss
+   * - ``follow_refused`` (``gct_router_check``)
+     - 0, known miss
+   * - ``queue_full`` (``gct_cand_buf``)
+     - 369
+   * - ``push_into_drained_slot`` (``gct_cand_buf``)
+     - 5,423
+   * - ``credit_clamped`` (``gct_match_arb``)
+     - 46
+   * - ``round_bound_reached`` (``gct_match_arb``)
+     - 7,148
+   * - ``page_reused_during_replay`` (``gct_unpack``)
+     - 9,607
+   * - Cover point of every corner test and of every kind of bad-link test
+     - Hit
+
+The two known misses are ``follow_stored_last`` and ``follow_refused``. The
+simulation follows one randomly picked link, arrival cycle and memory per event,
+and no pick has yet landed on a secondary copy written at the last address or on
+a refused copy. The router cover proof reaches both.
 
 Exclusions
 ----------
@@ -2550,9 +2122,6 @@ the range is updated. The cover point inside an excluded range is still reported
    * - File
      - Lines
      - Reason
-   * - ``rtl/gct_const_regs.sv``
-     - 340
-     - Default arm of the table write, reached only by ``TBL_NONE``, whose access sets ``err_o`` and so never enables a write
    * - ``rtl/gct_match_arb.sv``
      - 77 to 83
      - Constant function of the requester types, evaluated at elaboration and never at run time
@@ -2568,8 +2137,8 @@ the range is updated. The cover point inside an excluded range is still reported
 
 A whole file is left out by a ``coverage_off`` line in ``coverage.vlt`` together
 with a row of ``exclusions.txt`` whose range is ``all``. The report shows such a
-file as excluded with its reason and fails when one of the two is missing.
-No file is left out this way at present.
+file as excluded with its reason and fails when one of the two is missing. No
+file is left out this way at present.
 
 The macro branch of ``gct_ram_1r1w`` needs no exclusion, because it is not
 elaborated in simulation and so has no points. ``gct_ram_1rw`` is not instantiated
@@ -2588,278 +2157,111 @@ stands for the clock-to-output time of the neighbouring unit. Both are measured
 from the clock pin of one register of the unit. The neighbouring unit sits on the
 same balanced clock tree, so a port path sees the clock insertion delay at both
 ends. The clock uncertainty is 50 ps for setup and 20 ps for hold, and hold is
-repaired to a margin of 10 ps.
+repaired to a margin of 10 ps. The hold uncertainty is lower than that of setup
+because both ends of a hold check see the same clock edge.
 
 Input ports that drive nothing are removed after synthesis
-(``syn/unused_inputs.tcl``). Both constant banks reach every unit whole, and a
-unit uses only a few of their fields, so the seeding engine has 33,218 ports, of
-which 31,430 are unused. No die sized for the cells of the engine has room for
-that many pins. In the chip these bits are not connected to the engine.
+(``syn/unused_inputs.tcl``). The layouts of the two-type build predate the table
+write bus, and their units still received both constant banks whole.
 
 A unit that would not route in about two hours on four cores is laid out as one
-element of its array or at reduced size, with the parameters given in the
-tables. Units are laid out one at a time, each from a clean checkout of the
-commit in the table, so a figure belongs to that commit.
+element of its array, at reduced size, or by its sub-modules, with the parameters
+given in the tables. Units larger than about 60,000 cells are laid out by their
+sub-modules. A sub-module takes its inputs from registers of its parent, so its
+input maximum delay is 10 % of the period (222 ps) instead of the 30 % of a unit
+port (``PNR_SUBMODULES`` in ``syn/Makefile``). The match lane has 937.6 ps of
+setup slack in its layout of the two-type build, more than the 444 ps between the
+two budgets. The sequencer keeps the unit budget, because some of its inputs come
+from the link unpacker.
 
-The stock final report gives the worst slack over both corners only, so
-``syn/corners.tcl`` writes the worst setup and hold slack and the number of
-violating endpoints of each corner. ``syn/pnr_row.py`` reads that report, the
-final report, the routing log and the DRC report, and prints the row of the
-table. It fails when a report or a line is missing or cannot be parsed, and
-returns an error when a slack is negative or a DRC or antenna violation is left.
-``make -C syn pnr UNIT=<module>`` lays out one unit and ends with its row, and
-``make pnr`` lays out every unit in turn. Layout is not part of CI.
+Units are laid out one at a time, each from a clean checkout of the commit in the
+table, so a figure belongs to that commit. The stock final report gives the worst
+slack over both corners only, so ``syn/corners.tcl`` writes the worst setup and
+hold slack and the number of violating endpoints of each corner.
+``syn/pnr_row.py`` reads that report, the final report, the routing log and the
+DRC report, and prints the row of the table. It fails when a report or a line is
+missing or cannot be parsed, and returns an error when a slack is negative or a
+DRC or antenna violation is left. ``make -C syn pnr UNIT=<module>`` lays out one
+unit and ends with its row, and ``make pnr`` lays out every unit in turn. Layout
+is not part of CI.
 
 Layout results
 --------------
 
 Cells are the standard cells of the routed unit without fill and tap cells, and
-the area is that of every cell and macro except the fill cells. Slack is in picoseconds. The run
-time is the sum of the flow steps on four cores of a machine shared with other
-builds.
+the area is that of every cell and macro except the fill cells. Slack is in
+picoseconds. The run time is the sum of the flow steps on four cores of a machine
+shared with other builds.
 
-.. list-table::
+At eight seed types one stub memory is laid out with its banks on its 16 register
+files, at 20 % core utilization, because the macros and their halos do not fit
+the die of the default utilization. It ran on one core of a loaded machine.
+Duplicate removal is laid out at one region, with its registered outputs, on two
+cores. At one region it has 6,595 cells after synthesis, far fewer than the
+51,594 of the two regions that ``PNR_PARAMS_gct_dup`` names, which were not tried.
+The link unpacker at two links was laid out again on two cores, on the RTL of the
+eight-type build. Its RTL has not changed since the layout of commit ``e1db70e``,
+and the flow gave the same figures to the last digit. The formatter (one lane)
+failed (section "Known issues"), and no other unit has been laid out at eight seed
+types.
+
+.. csv-table:: Layout at eight seed types
    :header-rows: 1
+   :delim: |
 
-   * - Unit
-     - Parameters
-     - Cells
-     - Macros
-     - Area (µm²)
-     - Utilization
-     - Setup WC
-     - Hold WC
-     - Setup BC
-     - Hold BC
-     - DRC
-     - Antenna
-     - Run time
-     - Commit
-     - Make target
-   * - Tracklet pipeline (``gct_seed_calc``)
-     - None
-     - 9,778
-     - 0
-     - 1,278
-     - 49 %
-     - 534.8
-     - 33.8
-     - 1,098.3
-     - 9.9
-     - 0
-     - 0
-     - 0:43
-     - ``168e2df2c9c5``
-     - ``make -C syn pnr UNIT=gct_seed_calc``
-   * - Admission lane (``gct_admit_lane``)
-     - One of the 8 lanes
-     - 8,515
-     - 0
-     - 1,546
-     - 50 %
-     - 1,069.8
-     - 42.6
-     - 1,304.3
-     - 10.1
-     - 0
-     - 0
-     - 0:36
-     - ``44ebe8e2a64e``
-     - ``make -C syn pnr UNIT=gct_admit_lane``
-   * - Link unpacker (``gct_unpack``)
-     - ``NumLinks`` 2
-     - 11,363
-     - 6
-     - 3,015
-     - 49 %
-     - 688.5
-     - 40.3
-     - 1,168.1
-     - 7.9
-     - 0
-     - 0
-     - 0:45
-     - ``01a37bce7c09``
-     - ``make -C syn pnr UNIT=gct_unpack``
-   * - Stub router (``gct_router``)
-     - ``NumLinks`` 2, ``NumRegions`` 1
-     - 17,972
-     - 0
-     - 2,372
-     - 53 %
-     - 862.8
-     - 42.3
-     - 1,166.7
-     - 8.4
-     - 0
-     - 0
-     - 0:52
-     - ``01a37bce7c09``
-     - ``make -C syn pnr UNIT=gct_router``
-   * - Duplicate removal (``gct_dup``)
-     - ``NumRegions`` 2
-     - 21,936
-     - 0
-     - 3,194
-     - 46 %
-     - 922.2
-     - 43.6
-     - 1,238.2
-     - 7.6
-     - 0
-     - 0
-     - 0:47
-     - ``01a37bce7c09``
-     - ``make -C syn pnr UNIT=gct_dup``
-   * - Control sequencer (``gct_seq``)
-     - None
-     - 9,854
-     - 0
-     - 1,181
-     - 49 %
-     - 496.8
-     - 56.9
-     - 686.6
-     - 13.4
-     - 0
-     - 0
-     - 0:52
-     - ``01a37bce7c09``
-     - ``make -C syn pnr UNIT=gct_seq``
-   * - Match lane (``gct_match_lane``)
-     - One of the 16 lanes of an engine
-     - 5,816
-     - 0
-     - 667
-     - 48 %
-     - 937.6
-     - 43.3
-     - 1,435.4
-     - 30.3
-     - 0
-     - 0
-     - 0:28
-     - ``0ee37dd795d1``
-     - ``make -C syn pnr UNIT=gct_match_lane``
-   * - Output formatter (``gct_format``)
-     - ``NumLanes`` 1
-     - 35,987
-     - 18
-     - 9,351
-     - 46 %
-     - 586.0
-     - 46.4
-     - 1,085.0
-     - 10.9
-     - 0
-     - 0
-     - 1:31
-     - ``9d25ffba6647``
-     - ``make -C syn pnr UNIT=gct_format``
-   * - Kalman prediction stage (``gct_kf_predict``)
-     - One of the 8 lanes
-     - 35,846
-     - 0
-     - 4,747
-     - 46 %
-     - 178.4
-     - 42.4
-     - 1,090.9
-     - 9.4
-     - 0
-     - 0
-     - 1:19
-     - ``2fa8cc51f68f``
-     - ``make -C syn pnr UNIT=gct_kf_predict``
-   * - Monitor (``gct_monitor``)
-     - ``NumLinks`` 1, ``NumRegions`` 1
-     - 42,606
-     - 0
-     - 6,136
-     - 47 %
-     - 709.5
-     - 41.2
-     - 1,137.8
-     - 5.4
-     - 0
-     - 0
-     - 1:07
-     - ``a491c64c343f``
-     - ``make -C syn pnr UNIT=gct_monitor``
-   * - Seeding engine (``gct_seed_engine``)
-     - One of the 16 engines, ``SeedType`` 0
-     - 44,226
-     - 0
-     - 5,839
-     - 47 %
-     - 190.0
-     - 43.1
-     - 905.1
-     - 8.7
-     - 0
-     - 0
-     - 1:25
-     - ``01a37bce7c09``
-     - ``make -C syn pnr UNIT=gct_seed_engine``
+   Unit | Parameters | Cells | Macros | Area (µm²) | Utilization | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Antenna | Run time | Commit | Make target
+   Stub memory (``gct_stubmem``) | ``NumMems`` 1 | 2,321 | 16 | 1,838 | 22 % | 1,007.6 | 78.0 | 1,236.1 | 21.2 | 0 | 0 | 2:56 | ``695e744b35ca`` | ``make -C syn pnr UNIT=gct_stubmem``
+   Duplicate removal (``gct_dup``) | ``NumRegions`` 1 | 6,487 | 0 | 1,059 | 47 % | 1,225.9 | 46.9 | 1,378.0 | 9.7 | 0 | 0 | 1:17 | ``8944d758b649`` | ``make -C syn pnr UNIT=gct_dup UNIT_PARAMS="NumRegions 1"``
+   Link unpacker (``gct_unpack``) | ``NumLinks`` 2 | 11,632 | 6 | 3,081 | 49 % | 660.6 | 42.6 | 1,119.5 | 7.2 | 0 | 0 | 1:12 | ``09cf4cce0899`` | ``make -C syn pnr UNIT=gct_unpack``
 
-The seeding engine was laid out with its unused constant bank inputs removed, which
-leaves 1,788 of its 33,218 ports. Its first layout with them removed passed pin
-placement, placement, clock tree synthesis and global routing, and was ended in
-detailed routing by the out-of-memory killer of the shared machine at 4.2 GB. The
-second run resumed from global routing and peaked at 12.7 GB in detailed routing.
-The earlier layout of commit ``d2b9e8a`` had stopped at pin placement with all
-ports.
+Every row of the next table is of the two-type build, at the commit in its row.
 
-The formatter was laid out from commit ``9d25ffb``. Since then its stream output
-``trk_tlast_o`` is gated by ``trk_tvalid_o`` (one AND gate), and no later layout was
-run. Its 18 register files (64x64, nine rows of two) hold the output buffer of the
-track stream. Its detailed routing was ended once by the end of a session and resumed from
-global routing, so the run time counts the second routing only.
+.. csv-table::
+   :header-rows: 1
+   :delim: |
 
-The monitor was laid out first from commit ``a6e3bfd``, before its drop interrupt and
-readout stream were registered (681.1 ps setup at WC, 7.2 ps hold at BC), and again
-from commit ``a491c64`` with them registered, the row above.
+   Unit | Parameters | Cells | Macros | Area (µm²) | Utilization | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Antenna | Run time | Commit | Make target
+   Tracklet pipeline (``gct_seed_calc``) | None | 9,778 | 0 | 1,278 | 49 % | 534.8 | 33.8 | 1,098.3 | 9.9 | 0 | 0 | 0:43 | ``168e2df2c9c5`` | ``make -C syn pnr UNIT=gct_seed_calc``
+   Admission lane (``gct_admit_lane``) | One of the 8 lanes | 8,515 | 0 | 1,546 | 50 % | 1,069.8 | 42.6 | 1,304.3 | 10.1 | 0 | 0 | 0:36 | ``44ebe8e2a64e`` | ``make -C syn pnr UNIT=gct_admit_lane``
+   Link unpacker (``gct_unpack``) | ``NumLinks`` 2 | 11,632 | 6 | 3,081 | 49 % | 660.6 | 42.6 | 1,119.5 | 7.2 | 0 | 0 | 1:08 | ``e1db70e2834c`` | ``make -C syn pnr UNIT=gct_unpack``
+   Stub router (``gct_router``) | ``NumLinks`` 2, ``NumRegions`` 1 | 17,972 | 0 | 2,372 | 53 % | 862.8 | 42.3 | 1,166.7 | 8.4 | 0 | 0 | 0:52 | ``01a37bce7c09`` | ``make -C syn pnr UNIT=gct_router``
+   Duplicate removal (``gct_dup``) | ``NumRegions`` 2 | 21,936 | 0 | 3,194 | 46 % | 922.2 | 43.6 | 1,238.2 | 7.6 | 0 | 0 | 0:47 | ``01a37bce7c09`` | ``make -C syn pnr UNIT=gct_dup``
+   Control sequencer (``gct_seq``) | None | 9,854 | 0 | 1,181 | 49 % | 496.8 | 56.9 | 686.6 | 13.4 | 0 | 0 | 0:52 | ``01a37bce7c09`` | ``make -C syn pnr UNIT=gct_seq``
+   Match lane (``gct_match_lane``) | One of the 16 lanes of an engine | 5,816 | 0 | 667 | 48 % | 937.6 | 43.3 | 1,435.4 | 30.3 | 0 | 0 | 0:28 | ``0ee37dd795d1`` | ``make -C syn pnr UNIT=gct_match_lane``
+   Output formatter (``gct_format``) | ``NumLanes`` 1 | 35,987 | 18 | 9,351 | 46 % | 586.0 | 46.4 | 1,085.0 | 10.9 | 0 | 0 | 1:31 | ``9d25ffba6647`` | ``make -C syn pnr UNIT=gct_format``
+   Kalman prediction stage (``gct_kf_predict``) | One of the 8 lanes | 35,846 | 0 | 4,747 | 46 % | 178.4 | 42.4 | 1,090.9 | 9.4 | 0 | 0 | 1:19 | ``2fa8cc51f68f`` | ``make -C syn pnr UNIT=gct_kf_predict``
+   Monitor (``gct_monitor``) | ``NumLinks`` 1, ``NumRegions`` 1 | 42,606 | 0 | 6,136 | 47 % | 709.5 | 41.2 | 1,137.8 | 5.4 | 0 | 0 | 1:07 | ``a491c64c343f`` | ``make -C syn pnr UNIT=gct_monitor``
+   Seeding engine (``gct_seed_engine``) | One of the 16 engines, ``SeedType`` 0 | 44,226 | 0 | 5,839 | 47 % | 190.0 | 43.1 | 905.1 | 8.7 | 0 | 0 | 1:25 | ``01a37bce7c09`` | ``make -C syn pnr UNIT=gct_seed_engine``
 
-Units larger than about 60,000 cells are laid out by their sub-modules. A
-sub-module takes its inputs from registers of its parent, so its input maximum
-delay is 10 % of the period (222 ps) instead of the 30 % of a unit port
-(``PNR_SUBMODULES`` in ``syn/Makefile``). The match lane has 937.6 ps of setup
-slack, more than the 444 ps between the two budgets. The sequencer keeps the
-unit budget, because some of its inputs come from the link unpacker.
+The layout of ``gct_seed_calc`` measured the port delays from the ideal clock
+edge, not from a register clock pin, with the hold uncertainty of 20 ps and the
+margin of 10 ps. In the layout of the admission lane, 9 endpoints violated hold
+after clock tree synthesis and were repaired with 9 buffers. In that of the link
+unpacker, hold repair after clock tree synthesis found 399 violating endpoints,
+most of them at the data inputs of the register files, and repaired them with
+639 buffers.
 
-The first layout of ``gct_seed_calc`` used a hold uncertainty of 50 ps and no
-hold margin and ended with 16 hold violations of a few picoseconds at BC, on
-paths from its ports. A second attempt with a 20 ps margin found 660 violating
-endpoints after clock tree synthesis, short paths between registers among
-them, and stopped when the repair reached its buffer limit. The hold
-uncertainty was then lowered to 20 ps, because both ends of a hold check see the
-same clock edge, and the margin to 10 ps. With these settings no hold violation
-is left. This layout still measured the port delays from the ideal clock edge.
+The seeding engine was laid out with its unused constant bank inputs removed,
+which leaves 1,788 of its 33,218 ports. Its detailed routing peaked at 12.7 GB.
+It was resumed once from global routing, so the run time counts the second
+routing only.
 
-With the port delays measured from the ideal clock edge, the admission lane
-(commit ``d5b95fd1b82f``) stopped in clock tree synthesis. Hold repair found 531
-violating endpoints, down to -116.1 ps at WC on paths from the candidate inputs,
-because the port paths did not see the clock insertion delay, and reached its
-buffer limit after 1,828 buffers. Measured from a register clock pin, 9 endpoints
-violated hold after clock tree synthesis and were repaired with 9 buffers.
+The formatter row is of commit ``9d25ffb``, before its stream output
+``trk_tlast_o`` was gated by ``trk_tvalid_o`` (one AND gate), and no later layout
+of it has passed. Its 18 register files (64x64, nine rows of two) hold the output
+buffer of
+the track stream. Its detailed routing was resumed once from global routing, so
+the run time counts the second routing only.
 
-The first layout of the link unpacker (commit ``58f14d81ee9c``) also measured the
-port delays from the ideal clock edge. It stopped in clock tree synthesis, where
-hold repair found 932 violating endpoints, down to -180.7 ps at WC on paths from
-the link inputs into the delay line, and reached its buffer limit after 2,301
-buffers. In the second layout, with the delays measured from a register clock
-pin, hold repair after clock tree synthesis found 424 violating endpoints, the
-worst of them (-43.7 ps) at the data inputs of the register files, and repaired
-them with 632 buffers.
-
-``make -C syn reset-x`` simulates the routed netlist of ``gct_seed_calc`` in
-Icarus with the cell models of the PDK. Every register starts at X and every data
-input is left open. After four cycles of reset, ``valid_o`` must be low and known
-for 16 cycles. The check passes. The netlist has not been run against a unit
-test, because ``gct_seed_calc`` has no test of its own.
+The monitor row of commit ``a491c64`` has its drop interrupt and readout stream
+registered. The two-region layout of duplicate removal at commit ``01a37bc`` has
+no registered outputs, and the one-region layout of the eight-type table has them.
 
 Units without a figure
 ----------------------
+
+The units below have no layout of their own. Their cell counts are of the
+two-type build.
 
 .. list-table::
    :header-rows: 1
@@ -2874,12 +2276,8 @@ Units without a figure
      - ``make -C syn pnr UNIT=gct_match_lane``
    * - Kalman lane (``gct_kf_lane``)
      - One of the 8 lanes
-     - About 261,000 cells. Its prediction stage ``gct_kf_predict`` is laid out. The stages ``gct_kf_gain`` (86,005 cells) and ``gct_kf_commit`` (88,499) are each too large to route alone on this machine and were not tried. ``gct_kf_recip`` (34,960 cells) has 9,393 ports. Its layouts at 45 % and at 8 % core utilization stopped at pin placement for lack of pin positions, and a third at 6 % passed placement, clock tree synthesis and global routing, and was stopped by the out-of-memory killer in detailed routing at 21.1 GB, because the die that the ports need gives a large routing grid. The rest of the lane is 16,725 cells, of which 9,229 are in its four delay lines
+     - About 261,000 cells. Its prediction stage ``gct_kf_predict`` is laid out. The stages ``gct_kf_gain`` (86,005 cells) and ``gct_kf_commit`` (88,499) are each too large to route alone on this machine and were not tried. ``gct_kf_recip`` (34,960 cells) has 9,393 ports and failed. At 45 % and 8 % core utilization there are too few pin positions, and at 6 % the die that the ports need gives a routing grid on which detailed routing ran out of memory at 21.1 GB. The rest of the lane is 16,725 cells, of which 9,229 are in its four delay lines
      - ``make -C syn pnr UNIT=gct_kf_recip``
-   * - Stub memories (``gct_stubmem``)
-     - ``NumMems`` 1
-     - Not laid out. The synthesis step of the flow gives 57,139 cells for one memory, whose four banks are held twice, once for seeding and once for matching, in flops. Layouts near 60,000 cells took about 18 GB in detailed routing here, and the machine's 24 GB were shared with the other layouts and builds, so the run was not started
-     - ``make -C syn pnr UNIT=gct_stubmem``
    * - Control (``gct_ctrl``)
      - Full size
      - About 214,700 cells, of which ``gct_const_regs`` with both constant banks holds 205,506 and is too large to route. The sequencer is laid out as ``gct_seq``, and the rest of the unit is 529 cells
@@ -2898,44 +2296,60 @@ it.
    * - Issue
      - Reason or status
    * - The displaced build and spy capture are not built
-     - Not yet built. The top level rejects ``BUILD_DISPLACED`` at elaboration
-   * - Efficiency of 95.3 % against the 98 % target (``meas-efficiency`` fails)
-     - With seed types 0 and 1 only, a track is found only through its L1 and L2 pair. Tracks are lost to the pair issue deadline, to full 16-seed buffers and after seeding, in that order of frequency by an estimate outside the tree. Measured again after the fit rounding with the same result. Seed types 2 to 7 are not built yet
-   * - Fairness measured at the arbiter alone
-     - ``unit-arb_sat`` measures the grant shares over 1,000 saturated events. No top-level run measures them
-   * - Admission reads one candidate position per cycle
-     - Enough for the 32 positions of two seed types. Eight seed types need two positions per cycle and the displaced build four
-   * - Layout of eleven units and sub-modules only
-     - The seeding engine, the tracklet pipeline, one admission lane, the link unpacker, the stub router, duplicate removal, the control sequencer, one match lane, the formatter, the monitor and the Kalman prediction stage are laid out without violations. The stub memories, three large stages of the Kalman lane, the match engine's own logic and the constant banks have no layout figure, for the reasons given in the section "Units without a figure"
+     - They belong to the third release. The top level rejects ``BUILD_DISPLACED`` at elaboration
+   * - ``unit-cand_buf_t11`` fails (listed)
+     - At eleven seed types, which only the displaced build instantiates, a region's 44 candidate rows can straddle the grants of two events, and a row of the first event can still wait in the queue when admission reads its page (architecture manual, section "Memories"). Writing the rows of the older page first removes the failure, but its page compare on the write inputs misses 450 MHz at the slow corner, so it is not in the design. At eight seed types the queue holds at most 16 rows and every queued row is written before admission reads the page
+   * - ``make seeds`` not run at eight seed types
+     - The top-level tests run on seed 1 in ``make test`` and on seeds 1 to 10 in ``make seeds``, which was not run at eight seed types
+   * - ``make ci`` misses its time on two cores
+     - The run at commit ``09cf4cc`` used 12,908 s of CPU, so on two cores it needs at least 108 minutes against the 45 minutes of the requirements (section "Run of ``make ci``"). Most of it goes to bench builds, top-level runs at ``-O0`` and mutants. A two-core run was stopped unfinished
+   * - Targets measured on shorter runs than the full measurements
+     - For lack of time on the shared machine, the chip ran the first 300 of the 1,000 efficiency events (98.58 %), three of the sixteen floods (region 5 and seed types 0 and 2 of region 5), and two of the four weight sets of ``make fairness`` for 200 of their 1,000 events (section "Measured results"). Every run met its target. The reference model alone ran all 1,000 efficiency events and all sixteen floods, and the chip's track logs equal the model's wherever both ran. Seed types 4 to 7 have no match quota by default, so their floods fill the memories but ask for no seeds. The fit accuracy and ``make bad-link-long`` were not run at eight seed types
+   * - Seed types 4 to 7 have no quota in the default constant set
+     - The default set gives the match and fit quotas to seed types 0 to 3, so the efficiency and isolation figures at the default constants come from those four types. Seed types 4 to 7 are matched and fitted only in tests that load quotas for them (``boundary``, ``single_tracks``, ``flood_boundary``, ``grant_counters``, ``fairness_quick``) and in ``make fairness``. No efficiency figure with quotas for all eight seed types has been measured
+   * - Arbiter proved at two requesters only
+     - The arbiter proofs of ``make formal`` build one region with seed types 0 and 1, and the induction step did not finish at four or at eight requesters (section "Formal proofs"). At the 64 requesters of the build, the grant bound, the truncation counts and the grant counts are checked by the concurrent twins of the properties in simulation only. A run on a copy without the credit cut, which should fail, did not finish within 600 s. Router port truncation is covered by ``unit-router`` only
+   * - Table copies at the units not laid out
+     - Each unit keeps both banks of the tables that it reads in ``gct_table_copy`` instances, filled over the table write bus, with the gap and fit reciprocals in register files and APB read-back from the control unit's own RAM (architecture manual, section "Constant tables"). Every unit that holds copies meets 450 MHz before placement (section "Synthesis and timing"), but the control unit by 33.9 ps only, on the APB address path into the loaded bits of its read-back RAM. No unit with table copies has been laid out
+   * - Register-file count of the ASAP7 build
+     - The build needs 1,564 macros (section "Synthesis and timing"). A stub memory bank takes two ``fakeregfile_32x46``, because the 61-bit entry is not packed to the 46 bits of one macro (architecture manual, section "Memories"). Only one stub memory with its 16 macros is laid out, and no floorplan of the whole block has been tried
+   * - Layout at eight seed types
+     - One stub memory, duplicate removal at one region and the link unpacker at two links are laid out at eight seed types without violations (section "Layout results"). The formatter (one lane) failed twice: at commit ``695e744`` it was killed by the out-of-memory killer in detailed routing at 10.1 GB, and at ``727fc3f`` detailed placement could not place one cell (DPL-0036). Its best figure is that of the first attempt after global routing: 9,613 µm² at 46 % utilization with 511.9 ps of clock slack and no setup violation. Duplicate removal was laid out at one region, not at the two regions of ``PNR_PARAMS_gct_dup``. The match engine's own logic, three stages of the Kalman lane and the units with table copies have no layout (section "Units without a figure")
+   * - ``make synth`` did not finish at eight seed types
+     - Both runs at eight seed types were stopped before every class was mapped, and no class was timed (section "Full design"). At commit ``727fc3f`` the seeding unit's own class was still in ABC after an hour, two hours into the run. Every unit is timed on its own, at a reduced size where needed (section "Synthesis and timing")
    * - Full-design timing rests on two workarounds of OpenSTA
-     - OpenSTA keeps one tag for every input delay and leaves the delay out of the tag hash, so the arrival search of a module with thousands of delayed inputs did not end. ``make synth`` delays only the inputs that reach a timing arc and spreads them over ideal virtual clocks of the clock's waveform, 256 inputs to a clock. Both are exact for ideal clocks, and ``gct_dupr`` (all 38,341 inputs delayed) and ``gct_dup_row`` (one clock) gave the same slacks with and without them
+     - ``make synth`` delays only the inputs that reach a timing arc and spreads them over virtual clocks, because the arrival search of OpenSTA with thousands of delayed inputs does not end (section "Full design"). Both are exact for ideal clocks, and the checks of the two-type build gave the same slacks with and without them
    * - Negative slack of two Kalman stages in their own runs
-     - ``gct_kf_predict`` (-39.3 ps, 5 endpoints) and ``gct_kf_update`` (2 endpoints) fail against the generic input delay of 30 % of the period on an input that passes through 1.5 ns of logic before its first register. In the Kalman lane that input comes from a register and the path has 526.1 ps
-   * - Netlist checks on some units only
-     - The synthesized netlists of the formatter, the link unpacker and the monitor each pass ``tb-smoke`` in place of their RTL (``make gate-test``). The builds for control and for admission and duplicate removal were stopped by the out-of-memory killer of the shared machine, and the whole design, at about 5 kB per cell in Verilator, was not built. Reset from X passes on the synthesized control, unpacker, admission and duplicate removal, monitor and formatter, and on the routed unpacker, router and sequencer. The seeding, match, fitter and stub memory units and the whole block were not run
-   * - Seed buffer mapped to flops before memory inference in ``make synth``
-     - The seed buffer of ``gct_seed`` is one array with 16 write ports, on which Yosys ran ``opt_mem_priority`` for 26 minutes without end. ``syn/synth_top.sh`` maps it to flops right after elaboration. One array per engine would remove the workaround
-   * - Constant tables are flops, not double-buffered SRAM
-     - The requirements place the cuts, windows and fit tables in SRAM. Both banks are flops (2 x 16,298 bits), because SRAM would need a copy per reader of the two large tables and take about as much area, as the architecture manual gives in the section "Memories". The banks reach every unit whole, so one seeding engine has 33,218 input ports, 31,430 of them unused. The layout flow removes unused inputs, and the top level must not route them
+     - In the ``make synth`` run of the two-type build, ``gct_kf_predict`` and ``gct_kf_update`` fail in their own runs against the generic input delay of 30 % of the period. In the Kalman lane the same path starts at a register and has positive slack (section "Full design")
+   * - Netlist checks on some units only, none at eight seed types
+     - Netlist simulation passes for the formatter, the link unpacker and the monitor only. Control and admission with duplicate removal ran out of memory in the build, and the whole design was not built. Reset from X was not run on the seeding, match, fitter and stub memory units or the whole block (section "Netlist checks"). None of these checks was run at eight seed types
+   * - Unit benches wait for table writes
+     - The unit benches load their tables over the table write bus, one entry a cycle. The seeding benches start their events at the slot rate, and an event that needs reciprocal tables of its own is held back behind fillers until its writes are out, so only about 40 % of their events are of the directed and random kinds. The match bench starts back to back only the events that keep the tables of the event before. Every unit bench that uses the bench writer fails when a window starts before the writes of its bank are out.
    * - Candidate buffer queue bound checked in simulation only
-     - The second row that a region receives in one cycle waits in a queue of four rows. The bound rests on the schedule (every row written by cycle 79 of the match window, reads from cycle 96) and is checked by the assertions ``queue_has_room`` and ``no_read_of_queued_page``, not by a proof. The reduced match build of ``make -C syn timing-gct_match`` sends every write to one port, so synthesis removes the queue there. The buffer alone has 815 ps of slack (``make -C syn timing UNIT=gct_cand_buf``)
-   * - Coverage is not part of CI
-     - The instrumented run took 5 minutes on six cores with a warm compiler cache, and an earlier run on two cores took about 40 minutes, more than CI can hold beside its other steps. The figures in the section "Coverage" were measured at commit ``695f61b``, in 947 s with two parallel jobs on the shared machine
-   * - Formal proofs at small sizes
-     - The arbiter is proved at two requesters with sixteen match engines and with one. A proof at four requesters did not finish its induction step in 15 minutes. At two links the router never meets the limit of four copies per cycle, so port truncation is covered by ``unit-router`` only. A run on a copy without the credit cut, which should fail, did not finish within 600 s
-   * - Five mutants survive as equivalent without a proof in the mutant run
-     - M27 is proved equivalent by ``dv/mutants/eqy/M27_long.eqy`` in about 20 minutes, beyond the 15-minute limit of the run. M31, M35, M36 and M38 are equivalent by the arguments in ``known_survivors.txt``, and an eqy proof of M31 was rejected because it also passed a real change. No eqy proof of M38 was tried. ``M27_long.eqy`` passed again at commit ``7f5421c`` in 392 s, and once took 1,169 s under load. Two further rows are waived
+     - When both rows of a cycle belong to one region, the second waits in a queue shared by the regions, which holds at most 16 rows at eight seed types. The bound rests on the schedule (architecture manual, section "Memories") and is checked by the assertions ``queue_has_room`` and ``no_read_of_queued_page``, not by a proof. The reduced match build of ``make -C syn timing-gct_match`` sends every write to one port, so synthesis removes the queue there
+   * - Coverage is not part of CI and was not measured at eight seed types
+     - The instrumented run of the two-type build took 947 s with two parallel jobs at commit ``695f61b`` (section "Coverage"), more than CI can hold beside its other steps
+   * - One mutant survives without a proof
+     - M38 survives ``unit-cand_buf`` and is listed in ``dv/mutants/known_survivors.txt``. It is equivalent by argument, and its eqy proof did not end within 900 s (section "Mutants"). No row is waived
+   * - Registered unit outputs not checked at eight seed types
+     - ``make -C syn boundary`` synthesizes ten units, duplicate removal at full size among them, and was not run at eight seed types for lack of machine time and memory
+   * - Readout isolation with both streams stalled
+     - ``readout_isolation`` and ``make readout-long`` stall the readout stream while the track stream is always ready, so readout stalls together with track backpressure are not covered. In the quick test the stall ends at about cycle 3,030, when the bench drains
+   * - Proofs from reset assume a reset of one clock edge
+     - The mutant proofs of reset values start from a reset that lasts at least one clock edge, as the reset synchronizer of the block gives. A unit driven directly by a shorter reset pulse is not covered. M25 and M82 are the same fault on the same line
+   * - Spy capture and the displaced build are specified ahead of their design review
+     - The specification of spy capture keeps the raw words of two events around each early decision and sends records in segments of at most 64 words, which goes beyond the architecture plan and has not been reviewed. Its check of the arithmetic of the displaced build was made with scratch scripts outside the project. In that check the z prior of seeds from outer layers stays narrow because of the half-range limit of S22, which held tan lambda and z0 at 1.03 to 1.04 of the double-precision resolution. The limit applies to prompt seed types 4 to 7 as well, whose fit accuracy has not been measured
    * - Unit benches whose stimulus does not follow the seed
-     - The arbiter, match and seeding benches reseed from a parameter, and the router, stub memory and unpacker benches use their own generator, so their seeds change only the random initial values
+     - The router, stub memory and unpacker benches use their own generator, so their seeds change only the random initial values
    * - Register timings that the specification leaves open
-     - The specification does not say what a change of ``LINK_EN`` or ``ALIGN_CFG`` means in the middle of a slot with traffic, nor the cycle in which alignment lost is set or a refused swap shows its code. The top-level tests change those registers only between events and read the status far from slot edges, so a fault at those edges would not be caught. The limit of 112 match passes cannot be reached with two seed types (16 requesters of at most four passes) and is checked by the arbiter benches only
+     - The specification does not say what a change of ``LINK_EN`` or ``ALIGN_CFG`` means in the middle of a slot with traffic, nor the cycle in which alignment lost is set or a refused swap shows its code. The top-level tests change those registers only between events and read the status far from slot edges, so a fault at those edges would not be caught
    * - Mutant draws may pick lines that only an assertion reads
      - ``dv/mutants/draw.py`` drew M58, which changes ``held`` in ``gct_format_emit``, a signal that only the ``output_valid`` assertion reads. It is equivalent in the product and killed by that assertion alone
    * - Readout record write cycle not specified
-     - The record is written in cycle 729 of its event, and the scoreboard judges room in the FIFO at cycle 720. A wrong drop when the FIFO is full at cycle 720 but has room by cycle 729 would not be caught
+     - The record is written in cycle 729 of its event, and the scoreboard accepts a drop when the FIFO lacked room in cycle 720 and requires one when it still lacks room in cycle 1024 (section "Scoreboard"). A wrong drop when the FIFO is full in cycle 720 but has room by cycle 729 would not be caught
    * - Unused arbiter bank input
      - ``gct_match_arb`` keeps its ``bank_i`` port, which the credit cut no longer needs
    * - Bad-link tests rest on conventions outside the specification
      - The specification gives the links no layer groups and has no per-link flag register or link interrupt. The bad-link tests take the layer groups of the event generator (link ``3r`` carries L1 and L3, ``3r + 1`` L2 and L4, ``3r + 2`` L5 and L6) and check the flag as the link's bit of the error mask in the event header and the readout record
    * - Simulator faults worked around
-     - Verilator 5.052 drops a struct field of a wide register assigned field by field (``make repro-verilator_wide_field``, worked around in ``gct_cand_buf``), writes out-of-range packed indices into other bits (``make repro-verilator_packed_index``, no longer reachable because the match unit keeps its indices in range) and counts no hit for an ``if`` or ``case`` arm that ends in ``return`` (``dv/coverage/return_arm.sh``). The kill of mutant M41 rests on how Verilator handles an index past the end of a vector; in SystemVerilog the mutant is equivalent, and the table counts it as killed
+     - Verilator 5.052 drops a struct field of a wide register assigned field by field (``make repro-verilator_wide_field``, worked around in ``gct_cand_buf``), writes out-of-range packed indices into other bits (``make repro-verilator_packed_index``, no longer reachable because the match unit keeps its indices in range) and counts no hit for an ``if`` or ``case`` arm that ends in ``return`` (``dv/coverage/return_arm.sh``). The kill of mutant M41 rests on how Verilator handles an index past the end of a vector. In SystemVerilog the mutant is equivalent, and the table counts it as killed

@@ -2,8 +2,8 @@
 
 Glencoe-TF is a Level-1 track finder and fitter for a silicon tracker, written in
 SystemVerilog for one 450 MHz clock. It takes 24 stub links, covers 8 phi regions,
-seeds tracks in pairs of barrel layers, extends them into the other layers, fits
-them with 8 Kalman lanes and sends up to 64 helices per event on a 128-bit
+seeds tracks in eight pairs of barrel layers, extends them into the other layers,
+fits them with 8 Kalman lanes and sends up to 64 helices per event on a 128-bit
 AXI4-Stream. Every event leaves at a fixed latency of 1,024 cycles. The reference
 flow is OpenROAD on ASAP7.
 
@@ -12,7 +12,7 @@ flow is OpenROAD on ASAP7.
                   │                                              │          │ seeds
                   │ vote, link errors                            └──> projection and match
                   v                                                         │ candidates
- APB <──> constants and control ── windows, constants ──> every unit        v
+ APB <──> constants and control ── windows, table writes ──> every unit    v
                                                              admission ──> Kalman fitter
                                                                  ^              │
                                                      duplicate removal <────────┘
@@ -23,40 +23,88 @@ flow is OpenROAD on ASAP7.
 
 ## Features
 
-- Prompt build with seed types 0 and 1 (L1 and L2, each z half) in every region.
+- Prompt build with the eight seed types 0 to 7 in every region, which gives 64
+  seeding engines, each with a 16-seed buffer of its own, and 64 requesters at the
+  match arbiter.
 - Link framing with CRC-32 and event-tag checks, majority alignment, and per-link
   failure that costs only that link's stubs of the event.
 - Router from 24 links to 64 memories with edge-band and z-band copies, four copies
   per memory and cycle, a budget of 32 per event and counted truncation by cause.
-- Seeding engines with a pair issue deadline and a fixed-point tracklet pipeline,
-  16-seed buffers.
+- Stub memories of four banks in two copies, with every bank on two
+  `fakeregfile_32x46` register files in the ASAP7 build.
+- Seeding engines with a pair issue deadline and a fixed-point tracklet pipeline.
 - 16 match engines behind a weighted deficit round-robin arbiter counted in passes,
-  with per-requester quotas and carried state cut to the weight at every event,
-  two grants per cycle from ranks computed once per event.
-- Admission with guest removal, merging and per-seed-type fit quotas.
+  with per-requester quotas, two grants per cycle from ranks computed once per event,
+  and grant counters per seed type (0x0F40 + 4 s, 32 bits, saturating) from which
+  the shares can be read in operation.
+- Constants check code 4, which refuses a weight set whose grant shares cannot be
+  met under saturation.
+- Admission that reads one candidate row of four positions per cycle, with guest
+  removal, merging and fit quotas per region and seed type.
 - Kalman fitter, 8 lanes of 24-stage update pipelines with 24 thread contexts each,
   residuals predicted on the exact circle through an arcsine series, rounded
   prediction and state update, determinant reciprocal from a table and one Newton
   step.
-- Duplicate removal over all pairs, pT ranking with per-region and global caps.
-- Double-banked constant tables with swaps at event boundaries, saturating counters,
-  readout records on a second AXI4-Stream that never stalls the track path.
+- Duplicate removal within each region, one row of comparators per lane. Boundary
+  duplicates are removed by ownership, because the copy found by the region that
+  does not own the innermost stub is dropped at admission as a guest.
+- Output ranking by pT with per-region and global caps.
+- Double-banked constant tables, copied at the units that read them, with swaps at
+  event boundaries, saturating counters, and readout records on a second
+  AXI4-Stream with a FIFO of its own.
 
-The displaced build and spy capture are not built yet.
+The control unit sends every table write on one 44-bit table write bus, and each
+unit keeps both banks of the tables that it reads in instances of one table copy
+module. The gap reciprocal of each seeding engine and the fit reciprocal of each
+Kalman lane sit in register files, and APB read-back comes from the control
+unit's own single-port RAM. The default constant set gives match and fit quotas to
+seed types 0 to 3 only, so seed types 4 to 7 find tracks once software gives them
+quotas. The displaced build and spy capture are specified (interface
+specification) but not built yet. The event generator makes displaced tracks with
+`--d0-max`.
 
 ## Release
 
-This is release 1.0, the prompt build with seed types 0 and 1 in every region.
-The `BUILD` register reads 0x00100200 (version 1.0, two seed types per region, prompt build).
-The release is closed for timing, layout, coverage and mutants as far as the
-table below shows. Every unit and the whole design meet 450 MHz at the slow
-corner after synthesis at full size. Eleven units and sub-modules are laid out
-without violations, and the stub memories, three stages of the Kalman lane, the
-match engine's own logic and the constant banks have no layout, for the reasons
-in `doc/verification.rst` (section "Units without a figure"). The efficiency
-target of 98 % is missed with two seed types. The eight seed types, the fairness
-measurement at the top level and the displaced build belong to the next releases.
-`doc/verification.rst` lists what is open under "Known issues".
+This is release 2.0, the prompt build with seed types 0 to 7 in every region. The
+`BUILD` register reads 0x00200800 (release 2.0, eight seed types per region, prompt
+build). Release 1.0 was the same block with seed types 0 and 1 (`BUILD`
+0x00100200).
+
+Release 2.0 contains every seed type of the prompt build, the weighted arbiter with
+its quotas and weight check, duplicate removal within a region with boundary
+duplicates removed by ownership, and the bad-link tests. The efficiency, isolation
+and fairness targets of this release are measured by `make measure` and
+`make fairness`, and the table below gives the figures.
+
+These items are open in this release:
+
+- The arbiter is proved at two requesters only. A proof at eight requesters did not
+  finish its induction step.
+- Every unit meets 450 MHz at the slow corner before placement, the control unit
+  by 33.9 ps only. No unit with table copies has been laid out.
+- At eight seed types one stub memory, duplicate removal at one region and the
+  link unpacker at two links are laid out without violations. The formatter
+  layout failed twice, once out of memory in detailed routing and once in detailed
+  placement.
+- The efficiency, isolation and fairness targets are met in the runs that were
+  made, which are shorter than the full runs of `make measure` and `make fairness`.
+  The chip ran 300 of the 1,000 efficiency events and three of the sixteen floods,
+  and two of the four weight sets for 200 rather than 1,000 events. The default
+  constants give match and fit quotas to seed types 0 to 3 only, so the floods of
+  seed types 4 to 7 ask the arbiter for nothing.
+- `make ci` misses its 45 minutes on two cores. A run on six cores took 2,422 s
+  and 12,908 s of CPU, so two cores need at least 108 minutes. The largest costs
+  are the top-level tests, the bench builds and the mutants.
+- `make synth` did not run to its end at eight seed types after two attempts. The
+  second mapped 45 of 93 classes in two hours.
+- `unit-cand_buf_t11` fails. At eleven seed types, which only the displaced build
+  uses, a queued candidate row can still wait when admission reads its page.
+- Mutant M38 survives without a proof (verification report, section "Mutants").
+
+The displaced build and spy capture belong to release 3.0. The readout isolation
+test of that release already runs on the prompt build (`tb-readout_isolation`,
+`make readout-long`). The verification report (section
+"Known issues") lists every open item with its reason.
 
 ## Layout
 
@@ -78,8 +126,8 @@ make ci
 
 It runs `make lint` (Verilator `-Wall` and slang on the prompt build), `make elab`
 (Yosys reads every unit and the top level and checks for latches, loops and driver
-faults), every unit and top-level test on seeds 1 and 2 with quick measurement runs
-(`make test`), the SymbiYosys proofs (`make formal`) and the mutants of the units
+faults), every unit test on seeds 1 and 2 and every top-level test with quick
+measurement runs on seed 1 (`make test`), the SymbiYosys proofs (`make formal`) and the mutants of the units
 whose tests pass (`make mutants`), and ends with a line `N passed, M failed`. Tests
 that fail for a listed known issue are named in `dv/known_failures.txt` and do not
 fail the run.
@@ -89,79 +137,69 @@ targets run outside CI:
 
 | Target | What it does |
 |---|---|
-| `make seeds` | Every test on seeds 1 to 10 |
-| `make measure` | Efficiency, fit accuracy and isolation at full size (about 50 minutes) |
+| `make seeds` | Every unit and top-level test on seeds 1 to 10 |
+| `make measure` | Efficiency with the count of boundary tracks sent by two regions, fit accuracy, and isolation with every region and every seed type of region 5 flooded in turn, at full size |
+| `make fairness` | Grant shares over 1,000 saturated events for each of four weight sets, read from the grant counters |
+| `make measure MEAS_ON=model` | The same measurements on the reference model alone |
 | `make fit-split` | Fit accuracy split by arithmetic step, from the event generator's truth |
+| `make readout-long SEED=<n>` | The readout isolation test with 200 events on one seed |
+| `make eqy-tables GOLD=<commit>` | eqy proofs that the table copies hold the registers that the units held at the given commit |
+| `make fit5-check` | Pulls of the double-precision five-parameter fit on displaced tracks of the event generator, the reference for the `d0` accuracy of the displaced build |
 | `make coverage-run` | Instrumented tests and the coverage report, failing below 90 % in any file |
+| `make bad-link-long` | The nine bad-link tests with 200 events each |
 | `make -C syn timing-all` | Synthesis and slow-corner timing of every unit for ASAP7 |
 | `make synth` | Synthesis of the whole design at full size, one distinct module at a time, with timing level by level |
+| `make -C syn macros` | Register files of the ASAP7 build, per shape |
 | `make gate-test GATE_UNIT=<unit>` | `tb-smoke` with the synthesized netlist of one unit in place of its RTL |
-| `make -C syn boundary` | Every unit's outputs traced to registers on a generic netlist of the unit alone |
 | `make -C syn reset-x UNIT=<unit>` | A routed or synthesized netlist from X through reset in Icarus, with every control output checked known |
-| `make bad-link-long` | The nine bad-link tests with 200 events each |
 | `make -C syn pnr UNIT=<module>` | One unit through the OpenROAD flow, ending with its table row |
 | `make pnr` | Every unit through the OpenROAD flow in turn |
-| `make -C syn macros` | Register files of the ASAP7 build, per shape |
 | `make cases` | Regenerates the committed stub files |
 
+Place and route runs unit by unit from one configuration and one constraint file.
+A unit of more than about 40,000 cells is laid out as one element of its array, at
+a reduced size or by its sub-modules, and the verification report (section
+"Layout") names the module and size of every layout.
+
 The tools are Verilator 5.052, slang 11, Yosys 0.69 with its slang frontend,
-SymbiYosys with Boolector, eqy, Python 3 with NumPy and, for synthesis and layout,
-OpenROAD-flow-scripts with ASAP7.
+SymbiYosys with Yices, eqy, Icarus Verilog 13, Python 3 with NumPy and, for
+synthesis and layout, OpenROAD-flow-scripts with ASAP7.
 
 ## Measured results
 
+Every figure below was measured on release 2.0 (eight seed types) at the commit it
+names. Figures of release 1.0 are not repeated here, and the verification report
+keeps them marked as figures of the two-type build.
+
 | Result | Value | Measured by |
 |---|---|---|
-| Latency of the first word of every event, TREADY high | 1,024 cycles | `make tb-random` and the other top-level tests |
-| Top-level tests equal to the reference model word for word, seeds 1 and 2 | 46 of 46 | `make test` |
-| Corner tests against rules written from the specification without the model | 5 of 5 | `make tb-corner_<name>` |
-| Top-level tests on seeds 3 to 10, commit `a6e3bfd` | 280 of 280, the 35 tests of that commit | `make tb-<test> SEED=<n>` |
-| Register, limit and stream tests added since, seeds 1 to 10, before the outputs were registered | 100 of 110; `tb-run_restart` failed on every seed until the specification settled when a new alignment may start, and two tests were then changed to the two wait states of counter accesses | `make tb-<test> SEED=<n>` |
-| Unit tests passing, seeds 1 and 2 | 42 of 42 | `make test` |
-| Bad-link isolation, a link of each layer group failing its tag, CRC or framing in every event | track stream, readout records and counters equal to those of a run in which the link sends empty frames, its error bit aside, with the bit set and the cause counter rising in every event: 18 of 18 runs of 20 events on seeds 1 and 2, 9 of 9 runs of 200 events | `make test` (`tb-bad_link_*`), `make bad-link-long` |
-| Formal proofs (router at 2 links, arbiter at 2 requesters with 16 and with 1 match engine, unbounded) | 3 of 3 proved, every cover reached | `make formal` |
-| Efficiency, 60 % pile-up (target 98 %) | 95.3 %, missed | `make measure` |
-| Fit accuracy, RMS against truth of the chip over that of a double-precision fit, 500 events (target 1.05) | rinv 1.010, phi0 1.014, tanl 1.000, z0 1.000, all met | `make measure` (`meas-fit`) |
-| Fit accuracy split by arithmetic step | the truncating state update carried the excess, and the Python fit from the specification equals the chip on 3,957 of 3,957 tracks | `make fit-split` |
-| Isolation, one region or seed type flooded at four times its budget, 200 events | no bit of another region changed | `make measure` |
-| Arbiter shares under saturation, 1,000 events | equal to the weights | `make unit-arb_sat` |
-| Mutants (59 rows) | 42 killed, 10 proved equivalent by eqy, 2 waived, 5 equivalent survivors listed, at commit `7f5421c` | `make mutants` |
-| Timing of every unit at 450 MHz, ASAP7 slow corner, before placement | every unit met, worst slack 215 ps (`gct_ctrl`), arbiter 656, 479 and 590 ps at 16, 64 and 88 requesters, commit `b2f4540` | `make -C syn timing-all` |
-| Layout at 450 MHz, both corners | eleven units and sub-modules routed without DRC, antenna, setup or hold violations (table above), worst setup slack 178.4 ps at WC and worst hold slack 5.4 ps at BC; the stub memories, three stages of the Kalman lane, the match engine's own logic and the constant banks not laid out | `make -C syn pnr UNIT=<module>` |
-| Whole design at full size, before buffering, commit `0dd9ec6` | 12,530,267 cells, 1,647,131 flops, 530 register files, 1,719,062 µm²; all 71 distinct modules timed at the slow corner, worst slack 155.9 ps (APB response), 615.8 ps between registers at the top level, every unit output registered | `make synth` |
-| Synthesized netlists in place of the RTL | `tb-smoke` passes with the formatter, the link unpacker or the monitor as a netlist of commit `01a37bc` | `make gate-test GATE_UNIT=<unit>` |
-| Netlists from X through reset | control outputs known for the synthesized control, unpacker, admission and duplicate removal, monitor and formatter of commit `01a37bc`, and for the routed unpacker, router and sequencer | `make -C syn reset-x UNIT=<unit>` |
-| Line and branch coverage of `rtl/` (target 90 % per file), commit `695f61b` | 100 % (812 of 812) and 99.4 % (720 of 724) in total, every file at 90 % or more, lowest `gct_match_arb.sv` branches at 94.9 % | `make coverage-run` |
-| CI (`.ci/run`) on a fresh clone | 713 s on eight cores shared with three layouts, 199 passed, 0 failed, at commit `b50200e` | `.ci/run` |
-| CI on two cores (target 45 minutes) | 1,812 s, 242 passed, 0 failed, at commit `9492e44`, with layouts and builds running on the other cores | `taskset -c 0,1 .ci/run` |
-| Register files of the ASAP7 build | 530, of which 312 are 32x46 in the candidate buffers at 50 % fill and 218 are 64x64 | `make -C syn macros` |
+| Latency of the first word of every event, TREADY high, commit `09cf4cc` | 1,024 cycles in every passing top-level run | `make test` |
+| Top-level tests equal to the reference model word for word, seed 1, commit `09cf4cc` | 52 of 52, among them `readout_isolation` and the mended `corner_swap_last_cycle` and `apb_readback_saturated` | `make test` |
+| Unit tests passing, seeds 1 and 2, commit `09cf4cc` | 90 of 92. `cand_buf_t11` fails on both seeds, a listed known failure of the eleven-type candidate buffer | `make test` |
+| Boundary flood, a region's words with and without a four-fold flood of its neighbour, commit `09cf4cc` | Equal bit for bit, passed | `make tb-flood_boundary` |
+| Bad-link isolation, a link of each layer group failing its tag, CRC or framing in every event, 20 events, commit `09cf4cc` | 9 of 9 passed on seed 1 | `make test` (`tb-bad_link_*`) |
+| Bad-link isolation, 200 events | Not measured at eight seed types | `make bad-link-long` |
+| Efficiency, 60 % pile-up (target 98 %), first 300 of the 1,000 events, commit `c502602` | 98.58 % ± 0.24 % (2,358 of 2,392 tracks in acceptance), met | `make meas-efficiency MEAS_SIZE=full MEAS_EFF_EVENTS=300` |
+| Boundary tracks sent by two regions, commit `c502602` | 0 of 2,392 in the efficiency events, 0 of 3,147 in 200 events with a track across every region edge | `meas-efficiency`, `meas-iso-base` with `measure.py duplicates` |
+| Fit accuracy, RMS against truth of the chip over that of a double-precision fit (target 1.05) | Not measured at eight seed types | `make measure` (`meas-fit`) |
+| Isolation, region 5 flooded at four times its budget, 200 events, commit `c502602` | No track word of another region changed (5,737 tracks compared), met | `make meas-iso-base meas-iso-region5 MEAS_SIZE=full` |
+| Isolation, seed types 0 and 2 of region 5 flooded at four times their quota, 200 events each, commit `c502602` | No track word of another region changed, met | `make meas-iso-type0 meas-iso-type2 MEAS_SIZE=full` |
+| Isolation, the other 13 floods | Not run on the chip. The reference model alone changes no track word of another region in any of the 16 floods (every region, every seed type of region 5) | `make measure MEAS_ON=model` |
+| Fairness, 1,000 saturated events, weights 4, 4, 1, 1, 1, 1, 1, 1 (the most unequal set the constants check accepts) and 2, 2, 2, 2, 1, 1, 1, 1, commit `c502602` | Worst deviation of a share from its weight share 0.00 % and 0.01 % (target 5 %), met | `make fair-44111111 fair-22221111` |
+| Fairness, 200 saturated events, weights 4, 3, 2, 1, 1, 1, 1, 1 and all weights 1, commit `c502602` | Worst deviation 0.00 % for each, met. The 1,000-event runs of these two sets were not made | `make fair-<weights> FAIR_EVENTS=200` |
+| Readout isolation, the same stimulus with TREADY of the readout stream always high and with random stalls of up to 5,792 cycles, 200 events, commit `d3794d7` | Track stream bit-identical on seeds 1 and 2 (1,077 and 1,071 track words, 150 and 146 records dropped) | `make readout-long` |
+| Formal proofs (router at 2 links, arbiter at 2 requesters with 16 and with 1 match engine, unbounded), commit `09cf4cc` | 6 of 6 passed | `make formal` |
+| Mutants (85 rows), commit `09cf4cc` | 60 killed, 24 proved equivalent by eqy, none waived, M38 a known survivor whose proof did not end in 900 s | `make mutants` |
+| Timing at 450 MHz, ASAP7 slow corner, before placement, commits `727fc3f` and `4392b7d` | Every unit meets it. Worst slack 33.9 ps for control (its APB address into the read-back RAM), 382.2 ps for the Kalman lane, 445.7 ps for the match unit with one engine, 458.0 ps for the candidate buffer, 546.1 ps for seeding (one region, eight seed types), 579.5 ps and 630.5 ps for the arbiter at 64 and 88 requesters, 787.5 ps for the monitor, 880.2 ps for the formatter, 889.4 ps for one admission lane, 1,029.3 ps for the router and 1,287.4 ps for one stub memory | `make -C syn timing-<unit>` |
+| Whole design at full size | Not measured at eight seed types. The second run, at `727fc3f`, was stopped after mapping 45 of 93 classes | `make synth` |
+| Register files and RAM macros of the ASAP7 build, commit `d6760c4` | 1,564: 1,024 32x46 in the stub memory banks, 506 64x64 (the candidate buffers and one gap reciprocal table per seeding engine), 32 128x64 (four fit reciprocal tables per Kalman lane) and two 2048x39 RAMs for table read-back | `make -C syn macros` |
+| Layout of one stub memory with its 16 register files at 450 MHz, both corners, commit `695e744` | 2,321 cells, 1,838 µm² at 22 % utilization, worst setup slack 1,007.6 ps at WC, worst hold slack 21.2 ps at BC, no DRC or antenna violations | `make -C syn pnr UNIT=gct_stubmem` |
+| Layout of duplicate removal at one region, both corners, commit `8944d75` | 6,487 cells, 1,059 µm² at 47 % utilization, worst setup slack 1,225.9 ps at WC, worst hold slack 9.7 ps at BC, no DRC or antenna violations | `make -C syn pnr UNIT=gct_dup UNIT_PARAMS="NumRegions 1"` |
+| Layout of the link unpacker at two links, both corners, commit `09cf4cc` | 11,632 cells, 3,081 µm² at 49 % utilization, worst setup slack 660.6 ps at WC, worst hold slack 7.2 ps at BC, no DRC or antenna violations | `make -C syn pnr UNIT=gct_unpack` |
+| Layout of the formatter (one lane) | Failed twice, out of memory in detailed routing and in detailed placement (DPL-0036) at `727fc3f` | `make -C syn pnr UNIT=gct_format` |
+| Layout of the other units | Not measured at eight seed types | `make -C syn pnr UNIT=<module>` |
+| Line and branch coverage of `rtl/` (target 90 % per file) | Not measured at eight seed types | `make coverage-run` |
+| CI on a fresh clone (target 45 minutes on two cores), commit `09cf4cc` | 2,422 s on six cores (`taskset -c 2-7`), 237 passed, 0 failed, 12,908 s of CPU. The target is missed: two cores need at least 6,454 s | `.ci/run` |
 
-### Units
-
-Worst setup slack at 450 MHz in picoseconds. Synthesis is at full size at the slow
-corner before placement (`make synth`), layout at the slow corner (WC) for setup
-and the fast corner (BC) for hold (`make -C syn pnr UNIT=<module>`), every layout
-without DRC or antenna violations.
-
-| Unit | Synthesis | Layout, module and size | Setup WC | Hold BC |
-|---|---|---|---|---|
-| Control and constants | 155.9 | sequencer `gct_seq` | 496.8 | 13.4 |
-| Link unpacker | 619.0 | `gct_unpack`, 2 links | 688.5 | 7.9 |
-| Stub router | 1,025.4 | `gct_router`, 2 links, 1 region | 862.8 | 8.4 |
-| Stub memories | 1,112.8 | none, about 18 GB needed for one memory | | |
-| Seeding | 489.9 | one engine `gct_seed_engine` / tracklet pipeline `gct_seed_calc` | 190.0 / 534.8 | 8.7 / 9.9 |
-| Projection and match | 652.2 | one match lane `gct_match_lane` | 937.6 | 30.3 |
-| Admission and duplicate removal | 1,188.8 | one admission lane `gct_admit_lane` / `gct_dup`, 2 regions | 1,069.8 / 922.2 | 10.1 / 7.6 |
-| Kalman fitter | 465.4 | prediction stage `gct_kf_predict` | 178.4 | 9.4 |
-| Output formatter | 864.3 | `gct_format`, 1 lane | 586.0 | 10.9 |
-| Monitor and readout | 773.3 | `gct_monitor`, 1 link, 1 region | 709.5 | 5.4 |
-
-The 155.9 ps of the control unit is the APB response, combinational by design. The
-synthesis figures are from commit `0dd9ec6`. Each layout names its commit in
-`doc/verification.rst` (section "Layout results"), and the link unpacker,
-duplicate removal and the formatter have had their outputs registered since their
-layouts, which were not run again. The units without a full layout and the reasons
-are in the section "Units without a figure".
-
-`doc/verification.rst` gives every figure with its conditions, and its
+The verification report gives every figure with its conditions, and its
 known-issues list says what is missing or failing.
