@@ -550,6 +550,89 @@ falls from 53,480 cells and 8,360 flops to 329 cells, 64 flops and 16 register
 files, and from 7,183 µm² to 1,365 µm², with 1,287 ps of setup slack at the slow
 corner. The 64 flops left are the page counts and the stream positions.
 
+Triplet engines
+===============
+
+The displaced build adds seed types 8 to 10, and the seeding unit builds a triplet
+engine (``gct_seed_triplet``) for every type from ``FirstTripletType`` up. A
+triplet engine contains the pair engine of its own type (``gct_seed_engine``),
+which loads the outer page, orders and issues the pairs under the issue deadline
+and computes the pair helix exactly as for a pair type. Because its type is a
+triplet type, the pair engine applies no cut and admits nothing, and it hands every
+issued pair on with its helix and addresses. The triplet engine loads the page of
+its third memory into a second register file of 32 entries (phi, z and r) in the
+same eight cycles as the outer page.
+
+Every issued pair then passes the stages below, one pair per cycle. The window
+test compares the pair with all 32 third entries at once. Both signs of each
+difference are formed side by side, so the window test and the phi distance need
+one subtraction each. A tree of four-way, four-way and two-way stages picks the
+in-window entry with the smallest phi distance, the lower address winning a tie,
+and takes the stub's phi and r from the register file in its first stage. The
+arithmetic and cuts sit in ``gct_seed_triplet_calc``.
+
+.. list-table:: Triplet stages after the pair pipeline
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - 1
+     - ``rinv * R`` and ``tanl * R`` at the third radius
+   * - 2
+     - Window centres ``phi_w`` and ``z_w``, saturated
+   * - 3
+     - Window test and phi distance of all 32 entries
+   * - 4 to 6
+     - Selection tree
+   * - 7
+     - ``rinv * c.r``, and the ``z0`` cut
+   * - 8
+     - Pair line at the third stub, saturated
+   * - 9
+     - ``e3``, saturated
+   * - 10
+     - ``e3 * d0_gain``
+   * - 11
+     - ``d0``, negated, shifted and saturated
+   * - 12
+     - ``d0 * rinv_corr`` and ``d0 * phi0_corr``, and the ``d0`` cut
+   * - 13
+     - Corrected ``rinv`` and ``phi0``, saturated
+   * - 14
+     - ``rinv`` cut, registered seed
+
+The last pair of an event leaves the pair pipeline in cycle 69 of the seeding
+window, so a triplet engine writes its last seed in cycle 83 and is done in cycle
+84, in the next event's window. The event's bank and page bits travel with every
+pair through the stages, and the seed count and the truncation count of the seed
+buffer are cleared by done, not by the window start. The register file of the
+third page is read for the last time in cycle 72, and the next event's first row
+rewrites it in cycle 74, which an assertion checks. The next event issues no pair
+before cycle 13 of its window, so the two events never meet in the stages. A
+triplet seed is written to the seed buffer page of its own event, while a pair
+engine writes the page of the current window. The report of the seeding unit takes
+the counts of every engine in its own done cycle and pulses in cycle 85 of the
+window in the displaced build, against cycle 71 in the prompt build, which is still
+before the match unit reads the counts.
+
+The seed records of the displaced build carry ``d0`` and the third stub address
+(``seed3_t``). The seeding unit has a type parameter, ``seed_rec_t``, for the record
+of its seed buffers and read ports. It is ``seed_t`` by default, so the prompt build
+is unchanged, and the displaced build sets it to ``seed3_t`` with ``NumTypes =
+11``. An initial assertion checks that the record matches the number of types. A
+pair engine of the displaced build writes its seeds with ``d0`` and the third
+address 0 (``seed3_of``).
+
+The seeding unit keeps the triplet tables as table copies of their own, each
+holding a row for every built seed type. The triplet cuts (``trip_dphi``,
+``trip_dz``, ``d0_max``) are the columns 5 to 7 of the cut rows on the bus, so with
+triplet types the ``z0_max`` copy takes column 4 only. The gains (``d0_gain``,
+``rinv_corr``, ``phi0_corr``) are columns 0 to 2 of the rows of table
+``TBL_TRIP_GAIN``, and one more copy holds the radii, of which the engines read
+the third layer. Their reset values are ``DefaultTripConsts`` of the default
+constant set, which also holds the ``z0_max`` defaults of the triplet types in the
+displaced build.
+
 Constant tables
 ===============
 

@@ -443,7 +443,7 @@ Passing pairs enter the engine's seed buffer in issue order at indices 0 to 15.
 Further passing pairs are counted as seed-buffer truncation. A seed holds its
 helix parameters and the addresses of its inner and outer stubs. The canonical ID
 of a seed is (region, seed type, index). In the displaced build a seed of a pair
-type has ``d0 = 0``.
+type has ``d0 = 0`` and third stub address 0.
 
 Triplets
 --------
@@ -496,10 +496,18 @@ seed units:
 * ``rinv_corr[s] = round(2^35 / (2π r1 r2))``
 * ``phi0_corr[s] = round(2^24 (r1 + r2) / (2π r1 r2))``
 
+The three gains are unsigned. ``R`` is the ``radius`` entry of the third layer in
+the event's bank, while ``e3`` takes the radius of the confirming stub itself.
+Every sum and product above is exact before its shift and saturation, and ``-``
+in the ``d0`` line negates the product before the shift.
+
 A triplet passes the cuts when ``|rinv| <= rinv_max[s]``, ``|z0| <= z0_max[s]``
-and ``|d0| <= d0_max[s]``. Passing triplets enter the seed buffer by the rules of
-the pair types. A triplet seed holds its helix with ``d0`` and the addresses of
-its three stubs.
+and ``|d0| <= d0_max[s]``, with the corrected ``rinv``. Passing triplets enter the
+seed buffer by the rules of the pair types, in the issue order of their pairs. A
+triplet seed holds its helix with ``d0`` and the addresses of its three stubs. The
+pair truncation of a triplet type counts its pairs as for a pair type, and its
+seed-buffer truncation counts the passing triplets beyond the sixteenth. A pair
+that finds no third stub, or whose triplet fails a cut, is not counted.
 
 Projection and match
 ====================

@@ -401,7 +401,8 @@ package gct_pkg;
     TBL_VAR_Z,
     TBL_COV_INIT,
     TBL_REGION_CAP,
-    TBL_FIT_RECIP
+    TBL_FIT_RECIP,
+    TBL_TRIP_GAIN
   } table_e;
 
   localparam int unsigned ConstOuterW = $clog2(FitRecipEntries);
@@ -445,18 +446,20 @@ package gct_pkg;
   localparam logic [1:0] HalfMinus = 2'd1;
   localparam logic [1:0] HalfPlus = 2'd2;
 
+  // Listed from type 10 down without index keys, because slang 11 places the index keys of a
+  // packed array pattern by position and would reverse the table.
   localparam seed_layers_t [NumSeedTypesMax-1:0] SeedLayers = '{
-    10: '{inner: 3'd2, outer: 3'd4, third: 3'd5, triplet: 1'b1, half: HalfNone, proj: 6'b001011},
-    9:  '{inner: 3'd3, outer: 3'd4, third: 3'd5, triplet: 1'b1, half: HalfNone, proj: 6'b000111},
-    8:  '{inner: 3'd2, outer: 3'd3, third: 3'd4, triplet: 1'b1, half: HalfNone, proj: 6'b100011},
-    7:  '{inner: 3'd3, outer: 3'd5, third: 3'd0, triplet: 1'b0, half: HalfNone, proj: 6'b010111},
-    6:  '{inner: 3'd4, outer: 3'd5, third: 3'd0, triplet: 1'b0, half: HalfNone, proj: 6'b001111},
-    5:  '{inner: 3'd3, outer: 3'd4, third: 3'd0, triplet: 1'b0, half: HalfNone, proj: 6'b100111},
-    4:  '{inner: 3'd2, outer: 3'd3, third: 3'd0, triplet: 1'b0, half: HalfNone, proj: 6'b110011},
-    3:  '{inner: 3'd1, outer: 3'd2, third: 3'd0, triplet: 1'b0, half: HalfPlus, proj: 6'b111001},
-    2:  '{inner: 3'd1, outer: 3'd2, third: 3'd0, triplet: 1'b0, half: HalfMinus, proj: 6'b111001},
-    1:  '{inner: 3'd0, outer: 3'd1, third: 3'd0, triplet: 1'b0, half: HalfPlus, proj: 6'b111100},
-    0:  '{inner: 3'd0, outer: 3'd1, third: 3'd0, triplet: 1'b0, half: HalfMinus, proj: 6'b111100}
+    '{inner: 3'd2, outer: 3'd4, third: 3'd5, triplet: 1'b1, half: HalfNone, proj: 6'b001011},
+    '{inner: 3'd3, outer: 3'd4, third: 3'd5, triplet: 1'b1, half: HalfNone, proj: 6'b000111},
+    '{inner: 3'd2, outer: 3'd3, third: 3'd4, triplet: 1'b1, half: HalfNone, proj: 6'b100011},
+    '{inner: 3'd3, outer: 3'd5, third: 3'd0, triplet: 1'b0, half: HalfNone, proj: 6'b010111},
+    '{inner: 3'd4, outer: 3'd5, third: 3'd0, triplet: 1'b0, half: HalfNone, proj: 6'b001111},
+    '{inner: 3'd3, outer: 3'd4, third: 3'd0, triplet: 1'b0, half: HalfNone, proj: 6'b100111},
+    '{inner: 3'd2, outer: 3'd3, third: 3'd0, triplet: 1'b0, half: HalfNone, proj: 6'b110011},
+    '{inner: 3'd1, outer: 3'd2, third: 3'd0, triplet: 1'b0, half: HalfPlus, proj: 6'b111001},
+    '{inner: 3'd1, outer: 3'd2, third: 3'd0, triplet: 1'b0, half: HalfMinus, proj: 6'b111001},
+    '{inner: 3'd0, outer: 3'd1, third: 3'd0, triplet: 1'b0, half: HalfPlus, proj: 6'b111100},
+    '{inner: 3'd0, outer: 3'd1, third: 3'd0, triplet: 1'b0, half: HalfMinus, proj: 6'b111100}
   };
 
   // memory index within a region
@@ -543,6 +546,47 @@ package gct_pkg;
     logic [TripGainW-1:0] rinv_corr;
     logic [TripGainW-1:0] phi0_corr;
   } trip_gain_t;
+
+  // triplet tables of one bank, and the z0 cut of the triplet rows, one row a seed type
+  typedef struct packed {
+    logic [NumSeedTypesMax-1:0][WindowW-1:0]   trip_dphi;
+    logic [NumSeedTypesMax-1:0][WindowW-1:0]   trip_dz;
+    logic [NumSeedTypesMax-1:0][CutW-1:0]      d0_max;
+    logic [NumSeedTypesMax-1:0][TripGainW-1:0] d0_gain;
+    logic [NumSeedTypesMax-1:0][TripGainW-1:0] rinv_corr;
+    logic [NumSeedTypesMax-1:0][TripGainW-1:0] phi0_corr;
+    logic [NumSeedTypesMax-1:0][CutW-1:0]      z0_max;
+  } trip_bank_t;
+
+  // third-layer stub of a pair, as it passes the selection tree
+  typedef struct packed {
+    logic                         hit;
+    logic [WindowW-1:0]           offset;
+    logic [AddrW-1:0]             addr;
+    logic signed [PhiStoredW-1:0] phi;
+    logic [RadiusW-1:0]           r;
+  } third_pick_t;
+
+  // memory of a seed layer in a region
+  function automatic int unsigned seed_memory(input int unsigned region,
+                                              input logic [LayerW-1:0] layer,
+                                              input logic [1:0] half);
+    return region * MemsPerRegion + 32'(mem_of_layer(layer, half == HalfPlus));
+  endfunction
+
+  // a pair seed in the record of the displaced build
+  function automatic seed3_t seed3_of(input seed_t seed);
+    seed3_t wide;
+    wide.par.rinv   = seed.par.rinv;
+    wide.par.phi0   = seed.par.phi0;
+    wide.par.tanl   = seed.par.tanl;
+    wide.par.z0     = seed.par.z0;
+    wide.par.d0     = '0;
+    wide.inner_addr = seed.inner_addr;
+    wide.outer_addr = seed.outer_addr;
+    wide.third_addr = '0;
+    return wide;
+  endfunction
 
   // spy capture
   localparam logic [ApbAddrW-1:0] RegSpyCtrl = 16'h0030;

@@ -45,6 +45,8 @@ rtl/gct_rst_sync.sv
 rtl/gct_seed.sv
 rtl/gct_seed_calc.sv
 rtl/gct_seed_engine.sv
+rtl/gct_seed_triplet.sv
+rtl/gct_seed_triplet_calc.sv
 rtl/gct_seq.sv
 rtl/gct_stubmem.sv
 rtl/gct_stubmem_cell.sv

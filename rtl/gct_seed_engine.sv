@@ -335,7 +335,10 @@ module gct_seed_engine
 
   // tracklet pipeline
   logic  calc_valid;
+  // verilator lint_off UNUSEDSIGNAL
+  // the pair part of a triplet engine takes no cut
   logic  calc_pass;
+  // verilator lint_on UNUSEDSIGNAL
   seed_t calc_seed;
 
   gct_seed_calc #(
@@ -363,36 +366,46 @@ module gct_seed_engine
   );
 
   // seed buffer admission
-  logic              keep;
-  logic              room;
-  logic [SeedIdxW:0] seed_count_q;
-  logic [TruncW-1:0] sbuf_trunc_q;
+  // The pair part of a triplet engine hands on every issued pair uncut, because the cuts of a
+  // triplet follow its third stub.
+  if (SeedLayers[SeedType].triplet) begin : g_pairs_out
+    assign wr_valid_o   = calc_valid;
+    assign wr_index_o   = '0;
+    assign sbuf_trunc_o = '0;
+  end else begin : g_admit
+    logic              keep;
+    logic              room;
+    logic [SeedIdxW:0] seed_count_q;
+    logic [TruncW-1:0] sbuf_trunc_q;
 
-  assign keep = calc_valid && calc_pass;
-  assign room = seed_count_q < (SeedIdxW + 1)'(SeedsPerEngine);
+    assign keep = calc_valid && calc_pass;
+    assign room = seed_count_q < (SeedIdxW + 1)'(SeedsPerEngine);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      seed_count_q <= '0;
-      sbuf_trunc_q <= '0;
-    end else if (start_i) begin
-      seed_count_q <= '0;
-      sbuf_trunc_q <= '0;
-    end else if (keep && room) begin
-      seed_count_q <= seed_count_q + 1'b1;
-    end else if (keep) begin
-      sbuf_trunc_q <= sbuf_trunc_q + 1'b1;
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        seed_count_q <= '0;
+        sbuf_trunc_q <= '0;
+      end else if (start_i) begin
+        seed_count_q <= '0;
+        sbuf_trunc_q <= '0;
+      end else if (keep && room) begin
+        seed_count_q <= seed_count_q + 1'b1;
+      end else if (keep) begin
+        sbuf_trunc_q <= sbuf_trunc_q + 1'b1;
+      end
     end
+
+    assign wr_valid_o   = keep && room;
+    assign wr_index_o   = seed_count_q[SeedIdxW-1:0];
+    assign sbuf_trunc_o = sbuf_trunc_q;
+
+    `GCT_ASSERT(seed_count_in_range, seed_count_q <= (SeedIdxW + 1)'(SeedsPerEngine))
   end
 
-  assign wr_valid_o   = keep && room;
-  assign wr_index_o   = seed_count_q[SeedIdxW-1:0];
   assign wr_seed_o    = calc_seed;
   assign done_o       = active_q && cycle_q == PhaseW'(DoneCycle);
   assign pair_trunc_o = total_q - issued_q;
-  assign sbuf_trunc_o = sbuf_trunc_q;
 
-  `GCT_ASSERT_INIT(pair_type_only, !SeedLayers[SeedType].triplet)
   `GCT_ASSERT_INIT(done_before_report, DoneCycle + 1 < ReportBy)
   `GCT_ASSERT_INIT(done_within_slot, DoneCycle < SlotCycles)
 
@@ -402,7 +415,6 @@ module gct_seed_engine
               issue |-> cycle_q > PhaseW'(IssueBase) && cycle_q <= PhaseW'(IssueLast))
   `GCT_ASSERT(issued_within_total, issued_q <= total_q)
   `GCT_ASSERT(queue_no_overflow, push |-> tail_q < PtrW'(MemDepth))
-  `GCT_ASSERT(seed_count_in_range, seed_count_q <= (SeedIdxW + 1)'(SeedsPerEngine))
   `GCT_ASSERT(seed_write_after_hold, wr_valid_o |-> cycle_q > PhaseW'(PageHold))
   `GCT_ASSERT(calc_within_window, calc_valid |-> active_q && cycle_q < PhaseW'(DoneCycle))
 

@@ -261,6 +261,17 @@ FIELDS = [
 ]
 
 
+TRIP_FIELDS = [
+    ("trip_dphi", 16), ("trip_dz", 16), ("d0_max", 17), ("d0_gain", 16), ("rinv_corr", 16),
+    ("phi0_corr", 16), ("z0_max", 17),
+]
+
+
+def trip_rows(d, name):
+    """Column of the triplet tables with a row for every seed type, 0 for the pair types."""
+    return [d[name].get(s, 0) for s in range(NUM_TYPES)]
+
+
 def type_list(text):
     values = [int(item) for item in text.split(",")]
     if len(values) != PROMPT_TYPES:
@@ -298,6 +309,11 @@ def main():
         text = sv_array(value, width) if isinstance(value, list) else f"{width}'d{value}"
         body.append(f"    {name}: {text}")
     lines.append(",\n".join(body))
+    lines += ["  };", ""]
+    trip = displaced(c)
+    lines.append("  localparam trip_bank_t DefaultTripConsts = '{")
+    lines.append(",\n".join(f"    {name}: {sv_array(trip_rows(trip, name), width)}"
+                           for name, width in TRIP_FIELDS))
     lines += ["  };", "", "endpackage", ""]
     out.write_text("\n".join(lines))
 

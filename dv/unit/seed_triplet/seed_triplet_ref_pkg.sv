@@ -1,0 +1,266 @@
+package seed_triplet_ref_pkg;
+
+  import gct_pkg::*;
+
+  localparam longint ParMax = (longint'(1) <<< (ParW - 1)) - 1;
+  localparam longint ParMin = -(longint'(1) <<< (ParW - 1));
+  localparam int LastIssue = 47;
+
+  typedef struct {
+    int    count;
+    stub_t entry[MemDepth];
+  } page_t;
+
+  // constants of one triplet type in one bank
+  typedef struct {
+    int pair_dphi;
+    int pair_dz;
+    int gap_base;
+    int rinv_max;
+    int z0_max;
+    int gap_recip[GapEntries];
+    int trip_dphi;
+    int trip_dz;
+    int d0_max;
+    int d0_gain;
+    int rinv_corr;
+    int phi0_corr;
+    int radius;
+  } trip_cfg_t;
+
+  // one triplet seed as the specification gives it
+  typedef struct {
+    seed3_t seed;
+    int     issue;
+  } ref_seed_t;
+
+  // case counts, so that the bench can prove that each directed case was reached
+  typedef struct {
+    int pairs;
+    int issued;
+    int confirmed;
+    int passed;
+    int phi_edge_in;
+    int phi_edge_out;
+    int z_edge_in;
+    int z_edge_out;
+    int ties;
+    int d0_sat;
+    int rinv_sat;
+    int e3_sat;
+    int d0_cut_edge_in;
+    int d0_cut_edge_out;
+  } ref_cases_t;
+
+  typedef struct {
+    int         seeds;
+    ref_seed_t  seed[SeedsPerEngine];
+    int         pair_trunc;
+    int         sbuf_trunc;
+    ref_cases_t cases;
+  } ref_result_t;
+
+  function automatic longint sat(longint value);
+    if (value > ParMax) begin
+      return ParMax;
+    end
+    if (value < ParMin) begin
+      return ParMin;
+    end
+    return value;
+  endfunction
+
+  function automatic longint magnitude(longint value);
+    return (value < 0) ? -value : value;
+  endfunction
+
+  function automatic longint phi_of(stub_t stub);
+    return longint'($signed(stub.phi));
+  endfunction
+
+  function automatic longint z_of(stub_t stub);
+    return longint'($signed(stub.z));
+  endfunction
+
+  function automatic longint r_of(stub_t stub);
+    return longint'(stub.r);
+  endfunction
+
+  // pair helix of the tracklet arithmetic
+  function automatic helix5_t pair_helix(stub_t a, stub_t b, trip_cfg_t cfg);
+    helix5_t par;
+    longint  dr;
+    longint  idx;
+    longint  inv;
+    longint  rinv;
+    longint  tanl;
+    dr = r_of(b) - r_of(a);
+    idx = dr - cfg.gap_base;
+    idx = (idx < 0) ? 0 : (idx > GapEntries - 1) ? GapEntries - 1 : idx;
+    inv = cfg.gap_recip[idx];
+    rinv = sat((-((phi_of(b) - phi_of(a)) * inv)) >>> 10);
+    tanl = sat(((z_of(b) - z_of(a)) * inv) >>> 12);
+    par.rinv = ParW'(rinv);
+    par.tanl = ParW'(tanl);
+    par.phi0 = ParW'(sat((phi_of(a) <<< 2) + ((rinv * r_of(a)) >>> 12)));
+    par.z0 = ParW'(sat((z_of(a) <<< 3) - ((tanl * r_of(a)) >>> 9)));
+    par.d0 = '0;
+    return par;
+  endfunction
+
+  function automatic longint phi_window(helix5_t par, trip_cfg_t cfg);
+    return sat(longint'($signed(par.phi0)) - ((longint'($signed(par.rinv)) * cfg.radius) >>> 12));
+  endfunction
+
+  function automatic longint z_window(helix5_t par, trip_cfg_t cfg);
+    return sat(longint'($signed(par.z0)) + ((longint'($signed(par.tanl)) * cfg.radius) >>> 9));
+  endfunction
+
+  // the whole engine for one event
+  function automatic ref_result_t run_triplet(page_t inner, page_t outer, page_t third,
+                                              trip_cfg_t cfg);
+    ref_result_t result;
+    int          last_issue;
+    result = '{default: 0};
+    last_issue = 0;
+    for (int i = 0; i < inner.count; i++) begin
+      for (int j = 0; j < outer.count; j++) begin
+        helix5_t par;
+        longint  phi_w;
+        longint  z_w;
+        int      best;
+        longint  best_offset;
+        int      issue;
+        if (magnitude(
+                phi_of(outer.entry[j]) - phi_of(inner.entry[i])
+            ) > cfg.pair_dphi || magnitude(
+                z_of(outer.entry[j]) - z_of(inner.entry[i])
+            ) > cfg.pair_dz) begin
+          continue;
+        end
+
+        // issue recurrence
+        issue = i + 1;
+        if (result.cases.pairs > 0 && last_issue + 1 > issue) begin
+          issue = last_issue + 1;
+        end
+        last_issue = issue;
+        result.cases.pairs++;
+        if (issue > LastIssue) begin
+          continue;
+        end
+        result.cases.issued++;
+
+        // third layer
+        par = pair_helix(inner.entry[i], outer.entry[j], cfg);
+        phi_w = phi_window(par, cfg);
+        z_w = z_window(par, cfg);
+        best = -1;
+        best_offset = 0;
+        for (int c = 0; c < third.count; c++) begin
+          longint phi_offset;
+          longint z_offset;
+          bit     phi_in;
+          bit     z_in;
+          phi_offset = magnitude((phi_of(third.entry[c]) <<< 2) - phi_w);
+          z_offset = magnitude((z_of(third.entry[c]) <<< 3) - z_w);
+          phi_in = phi_offset <= cfg.trip_dphi;
+          z_in = z_offset <= cfg.trip_dz;
+          if (phi_offset == cfg.trip_dphi && z_in) begin
+            result.cases.phi_edge_in++;
+          end
+          if (phi_offset == cfg.trip_dphi + 1 && z_in) begin
+            result.cases.phi_edge_out++;
+          end
+          if (z_offset == cfg.trip_dz && phi_in) begin
+            result.cases.z_edge_in++;
+          end
+          if (z_offset == cfg.trip_dz + 1 && phi_in) begin
+            result.cases.z_edge_out++;
+          end
+          if (!(phi_in && z_in)) begin
+            continue;
+          end
+          if (best >= 0 && phi_offset == best_offset) begin
+            result.cases.ties++;
+          end
+          if (best < 0 || phi_offset < best_offset) begin
+            best = c;
+            best_offset = phi_offset;
+          end
+        end
+        if (best < 0) begin
+          continue;
+        end
+        result.cases.confirmed++;
+
+        // triplet helix and cuts
+        begin
+          stub_t     c;
+          longint    line;
+          longint    e3_raw;
+          longint    e3;
+          longint    d0_raw;
+          longint    d0;
+          longint    rinv_raw;
+          longint    rinv;
+          longint    phi0;
+          ref_seed_t out;
+          c = third.entry[best];
+          line =
+              sat(longint'($signed(par.phi0)) - ((longint'($signed(par.rinv)) * r_of(c)) >>> 12));
+          e3_raw = (phi_of(c) <<< 2) - line;
+          e3 = sat(e3_raw);
+          d0_raw = (-(e3 * cfg.d0_gain)) >>> 10;
+          d0 = sat(d0_raw);
+          rinv_raw = longint'($signed(par.rinv)) + ((d0 * cfg.rinv_corr) >>> 12);
+          rinv = sat(rinv_raw);
+          phi0 = sat(longint'($signed(par.phi0)) + ((d0 * cfg.phi0_corr) >>> 12));
+          if (e3 != e3_raw) begin
+            result.cases.e3_sat++;
+          end
+          if (d0 != d0_raw) begin
+            result.cases.d0_sat++;
+          end
+          if (rinv != rinv_raw) begin
+            result.cases.rinv_sat++;
+          end
+          if (magnitude(d0) == cfg.d0_max) begin
+            result.cases.d0_cut_edge_in++;
+          end
+          if (magnitude(d0) == cfg.d0_max + 1) begin
+            result.cases.d0_cut_edge_out++;
+          end
+          if (magnitude(
+                  rinv
+              ) > cfg.rinv_max || magnitude(
+                  longint'($signed(par.z0))
+              ) > cfg.z0_max || magnitude(
+                  d0
+              ) > cfg.d0_max) begin
+            continue;
+          end
+          result.cases.passed++;
+          if (result.seeds == SeedsPerEngine) begin
+            result.sbuf_trunc++;
+            continue;
+          end
+          out.seed.par.rinv = ParW'(rinv);
+          out.seed.par.phi0 = ParW'(phi0);
+          out.seed.par.tanl = par.tanl;
+          out.seed.par.z0 = par.z0;
+          out.seed.par.d0 = D0W'(d0);
+          out.seed.inner_addr = AddrW'(i);
+          out.seed.outer_addr = AddrW'(j);
+          out.seed.third_addr = AddrW'(best);
+          out.issue = issue;
+          result.seed[result.seeds] = out;
+          result.seeds++;
+        end
+      end
+    end
+    result.pair_trunc = result.cases.pairs - result.cases.issued;
+    return result;
+  endfunction
+
+endpackage
