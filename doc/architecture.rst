@@ -633,6 +633,11 @@ the third layer. Their reset values are ``DefaultTripConsts`` of the default
 constant set, which also holds the ``z0_max`` defaults of the triplet types in the
 displaced build.
 
+One triplet engine of type 8 synthesized alone (``make -C syn timing
+UNIT=gct_seed_triplet``) has 81,933 cells, 9,018 flops and the register file of
+its gap reciprocals, in 11,105 µm². Its worst setup slack at the slow corner is
+212 ps, on a path from an input, and 671 ps between registers.
+
 Constant tables
 ===============
 

@@ -446,8 +446,8 @@ package gct_pkg;
   localparam logic [1:0] HalfMinus = 2'd1;
   localparam logic [1:0] HalfPlus = 2'd2;
 
-  // Listed from type 10 down without index keys, because slang 11 places the index keys of a
-  // packed array pattern by position and would reverse the table.
+  // Listed from type 10 down without index keys, because the slang 11 linter places the index
+  // keys of a packed array pattern by position and would reverse the table.
   localparam seed_layers_t [NumSeedTypesMax-1:0] SeedLayers = '{
     '{inner: 3'd2, outer: 3'd4, third: 3'd5, triplet: 1'b1, half: HalfNone, proj: 6'b001011},
     '{inner: 3'd3, outer: 3'd4, third: 3'd5, triplet: 1'b1, half: HalfNone, proj: 6'b000111},

@@ -37,6 +37,8 @@ package seed_triplet_ref_pkg;
   // case counts, so that the bench can prove that each directed case was reached
   typedef struct {
     int pairs;
+    int pair_edge_in;
+    int pair_edge_out;
     int issued;
     int confirmed;
     int passed;
@@ -131,12 +133,19 @@ package seed_triplet_ref_pkg;
         int      best;
         longint  best_offset;
         int      issue;
-        if (magnitude(
-                phi_of(outer.entry[j]) - phi_of(inner.entry[i])
-            ) > cfg.pair_dphi || magnitude(
-                z_of(outer.entry[j]) - z_of(inner.entry[i])
-            ) > cfg.pair_dz) begin
+        longint  pair_phi;
+        longint  pair_z;
+        pair_phi = magnitude(phi_of(outer.entry[j]) - phi_of(inner.entry[i]));
+        pair_z   = magnitude(z_of(outer.entry[j]) - z_of(inner.entry[i]));
+        if ((pair_phi == cfg.pair_dphi + 1 && pair_z <= cfg.pair_dz)
+            || (pair_z == cfg.pair_dz + 1 && pair_phi <= cfg.pair_dphi)) begin
+          result.cases.pair_edge_out++;
+        end
+        if (pair_phi > cfg.pair_dphi || pair_z > cfg.pair_dz) begin
           continue;
+        end
+        if (pair_phi == cfg.pair_dphi || pair_z == cfg.pair_dz) begin
+          result.cases.pair_edge_in++;
         end
 
         // issue recurrence

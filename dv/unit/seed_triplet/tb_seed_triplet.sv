@@ -5,7 +5,7 @@ module tb_seed_triplet
 ;
 
   localparam int unsigned NumKinds = NumTripletTypes;
-  localparam int unsigned NumDirected = 14;
+  localparam int unsigned NumDirected = 15;
   localparam int unsigned NumRandom = 40;
   localparam int unsigned NumEvents = NumDirected + NumRandom;
   localparam int unsigned FirstStart = 10;
@@ -15,6 +15,11 @@ module tb_seed_triplet
   // is done in cycle W + DoneCycle
   localparam int unsigned WriteLatency = 36;
   localparam int unsigned DoneCycle = 84;
+
+  // a reset in the middle of the seed writes of a full event, with the next event starting in
+  // the first cycle after it
+  localparam int unsigned ResetEvent = NumDirected + 10;
+  localparam int unsigned ResetCycles = 3;
 
   typedef enum int {
     CASE_PHI_EDGE_IN,
@@ -31,11 +36,13 @@ module tb_seed_triplet
     CASE_OVERFLOW,
     CASE_EMPTY,
     CASE_E3_SAT,
+    CASE_PAIR_EDGE,
     CASE_RANDOM
   } case_e;
 
   logic clk;
   logic rst_n;
+  int   reset_at = -100;
 
   initial begin
     clk = 1'b0;
@@ -313,6 +320,27 @@ module tb_seed_triplet
               third_at(n, kind, par, rand_range(-3000, 3000), rand_range(-3000, 3000));
         end
       end
+      CASE_PAIR_EDGE: begin
+        // the pair windows are set to the pair's own differences, and two more outer stubs lie
+        // one unit beyond them
+        stub_t  inner;
+        stub_t  outer;
+        longint side;
+        inner = pages[n][kind][0].entry[inner_addr];
+        outer = pages[n][kind][1].entry[outer_addr];
+        cfg[n][kind].pair_dphi = int'(magnitude(phi_of(outer) - phi_of(inner)));
+        cfg[n][kind].pair_dz = int'(magnitude(z_of(outer) - z_of(inner)));
+        side = (phi_of(outer) < phi_of(inner)) ? -1 : 1;
+        stub = outer;
+        stub.phi = PhiStoredW'(phi_of(inner) + side * (cfg[n][kind].pair_dphi + 1));
+        pages[n][kind][1].entry[(outer_addr+1)%MemDepth] = stub;
+        side = (z_of(outer) < z_of(inner)) ? -1 : 1;
+        stub = outer;
+        stub.z = ZW'(z_of(inner) + side * (cfg[n][kind].pair_dz + 1));
+        pages[n][kind][1].entry[(outer_addr+2)%MemDepth] = stub;
+        pages[n][kind][2].entry[rand_range(0, 31)] =
+            third_at(n, kind, par, rand_range(-300, 300), rand_range(-300, 300));
+      end
       CASE_EMPTY: begin
         pages[n][kind][0].count = rand_range(0, 1) * 32;
         pages[n][kind][1].count = 32 - pages[n][kind][0].count;
@@ -388,6 +416,8 @@ module tb_seed_triplet
 
   function automatic void add_cases(ref_cases_t cases);
     reached.pairs += cases.pairs;
+    reached.pair_edge_in += cases.pair_edge_in;
+    reached.pair_edge_out += cases.pair_edge_out;
     reached.issued += cases.issued;
     reached.confirmed += cases.confirmed;
     reached.passed += cases.passed;
@@ -468,6 +498,11 @@ module tb_seed_triplet
 
   // drive the inputs of cycle c
   task automatic drive(int c);
+    if (c >= reset_at && c < reset_at + int'(ResetCycles)) begin
+      rst_n = 1'b0;
+    end else if (c >= 0) begin
+      rst_n = 1'b1;
+    end
     start = 1'b0;
     bank  = 1'($urandom());
     page  = 1'($urandom());
@@ -532,7 +567,8 @@ module tb_seed_triplet
         // a write belongs to the oldest event still draining
         n = -1;
         for (int e = 0; e < int'(NumEvents); e++) begin
-          if (c > int'(start_at[e]) && c < int'(start_at[e] + DoneCycle) && n < 0) begin
+          if (c > int'(start_at[e]) && c < int'(start_at[e] + DoneCycle) && n < 0
+              && !(e == int'(ResetEvent) && c > reset_at)) begin
             n = e;
           end
         end
@@ -580,7 +616,7 @@ module tb_seed_triplet
             n = e;
           end
         end
-        if (n < 0) begin
+        if (n < 0 || n == int'(ResetEvent)) begin
           fail($sformatf("kind %0d done in cycle %0d", k, c));
         end
         if (writes[n][k] != expected[n][k].seeds) begin
@@ -636,15 +672,25 @@ module tb_seed_triplet
         CASE_DEADLINE,
         CASE_OVERFLOW,
         CASE_EMPTY,
-        CASE_E3_SAT
+        CASE_E3_SAT,
+        CASE_PAIR_EDGE
     };
 
     // events back to back, so that every drain overlaps the next window, with a few gaps
     for (int n = 0; n < int'(NumEvents); n++) begin
       case_of[n] = (n < int'(NumDirected)) ? directed[n] : CASE_RANDOM;
+      if (n == int'(ResetEvent)) begin
+        case_of[n] = CASE_DEADLINE;
+      end
       page_of[n] = 1'($urandom());
       start_at[n] = (n == 0) ? FirstStart :
           start_at[n-1] + SlotCycles * ((rand_range(0, 7) == 0) ? 2 : 1);
+      if (n == int'(ResetEvent)) begin
+        reset_at = int'(start_at[n]) + rand_range(40, 52);
+      end
+      if (n == int'(ResetEvent) + 1) begin
+        start_at[n] = reset_at + ResetCycles;
+      end
       for (int k = 0; k < int'(NumKinds); k++) begin
         cfg[n][k] = default_cfg(k);
         for (int m = 0; m < 3; m++) begin
@@ -688,7 +734,29 @@ module tb_seed_triplet
     // every event done once, and every directed case reached
     for (int n = 0; n < int'(NumEvents); n++) begin
       for (int k = 0; k < int'(NumKinds); k++) begin
-        if (dones[n][k] != 1) begin
+        int cut;
+        cut = 0;
+        for (int i = 0; i < expected[n][k].seeds; i++) begin
+          if (int'(start_at[n] + WriteLatency) + expected[n][k].seed[i].issue <= reset_at) begin
+            cut++;
+          end
+        end
+        if (n == int'(ResetEvent)) begin
+          $display("reset in cycle %0d of event %0d: kind %0d wrote %0d of %0d seeds",
+                   reset_at - int'(start_at[n]), n, k, writes[n][k], expected[n][k].seeds);
+        end
+        if (n == int'(ResetEvent) && (dones[n][k] != 0 || writes[n][k] != cut || cut == 0
+                                      || cut == expected[n][k].seeds)) begin
+          fail($sformatf(
+               "event %0d kind %0d cut by reset: done %0d, %0d of %0d seeds written",
+               n,
+               k,
+               dones[n][k],
+               writes[n][k],
+               cut
+               ));
+        end
+        if (n != int'(ResetEvent) && dones[n][k] != 1) begin
           fail($sformatf("event %0d kind %0d done %0d times", n, k, dones[n][k]));
         end
       end
@@ -696,7 +764,7 @@ module tb_seed_triplet
     if (reached.phi_edge_in == 0 || reached.phi_edge_out == 0 || reached.z_edge_in == 0
         || reached.z_edge_out == 0 || reached.ties == 0 || reached.d0_sat == 0
         || reached.rinv_sat == 0 || reached.d0_cut_edge_in == 0 || reached.d0_cut_edge_out == 0
-        || reached.e3_sat == 0) begin
+        || reached.e3_sat == 0 || reached.pair_edge_in == 0 || reached.pair_edge_out == 0) begin
       fail($sformatf("directed cases not reached: %p", reached));
     end
     for (int k = 0; k < int'(NumKinds); k++) begin
