@@ -7,7 +7,8 @@ import sys
 
 import numpy as np
 
-from gen_consts import PHI_UNIT, RADIUS_MM, STRIP_PITCH_MM, build
+from fit5 import helix_fit5
+from gen_consts import PHI_UNIT, RADIUS_MM, SEED_LAYERS, STRIP_PITCH_MM, build, build_displaced
 from gen_events import REGION_WIDTH, helix_fit
 from measure import PARAMS, RESOLUTION_MARGIN, SCALE, UNITS, accepted, decode, difference, \
     field, match, own_stubs, paired
@@ -193,11 +194,11 @@ def dense_fit(consts, stype, seed, stubs, prior_scale=1.0, exact_slopes=False, v
     return list(x)
 
 
-def seed_helix(stype, inner, outer):
+def seed_helix(stype, inner, outer, consts=CONSTS):
     """Tracklet arithmetic of the seeding section, stubs as (r, phi, z)."""
     dr = outer[0] - inner[0]
-    index = max(0, min(31, dr - CONSTS["gap_base"][stype]))
-    inv = CONSTS["gap_recip"][stype][index]
+    index = max(0, min(31, dr - consts["gap_base"][stype]))
+    inv = consts["gap_recip"][stype][index]
 
     def sat18(value):
         return sat(value, PAR_W, False)
@@ -240,20 +241,235 @@ def tracks(truth):
                    "stype": stype, "seed": seed, "stubs": stubs, "reference": reference}
 
 
+# five-parameter fit of the displaced build, constants of the triplet types
+D0_SLOPE_COEF = 83443
+CURV_D0_COEF = 20213
+D0_LSB_MM = 2.0**-7
+PAR_UNIT5 = PAR_UNIT + (D0_LSB_MM,)
+PARAMS5 = PARAMS + ("d0",)
+TRIPLET_THIRD = {8: 4, 9: 5, 10: 5}
+
+
+class Kalman5(Kalman):
+    """The five-parameter fit arithmetic, with the step groups in `exact` in double precision."""
+
+    def __init__(self, consts, disp, exact=()):
+        super().__init__(consts, exact)
+        self.disp = disp
+
+    def start(self, stype, seed):
+        x = list(seed)
+        cov_max = (1 << (COV_W - 1)) - 1
+        diagonal = list(self.consts["cov_init"][stype]) + [self.disp["cov_init_d0"][stype]]
+        p = [[0] * 5 for _ in range(5)]
+        for k in range(5):
+            p[k][k] = min(diagonal[k], cov_max)
+        if self.exact["covariance"]:
+            p = [[float(v) for v in row] for row in p]
+        return x, p
+
+    def slope(self, r):
+        """g of step 1b, the slope of the azimuth in d0 in units of 2^-16."""
+        if r == 0:
+            return 0
+        if self.exact["reciprocal"]:
+            return 2**29 / (2.0 * math.pi * r)
+        nr, y1r = self.reciprocal(r)
+        return min((y1r * D0_SLOPE_COEF + (1 << (nr + 5))) >> (nr + 6), (1 << 18) - 1)
+
+    def predict5(self, x, r, g):
+        exact = self.exact["prediction"]
+        if exact:
+            # the exact circle with impact parameter in seed units, in place of the series of
+            # step 2b, so the group also holds the terms that the series leaves out
+            curv = x[0] * 2.0 * math.pi / 2**29
+            r_mm, d0_mm = r / 2.0, x[4] * D0_LSB_MM
+            eps = curv * d0_mm
+            arg = (r_mm * curv / 2.0 * (1.0 + (d0_mm / r_mm)**2) + d0_mm / r_mm) / (1.0 + eps)
+            p1 = x[1] - math.asin(max(-1.0, min(1.0, arg))) * 2**19 / (2.0 * math.pi)
+            chord = math.sqrt(max(r_mm**2 - d0_mm**2, 0.0) / (1.0 + eps))
+            half = max(-1.0, min(1.0, curv * chord / 2.0))
+            path = chord if curv == 0.0 else 2.0 * math.asin(half) / curv
+            return p1, x[3] + x[2] / 2**14 * path * 64.0
+        a = rounded(x[0] * r, 12, False)
+        b = rounded(x[2] * r, 9, False)
+        w = self.series(a)
+        af = rounded(x[0] * r, 8, False)
+        dl = rounded(x[4] * g, 12, False)
+        v = rounded(dl * dl * CURV_D0_COEF, 37, False)
+        ep = rounded(af * dl * CURV_D0_COEF, 36, False)
+        ep2 = rounded(ep * ep, 18, False)
+        a0 = sat(af + dl + rounded(af * v, 18, False), 22, False)
+        a1 = sat(a0 - rounded(a0 * ep, 18, False) + rounded(a0 * ep2, 18, False), 22, False)
+        big_a = sat(rounded(a1, 4, False), PAR_W, False)
+        w_a = self.series(big_a)
+        lam = (1 << 18) - ((v + ep + 1) >> 1)
+        b_lam = rounded(b * lam, 18, False)
+        p1 = sat(x[1] - rounded(a1 + rounded(a1 * w_a, 18, False), 4, False), PAR_W, False)
+        p2 = sat(x[3] + b_lam + rounded(b_lam * w, 18, False), PAR_W, False)
+        return p1, p2
+
+    @staticmethod
+    def series(a):
+        q = rounded(a * a, 18, False)
+        h2 = rounded(ASIN_A6 * q, 16, False)
+        h1 = rounded((ASIN_A4 + h2) * q, 16, False)
+        return rounded((ASIN_A2 + h1) * q, 16, False)
+
+    def update(self, x, p, layer, stub):
+        exact = self.exact
+        r, m1, m2 = stub[0], stub[1] << 2, stub[2] << 3
+        g = self.slope(r)
+
+        p1, p2 = self.predict5(x, r, g)
+        e1 = sat(m1 - p1, PAR_W, exact["prediction"])
+        e2 = sat(m2 - p2, PAR_W, exact["prediction"])
+
+        cov = exact["covariance"]
+        c1 = [sat(p[i][1] - shift(p[i][0] * r, 12, cov) - shift(p[i][4] * g, 16, cov), COV_W, cov)
+              for i in range(5)]
+        c2 = [sat(p[i][3] + shift(p[i][2] * r, 9, cov), COV_W, cov) for i in range(5)]
+        s11 = sat(c1[1] - shift(c1[0] * r, 12, cov) - shift(c1[4] * g, 16, cov)
+                  + self.consts["var_phi"][layer], COV_W, cov)
+        s12 = sat(c2[1] - shift(c2[0] * r, 12, cov) - shift(c2[4] * g, 16, cov), COV_W, cov)
+        s22 = sat(c2[3] + shift(c2[2] * r, 9, cov) + self.consts["var_z"][layer], COV_W, cov)
+
+        det = s11 * s22 - s12 * s12
+        if det <= 0:
+            return CHI2_LAYER_MAX
+        n, y1 = self.reciprocal(det)
+
+        adj = {11: s22, 12: -s12, 22: s11}
+        if exact["gain"]:
+            scale = y1 * 2.0**-(n + 16)
+            k1 = [(c1[j] * adj[11] + c2[j] * adj[12]) * scale * 2**17 for j in range(5)]
+            k2 = [(c1[j] * adj[12] + c2[j] * adj[22]) * scale * 2**17 for j in range(5)]
+            w1 = (e1 * adj[11] + e2 * adj[12]) * scale * 2**20
+            w2 = (e1 * adj[12] + e2 * adj[22]) * scale * 2**20
+            chi2 = (e1 * w1 + e2 * w2) * 2.0**-14
+        else:
+            g_inv, f = {}, {}
+            for key, value in adj.items():
+                value = int(math.floor(value)) if isinstance(value, float) else value
+                if value == 0:
+                    g_inv[key], f[key] = 0, 0
+                else:
+                    f[key] = abs(value).bit_length() - 17
+                    g_inv[key] = sat(shift(shift(value, f[key], False) * y1, 17, False), 18, False)
+
+            def comb(v1, v2, first, second, offset, term_width, width):
+                t1 = sat(shift(v1 * g_inv[first], n - f[first] - offset, False), term_width, False)
+                t2 = sat(shift(v2 * g_inv[second], n - f[second] - offset, False), term_width,
+                         False)
+                return sat(t1 + t2, width, False)
+
+            k1 = [comb(c1[j], c2[j], 11, 12, 18, 25, 23) for j in range(5)]
+            k2 = [comb(c1[j], c2[j], 12, 22, 18, 25, 23) for j in range(5)]
+            w1 = comb(e1, e2, 11, 12, 21, 26, 24)
+            w2 = comb(e1, e2, 12, 22, 21, 26, 24)
+            chi2 = shift(e1 * w1 + e2 * w2, 14, False)
+        chi2 = max(0, min(CHI2_LAYER_MAX, chi2))
+
+        for j in range(5):
+            x[j] = sat(x[j] + self.step["state"](k1[j] * e1 + k2[j] * e2, 17, exact["state"]),
+                       PAR_W, exact["state"])
+
+        old = [row[:] for row in p]
+        for i in range(5):
+            for j in range(i, 5):
+                p[i][j] = sat(old[i][j] - shift(c1[i] * k1[j] + c2[i] * k2[j], 17, cov), COV_W,
+                              cov)
+                p[j][i] = p[i][j]
+        return chi2
+
+    def fit(self, stype, seed, stubs, full=False):
+        x, p = self.start(stype, seed)
+        chi2 = {}
+        for layer, stub in sorted(stubs.items()):
+            chi2[layer] = self.update(x, p, layer, stub)
+        return (x, p, chi2) if full else x
+
+
+def dense_fit5(consts, disp, stype, seed, stubs):
+    """The five-parameter fit in double precision, in matrix form, with the exact prediction."""
+    kalman = Kalman5(consts, disp, STEPS)
+    x = np.array(seed, dtype=float)
+    diagonal = list(consts["cov_init"][stype]) + [disp["cov_init_d0"][stype]]
+    cov = np.diag([min(v, (1 << (COV_W - 1)) - 1) for v in diagonal]).astype(float)
+    for layer, (r, phi, z) in sorted(stubs.items()):
+        g = kalman.slope(r)
+        prediction = np.array(kalman.predict5(list(x), r, g))
+        slopes = np.array([[-r / 2**12, 1.0, 0.0, 0.0, -g / 2**16], [0.0, 0.0, r / 2**9, 1.0, 0.0]])
+        measured = np.array([phi * 4.0, z * 8.0])
+        gain_cov = cov @ slopes.T
+        inverse = np.linalg.inv(slopes @ gain_cov
+                                + np.diag([consts["var_phi"][layer], consts["var_z"][layer]]))
+        gain = gain_cov @ inverse
+        x = x + gain @ (measured - prediction)
+        cov = cov - gain @ gain_cov.T
+    return list(x)
+
+
+def triplet_helix(consts, disp, stype, inner, outer, third):
+    """Pair helix of the tracklet arithmetic corrected by the third stub, stubs as (r, phi, z)."""
+    rinv_p, phi0_p, tanl, z0 = seed_helix(stype, inner, outer, consts)
+
+    def sat18(value):
+        return sat(value, PAR_W, False)
+
+    e3 = sat18((third[1] << 2) - sat18(phi0_p - ((rinv_p * third[0]) >> 12)))
+    d0 = sat18((-(e3 * disp["d0_gain"][stype])) >> 10)
+    rinv = sat18(rinv_p + ((d0 * disp["rinv_corr"][stype]) >> 12))
+    phi0 = sat18(phi0_p + ((d0 * disp["phi0_corr"][stype]) >> 12))
+    return [rinv, phi0, tanl, z0, d0]
+
+
+def tracks5(truth, consts, disp, stype):
+    """Displaced tracks in acceptance seeded by one triplet type from their own stubs."""
+    inner, outer = SEED_LAYERS[stype]
+    third = TRIPLET_THIRD[stype]
+    for event in truth:
+        for index, track in enumerate(event["tracks"]):
+            own = own_stubs(event, index)
+            if "d0" not in track or not accepted(track, own, types=(stype,)):
+                continue
+            words = {stub["layer"]: stub["word"] for stub in event["stubs"]
+                     if stub["track"] == index}
+            region = field(words[min(words)], 24, 17) >> 14
+            stubs = {layer: stub_of(word, region) for layer, word in words.items()}
+            stubs = {layer: stub for layer, stub in stubs.items() if stub is not None}
+            if any(layer not in stubs for layer in (inner, outer, third)) or len(stubs) < 4:
+                continue
+            seed = triplet_helix(consts, disp, stype, stubs[inner], stubs[outer], stubs[third])
+            if abs(seed[0]) > consts["rinv_max"][stype] or abs(seed[3]) > consts["z0_max"][stype] \
+                    or abs(seed[4]) > disp["d0_max"][stype]:
+                continue
+            result = helix_fit5([(layer, own[layer][0], own[layer][1]) for layer in stubs])
+            reference = dict(zip(PARAMS5, map(float, result[0])))
+            yield {"event": event["tag"], "index": index, "track": track, "region": region,
+                   "stype": stype, "seed": seed, "stubs": stubs, "reference": reference}
+
+
 def physical(x, region):
     values = {name: x[k] * PAR_UNIT[k] for k, name in enumerate(PARAMS)}
     values["phi0"] += region * REGION_WIDTH
     return values
 
 
-def residual_table(items, fits):
+def physical5(x, region):
+    values = {name: x[k] * PAR_UNIT5[k] for k, name in enumerate(PARAMS5)}
+    values["phi0"] += region * REGION_WIDTH
+    return values
+
+
+def residual_table(items, fits, names=PARAMS):
     """RMS against the truth of every fit, per parameter and pT bin (last bin is all)."""
     pt = np.array([item["track"]["pt"] for item in items])
     bins = [(low, high) for low, high in zip(PT_BINS, PT_BINS[1:])] + [(PT_BINS[0], PT_BINS[-1])]
     table = {}
     for label, results in fits.items():
         table[label] = {}
-        for name in PARAMS:
+        for name in names:
             delta = np.array([difference(name, result[name], item["track"][name])
                               for item, result in zip(items, results)])
             table[label][name] = [SCALE[name] * math.sqrt(np.mean(np.square(
@@ -283,15 +499,82 @@ def check_chip(items, truth_path, log_path, kalman):
     return compared, equal
 
 
+def print_table(items, fits, names, first_label):
+    bins, table = residual_table(items, fits, names)
+    counts = [sum(low <= item["track"]["pt"] < high + (high == PT_BINS[-1]) for item in items)
+              for low, high in bins]
+    heads = [f"{low:g}-{high:g}" for low, high in bins[:-1]] + ["all"]
+    print(f"# {len(items)} tracks, per pT bin (GeV) {dict(zip(heads, counts))}")
+    print(f"# RMS against truth over that of least squares, target <= {RESOLUTION_MARGIN:.2f}")
+    for name in names:
+        base = table[first_label][name]
+        print(f"\n{name} (least squares RMS "
+              + ", ".join(f"{value:.4g}" for value in base) + f" {UNITS[name]})")
+        print(f"  {'fit':<32}" + "".join(f"{head:>9}" for head in heads))
+        for label in fits:
+            if label == first_label:
+                continue
+            ratios = [value / reference for value, reference in zip(table[label][name], base)]
+            print(f"  {label:<32}" + "".join(f"{ratio:9.3f}" for ratio in ratios))
+    return table
+
+
+def main5(args, truth):
+    """The split of the five-parameter fit of the displaced build, seeded by one triplet type."""
+    consts, disp = build_displaced()
+    items = list(tracks5(truth, consts, disp, args.type))
+    if not items:
+        sys.exit("FAIL no displaced track to fit")
+    variants = {"least squares": None, "Kalman, double": Kalman5(consts, disp, STEPS),
+                "Kalman, bit-true": Kalman5(consts, disp)}
+    for step in STEPS:
+        variants[f"bit-true, {step} double"] = Kalman5(consts, disp, [step])
+    fits = {}
+    for label, kalman in variants.items():
+        fits[label] = [item["reference"] if kalman is None else
+                       physical5(kalman.fit(item["stype"], item["seed"], item["stubs"]),
+                                 item["region"]) for item in items]
+    dense = [physical5(dense_fit5(consts, disp, item["stype"], item["seed"], item["stubs"]),
+                       item["region"]) for item in items]
+    worst = max(abs(difference(name, a[name], b[name])) / PAR_UNIT5[k]
+                for a, b in zip(fits["Kalman, double"], dense) for k, name in enumerate(PARAMS5))
+    if worst > 1e-6:
+        sys.exit(f"FAIL stepwise and matrix double-precision fits differ by {worst:.3g} LSB")
+    print(f"# displaced build, seed type {args.type}, |d0| up to "
+          f"{max(abs(item['track']['d0']) for item in items):.1f} mm, the prediction group in "
+          f"double precision is the exact circle")
+    table = print_table(items, fits, PARAMS5, "least squares")
+
+    # mean offset from least squares, in LSBs of the state
+    print("\n# in LSBs of the state: least-squares RMS, then the mean offset of the bit-true fit")
+    status = 0
+    for k, name in enumerate(PARAMS5):
+        spread = [difference(name, fit[name], item["track"][name]) / PAR_UNIT5[k]
+                  for item, fit in zip(items, fits["least squares"])]
+        offset = np.mean([difference(name, fit[name], reference[name]) / PAR_UNIT5[k]
+                          for fit, reference in zip(fits["Kalman, bit-true"],
+                                                    fits["least squares"])])
+        print(f"  {name:<6} RMS {math.sqrt(np.mean(np.square(spread))):7.2f}, "
+              f"bit-true {offset:+.2f}")
+        ratio = table["Kalman, bit-true"][name][-1] / table["least squares"][name][-1]
+        status |= ratio > RESOLUTION_MARGIN
+    return status
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("truth", help="truth file written by gen_events.py --truth")
     parser.add_argument("--chip", help="logged track words of the same events, to check the "
                                        "bit-true fit against")
+    parser.add_argument("--build", choices=("prompt", "displaced"), default="prompt")
+    parser.add_argument("--type", type=int, choices=sorted(TRIPLET_THIRD), default=8,
+                        help="triplet type that seeds the displaced tracks")
     args = parser.parse_args()
 
     with open(args.truth) as text:
         truth = json.load(text)
+    if args.build == "displaced":
+        sys.exit(main5(args, truth))
     items = list(tracks(truth))
     if not items:
         sys.exit("FAIL no track to fit")

@@ -222,6 +222,21 @@ def displaced(c):
     return d
 
 
+def build_displaced():
+    """Default constant set of the displaced build, the shared tables and the displaced ones."""
+    c = build(DISPLACED_WEIGHT[:PROMPT_TYPES], DISPLACED_MATCH_QUOTA[:PROMPT_TYPES],
+              DISPLACED_FIT_QUOTA[:PROMPT_TYPES])
+    d = displaced(c)
+    c["weight"] = list(DISPLACED_WEIGHT)
+    c["match_quota"] = [list(DISPLACED_MATCH_QUOTA) for _ in range(NUM_REGIONS)]
+    c["fit_quota"] = [list(DISPLACED_FIT_QUOTA) for _ in range(NUM_REGIONS)]
+    for s in THIRD_LAYER:
+        c["win_phi"][s], c["win_z"][s] = d["win_phi"][s], d["win_z"][s]
+        c["z0_max"][s] = d["z0_max"][s]
+    d["d0_proj"] = [round(2**29 / (2.0 * math.pi * r)) for r in c["radius"]]
+    return c, d
+
+
 def check(c, types=PROMPT_TYPES):
     """Lowest failing code of the constants check, 0 when the set passes."""
     if any(sum(quotas[:types]) > THREADS_PER_LANE for quotas in c["fit_quota"]):

@@ -9,18 +9,25 @@ import numpy as np
 
 from gen_consts import B_TESLA, PHI_UNIT, PROMPT_TYPES, PT_MIN_GEV, SEED_HALF, SEED_LAYERS, \
     SEED_PROJ, Z0_MAX_MM, Z_LSB_MM
+from fit5 import helix_fit5
 from gen_events import CONSTS, FLOOD_FACTOR, MEM_DEPTH, MEMS_PER_REGION, NUM_REGIONS, \
     PORT_LIMIT, REGION_WIDTH, SEEDS_PER_ENGINE, helix_fit, memories, memory_index, seed_memories
 
-EFFICIENCY_TARGET = 0.98
+EFFICIENCY_TARGET = {"prompt": 0.98, "displaced": 0.90}
 LOW_PT_GEV = 5.0
 RESOLUTION_MARGIN = 1.05
 ETA_MAX = 1.2
 PARAMS = ("rinv", "phi0", "tanl", "z0")
-UNITS = {"rinv": "1/m", "phi0": "mrad", "tanl": "1e-3", "z0": "mm"}
-SCALE = {"rinv": 1e3, "phi0": 1e3, "tanl": 1e3, "z0": 1.0}
+UNITS = {"rinv": "1/m", "phi0": "mrad", "tanl": "1e-3", "z0": "mm", "d0": "um"}
+SCALE = {"rinv": 1e3, "phi0": 1e3, "tanl": 1e3, "z0": 1.0, "d0": 1e3}
 # truth and fitted track are the same track when every parameter is this close
-MATCH_WINDOW = {"rinv": 4e-5, "phi0": 5e-3, "tanl": 2e-2, "z0": 5.0}
+MATCH_WINDOW = {"rinv": 4e-5, "phi0": 5e-3, "tanl": 2e-2, "z0": 5.0, "d0": 2.0}
+
+# displaced build: triplet types and their third layer, the configured d0 range in mm
+TRIPLET_THIRD = {8: 4, 9: 5, 10: 5}
+DISPLACED_TYPES = 11
+D0_RANGE_MM = 20.0
+D0_LSB_MM = 2.0**-7
 
 
 def field(word, low, width, signed=False):
@@ -66,7 +73,8 @@ def decode(word):
             "phi0": region * REGION_WIDTH + field(word, 92, 18, True) * PHI_UNIT / 4,
             "tanl": field(word, 74, 18, True) / 2**14,
             "z0": field(word, 56, 18, True) / 64,
-            "mask": field(word, 34, 6), "region": region}
+            "d0": field(word, 2, 18, True) * D0_LSB_MM,
+            "mask": field(word, 34, 6), "region": region, "type": field(word, 24, 4)}
 
 
 def difference(name, a, b):
@@ -98,11 +106,14 @@ def accepted(track, stubs, types=range(PROMPT_TYPES)):
         return False
     if abs(track["z0"]) > Z0_MAX_MM or not stubs:
         return False
+    if abs(track.get("d0", 0.0)) > D0_RANGE_MM:
+        return False
     # some seed type finds it in the home region of its innermost stub, where it is no guest
     region = stubs[min(stubs)][3]
     for stype in types:
         halves = (0, 1) if SEED_HALF[stype] is None else (SEED_HALF[stype],)
-        if not all(stored_in(stubs, layer, region, halves) for layer in SEED_LAYERS[stype]):
+        own = SEED_LAYERS[stype] + ((TRIPLET_THIRD[stype],) if stype in TRIPLET_THIRD else ())
+        if not all(stored_in(stubs, layer, region, halves) for layer in own):
             continue
         projected = sum(stored_in(stubs, layer, region) for layer in SEED_PROJ[stype])
         if projected >= CONSTS["min_layers"]:
@@ -115,9 +126,10 @@ def match(truth_event, log_event):
     fitted = [decode(word) for word in log_event["words"]]
     candidates = []
     for index, track in enumerate(truth_event["tracks"]):
+        names = PARAMS + (("d0",) if "d0" in track else ())
         for number, fit in enumerate(fitted):
             scaled = [abs(difference(name, fit[name], track[name])) / MATCH_WINDOW[name]
-                      for name in PARAMS]
+                      for name in names]
             if max(scaled) < 1.0:
                 candidates.append((sum(value**2 for value in scaled), index, number))
     taken_truth, taken_fit, pairs = set(), set(), []
@@ -145,10 +157,15 @@ def row(item, value, target, met):
     return met
 
 
-def tally(truth_path, log_path):
+def build_types(build):
+    return range(DISPLACED_TYPES if build == "displaced" else PROMPT_TYPES)
+
+
+def tally(truth_path, log_path, build="prompt"):
     """Events, tracks, tracks sent, and per track in acceptance: found, and sent by two regions."""
     events = tracks = sent = 0
     found, twice = [], []
+    d0 = []
     for truth_event, log_event in paired(truth_path, log_path):
         events += 1
         pairs, count = match(truth_event, log_event)
@@ -157,12 +174,13 @@ def tally(truth_path, log_path):
         regions = regions_matched(truth_event, log_event)
         for index, track in enumerate(truth_event["tracks"]):
             tracks += 1
-            if accepted(track, own_stubs(truth_event, index)):
+            if accepted(track, own_stubs(truth_event, index), build_types(build)):
                 found.append(index in matched)
                 twice.append(len(regions[index]) >= 2)
+                d0.append(abs(track.get("d0", 0.0)))
     if not found:
         sys.exit("FAIL no track in acceptance")
-    return events, tracks, sent, found, twice
+    return events, tracks, sent, found, twice, d0
 
 
 def duplicate_row(found, twice, item="boundary tracks sent by two regions"):
@@ -172,26 +190,39 @@ def duplicate_row(found, twice, item="boundary tracks sent by two regions"):
 
 
 def efficiency(args):
-    events, tracks, sent, found, twice = tally(args.truth, args.log)
+    events, tracks, sent, found, twice, d0 = tally(args.truth, args.log, args.build)
     total = len(found)
     value = sum(found) / total
     error = math.sqrt(value * (1 - value) / total)
-    print(f"# {events} events, {tracks} tracks generated, {total} in acceptance, "
-          f"{sent} tracks sent")
+    target = EFFICIENCY_TARGET[args.build]
+    print(f"# {args.build} build, {events} events, {tracks} tracks generated, {total} in "
+          f"acceptance, {sent} tracks sent")
+    if args.build == "displaced":
+        # efficiency in bins of |d0|, to show where along the range tracks are lost
+        edges = np.linspace(0.0, D0_RANGE_MM, 5)
+        for low, high in zip(edges, edges[1:]):
+            inside = [hit for hit, value_d0 in zip(found, d0) if low <= value_d0 < high
+                      or (high == edges[-1] and value_d0 == high)]
+            if inside:
+                print(f"#   |d0| {low:4.1f} to {high:4.1f} mm: {sum(inside)}/{len(inside)} = "
+                      f"{100 * sum(inside) / len(inside):.2f} %")
     duplicate_row(found, twice)
-    return row("efficiency", f"{sum(found)}/{total} = {100 * value:.2f} +- {100 * error:.2f} %",
-               f">= {100 * EFFICIENCY_TARGET:.0f} %", value >= EFFICIENCY_TARGET)
+    return row("efficiency" + (", displaced" if args.build == "displaced" else ""),
+               f"{sum(found)}/{total} = {100 * value:.2f} +- {100 * error:.2f} %",
+               f">= {100 * target:.0f} %", value >= target)
 
 
 def duplicates(args):
     """Boundary tracks sent by two regions, in events with a track at every region edge."""
-    events, tracks, sent, found, twice = tally(args.truth, args.log)
+    events, tracks, sent, found, twice, _ = tally(args.truth, args.log, args.build)
     print(f"# {events} events with edge tracks, {len(found)} tracks in acceptance")
     duplicate_row(found, twice, "sent by two regions, edge events")
     return True
 
 
 def fit_accuracy(args):
+    if args.build == "displaced":
+        return fit_accuracy5(args)
     residuals = {key: {name: [] for name in PARAMS} for key in ("chip", "fit", "chip_fit")}
     low_pt = []
     skipped = 0
@@ -234,6 +265,125 @@ def fit_accuracy(args):
         print(f"#   chip against the fit {rms(residuals['chip_fit'][name], name):.4g}, "
               f"chip : fit below and above {LOW_PT_GEV:g} GeV {ratios[0]:.3f} and {ratios[1]:.3f}")
     return met
+
+
+def fit_accuracy5(args):
+    """Five-parameter fit accuracy of the displaced build against helix_fit5 on the same stubs."""
+    names = PARAMS + ("d0",)
+    residuals = {key: {name: [] for name in names} for key in ("chip", "fit", "chip_fit")}
+    seeds = []
+    skipped = short = 0
+    for truth_event, log_event in paired(args.truth, args.log):
+        pairs, _ = match(truth_event, log_event)
+        for index, fitted in pairs:
+            track = truth_event["tracks"][index]
+            stubs = own_stubs(truth_event, index)
+            layers = [layer for layer in range(6) if fitted["mask"] >> layer & 1]
+            if "d0" not in track or not all(layer in stubs for layer in layers):
+                skipped += 1
+                continue
+            result = helix_fit5([(layer, stubs[layer][0], stubs[layer][1]) for layer in layers])
+            if result is None:
+                short += 1
+                continue
+            reference = dict(zip(names, result[0]))
+            seeds.append(fitted["type"])
+            for name in names:
+                residuals["chip"][name].append(difference(name, fitted[name], track[name]))
+                residuals["fit"][name].append(difference(name, reference[name], track[name]))
+                residuals["chip_fit"][name].append(difference(name, fitted[name],
+                                                              reference[name]))
+    tracks = len(residuals["chip"]["rinv"])
+    if tracks == 0:
+        sys.exit("FAIL no matched track to compare")
+    seeds = np.array(seeds)
+    triplet = seeds >= min(TRIPLET_THIRD)
+    print(f"# displaced build, {tracks} matched tracks, {np.count_nonzero(triplet)} of them from "
+          f"triplet seeds, {skipped} left out for a stub of another track, {short} with fewer "
+          f"than four hit layers")
+
+    def rms(values, name, subset=slice(None)):
+        return SCALE[name] * math.sqrt(np.mean(np.square(np.array(values)[subset])))
+
+    met = True
+    for name in names:
+        chip, fit = rms(residuals["chip"][name], name), rms(residuals["fit"][name], name)
+        ratio = chip / fit
+        met &= row(f"{name} RMS ({UNITS[name]}), chip : fit",
+                   f"{chip:.4g} : {fit:.4g} = {ratio:.3f}", f"<= {RESOLUTION_MARGIN:.2f}",
+                   ratio <= RESOLUTION_MARGIN)
+        ratios = [rms(residuals["chip"][name], name, subset)
+                  / rms(residuals["fit"][name], name, subset) if np.any(subset) else math.nan
+                  for subset in (~triplet, triplet)]
+        print(f"#   chip against the fit {rms(residuals['chip_fit'][name], name):.4g}, "
+              f"chip : fit of pair and triplet seeds {ratios[0]:.3f} and {ratios[1]:.3f}")
+    return met
+
+
+def read_trace(path):
+    """Seeds, truncation, candidates and admitted candidates of each event of a model trace."""
+    events, event = [], None
+    with open(path) as trace:
+        for line in trace:
+            parts = line.split()
+            if parts[0] == "event":
+                event = {"seeds": [], "trunc": {}, "cands": set(), "lane": {}}
+                events.append(event)
+            elif parts[0] == "seed":
+                event["seeds"].append((tuple(map(int, parts[1:4])), set(parts[4:]) - {"-"}))
+            elif parts[0] == "trunc":
+                event["trunc"][(int(parts[1]), int(parts[2]))] = int(parts[4])
+            elif parts[0] == "cand":
+                event["cands"].add(tuple(map(int, parts[1:4])))
+            elif parts[0] == "lane":
+                event["lane"][tuple(map(int, parts[1:4]))] = parts[4] == "1"
+    return events
+
+
+LOSS_STAGES = ("no seed of its own stubs", "match truncation", "no candidate",
+               "guest, merge or fit truncation", "duplicate removal",
+               "region cap or fit outside the match windows")
+
+
+def losses(args):
+    """The furthest step that a lost track reached, from a model run with +TRACE."""
+    trace = read_trace(args.trace)
+    counts = {stage: 0 for stage in LOSS_STAGES}
+    by_type = {}
+    for (truth_event, log_event), event in zip(paired(args.truth, args.log), trace):
+        pairs, _ = match(truth_event, log_event)
+        matched = {index for index, _ in pairs}
+        seeds_of = {}
+        for cid, _ in event["seeds"]:
+            seeds_of[cid[:2]] = seeds_of.get(cid[:2], 0) + 1
+        for index, track in enumerate(truth_event["tracks"]):
+            if index in matched or not accepted(track, own_stubs(truth_event, index),
+                                                build_types(args.build)):
+                continue
+            own = {f"{stub['link']}:{stub['cycle']}" for stub in truth_event["stubs"]
+                   if stub["track"] == index}
+            stage = 0
+            for cid, origins in event["seeds"]:
+                if not origins <= own:
+                    continue
+                granted = seeds_of[cid[:2]] - event["trunc"].get(cid[:2], 0)
+                reached = 1
+                if cid[2] < granted:
+                    reached = 2
+                    if cid in event["cands"]:
+                        reached = 3
+                        if cid in event["lane"]:
+                            reached = 4 if event["lane"][cid] else 5
+                stage = max(stage, reached)
+                by_type.setdefault(cid[1], [0] * len(LOSS_STAGES))[reached] += 1
+            counts[LOSS_STAGES[stage]] += 1
+    lost = sum(counts.values())
+    print(f"# {lost} tracks in acceptance lost, by the furthest step of any seed of their own stubs")
+    for stage, count in counts.items():
+        print(f"#   {stage:<44} {count:6d}")
+    for stype in sorted(by_type):
+        print(f"#   seeds of type {stype:<2} of lost tracks by step reached: {by_type[stype][1:]}")
+    return True
 
 
 def stored(event):
@@ -327,6 +477,12 @@ def main():
         command = commands.add_parser(name)
         command.add_argument("truth")
         command.add_argument("log")
+        command.add_argument("--build", choices=("prompt", "displaced"), default="prompt")
+    command = commands.add_parser("losses")
+    command.add_argument("truth")
+    command.add_argument("log")
+    command.add_argument("trace", help="trace of the same run, model_run.sv +TRACE")
+    command.add_argument("--build", choices=("prompt", "displaced"), default="prompt")
     command = commands.add_parser("isolation")
     command.add_argument("truth", help="truth of the flooded run")
     command.add_argument("base")
@@ -335,7 +491,7 @@ def main():
     command.add_argument("--type", type=int)
     args = parser.parse_args()
     check = {"efficiency": efficiency, "fit": fit_accuracy, "duplicates": duplicates,
-             "isolation": isolation}[args.command]
+             "isolation": isolation, "losses": losses}[args.command]
     sys.exit(0 if check(args) else 1)
 
 

@@ -43,16 +43,18 @@ module model_run;
         item = {item, string'(text.getc(index))};
       end
     end
-    if (values.size() != NumSeedTypes) fail($sformatf("+%s needs %0d values", name, NumSeedTypes));
+    if (values.size() != model.num_types)
+      fail($sformatf("+%s needs %0d values", name, model.num_types));
     return 1'b1;
   endfunction
 
   // quotas, weights and caps given as plusargs replace the defaults in both banks
   function automatic void override_constants();
     const_bank_t bank;
+    disp_bank_t disp;
     int values[$];
     int cap;
-    bank = gct_const_pkg::DefaultConsts;
+    bank = model.bank[0];
     if (type_list("WEIGHT", values)) foreach (values[s]) bank.weight[s] = WeightW'(values[s]);
     if (type_list("MATCH_QUOTA", values)) begin
       for (int unsigned r = 0; r < NumRegions; r++)
@@ -67,6 +69,60 @@ module model_run;
     end
     model.set_const(1'b0, bank);
     model.set_const(1'b1, bank);
+
+    // d0 prior of the displaced build, one value per seed type
+    disp = model.disp[0];
+    if (type_list("COV_INIT_D0", values)) begin
+      if (model.build != BUILD_DISPLACED) fail("+COV_INIT_D0 needs +BUILD=displaced");
+      foreach (values[s]) disp.cov_init_d0[s] = CovW'(values[s]);
+    end
+    model.set_disp(1'b0, disp);
+    model.set_disp(1'b1, disp);
+  endfunction
+
+  function automatic string origin_text(stub_t stub);
+    return $sformatf("%0d:%0d", stub.origin.link, stub.origin.cycle);
+  endfunction
+
+  // seeds, candidates, admitted and sent tracks of one event by canonical ID, for diagnosis
+  function automatic void trace_slot(int file, slot_out out);
+    if (file == 0 || !out.valid) return;
+    $fdisplay(file, "event %03x", out.tag);
+    foreach (out.seeds[region, stype]) begin
+      int unsigned inner_mem, outer_mem;
+      inner_mem = model.seed_mem(region, stype, 1'b0);
+      outer_mem = model.seed_mem(region, stype, 1'b1);
+      foreach (out.seeds[region][stype][index]) begin
+        seed_t seed;
+        string third;
+        seed = out.seeds[region][stype][index];
+        third = "-";
+        if (SeedLayers[stype].triplet) begin
+          third = origin_text(out.mem[region * MemsPerRegion + mem_of_layer(
+              SeedLayers[stype].third, 1'b0)][out.seeds3[region][stype][index].third_addr]);
+        end
+        $fdisplay(file, "seed %0d %0d %0d %s %s %s", region, stype, index,
+                  origin_text(out.mem[inner_mem][seed.inner_addr]),
+                  origin_text(out.mem[outer_mem][seed.outer_addr]), third);
+      end
+      if (out.pair_trunc[region][stype] + out.match_trunc[region][stype] > 0)
+        $fdisplay(file, "trunc %0d %0d %0d %0d", region, stype, out.pair_trunc[region][stype],
+                  out.match_trunc[region][stype]);
+    end
+    foreach (out.cands[region, index]) begin
+      cand_t cand;
+      string text;
+      cand = out.cands[region][index];
+      text = "";
+      for (int unsigned layer = 0; layer < NumLayers; layer++)
+        text = {text, " ", cand.hit[layer] ? origin_text(cand.stub[layer]) : "-"};
+      $fdisplay(file, "cand %0d %0d %0d%s", region, cand.cid.stype, cand.cid.index, text);
+    end
+    foreach (out.lane[region, slot]) begin
+      if (out.lane[region][slot].valid)
+        $fdisplay(file, "lane %0d %0d %0d %0d", region, out.lane[region][slot].cid.stype,
+                  out.lane[region][slot].cid.index, out.removed[region][slot]);
+    end
   endfunction
 
   function automatic void log_slot(int file, slot_out out);
@@ -97,8 +153,9 @@ module model_run;
   endfunction
 
   initial begin
-    string case_path, track_path, line;
-    int case_file, track_file, line_number;
+    string case_path, track_path, line, build_name;
+    build_e build;
+    int case_file, track_file, trace_file, line_number;
     bit open;
     bit [TagW-1:0] tag;
     stub_word_t stubs[NumLinks][$];
@@ -111,7 +168,18 @@ module model_run;
     track_file = $fopen(track_path, "w");
     if (track_file == 0) fail($sformatf("cannot open %s", track_path));
 
-    model = new();
+    // +BUILD=displaced runs the displaced build with its own default constants
+    build = BUILD_PROMPT;
+    if ($value$plusargs("BUILD=%s", build_name)) begin
+      if (build_name == "displaced") build = BUILD_DISPLACED;
+      else if (build_name != "prompt") fail($sformatf("unknown build %s", build_name));
+    end
+    trace_file = 0;
+    if ($value$plusargs("TRACE=%s", line)) begin
+      trace_file = $fopen(line, "w");
+      if (trace_file == 0) fail($sformatf("cannot open %s", line));
+    end
+    model = new(build);
     override_constants();
     model.align();
     open = 1'b0;
@@ -144,7 +212,12 @@ module model_run;
         cycles[link].push_back(cycle);
       end else if (keyword == "end") begin
         if (!open) fail($sformatf("%s:%0d: end without event", case_path, line_number));
-        log_slot(track_file, model.run_slot(frame_event(tag, stubs, cycles)));
+        begin
+          slot_out out;
+          out = model.run_slot(frame_event(tag, stubs, cycles));
+          log_slot(track_file, out);
+          trace_slot(trace_file, out);
+        end
         events++;
         open = 1'b0;
       end else if (keyword == "empty") begin
@@ -162,6 +235,7 @@ module model_run;
     if (open) fail($sformatf("%s: event without end", case_path));
     $fclose(case_file);
     $fclose(track_file);
+    if (trace_file != 0) $fclose(trace_file);
     foreach (totals[name]) $display("# %-14s %8.2f per event", name, real'(totals[name]) / events);
     $display("PASS %0d events through the reference model", events);
     $finish;

@@ -102,6 +102,245 @@ package gct_model_pkg;
     endfunction
   endclass
 
+  // displaced build, constants that the prompt bank does not hold
+  typedef struct packed {
+    logic [NumSeedTypesMax-1:0][WindowW-1:0]   trip_dphi;
+    logic [NumSeedTypesMax-1:0][WindowW-1:0]   trip_dz;
+    logic [NumSeedTypesMax-1:0][CutW-1:0]      d0_max;
+    logic [NumSeedTypesMax-1:0][TripGainW-1:0] d0_gain;
+    logic [NumSeedTypesMax-1:0][TripGainW-1:0] rinv_corr;
+    logic [NumSeedTypesMax-1:0][TripGainW-1:0] phi0_corr;
+    logic [NumSeedTypesMax-1:0][CovW-1:0]      cov_init_d0;
+    logic [NumLayers-1:0][D0ProjW-1:0]         d0_proj;
+  } disp_bank_t;
+
+  // default constant set of the displaced build, both banks
+  function automatic void displaced_defaults(output const_bank_t consts, output disp_bank_t disp);
+    int unsigned match_quota[NumSeedTypesDisplaced] = '{8, 8, 12, 12, 0, 0, 0, 0, 8, 4, 4};
+    int unsigned fit_quota[NumSeedTypesDisplaced] = '{1, 1, 3, 3, 0, 0, 0, 0, 2, 1, 1};
+    int unsigned trip_dphi[NumTripletTypes] = '{748, 849, 1111};
+    int unsigned trip_dz[NumTripletTypes] = '{6432, 10034, 6990};
+    int unsigned d0_gain[NumTripletTypes] = '{7088, 11274, 5717};
+    int unsigned rinv_corr[NumTripletTypes] = '{16084, 9351, 12717};
+    int unsigned phi0_corr[NumTripletTypes] = '{9267, 7032, 8445};
+    int unsigned z0_max[NumTripletTypes] = '{14549, 24010, 12110};
+    int unsigned win_phi[NumTripletTypes][NumLayers] = '{
+        '{334, 130, 77, 147, 270, 555},
+        '{606, 272, 147, 147, 270, 510},
+        '{220, 101, 77, 153, 270, 510}
+    };
+    int unsigned win_z[NumTripletTypes][NumLayers] = '{
+        '{2930, 1730, 453, 4042, 6432, 9819},
+        '{10330, 8011, 5434, 4042, 4676, 10034},
+        '{1613, 1023, 453, 3235, 4676, 6990}
+    };
+    int unsigned d0_proj[NumLayers] = '{185751, 120346, 85446, 62828, 49678, 39558};
+
+    consts = DefaultConsts;
+    disp = '0;
+    for (int unsigned stype = 0; stype < NumSeedTypesDisplaced; stype++) begin
+      consts.weight[stype] = WeightW'(1);
+      for (int unsigned region = 0; region < NumRegions; region++) begin
+        consts.match_quota[region][stype] = MatchQuotaW'(match_quota[stype]);
+        consts.fit_quota[region][stype] = FitQuotaW'(fit_quota[stype]);
+      end
+      disp.cov_init_d0[stype] = CovW'(stype < FirstTripletType ? 65536 : 261051);
+    end
+    for (int unsigned trip = 0; trip < NumTripletTypes; trip++) begin
+      int unsigned stype;
+      stype = FirstTripletType + trip;
+      disp.trip_dphi[stype] = WindowW'(trip_dphi[trip]);
+      disp.trip_dz[stype] = WindowW'(trip_dz[trip]);
+      disp.d0_max[stype] = CutW'(2560);
+      disp.d0_gain[stype] = TripGainW'(d0_gain[trip]);
+      disp.rinv_corr[stype] = TripGainW'(rinv_corr[trip]);
+      disp.phi0_corr[stype] = TripGainW'(phi0_corr[trip]);
+      consts.z0_max[stype] = CutW'(z0_max[trip]);
+      for (int unsigned layer = 0; layer < NumLayers; layer++) begin
+        consts.win_phi[stype][layer] = WindowW'(win_phi[trip][layer]);
+        consts.win_z[stype][layer] = WindowW'(win_z[trip][layer]);
+      end
+    end
+    for (int unsigned layer = 0; layer < NumLayers; layer++) disp.d0_proj[layer] = D0ProjW'(d0_proj[layer]);
+  endfunction
+
+  class fit5_state;
+    longint x[NumParDisplaced];
+    longint p[NumParDisplaced][NumParDisplaced];
+    int unsigned chi2_layer[NumLayers];
+    int unsigned chi2;
+
+    function new();
+      foreach (chi2_layer[layer]) chi2_layer[layer] = 0;
+      foreach (x[i]) x[i] = 0;
+      foreach (p[i, j]) p[i][j] = 0;
+      chi2 = 0;
+    endfunction
+  endclass
+
+  // table and newton step of fit step 6, value = y1 * 2^-(n + 16) reciprocal
+  function automatic void fit_reciprocal(const_bank_t consts, longint value, output int n,
+                                         output longint y1);
+    longint d, y0, t, u;
+    n  = bitlen(value);
+    d  = shl(value, 18 - n);
+    y0 = longint'(consts.fit_recip[d[16:9]]);
+    t  = (d * y0) >>> 17;
+    u  = clamp((longint'(1) <<< 18) - t, 0, (longint'(1) <<< 18) - 1);
+    y1 = (y0 * u + (longint'(1) <<< 16)) >>> 17;
+    if (y1 > (longint'(1) <<< 18) - 1) y1 = (longint'(1) <<< 18) - 1;
+  endfunction
+
+  // slope g of the azimuth in d0, five-parameter fit step 1b
+  function automatic longint d0_slope(const_bank_t consts, longint r);
+    int nr;
+    longint y1r, g;
+    if (r == 0) return 0;
+    fit_reciprocal(consts, r, nr, y1r);
+    g = (y1r * longint'(D0SlopeCoef) + (longint'(1) <<< (nr + 5))) >>> (nr + 6);
+    return g > (longint'(1) <<< 18) - 1 ? (longint'(1) <<< 18) - 1 : g;
+  endfunction
+
+  // stub predicted on the exact circle with impact parameter, five-parameter fit step 2b
+  function automatic void fit5_predict(longint x[NumParDisplaced], longint r, longint g,
+                                       output longint p1, output longint p2);
+    longint a, b, w, af, dl, v, ep, ep2, a0, a1, a_sat, w_a, lam, b_lam;
+    a     = (x[0] * r + (longint'(1) <<< 11)) >>> 12;
+    b     = (x[2] * r + (longint'(1) <<< 8)) >>> 9;
+    w     = arc_series(a);
+
+    af    = (x[0] * r + (longint'(1) <<< 7)) >>> 8;
+    dl    = (x[4] * g + (longint'(1) <<< 11)) >>> 12;
+    v     = (dl * dl * longint'(CurvD0Coef) + (longint'(1) <<< 36)) >>> 37;
+    ep    = (af * dl * longint'(CurvD0Coef) + (longint'(1) <<< 35)) >>> 36;
+    ep2   = (ep * ep + (longint'(1) <<< 17)) >>> 18;
+    a0    = sat(af + dl + ((af * v + (longint'(1) <<< 17)) >>> 18), 22);
+    a1    = sat(a0 - ((a0 * ep + (longint'(1) <<< 17)) >>> 18)
+                + ((a0 * ep2 + (longint'(1) <<< 17)) >>> 18), 22);
+    a_sat = sat((a1 + (longint'(1) <<< 3)) >>> 4, ParW);
+    w_a   = arc_series(a_sat);
+    lam   = (longint'(1) <<< 18) - ((v + ep + 1) >>> 1);
+    b_lam = (b * lam + (longint'(1) <<< 17)) >>> 18;
+
+    p1 = sat(x[1] - ((a1 + ((a1 * w_a + (longint'(1) <<< 17)) >>> 18) + (longint'(1) <<< 3)) >>> 4),
+             ParW);
+    p2 = sat(x[3] + b_lam + ((b_lam * w + (longint'(1) <<< 17)) >>> 18), ParW);
+  endfunction
+
+  function automatic longint fit5_comb(longint v1, longint v2, longint g[3], int f[3], int n,
+                                       int a, int b, int offset, int unsigned term_width,
+                                       int unsigned width);
+    return sat(sat_shl(v1 * g[a], f[a] - n + offset, term_width)
+               + sat_shl(v2 * g[b], f[b] - n + offset, term_width), width);
+  endfunction
+
+  function automatic fit5_state fit5_start(const_bank_t consts, disp_bank_t disp,
+                                           int unsigned stype, helix5_t seed);
+    fit5_state state;
+    state = new();
+    state.x[0] = longint'($signed(seed.rinv));
+    state.x[1] = longint'($signed(seed.phi0));
+    state.x[2] = longint'($signed(seed.tanl));
+    state.x[3] = longint'($signed(seed.z0));
+    state.x[4] = longint'($signed(seed.d0));
+    for (int k = 0; k < 4; k++) state.p[k][k] = longint'(consts.cov_init[stype][k]);
+    state.p[4][4] = longint'(disp.cov_init_d0[stype]);
+    for (int k = 0; k < NumParDisplaced; k++) if (state.p[k][k] > CovMax) state.p[k][k] = CovMax;
+    return state;
+  endfunction
+
+  // one layer update of the five-parameter fit, p is kept full and symmetric
+  function automatic void fit5_update(const_bank_t consts, fit5_state state, int unsigned layer,
+                                      stub_t h);
+    localparam int Np = NumParDisplaced;
+    longint r, m1, m2, g_r, p1, p2, e1, e2;
+    longint c1[Np], c2[Np], k1[Np], k2[Np];
+    longint old[Np][Np];
+    longint s11, s12, s22, det, y1, w1, w2;
+    longint g[3];
+    longint adj[3];
+    int f[3];
+    int n;
+
+    r   = longint'(h.r);
+    m1  = longint'($signed(h.phi)) <<< 2;
+    m2  = longint'($signed(h.z)) <<< 3;
+    g_r = d0_slope(consts, r);
+
+    fit5_predict(state.x, r, g_r, p1, p2);
+    e1 = sat(m1 - p1, ParW);
+    e2 = sat(m2 - p2, ParW);
+
+    for (int i = 0; i < Np; i++) begin
+      c1[i] = sat(state.p[i][1] - ((state.p[i][0] * r) >>> 12) - ((state.p[i][4] * g_r) >>> 16),
+                  CovW);
+      c2[i] = sat(state.p[i][3] + ((state.p[i][2] * r) >>> 9), CovW);
+    end
+
+    s11 = sat(c1[1] - ((c1[0] * r) >>> 12) - ((c1[4] * g_r) >>> 16)
+              + longint'(consts.var_phi[layer]), CovW);
+    s12 = sat(c2[1] - ((c2[0] * r) >>> 12) - ((c2[4] * g_r) >>> 16), CovW);
+    s22 = sat(c2[3] + ((c2[2] * r) >>> 9) + longint'(consts.var_z[layer]), CovW);
+
+    det = s11 * s22 - s12 * s12;
+    if (det <= 0) begin
+      state.chi2_layer[layer] = Chi2LayerMax;
+      return;
+    end
+    fit_reciprocal(consts, det, n, y1);
+
+    adj[Inv11] = s22;
+    adj[Inv12] = -s12;
+    adj[Inv22] = s11;
+    for (int a = 0; a < 3; a++) begin
+      if (adj[a] == 0) begin
+        g[a] = 0;
+        f[a] = 0;
+      end else begin
+        f[a] = bitlen(mag(adj[a])) - 17;
+        g[a] = sat((shl(adj[a], -f[a]) * y1) >>> 17, ParW);
+      end
+    end
+
+    for (int j = 0; j < Np; j++) begin
+      k1[j] = fit5_comb(c1[j], c2[j], g, f, n, Inv11, Inv12, 18, 25, 23);
+      k2[j] = fit5_comb(c1[j], c2[j], g, f, n, Inv12, Inv22, 18, 25, 23);
+    end
+
+    w1 = fit5_comb(e1, e2, g, f, n, Inv11, Inv12, 21, 26, 24);
+    w2 = fit5_comb(e1, e2, g, f, n, Inv12, Inv22, 21, 26, 24);
+    state.chi2_layer[layer] = int'(clamp((e1 * w1 + e2 * w2) >>> 14, 0, Chi2LayerMax));
+
+    for (int j = 0; j < Np; j++) begin
+      state.x[j] = sat(state.x[j] + ((k1[j] * e1 + k2[j] * e2 + (longint'(1) <<< 16)) >>> 17),
+                       ParW);
+    end
+
+    old = state.p;
+    for (int i = 0; i < Np; i++) begin
+      for (int j = i; j < Np; j++) begin
+        state.p[i][j] = sat(old[i][j] - ((c1[i] * k1[j] + c2[i] * k2[j]) >>> 17), CovW);
+        state.p[j][i] = state.p[i][j];
+      end
+    end
+  endfunction
+
+  // the five-parameter fit of one candidate, from its seed helix and its stubs of the hit layers
+  function automatic fit5_state fit5(const_bank_t consts, disp_bank_t disp, int unsigned stype,
+                                     helix5_t seed, logic [NumLayers-1:0] hit,
+                                     stub_t [NumLayers-1:0] stubs);
+    fit5_state state;
+    int unsigned total;
+    state = fit5_start(consts, disp, stype, seed);
+    for (int unsigned layer = 0; layer < NumLayers; layer++) begin
+      if (hit[layer]) fit5_update(consts, state, layer, stubs[layer]);
+    end
+    total = 0;
+    foreach (state.chi2_layer[layer]) total += state.chi2_layer[layer];
+    state.chi2 = sat_count(total, Chi2Max);
+    return state;
+  endfunction
+
   class slot_in;
     bit          [NumLinks-1:0] enable;
     int unsigned                threshold;
@@ -180,6 +419,11 @@ package gct_model_pkg;
     bit                          removed     [        NumRegions] [ThreadsPerLane];
     fitted_t                     sent        [                 $];
 
+    // displaced build
+    seed3_t                      seeds3      [        NumRegions] [     TypeSlots] [$];
+    fit5_state                   fits5       [        NumRegions] [ThreadsPerLane];
+    longint                      track_d0    [        NumRegions] [     TypeSlots] [SeedsPerEngine];
+
     function new();
       valid = 1'b0;
       tag = '0;
@@ -221,6 +465,8 @@ package gct_model_pkg;
     const_bank_t             bank        [  2];
     bit                      active;
     int unsigned             num_types          = NumSeedTypes;
+    build_e                  build;
+    disp_bank_t              disp        [  2];
 
     int unsigned             arb_ptr;
     int unsigned             arb_credit;
@@ -236,7 +482,9 @@ package gct_model_pkg;
 
     protected bit [    31:0] crc_table   [256];
 
-    function new();
+    function new(build_e build_choice = BUILD_PROMPT);
+      build = build_choice;
+      num_types = build == BUILD_DISPLACED ? NumSeedTypesDisplaced : NumSeedTypes;
       for (int unsigned value = 0; value < 256; value++) begin
         bit [31:0] crc;
         crc = 32'(value) << 24;
@@ -251,6 +499,10 @@ package gct_model_pkg;
     function void reset();
       bank[0] = DefaultConsts;
       bank[1] = DefaultConsts;
+      if (build == BUILD_DISPLACED) displaced_defaults(bank[0], disp[0]);
+      else disp[0] = '0;
+      bank[1] = bank[0];
+      disp[1] = disp[0];
       active = 1'b0;
       arb_ptr = 0;
       arb_credit = 0;
@@ -723,8 +975,11 @@ package gct_model_pkg;
           out.match_trunc[region][stype] = out.seeds[region][stype].size() - granted[q];
           for (int unsigned index = 0; index < granted[q]; index++) begin
             cand_t cand;
-            if (match_seed(region, stype, index, out.seeds[region][stype][index], out, cand))
-              out.cands[region].push_back(cand);
+            bit found;
+            if (build == BUILD_DISPLACED)
+              found = match_seed5(region, stype, index, out.seeds[region][stype][index], out, cand);
+            else found = match_seed(region, stype, index, out.seeds[region][stype][index], out, cand);
+            if (found) out.cands[region].push_back(cand);
           end
         end
       end
@@ -1017,7 +1272,7 @@ package gct_model_pkg;
       out.tracks = out.sent.size();
     endfunction
 
-    function bit [TrackW-1:0] track_word(fitted_t track);
+    function bit [TrackW-1:0] track_word(fitted_t track, longint d0 = 0);
       track_word_t word;
       word = '0;
       word.rinv = track.par.rinv;
@@ -1028,6 +1283,7 @@ package gct_model_pkg;
       word.hit = track.hit;
       word.quality = quality(track);
       word.cid = track.cid;
+      word.d0 = D0W'(d0);
       return word;
     endfunction
 
@@ -1111,7 +1367,11 @@ package gct_model_pkg;
 
       out.words = {};
       out.words.push_back(header_word(out));
-      foreach (out.sent[index]) out.words.push_back(track_word(out.sent[index]));
+      foreach (out.sent[index]) begin
+        cid_t cid;
+        cid = out.sent[index].cid;
+        out.words.push_back(track_word(out.sent[index], out.track_d0[cid.region][cid.stype][cid.index]));
+      end
     endfunction
 
     // one slot
@@ -1160,7 +1420,10 @@ package gct_model_pkg;
       route(words, origins, out);
 
       for (int unsigned region = 0; region < NumRegions; region++) begin
-        for (int unsigned stype = 0; stype < num_types; stype++) seed_engine(region, stype, out);
+        for (int unsigned stype = 0; stype < num_types; stype++) begin
+          if (SeedLayers[stype].triplet) triplet_engine(region, stype, out);
+          else seed_engine(region, stype, out);
+        end
       end
 
       match(out);
@@ -1169,7 +1432,9 @@ package gct_model_pkg;
       for (int unsigned region = 0; region < NumRegions; region++) begin
         admit(region, out);
         for (int unsigned slot = 0; slot < ThreadsPerLane; slot++) begin
-          if (out.lane[region][slot].valid) out.fitted[region][slot] = fit(out.lane[region][slot]);
+          if (!out.lane[region][slot].valid) continue;
+          if (build == BUILD_DISPLACED) out.fitted[region][slot] = fit_displaced(out, region, slot);
+          else out.fitted[region][slot] = fit(out.lane[region][slot]);
         end
       end
 
@@ -1177,6 +1442,208 @@ package gct_model_pkg;
       rank(out);
       summarize(out);
       return out;
+    endfunction
+
+    // displaced build
+
+    function void set_disp(bit b, disp_bank_t value);
+      disp[b] = value;
+    endfunction
+
+    function bit triplet_cut(int unsigned stype, helix5_t par);
+      helix_t four;
+      four = '{rinv: par.rinv, phi0: par.phi0, tanl: par.tanl, z0: par.z0};
+      return seed_cut(stype, four) &&
+          mag(longint'($signed(par.d0))) <= longint'(disp[active].d0_max[stype]);
+    endfunction
+
+    // address of the confirming stub in the third memory, -1 when the window is empty
+    function int triplet_confirm(int unsigned stype, helix_t pair, stub_t third[$]);
+      longint radius, phi_w, z_w, best_dphi;
+      int best;
+
+      radius = longint'(bank[active].radius[SeedLayers[stype].third]);
+      phi_w = sat(longint'($signed(pair.phi0)) - ((longint'($signed(pair.rinv)) * radius) >>> 12),
+                  ParW);
+      z_w = sat(longint'($signed(pair.z0)) + ((longint'($signed(pair.tanl)) * radius) >>> 9), ParW);
+
+      best = -1;
+      best_dphi = 0;
+      foreach (third[address]) begin
+        longint dphi, dz;
+        dphi = mag((longint'($signed(third[address].phi)) <<< 2) - phi_w);
+        dz   = mag((longint'($signed(third[address].z)) <<< 3) - z_w);
+        if (dphi > longint'(disp[active].trip_dphi[stype])) continue;
+        if (dz > longint'(disp[active].trip_dz[stype])) continue;
+        if (best < 0 || dphi < best_dphi) begin
+          best = address;
+          best_dphi = dphi;
+        end
+      end
+      return best;
+    endfunction
+
+    function helix5_t triplet_helix(int unsigned stype, helix_t pair, stub_t c);
+      helix5_t par;
+      longint rinv_p, phi0_p, e3, d0, rinv, phi0;
+
+      rinv_p = longint'($signed(pair.rinv));
+      phi0_p = longint'($signed(pair.phi0));
+      e3 = sat((longint'($signed(c.phi)) <<< 2) - sat(phi0_p - ((rinv_p * longint'(c.r)) >>> 12),
+                                                     ParW), ParW);
+      d0 = sat((-(e3 * longint'(disp[active].d0_gain[stype]))) >>> 10, D0W);
+      rinv = sat(rinv_p + ((d0 * longint'(disp[active].rinv_corr[stype])) >>> 12), ParW);
+      phi0 = sat(phi0_p + ((d0 * longint'(disp[active].phi0_corr[stype])) >>> 12), ParW);
+
+      par.rinv = ParW'(rinv);
+      par.phi0 = ParW'(phi0);
+      par.tanl = pair.tanl;
+      par.z0 = pair.z0;
+      par.d0 = D0W'(d0);
+      return par;
+    endfunction
+
+    function void triplet_engine(int unsigned region, int unsigned stype, slot_out out);
+      stub_t inner[$];
+      stub_t outer[$];
+      stub_t third[$];
+      int unsigned issue;
+      int unsigned pairs;
+
+      inner = out.mem[seed_mem(region, stype, 1'b0)];
+      outer = out.mem[seed_mem(region, stype, 1'b1)];
+      third = out.mem[region * MemsPerRegion + mem_of_layer(SeedLayers[stype].third, 1'b0)];
+      pairs = 0;
+      issue = 0;
+
+      foreach (inner[i]) begin
+        foreach (outer[j]) begin
+          helix_t pair;
+          seed3_t seed;
+          seed_t four;
+          int c;
+          if (!pair_ok(stype, inner[i], outer[j])) continue;
+
+          issue = pairs == 0 ? i + 1 : (i + 1 > issue + 1 ? i + 1 : issue + 1);
+          pairs++;
+          if (issue > PairLastIssue) begin
+            out.pair_trunc[region][stype]++;
+            continue;
+          end
+
+          pair = tracklet(stype, inner[i], outer[j]);
+          c = triplet_confirm(stype, pair, third);
+          if (c < 0) continue;
+
+          seed.par = triplet_helix(stype, pair, third[c]);
+          seed.inner_addr = AddrW'(i);
+          seed.outer_addr = AddrW'(j);
+          seed.third_addr = AddrW'(c);
+          if (!triplet_cut(stype, seed.par)) continue;
+          if (out.seeds[region][stype].size() >= SeedsPerEngine) begin
+            out.sbuf_trunc[region][stype]++;
+            continue;
+          end
+
+          four.par = '{rinv: seed.par.rinv, phi0: seed.par.phi0, tanl: seed.par.tanl,
+                       z0: seed.par.z0};
+          four.inner_addr = seed.inner_addr;
+          four.outer_addr = seed.outer_addr;
+          out.seeds[region][stype].push_back(four);
+          out.seeds3[region][stype].push_back(seed);
+        end
+      end
+    endfunction
+
+    // d0 of the seed of a candidate, 0 for a pair type
+    function longint seed_d0(slot_out out, cid_t cid);
+      if (!SeedLayers[cid.stype].triplet) return 0;
+      return longint'($signed(out.seeds3[cid.region][cid.stype][cid.index].par.d0));
+    endfunction
+
+    function void project5(helix_t par, longint d0, int unsigned layer, output longint phi_p,
+                           output longint z_p);
+      longint radius;
+      radius = longint'(bank[active].radius[layer]);
+      phi_p = sat(longint'($signed(par.phi0)) - ((longint'($signed(par.rinv)) * radius) >>> 12)
+                  - ((d0 * longint'(disp[active].d0_proj[layer])) >>> 16), ParW);
+      z_p = sat(longint'($signed(par.z0)) + ((longint'($signed(par.tanl)) * radius) >>> 9), ParW);
+    endfunction
+
+    function bit match_seed5(int unsigned region, int unsigned stype, int unsigned index,
+                             seed_t seed, slot_out out, output cand_t cand);
+      seed_layers_t layers;
+      int unsigned matched;
+      longint d0;
+
+      layers = SeedLayers[stype];
+      cand = '0;
+      cand.cid.region = RegionW'(region);
+      cand.cid.stype = TypeW'(stype);
+      cand.cid.index = SeedIdxW'(index);
+      cand.par = seed.par;
+      cand.hit[layers.inner] = 1'b1;
+      cand.stub[layers.inner] = out.mem[seed_mem(region, stype, 1'b0)][seed.inner_addr];
+      cand.hit[layers.outer] = 1'b1;
+      cand.stub[layers.outer] = out.mem[seed_mem(region, stype, 1'b1)][seed.outer_addr];
+      d0 = seed_d0(out, cand.cid);
+      if (layers.triplet) begin
+        cand.hit[layers.third] = 1'b1;
+        cand.stub[layers.third] =
+            out.mem[region * MemsPerRegion + mem_of_layer(layers.third, 1'b0)]
+                   [out.seeds3[region][stype][index].third_addr];
+      end
+
+      matched = 0;
+      for (int unsigned layer = 0; layer < NumLayers; layer++) begin
+        longint phi_p, z_p;
+        int unsigned m;
+        int best;
+        if (!layers.proj[layer]) continue;
+        project5(seed.par, d0, layer, phi_p, z_p);
+        m = region * MemsPerRegion + mem_of_layer(LayerW'(layer), z_p >= 0);
+        best = best_stub(stype, layer, phi_p, z_p, out.mem[m]);
+        if (best < 0) continue;
+        cand.hit[layer]  = 1'b1;
+        cand.stub[layer] = out.mem[m][best];
+        matched++;
+      end
+
+      cand.valid = matched >= bank[active].min_layers;
+      return cand.valid;
+    endfunction
+
+    // five-parameter fit of the candidate in one thread slot
+    function fitted_t fit_displaced(slot_out out, int unsigned region, int unsigned slot);
+      cand_t cand;
+      helix5_t seed;
+      fit5_state state;
+      fitted_t track;
+
+      cand = out.lane[region][slot];
+      seed.rinv = cand.par.rinv;
+      seed.phi0 = cand.par.phi0;
+      seed.tanl = cand.par.tanl;
+      seed.z0 = cand.par.z0;
+      seed.d0 = D0W'(seed_d0(out, cand.cid));
+      state = fit5(bank[active], disp[active], cand.cid.stype, seed, cand.hit, cand.stub);
+      out.fits5[region][slot] = state;
+      out.track_d0[cand.cid.region][cand.cid.stype][cand.cid.index] = state.x[4];
+
+      track = '0;
+      track.valid = cand.valid;
+      track.cid = cand.cid;
+      track.par.rinv = ParW'(state.x[0]);
+      track.par.phi0 = ParW'(state.x[1]);
+      track.par.tanl = ParW'(state.x[2]);
+      track.par.z0 = ParW'(state.x[3]);
+      track.hit = cand.hit;
+      track.chi2 = Chi2W'(state.chi2);
+      for (int unsigned layer = 0; layer < NumLayers; layer++) begin
+        track.chi2_layer[layer] = Chi2LayerW'(state.chi2_layer[layer]);
+        if (cand.hit[layer]) track.origin[layer] = cand.stub[layer].origin;
+      end
+      return track;
     endfunction
 
   endclass

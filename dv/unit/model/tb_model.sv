@@ -902,6 +902,299 @@ module tb_model;
           "helix kept by a stub on the circle");
   endtask
 
+  function automatic real distance(real a, real b);
+    return a > b ? a - b : b - a;
+  endfunction
+
+  function automatic stub_t stored_stub(int unsigned r, int phi, int z, int unsigned link = 0,
+                                        int unsigned cycle = 0);
+    stub_t stub;
+    stub = '0;
+    stub.r = RadiusW'(r);
+    stub.phi = PhiStoredW'(phi);
+    stub.z = ZW'(z);
+    stub.origin = origin_of(link, cycle);
+    stub.primary = 1'b1;
+    return stub;
+  endfunction
+
+  function automatic helix5_t helix5(int rinv, int phi0, int tanl, int z0, int d0);
+    return '{rinv: ParW'(rinv), phi0: ParW'(phi0), tanl: ParW'(tanl), z0: ParW'(z0), d0: D0W'(d0)};
+  endfunction
+
+  // type 8 triplets in regions 0, 2 and 4 of the displaced build, worked out by hand
+  task automatic test_triplet();
+    gct_model model;
+    gct_model prompt;
+    slot_in in;
+    slot_out out;
+    const_bank_t consts;
+    int unsigned third_phi[3][3] = '{'{5400, 5190, 5210}, '{5100, 0, 0}, '{5400, 0, 0}};
+    int unsigned thirds[3] = '{3, 1, 1};
+    fit5_state alone;
+    helix5_t seed;
+    track_word_t word;
+    int found;
+    int slot;
+
+    model = new(BUILD_DISPLACED);
+    check(model.num_types == 11 && model.disp[0].d0_gain[8] == 7088 &&
+          model.bank[0].fit_quota[3][8] == 2 && model.bank[1].win_phi[10][3] == 153,
+          "displaced default constants");
+
+    // match quota for type 8 alone, so the triplet candidate is merged into none
+    consts = model.bank[0];
+    for (int unsigned region = 0; region < NumRegions; region++) begin
+      for (int unsigned stype = 0; stype < NumSeedTypesDisplaced; stype++)
+        if (stype != 8) consts.match_quota[region][stype] = '0;
+    end
+    model.set_const(1'b0, consts);
+    in = new();
+    in.threshold = 1;
+
+    // l3 and l4 pair and the l5 stubs; region 0 also has l1, l2 and l6 on the projections
+    foreach (third_phi[set]) begin
+      int unsigned cycles[$];
+      stub_word_t stubs[$];
+      int unsigned region;
+      region = 2 * set;
+      cycles = '{1, 2};
+      stubs.push_back(make_stub(2, 1000, region, 5000, 1000));
+      stubs.push_back(make_stub(3, 1360, region, 5100, 1360));
+      for (int unsigned index = 0; index < thirds[set]; index++) begin
+        cycles.push_back(3 + index);
+        stubs.push_back(make_stub(4, 1720, region, third_phi[set][index], 1720));
+      end
+      if (set == 0) begin
+        cycles.push_back(10);
+        stubs.push_back(make_stub(0, 460, 0, 4780, 460));
+        cycles.push_back(11);
+        stubs.push_back(make_stub(1, 710, 0, 4902, 710));
+        cycles.push_back(12);
+        stubs.push_back(make_stub(5, 2160, 0, 5294, 2160));
+      end
+      make_frame(in, set, Tag, cycles, stubs, 20, 1'b0);
+    end
+    out = model.run_slot(in);
+
+    // pair helix -4552, 18888, 4095, 2, window centre 20800, e3 -40 from the lower of the tie
+    check(out.seeds3[0][8].size() == 1, "one type 8 seed in region 0");
+    check(out.seeds3[0][8][0].par == helix5(-3469, 19512, 4095, 2, 276), $sformatf(
+          "triplet helix %p", out.seeds3[0][8][0].par));
+    check(out.seeds3[0][8][0].inner_addr == 0 && out.seeds3[0][8][0].outer_addr == 0 &&
+          out.seeds3[0][8][0].third_addr == 1, "third stub of the tie at the lower address");
+    check(out.seeds[0][8].size() == 1 && out.seeds[0][8][0].par == helix(-3469, 19512, 4095, 2),
+          "four-parameter view of the triplet seed");
+
+    // e3 of -400 gives d0 2768 above d0_max, and a third stub 800 from the centre is outside
+    check(out.seeds[2][8].size() == 0 && out.seeds3[2][8].size() == 0, "d0 cut");
+    check(out.seeds[4][8].size() == 0 && out.pair_trunc[4][8] == 0 && out.sbuf_trunc[4][8] == 0,
+          "no third stub in the window, nothing counted");
+    check(out.seeds[2][9].size() + out.seeds[2][10].size() == 0, "no l6 stub for types 9 and 10");
+
+    // projections with the d0 term land on the l1, l2 and l6 stubs
+    found = -1;
+    foreach (out.cands[0][index]) if (out.cands[0][index].cid == cid(0, 8, 0)) found = index;
+    check(found >= 0, "type 8 candidate");
+    check(out.cands[0][found].hit == 6'b111111, "triplet candidate hits every layer");
+    check(out.cands[0][found].stub[4].origin == origin_of(0, 4) &&
+          out.cands[0][found].stub[0].origin == origin_of(0, 10) &&
+          out.cands[0][found].stub[1].origin == origin_of(0, 11) &&
+          out.cands[0][found].stub[5].origin == origin_of(0, 12), "triplet candidate stubs");
+    check(out.type_grants[8] == 1, "one pass to type 8");
+
+    slot = -1;
+    foreach (out.lane[0][index]) if (out.lane[0][index].valid && out.lane[0][index].cid == cid(0, 8, 0))
+      slot = index;
+    check(slot == 8, "type 8 in its first slot after the 8 slots of types 0 to 3");
+    check(out.fits5[0][slot].x[4] == out.track_d0[0][8][0], "fitted d0 kept by canonical ID");
+    seed = out.seeds3[0][8][0].par;
+    alone = fit5(model.bank[0], model.disp[0], 8, seed, out.lane[0][slot].hit, out.lane[0][slot].stub);
+    for (int k = 0; k < NumParDisplaced; k++) begin
+      check(alone.x[k] == out.fits5[0][slot].x[k], $sformatf("fit called alone, parameter %0d", k));
+    end
+    check(alone.chi2 == out.fitted[0][slot].chi2, "fit called alone, chi-square");
+
+    check(out.sent.size() == 1 && out.sent[0].cid == cid(0, 8, 0), "the triplet track is sent");
+    word = out.words[1];
+    check(longint'(word.d0) == alone.x[4] && word.d0 != 0 && word.spare == 0 &&
+          longint'(word.rinv) == alone.x[0] && longint'(word.z0) == alone.x[3], "track word with d0");
+
+    // the prompt build leaves the triplet types out and sends d0 = 0
+    prompt = new();
+    out = prompt.run_slot(in);
+    check(out.seeds[0][8].size() == 0 && out.type_grants[8] == 0, "no triplet in the prompt build");
+    foreach (out.words[index]) begin
+      word = out.words[index];
+      check(index == 0 || word.d0 == 0, "prompt d0 field");
+    end
+  endtask
+
+  // five-parameter fit steps 1b and 2b against the specification's closed forms
+  task automatic test_fit5_steps();
+    gct_model model;
+    real pi, worst_g, worst_phi, worst_z, worst_strip;
+    longint x[NumParDisplaced];
+    longint p1, p2, q1, q2;
+    int rinv_values[7] = '{-48704, -20000, -3000, 0, 2500, 17000, 48704};
+    int d0_values[7] = '{-2560, -1000, -100, 0, 77, 1500, 2560};
+    int radius[6] = '{460, 710, 1000, 1360, 1720, 2160};
+
+    model = new(BUILD_DISPLACED);
+    pi = $acos(-1.0);
+
+    // g is 2^29 / (2 pi r), clamped to 18 bits below r = 326, and within 3 LSB of it above
+    check(d0_slope(model.bank[0], 0) == 0, "slope at r = 0");
+    worst_g = 0.0;
+    for (int r = 1; r < 4096; r++) begin
+      real exact;
+      longint g;
+      exact = 2.0 ** 29 / (2.0 * pi * r);
+      g = d0_slope(model.bank[0], r);
+      if (exact >= 2.0 ** 18 - 1) check(g == 2 ** 18 - 1, $sformatf("slope clamped at r %0d", r));
+      else if (distance(real'(g), exact) > worst_g) worst_g = distance(real'(g), exact);
+    end
+    check(worst_g < 3.0, $sformatf("slope within %f LSB", worst_g));
+    foreach (radius[layer]) begin
+      check(distance(real'(d0_slope(model.bank[0], radius[layer])), real'(model.disp[0].d0_proj[layer])) <= 2.0,
+            $sformatf("slope at the radius of layer %0d against d0_proj", layer));
+    end
+
+    // d0 = 0 keeps the prompt prediction of z exactly and of phi within one rounding
+    foreach (rinv_values[i]) begin
+      foreach (radius[layer]) begin
+        x = '{rinv_values[i], 20000, 9000, -300, 0};
+        fit5_predict(x, radius[layer], d0_slope(model.bank[0], radius[layer]), p1, p2);
+        fit_predict(rinv_values[i], 20000, 9000, -300, radius[layer], q1, q2);
+        check(p2 == q2 && (p1 - q1 <= 1 && q1 - p1 <= 1), $sformatf(
+              "d0 = 0 prediction at rinv %0d r %0d: %0d %0d against %0d %0d", rinv_values[i],
+              radius[layer], p1, p2, q1, q2));
+      end
+    end
+
+    // within one LSB of phi0 of the exact circle over the d0 range and the pT cut. The z
+    // prediction keeps the arcsine term of the prompt helix, which is 21 LSB (0.33 mm) off in
+    // L6 at the pT cut with |d0| = 20 mm, so the bound is 4 LSB in the pixel layers L1 to L3
+    // and 32 LSB in the strip layers, both far below the z resolution of the layer.
+    worst_phi = 0.0;
+    worst_z = 0.0;
+    worst_strip = 0.0;
+    foreach (rinv_values[i]) begin
+      foreach (d0_values[j]) begin
+        foreach (radius[layer]) begin
+          real curv, r_mm, d0_mm, eps, arg, chord, path, phi_exact, z_exact;
+          x = '{rinv_values[i], 20000, 20000, -300, d0_values[j]};
+          fit5_predict(x, radius[layer], d0_slope(model.bank[0], radius[layer]), p1, p2);
+          curv = rinv_values[i] * 2.0 * pi / 2.0 ** 29;
+          r_mm = radius[layer] / 2.0;
+          d0_mm = d0_values[j] / 128.0;
+          eps = curv * d0_mm;
+          arg = (r_mm * curv / 2.0 * (1.0 + (d0_mm / r_mm) ** 2) + d0_mm / r_mm) / (1.0 + eps);
+          phi_exact = 20000.0 - $asin(arg) * 2.0 ** 19 / (2.0 * pi);
+          chord = $sqrt((r_mm * r_mm - d0_mm * d0_mm) / (1.0 + eps));
+          path = curv == 0.0 ? chord : 2.0 * $asin(curv * chord / 2.0) / curv;
+          z_exact = -300.0 + 20000.0 / 2.0 ** 14 * path * 64.0;
+          if (distance(real'(p1), phi_exact) > worst_phi) worst_phi = distance(real'(p1), phi_exact);
+          if (layer < 3 && distance(real'(p2), z_exact) > worst_z) worst_z = distance(real'(p2), z_exact);
+          if (layer >= 3 && distance(real'(p2), z_exact) > worst_strip)
+            worst_strip = distance(real'(p2), z_exact);
+        end
+      end
+    end
+    check(worst_phi <= 1.0 && worst_z <= 4.0 && worst_strip <= 32.0, $sformatf(
+          "exact circle with d0 within %f phi0, %f and %f z0 LSB", worst_phi, worst_z, worst_strip));
+  endtask
+
+  // whole fits of three generated tracks, seeded by type 8 from their l3, l4 and l5 stubs
+  task automatic test_fit5();
+    gct_model model;
+    fit5_state state;
+    helix5_t seed;
+    int hits[3][NumLayers][3] = '{
+        '{'{460, 5824, 834}, '{710, 6042, 1230}, '{1000, 6036, 1698}, '{1360, 5907, 2200},
+          '{1720, 5721, 3000}, '{2160, 5456, 3400}},
+        '{'{460, 11995, -1530}, '{710, 12262, -2226}, '{1000, 12712, -3042},
+          '{1360, 13351, -4200}, '{1720, 14023, -5000}, '{2160, 14873, -6200}},
+        '{'{460, 12371, 210}, '{710, 12325, 306}, '{1000, 12262, 426}, '{1360, 12180, 600},
+          '{1720, 12098, 600}, '{2160, 11996, 1000}}
+    };
+    int seeds[3][5] = '{
+        '{12093, 29162, 5711, 2430, 1585},
+        '{-32672, 41679, -13176, 1399, -914},
+        '{3731, 49958, 1979, -457, 0}
+    };
+    int fitted[3][5] = '{
+        '{12141, 29186, 6545, 797, 1593},
+        '{-32452, 41737, -11464, -1941, -920},
+        '{3857, 50044, 1644, 188, 42}
+    };
+    int chi2[3][NumLayers] = '{
+        '{11, 72, 70, 27, 53, 28},
+        '{50, 348, 24, 41, 27, 19},
+        '{2, 18, 16, 5, 22, 16}
+    };
+    real least_squares[3][5] = '{
+        '{12136.3, 29183.3, 6551.3, 789.4, 1593.6},
+        '{-32459.1, 41731.8, -11450.7, -1960.1, -921.9},
+        '{3859.4, 50045.6, 1641.5, 193.0, 43.7}
+    };
+    real sigma[3][5] = '{
+        '{25.2, 16.3, 36.7, 54.3, 7.1},
+        '{24.5, 15.9, 36.7, 54.3, 7.0},
+        '{25.2, 16.4, 36.7, 54.4, 7.2}
+    };
+    stub_t [NumLayers-1:0] candidate;
+    int unsigned total;
+
+    model = new(BUILD_DISPLACED);
+    foreach (hits[track]) begin
+      for (int unsigned layer = 0; layer < NumLayers; layer++) begin
+        candidate[layer] = stored_stub(hits[track][layer][0], hits[track][layer][1],
+                                       hits[track][layer][2], layer, track);
+      end
+      seed = model.triplet_helix(8, model.tracklet(8, candidate[2], candidate[3]), candidate[4]);
+      check(seed == helix5(seeds[track][0], seeds[track][1], seeds[track][2], seeds[track][3],
+                           seeds[track][4]), $sformatf("seed of track %0d is %p", track, seed));
+
+      state = fit5(model.bank[0], model.disp[0], 8, seed, 6'b111111, candidate);
+      total = 0;
+      for (int unsigned layer = 0; layer < NumLayers; layer++) begin
+        check(state.chi2_layer[layer] == chi2[track][layer], $sformatf(
+              "chi-square of track %0d in layer %0d is %0d", track, layer, state.chi2_layer[layer]));
+        total += chi2[track][layer];
+      end
+      check(state.chi2 == total, "total chi-square");
+      for (int k = 0; k < NumParDisplaced; k++) begin
+        check(state.x[k] == fitted[track][k], $sformatf("parameter %0d of track %0d is %0d", k,
+              track, state.x[k]));
+        check(distance(real'(state.x[k]), least_squares[track][k]) <= sigma[track][k], $sformatf(
+              "parameter %0d of track %0d within one sigma of least squares", k, track));
+      end
+      check(state.p[0][0] == 2948 && state.p[1][1] == 1195 && state.p[2][2] == 5523 &&
+            state.p[3][3] == 12232 && state.p[4][4] == 224 && state.p[0][4] == 726 &&
+            state.p[4][1] == 494, "covariance after six layers");
+      foreach (state.p[i, j]) check(state.p[i][j] == state.p[j][i], "covariance symmetric");
+    end
+
+    // a hit on the prediction keeps the helix and adds no chi-square
+    begin
+      longint x[NumParDisplaced];
+      longint p1, p2;
+      stub_t hit;
+      x = '{9000, 20000, 8000, -200, 1500};
+      fit5_predict(x, 1360, d0_slope(model.bank[0], 1360), p1, p2);
+      x[1] += 4 - ((p1 % 4) + 4) % 4;
+      x[3] += 8 - ((p2 % 8) + 8) % 8;
+      fit5_predict(x, 1360, d0_slope(model.bank[0], 1360), p1, p2);
+      state = fit5_start(model.bank[0], model.disp[0], 9, helix5(x[0], x[1], x[2], x[3], x[4]));
+      hit = stored_stub(1360, int'(p1 / 4), int'(p2 / 8));
+      fit5_update(model.bank[0], state, 3, hit);
+      check(state.chi2_layer[3] == 0, "no chi-square for a hit on the prediction");
+      for (int k = 0; k < NumParDisplaced; k++) check(state.x[k] == x[k], "helix kept by a hit on the prediction");
+      check(state.p[4][4] < longint'(model.disp[0].cov_init_d0[9]), "d0 variance falls");
+    end
+  endtask
+
   initial begin
     #(WatchdogTime);
     $display("FAIL watchdog");
@@ -924,6 +1217,9 @@ module tb_model;
     test_region_duplicates();
     test_fit();
     test_arc();
+    test_triplet();
+    test_fit5_steps();
+    test_fit5();
     $display("PASS model unit test, %0d checks", checks);
     $finish;
   end
