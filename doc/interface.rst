@@ -773,6 +773,9 @@ the same table and Newton step as step 6 takes ``1/det``.
          y1r   = min((y0r * ur + 2^16) >>> 17, 2^18 - 1)
          g     = min((y1r * 83443 + 2^(nr + 5)) >>> (nr + 6), 2^18 - 1)
 
+``g`` is within 3 LSB of ``2^29 / (2π r)`` and is ``2^18 - 1`` for ``r`` below 326,
+so at a layer radius it can differ from the default ``d0_proj[L]`` by 2 LSB.
+
 Step 2 keeps its lines for ``a``, ``b``, ``q``, ``h2``, ``h1``, ``w``, ``e1`` and
 ``e2``, and its ``p1`` and ``p2`` are replaced by the lines below, which add the
 terms in ``d0`` up to the second order in ``e`` and in ``d0 / r``. ``wA`` is ``w``
@@ -799,6 +802,12 @@ units, ``v`` is ``(d0 / r)^2`` and ``ep`` is ``e``, both in units of
 single rounding to quarter phi units rather than one for each term. With
 ``d0 = 0`` the prediction of ``z`` is that of the prompt build, and that of phi
 differs from it only in rounding.
+
+Over the configured ``d0`` range and up to the turning angle at the pT cut, the
+prediction of phi is within one LSB of ``phi0`` of the exact circle. The prediction
+of ``z`` keeps the arcsine term ``w`` of the prompt helix, which leaves it within
+4 LSB of ``z0`` of the exact circle in L1 to L3 and within 32 LSB in L4 to L6, well
+below the ``z`` resolution of those layers.
 
 Steps 3 and 4 take the slope ``-g / 2^16`` of the azimuth in ``d0``:
 

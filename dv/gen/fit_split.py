@@ -424,14 +424,20 @@ def triplet_helix(consts, disp, stype, inner, outer, third):
     return [rinv, phi0, tanl, z0, d0]
 
 
-def tracks5(truth, consts, disp, stype):
-    """Displaced tracks in acceptance seeded by one triplet type from their own stubs."""
-    inner, outer = SEED_LAYERS[stype]
-    third = TRIPLET_THIRD[stype]
+def tracks5(truth, consts, disp, seed_type):
+    """Displaced tracks in acceptance seeded from their own stubs by one triplet type, or by the
+    pair type of the given layers whose z half holds the inner stub."""
+    inner, outer = SEED_LAYERS[seed_type]
+    third = TRIPLET_THIRD.get(seed_type, inner)
     for event in truth:
         for index, track in enumerate(event["tracks"]):
             own = own_stubs(event, index)
-            if "d0" not in track or not accepted(track, own, types=(stype,)):
+            if "d0" not in track:
+                continue
+            stype = seed_type
+            if seed_type < 4 and inner in own:
+                stype = seed_type - seed_type % 2 + (own[inner][1] >= 0)
+            if not accepted(track, own, types=(stype,)):
                 continue
             words = {stub["layer"]: stub["word"] for stub in event["stubs"]
                      if stub["track"] == index}
@@ -440,9 +446,12 @@ def tracks5(truth, consts, disp, stype):
             stubs = {layer: stub for layer, stub in stubs.items() if stub is not None}
             if any(layer not in stubs for layer in (inner, outer, third)) or len(stubs) < 4:
                 continue
-            seed = triplet_helix(consts, disp, stype, stubs[inner], stubs[outer], stubs[third])
+            if stype in TRIPLET_THIRD:
+                seed = triplet_helix(consts, disp, stype, stubs[inner], stubs[outer], stubs[third])
+            else:
+                seed = seed_helix(stype, stubs[inner], stubs[outer], consts) + [0]
             if abs(seed[0]) > consts["rinv_max"][stype] or abs(seed[3]) > consts["z0_max"][stype] \
-                    or abs(seed[4]) > disp["d0_max"][stype]:
+                    or abs(seed[4]) > disp["d0_max"].get(stype, 0):
                 continue
             result = helix_fit5([(layer, own[layer][0], own[layer][1]) for layer in stubs])
             reference = dict(zip(PARAMS5, map(float, result[0])))
@@ -519,6 +528,26 @@ def print_table(items, fits, names, first_label):
     return table
 
 
+def check_chip5(items, truth_path, log_path, kalman):
+    """Count the track words of the split's seed type that the bit-true fit here reproduces."""
+    by_track = {(item["event"], item["index"]): item for item in items}
+    compared = equal = 0
+    for truth_event, log_event in paired(truth_path, log_path):
+        pairs, _ = match(truth_event, log_event)
+        for word in log_event["words"]:
+            chip = decode(word)
+            index = next((index for index, fit in pairs if fit == chip), None)
+            item = by_track.get((truth_event["tag"], index))
+            if item is None or field(word, 24, 4) != item["stype"] \
+                    or chip["region"] != item["region"] \
+                    or chip["mask"] != sum(1 << layer for layer in item["stubs"]):
+                continue
+            compared += 1
+            x = kalman.fit(item["stype"], item["seed"], item["stubs"])
+            equal += [field(word, low, PAR_W, True) for low in (110, 92, 74, 56, 2)] == x
+    return compared, equal
+
+
 def main5(args, truth):
     """The split of the five-parameter fit of the displaced build, seeded by one triplet type."""
     consts, disp = build_displaced()
@@ -558,6 +587,13 @@ def main5(args, truth):
               f"bit-true {offset:+.2f}")
         ratio = table["Kalman, bit-true"][name][-1] / table["least squares"][name][-1]
         status |= ratio > RESOLUTION_MARGIN
+
+    if args.chip:
+        compared, equal = check_chip5(items, args.truth, args.chip, variants["Kalman, bit-true"])
+        print(f"\n# bit-true fit equal to the logged track words for {equal} of {compared} tracks")
+        if compared == 0 or equal != compared:
+            print("FAIL bit-true fit differs from the logged track words")
+            status = 1
     return status
 
 
@@ -567,8 +603,9 @@ def main():
     parser.add_argument("--chip", help="logged track words of the same events, to check the "
                                        "bit-true fit against")
     parser.add_argument("--build", choices=("prompt", "displaced"), default="prompt")
-    parser.add_argument("--type", type=int, choices=sorted(TRIPLET_THIRD), default=8,
-                        help="triplet type that seeds the displaced tracks")
+    parser.add_argument("--type", type=int, choices=(0, 2, 8, 9, 10), default=8,
+                        help="seed type of the displaced tracks, a triplet type or the pair "
+                             "types 0 and 1 (given as 0) or 2 and 3 (given as 2)")
     args = parser.parse_args()
 
     with open(args.truth) as text:

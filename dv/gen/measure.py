@@ -165,7 +165,7 @@ def tally(truth_path, log_path, build="prompt"):
     """Events, tracks, tracks sent, and per track in acceptance: found, and sent by two regions."""
     events = tracks = sent = 0
     found, twice = [], []
-    d0 = []
+    d0, triplet = [], []
     for truth_event, log_event in paired(truth_path, log_path):
         events += 1
         pairs, count = match(truth_event, log_event)
@@ -174,13 +174,15 @@ def tally(truth_path, log_path, build="prompt"):
         regions = regions_matched(truth_event, log_event)
         for index, track in enumerate(truth_event["tracks"]):
             tracks += 1
-            if accepted(track, own_stubs(truth_event, index), build_types(build)):
+            own = own_stubs(truth_event, index)
+            if accepted(track, own, build_types(build)):
                 found.append(index in matched)
                 twice.append(len(regions[index]) >= 2)
                 d0.append(abs(track.get("d0", 0.0)))
+                triplet.append(accepted(track, own, sorted(TRIPLET_THIRD)))
     if not found:
         sys.exit("FAIL no track in acceptance")
-    return events, tracks, sent, found, twice, d0
+    return events, tracks, sent, found, twice, d0, triplet
 
 
 def duplicate_row(found, twice, item="boundary tracks sent by two regions"):
@@ -190,7 +192,7 @@ def duplicate_row(found, twice, item="boundary tracks sent by two regions"):
 
 
 def efficiency(args):
-    events, tracks, sent, found, twice, d0 = tally(args.truth, args.log, args.build)
+    events, tracks, sent, found, twice, d0, triplet = tally(args.truth, args.log, args.build)
     total = len(found)
     value = sum(found) / total
     error = math.sqrt(value * (1 - value) / total)
@@ -206,6 +208,10 @@ def efficiency(args):
             if inside:
                 print(f"#   |d0| {low:4.1f} to {high:4.1f} mm: {sum(inside)}/{len(inside)} = "
                       f"{100 * sum(inside) / len(inside):.2f} %")
+        # the tracks whose stubs also give some triplet type its three layers and projections
+        inside = [hit for hit, reach in zip(found, triplet) if reach]
+        print(f"#   in reach of a triplet type: {sum(inside)}/{len(inside)} = "
+              f"{100 * sum(inside) / max(1, len(inside)):.2f} %")
     duplicate_row(found, twice)
     return row("efficiency" + (", displaced" if args.build == "displaced" else ""),
                f"{sum(found)}/{total} = {100 * value:.2f} +- {100 * error:.2f} %",
@@ -214,7 +220,7 @@ def efficiency(args):
 
 def duplicates(args):
     """Boundary tracks sent by two regions, in events with a track at every region edge."""
-    events, tracks, sent, found, twice, _ = tally(args.truth, args.log, args.build)
+    events, tracks, sent, found, twice, _, _ = tally(args.truth, args.log, args.build)
     print(f"# {events} events with edge tracks, {len(found)} tracks in acceptance")
     duplicate_row(found, twice, "sent by two regions, edge events")
     return True

@@ -125,9 +125,26 @@ MEAS_ON ?= chip
 MODEL_DIR = $(BUILD)/model_run
 ifeq ($(MEAS_ON),model)
 MEAS_SIM = $(MODEL_DIR)/sim
-MEAS_MODEL_DIR = /model$(if $(MODEL_ARGS),/$(shell echo '$(MODEL_ARGS)' | md5sum | cut -c1-8))
+MEAS_MODEL_DIR = /model$(if $(MODEL_ARGS),/$(shell echo '$(MODEL_ARGS)' | md5sum | cut -c1-8))$(MEAS_BUILD_DIR)
 else
 MEAS_SIM = $(TB_SIM)
+endif
+
+# MEAS_BUILD=displaced measures efficiency and fit accuracy of the displaced build on the model,
+# with signal tracks whose d0 is drawn evenly over the configured range of 20 mm
+MEAS_BUILD ?= prompt
+MEAS_RUNS := meas-efficiency meas-fit meas-isolation
+ifeq ($(MEAS_BUILD),displaced)
+ifneq ($(MEAS_ON),model)
+ifneq ($(filter measure meas-%,$(MAKECMDGOALS)),)
+$(error MEAS_BUILD=displaced needs MEAS_ON=model)
+endif
+endif
+MEAS_BUILD_DIR := /displaced
+MEAS_SIGNAL := --d0-max 20
+MEAS_BUILD_ARGS := +BUILD=displaced
+MEAS_PY_BUILD := --build displaced
+MEAS_RUNS := meas-efficiency meas-fit
 endif
 
 $(MODEL_DIR)/sim: rtl/gct_pkg.sv rtl/gct_const_pkg.sv dv/model/gct_model_pkg.sv dv/gen/model_run.sv
@@ -141,7 +158,8 @@ $(MODEL_DIR)/sim: rtl/gct_pkg.sv rtl/gct_const_pkg.sv dv/model/gct_model_pkg.sv 
 MEAS_NICE ?= nice
 define meas_run_shell
 { $(MEAS_NICE) timeout -k 10 $(MEAS_TIMEOUT) $(MEAS_SIM) $(TB_RUN_FLAGS) +TEST=case \
-  +CASE=$(MEAS_DIR)/$(1).stubs +TRACKS=$(MEAS_DIR)/$(1).trk $(if $(MEAS_MODEL_DIR),$(MODEL_ARGS)) \
+  +CASE=$(MEAS_DIR)/$(1).stubs +TRACKS=$(MEAS_DIR)/$(1).trk \
+  $(if $(MEAS_MODEL_DIR),$(MODEL_ARGS) $(MEAS_BUILD_ARGS)) \
   > $(MEAS_DIR)/$(1).log 2>&1 && grep -q '^PASS' $(MEAS_DIR)/$(1).log \
   || { tail -3 $(MEAS_DIR)/$(1).log; echo "FAIL $(MEAS_ON) run $(1)"; false; }; }
 endef
@@ -152,29 +170,33 @@ meas_run = $(call meas_run_shell,$(1)) || exit 1
 meas-efficiency: | $(MEAS_SIM)
 	@mkdir -p $(MEAS_DIR) && rm -f $(MEAS_DIR)/eff.*
 	$(MEAS_GEN) $(MEAS_DIR)/eff.stubs --truth $(MEAS_DIR)/eff.json --events $(MEAS_EFF_EVENTS) \
-	  --fill 0.6 --seed $(MEAS_EFF_SEED)
+	  --fill 0.6 --seed $(MEAS_EFF_SEED) $(MEAS_SIGNAL)
 	$(call meas_run,eff)
-	$(MEAS_PY) efficiency $(MEAS_DIR)/eff.json $(MEAS_DIR)/eff.trk | tee $(MEAS_DIR)/eff.rows; \
+	$(MEAS_PY) efficiency $(MEAS_DIR)/eff.json $(MEAS_DIR)/eff.trk $(MEAS_PY_BUILD) \
+	  | tee $(MEAS_DIR)/eff.rows; \
 	  exit $${PIPESTATUS[0]}
 
 meas-fit: | $(MEAS_SIM)
 	@mkdir -p $(MEAS_DIR) && rm -f $(MEAS_DIR)/fit.*
 	$(MEAS_GEN) $(MEAS_DIR)/fit.stubs --truth $(MEAS_DIR)/fit.json --events $(MEAS_FIT_EVENTS) \
-	  --seed 22
+	  --seed 22 $(MEAS_SIGNAL)
 	$(call meas_run,fit)
-	$(MEAS_PY) fit $(MEAS_DIR)/fit.json $(MEAS_DIR)/fit.trk | tee $(MEAS_DIR)/fit.rows; \
+	$(MEAS_PY) fit $(MEAS_DIR)/fit.json $(MEAS_DIR)/fit.trk $(MEAS_PY_BUILD) \
+	  | tee $(MEAS_DIR)/fit.rows; \
 	  exit $${PIPESTATUS[0]}
 
 # the fit accuracy of meas-fit's full-size events split by cause from the model alone,
-# CHIP=<track log> of the same events also checks the bit-true fit against the chip
-FIT_SPLIT_DIR = $(BUILD)/split
+# CHIP=<track log> of the same events also checks the bit-true fit against the chip, and
+# MEAS_BUILD=displaced splits the five-parameter fit of tracks seeded by triplet type 8
+FIT_SPLIT_DIR = $(BUILD)/split$(MEAS_BUILD_DIR)
 
 .PHONY: fit-split
 
 fit-split:
 	@mkdir -p $(FIT_SPLIT_DIR)
-	$(MEAS_GEN) $(FIT_SPLIT_DIR)/fit.stubs --truth $(FIT_SPLIT_DIR)/fit.json --events 500 --seed 22
-	python3 dv/gen/fit_split.py $(FIT_SPLIT_DIR)/fit.json $(if $(CHIP),--chip $(CHIP)) \
+	$(MEAS_GEN) $(FIT_SPLIT_DIR)/fit.stubs --truth $(FIT_SPLIT_DIR)/fit.json --events 500 --seed 22 \
+	  $(MEAS_SIGNAL)
+	python3 dv/gen/fit_split.py $(FIT_SPLIT_DIR)/fit.json $(if $(CHIP),--chip $(CHIP)) $(MEAS_PY_BUILD) \
 	  | tee $(FIT_SPLIT_DIR)/split.rows; exit $${PIPESTATUS[0]}
 
 # each region and each seed type of one region flooded in turn, in events that carry a track at
@@ -224,7 +246,7 @@ MEAS_JOBS ?= 3
 
 measure: | $(MEAS_SIM)
 	@mkdir -p $(MEAS_FULL_DIR)
-	@$(MAKE) -s -k -j $(MEAS_JOBS) meas-efficiency meas-fit meas-isolation MEAS_SIZE=full \
+	@$(MAKE) -s -k -j $(MEAS_JOBS) $(MEAS_RUNS) MEAS_SIZE=full \
 	  > $(MEAS_FULL_DIR)/make.log 2>&1; status=$$?; \
 	  printf '%-34s %-30s %-22s %s\n' Item Value Target Result; \
 	  cat $(MEAS_FULL_DIR)/{eff,fit,iso}.rows 2>/dev/null; \
