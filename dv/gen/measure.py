@@ -384,7 +384,8 @@ def losses(args):
                 by_type.setdefault(cid[1], [0] * len(LOSS_STAGES))[reached] += 1
             counts[LOSS_STAGES[stage]] += 1
     lost = sum(counts.values())
-    print(f"# {lost} tracks in acceptance lost, by the furthest step of any seed of their own stubs")
+    print(f"# {lost} tracks in acceptance lost, by the furthest step that a seed of their own "
+          f"stubs reached")
     for stage, count in counts.items():
         print(f"#   {stage:<44} {count:6d}")
     for stype in sorted(by_type):

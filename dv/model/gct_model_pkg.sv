@@ -114,7 +114,7 @@ package gct_model_pkg;
     logic [NumLayers-1:0][D0ProjW-1:0]         d0_proj;
   } disp_bank_t;
 
-  // default constant set of the displaced build, both banks
+  // default constant set of the displaced build
   function automatic void displaced_defaults(output const_bank_t consts, output disp_bank_t disp);
     int unsigned match_quota[NumSeedTypesDisplaced] = '{8, 8, 12, 12, 0, 0, 0, 0, 8, 4, 4};
     int unsigned fit_quota[NumSeedTypesDisplaced] = '{1, 1, 3, 3, 0, 0, 0, 0, 2, 1, 1};
@@ -161,7 +161,9 @@ package gct_model_pkg;
         consts.win_z[stype][layer] = WindowW'(win_z[trip][layer]);
       end
     end
-    for (int unsigned layer = 0; layer < NumLayers; layer++) disp.d0_proj[layer] = D0ProjW'(d0_proj[layer]);
+    for (int unsigned layer = 0; layer < NumLayers; layer++) begin
+      disp.d0_proj[layer] = D0ProjW'(d0_proj[layer]);
+    end
   endfunction
 
   class fit5_state;
@@ -178,7 +180,7 @@ package gct_model_pkg;
     endfunction
   endclass
 
-  // table and newton step of fit step 6, value = y1 * 2^-(n + 16) reciprocal
+  // reciprocal of fit step 6, 1 / value = y1 * 2^-(n + 16)
   function automatic void fit_reciprocal(const_bank_t consts, longint value, output int n,
                                          output longint y1);
     longint d, y0, t, u;
@@ -975,10 +977,11 @@ package gct_model_pkg;
           out.match_trunc[region][stype] = out.seeds[region][stype].size() - granted[q];
           for (int unsigned index = 0; index < granted[q]; index++) begin
             cand_t cand;
+            seed_t seed;
             bit found;
-            if (build == BUILD_DISPLACED)
-              found = match_seed5(region, stype, index, out.seeds[region][stype][index], out, cand);
-            else found = match_seed(region, stype, index, out.seeds[region][stype][index], out, cand);
+            seed = out.seeds[region][stype][index];
+            if (build == BUILD_DISPLACED) found = match_seed5(region, stype, index, seed, out, cand);
+            else found = match_seed(region, stype, index, seed, out, cand);
             if (found) out.cands[region].push_back(cand);
           end
         end
@@ -1370,7 +1373,8 @@ package gct_model_pkg;
       foreach (out.sent[index]) begin
         cid_t cid;
         cid = out.sent[index].cid;
-        out.words.push_back(track_word(out.sent[index], out.track_d0[cid.region][cid.stype][cid.index]));
+        out.words.push_back(track_word(out.sent[index],
+                                       out.track_d0[cid.region][cid.stype][cid.index]));
       end
     endfunction
 

@@ -125,7 +125,8 @@ MEAS_ON ?= chip
 MODEL_DIR = $(BUILD)/model_run
 ifeq ($(MEAS_ON),model)
 MEAS_SIM = $(MODEL_DIR)/sim
-MEAS_MODEL_DIR = /model$(if $(MODEL_ARGS),/$(shell echo '$(MODEL_ARGS)' | md5sum | cut -c1-8))$(MEAS_BUILD_DIR)
+MEAS_MODEL_HASH = $(if $(MODEL_ARGS),/$(shell echo '$(MODEL_ARGS)' | md5sum | cut -c1-8))
+MEAS_MODEL_DIR = /model$(MEAS_MODEL_HASH)$(MEAS_BUILD_DIR)
 else
 MEAS_SIM = $(TB_SIM)
 endif
@@ -196,7 +197,8 @@ fit-split:
 	@mkdir -p $(FIT_SPLIT_DIR)
 	$(MEAS_GEN) $(FIT_SPLIT_DIR)/fit.stubs --truth $(FIT_SPLIT_DIR)/fit.json --events 500 --seed 22 \
 	  $(MEAS_SIGNAL)
-	python3 dv/gen/fit_split.py $(FIT_SPLIT_DIR)/fit.json $(if $(CHIP),--chip $(CHIP)) $(MEAS_PY_BUILD) \
+	python3 dv/gen/fit_split.py $(FIT_SPLIT_DIR)/fit.json $(if $(CHIP),--chip $(CHIP)) \
+	  $(MEAS_PY_BUILD) \
 	  | tee $(FIT_SPLIT_DIR)/split.rows; exit $${PIPESTATUS[0]}
 
 # each region and each seed type of one region flooded in turn, in events that carry a track at

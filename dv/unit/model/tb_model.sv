@@ -1004,12 +1004,14 @@ module tb_model;
     check(out.type_grants[8] == 1, "one pass to type 8");
 
     slot = -1;
-    foreach (out.lane[0][index]) if (out.lane[0][index].valid && out.lane[0][index].cid == cid(0, 8, 0))
-      slot = index;
+    foreach (out.lane[0][index]) begin
+      if (out.lane[0][index].valid && out.lane[0][index].cid == cid(0, 8, 0)) slot = index;
+    end
     check(slot == 8, "type 8 in its first slot after the 8 slots of types 0 to 3");
     check(out.fits5[0][slot].x[4] == out.track_d0[0][8][0], "fitted d0 kept by canonical ID");
     seed = out.seeds3[0][8][0].par;
-    alone = fit5(model.bank[0], model.disp[0], 8, seed, out.lane[0][slot].hit, out.lane[0][slot].stub);
+    alone = fit5(model.bank[0], model.disp[0], 8, seed, out.lane[0][slot].hit,
+                 out.lane[0][slot].stub);
     for (int k = 0; k < NumParDisplaced; k++) begin
       check(alone.x[k] == out.fits5[0][slot].x[k], $sformatf("fit called alone, parameter %0d", k));
     end
@@ -1018,7 +1020,8 @@ module tb_model;
     check(out.sent.size() == 1 && out.sent[0].cid == cid(0, 8, 0), "the triplet track is sent");
     word = out.words[1];
     check(longint'(word.d0) == alone.x[4] && word.d0 != 0 && word.spare == 0 &&
-          longint'(word.rinv) == alone.x[0] && longint'(word.z0) == alone.x[3], "track word with d0");
+          longint'(word.rinv) == alone.x[0] && longint'(word.z0) == alone.x[3],
+          "track word with d0");
 
     // the prompt build leaves the triplet types out and sends d0 = 0
     prompt = new();
@@ -1056,7 +1059,8 @@ module tb_model;
     end
     check(worst_g < 3.0, $sformatf("slope within %f LSB", worst_g));
     foreach (radius[layer]) begin
-      check(distance(real'(d0_slope(model.bank[0], radius[layer])), real'(model.disp[0].d0_proj[layer])) <= 2.0,
+      check(distance(real'(d0_slope(model.bank[0], radius[layer])),
+                     real'(model.disp[0].d0_proj[layer])) <= 2.0,
             $sformatf("slope at the radius of layer %0d against d0_proj", layer));
     end
 
@@ -1082,7 +1086,7 @@ module tb_model;
     foreach (rinv_values[i]) begin
       foreach (d0_values[j]) begin
         foreach (radius[layer]) begin
-          real curv, r_mm, d0_mm, eps, arg, chord, path, phi_exact, z_exact;
+          real curv, r_mm, d0_mm, eps, arg, chord, path, phi_exact, z_exact, miss_phi, miss_z;
           x = '{rinv_values[i], 20000, 20000, -300, d0_values[j]};
           fit5_predict(x, radius[layer], d0_slope(model.bank[0], radius[layer]), p1, p2);
           curv = rinv_values[i] * 2.0 * pi / 2.0 ** 29;
@@ -1094,15 +1098,17 @@ module tb_model;
           chord = $sqrt((r_mm * r_mm - d0_mm * d0_mm) / (1.0 + eps));
           path = curv == 0.0 ? chord : 2.0 * $asin(curv * chord / 2.0) / curv;
           z_exact = -300.0 + 20000.0 / 2.0 ** 14 * path * 64.0;
-          if (distance(real'(p1), phi_exact) > worst_phi) worst_phi = distance(real'(p1), phi_exact);
-          if (layer < 3 && distance(real'(p2), z_exact) > worst_z) worst_z = distance(real'(p2), z_exact);
-          if (layer >= 3 && distance(real'(p2), z_exact) > worst_strip)
-            worst_strip = distance(real'(p2), z_exact);
+          miss_phi = distance(real'(p1), phi_exact);
+          miss_z = distance(real'(p2), z_exact);
+          if (miss_phi > worst_phi) worst_phi = miss_phi;
+          if (layer < 3 && miss_z > worst_z) worst_z = miss_z;
+          if (layer >= 3 && miss_z > worst_strip) worst_strip = miss_z;
         end
       end
     end
     check(worst_phi <= 1.0 && worst_z <= 4.0 && worst_strip <= 32.0, $sformatf(
-          "exact circle with d0 within %f phi0, %f and %f z0 LSB", worst_phi, worst_z, worst_strip));
+          "exact circle with d0 within %f phi0, %f and %f z0 LSB", worst_phi, worst_z,
+          worst_strip));
   endtask
 
   // whole fits of three generated tracks, seeded by type 8 from their l3, l4 and l5 stubs
@@ -1160,7 +1166,8 @@ module tb_model;
       total = 0;
       for (int unsigned layer = 0; layer < NumLayers; layer++) begin
         check(state.chi2_layer[layer] == chi2[track][layer], $sformatf(
-              "chi-square of track %0d in layer %0d is %0d", track, layer, state.chi2_layer[layer]));
+              "chi-square of track %0d in layer %0d is %0d", track, layer,
+              state.chi2_layer[layer]));
         total += chi2[track][layer];
       end
       check(state.chi2 == total, "total chi-square");
@@ -1190,7 +1197,9 @@ module tb_model;
       hit = stored_stub(1360, int'(p1 / 4), int'(p2 / 8));
       fit5_update(model.bank[0], state, 3, hit);
       check(state.chi2_layer[3] == 0, "no chi-square for a hit on the prediction");
-      for (int k = 0; k < NumParDisplaced; k++) check(state.x[k] == x[k], "helix kept by a hit on the prediction");
+      for (int k = 0; k < NumParDisplaced; k++) begin
+        check(state.x[k] == x[k], "helix kept by a hit on the prediction");
+      end
       check(state.p[4][4] < longint'(model.disp[0].cov_init_d0[9]), "d0 variance falls");
     end
   endtask
