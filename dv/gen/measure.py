@@ -318,11 +318,13 @@ def fit_accuracy5(args):
         met &= row(f"{name} RMS ({UNITS[name]}), chip : fit",
                    f"{chip:.4g} : {fit:.4g} = {ratio:.3f}", f"<= {RESOLUTION_MARGIN:.2f}",
                    ratio <= RESOLUTION_MARGIN)
-        ratios = [rms(residuals["chip"][name], name, subset)
-                  / rms(residuals["fit"][name], name, subset) if np.any(subset) else math.nan
-                  for subset in (~triplet, triplet)]
+        ratios = []
+        for subset in (~triplet, triplet):
+            ratio = rms(residuals["chip"][name], name, subset) / rms(residuals["fit"][name], name,
+                                                                     subset) if np.any(subset) else 0
+            ratios.append(f"{ratio:.3f}" if np.any(subset) else "none")
         print(f"#   chip against the fit {rms(residuals['chip_fit'][name], name):.4g}, "
-              f"chip : fit of pair and triplet seeds {ratios[0]:.3f} and {ratios[1]:.3f}")
+              f"chip : fit of pair and triplet seeds {ratios[0]} and {ratios[1]}")
     return met
 
 
