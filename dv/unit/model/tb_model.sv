@@ -1033,6 +1033,46 @@ module tb_model;
     end
   endtask
 
+  // 32 l3 stubs with two l4 stubs give 64 pairs of type 8, and one l5 stub confirms them all
+  task automatic test_triplet_limits();
+    gct_model model;
+    slot_in in;
+    slot_out out;
+
+    model = new(BUILD_DISPLACED);
+    in = new();
+    in.threshold = 1;
+    for (int unsigned link = 0; link < 4; link++) begin
+      int unsigned cycles[$];
+      stub_word_t stubs[$];
+      for (int unsigned cycle = 0; cycle < 8; cycle++) begin
+        cycles.push_back(cycle + 1);
+        stubs.push_back(make_stub(2, 1000, 6, 5000 + 4 * cycle + link, 1000));
+      end
+      make_frame(in, link, Tag, cycles, stubs, 20, 1'b0);
+    end
+    begin
+      int unsigned cycles[$];
+      stub_word_t stubs[$];
+      cycles = '{1, 2, 3};
+      stubs.push_back(make_stub(3, 1360, 6, 5100, 1360));
+      stubs.push_back(make_stub(3, 1360, 6, 5101, 1360));
+      stubs.push_back(make_stub(4, 1720, 6, 5200, 1720));
+      make_frame(in, 4, Tag, cycles, stubs, 20, 1'b0);
+    end
+    out = model.run_slot(in);
+
+    // pair k issues in cycle k + 1, so pairs 47 to 63 miss the deadline
+    check(out.mem[6 * MemsPerRegion + 4].size() == 32, "32 l3 stubs stored");
+    check(out.pair_trunc[6][8] == 17, $sformatf("pair truncation %0d", out.pair_trunc[6][8]));
+    check(out.seeds3[6][8].size() == 16 && out.seeds[6][8].size() == 16, "seed buffer full");
+    check(out.sbuf_trunc[6][8] == 31, $sformatf("seed-buffer truncation %0d",
+                                               out.sbuf_trunc[6][8]));
+    check(out.seeds3[6][8][15].inner_addr == 7 && out.seeds3[6][8][15].outer_addr == 1 &&
+          out.seeds3[6][8][15].third_addr == 0, "last stored seed in issue order");
+    check(out.match_trunc[6][8] == 8, "seeds above the match quota of 8");
+  endtask
+
   // five-parameter fit steps 1b and 2b against the specification's closed forms
   task automatic test_fit5_steps();
     gct_model model;
@@ -1227,6 +1267,7 @@ module tb_model;
     test_fit();
     test_arc();
     test_triplet();
+    test_triplet_limits();
     test_fit5_steps();
     test_fit5();
     $display("PASS model unit test, %0d checks", checks);
