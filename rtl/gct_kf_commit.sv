@@ -3,65 +3,72 @@
 module gct_kf_commit
   import gct_pkg::*;
   import gct_kf_pkg::*;
-(
+#(
+    parameter int unsigned Entries = NumPar,
+    parameter int unsigned Covs = NumCov,
+    parameter int unsigned KW = GainW,
+    parameter int unsigned KFrac = GainFrac,
+    parameter type ctx_t = kf_ctx_t
+) (
     input  logic                                clk_i,
-    input  kf_ctx_t                             ctx_i,
+    input  ctx_t                                ctx_i,
     input  logic        [ PassW-1:0]            pass_i,
     input  logic                                hit_i,
     input  logic                                det_ok_i,
-    input  logic        [NumPar-1:0][GainW-1:0] k1_i,
-    input  logic        [NumPar-1:0][GainW-1:0] k2_i,
+    input  logic        [Entries-1:0][  KW-1:0] k1_i,
+    input  logic        [Entries-1:0][  KW-1:0] k2_i,
     input  logic signed [ WvecW-1:0]            w1_i,
     input  logic signed [ WvecW-1:0]            w2_i,
-    input  kf_col_t                             c1_i,
-    input  kf_col_t                             c2_i,
+    input  logic        [Entries-1:0][CovW-1:0] c1_i,
+    input  logic        [Entries-1:0][CovW-1:0] c2_i,
     input  logic signed [  ResW-1:0]            e1_i,
     input  logic signed [  ResW-1:0]            e2_i,
-    output kf_ctx_t                             ctx_o,
+    output ctx_t                                ctx_o,
+    output logic        [Entries-1:0][ParW-1:0] x_pre_o,
     output logic        [ Chi2W-1:0]            chi2_o
 );
 
-  localparam int unsigned XProdW = GainW + ResW;
-  localparam int unsigned PProdW = CovW + GainW;
+  localparam int unsigned XProdW = KW + ResW;
+  localparam int unsigned PProdW = CovW + KW;
   localparam int unsigned QProdW = ResW + WvecW;
-  localparam int unsigned DxW = XProdW + 1 - GainFrac;
-  localparam int unsigned DpW = PProdW + 1 - GainFrac;
+  localparam int unsigned DxW = XProdW + 1 - KFrac;
+  localparam int unsigned DpW = PProdW + 1 - KFrac;
   localparam int unsigned QW = QProdW + 1 - Chi2Shift;
   localparam logic signed [QW-1:0] QMax = QW'(Chi2LayerMax);
-  localparam logic signed [XProdW:0] DxRound = (XProdW + 1)'(1) <<< (GainFrac - 1);
+  localparam logic signed [XProdW:0] DxRound = (XProdW + 1)'(1) <<< (KFrac - 1);
 
   // every product is taken as two half products, and the halves are summed with the pair
   // in the next stage, so no stage holds a full multiply and a wide add
   localparam int unsigned ResLoW = ResW / 2;
   localparam int unsigned CovLoW = CovW / 2;
   localparam int unsigned WvecLoW = WvecW / 2;
-  localparam int unsigned XHiW = GainW + ResW - ResLoW;
-  localparam int unsigned XLoW = GainW + ResLoW + 1;
-  localparam int unsigned PHiW = GainW + CovW - CovLoW;
-  localparam int unsigned PLoW = GainW + CovLoW + 1;
+  localparam int unsigned XHiW = KW + ResW - ResLoW;
+  localparam int unsigned XLoW = KW + ResLoW + 1;
+  localparam int unsigned PHiW = KW + CovW - CovLoW;
+  localparam int unsigned PLoW = KW + CovLoW + 1;
   localparam int unsigned QHiW = ResW + WvecW - WvecLoW;
   localparam int unsigned QLoW = ResW + WvecLoW + 1;
 
   typedef struct packed {
-    kf_ctx_t          ctx;
+    ctx_t             ctx;
     logic [PassW-1:0] pass;
     logic             hit;
     logic             det_ok;
   } carry_t;
 
   // half products of the gain with the residual, the columns and w
-  logic signed [XHiW-1:0] px_hi_d[2][NumPar], px_hi_q[2][NumPar];
-  logic signed [XLoW-1:0] px_lo_d[2][NumPar], px_lo_q[2][NumPar];
-  logic signed [PHiW-1:0] pp_hi_d[2][NumCov], pp_hi_q[2][NumCov];
-  logic signed [PLoW-1:0] pp_lo_d[2][NumCov], pp_lo_q[2][NumCov];
+  logic signed [XHiW-1:0] px_hi_d[2][Entries], px_hi_q[2][Entries];
+  logic signed [XLoW-1:0] px_lo_d[2][Entries], px_lo_q[2][Entries];
+  logic signed [PHiW-1:0] pp_hi_d[2][Covs], pp_hi_q[2][Covs];
+  logic signed [PLoW-1:0] pp_lo_d[2][Covs], pp_lo_q[2][Covs];
   logic signed [QHiW-1:0] pq_hi_d[2], pq_hi_q[2];
   logic signed [QLoW-1:0] pq_lo_d[2], pq_lo_q[2];
   carry_t carry21_q;
 
   logic signed [ResW-ResLoW-1:0] e_hi[2];
   logic signed [ResLoW:0] e_lo[2];
-  logic signed [CovW-CovLoW-1:0] c_hi[2][NumPar];
-  logic signed [CovLoW:0] c_lo[2][NumPar];
+  logic signed [CovW-CovLoW-1:0] c_hi[2][Entries];
+  logic signed [CovLoW:0] c_lo[2][Entries];
   logic signed [WvecW-WvecLoW-1:0] w_hi[2];
   logic signed [WvecLoW:0] w_lo[2];
 
@@ -74,24 +81,24 @@ module gct_kf_commit
     w_lo[0] = {1'b0, w1_i[WvecLoW-1:0]};
     w_hi[1] = w2_i[WvecW-1:WvecLoW];
     w_lo[1] = {1'b0, w2_i[WvecLoW-1:0]};
-    for (int unsigned i = 0; i < NumPar; i++) begin
+    for (int unsigned i = 0; i < Entries; i++) begin
       c_hi[0][i] = c1_i[i][CovW-1:CovLoW];
       c_lo[0][i] = {1'b0, c1_i[i][CovLoW-1:0]};
       c_hi[1][i] = c2_i[i][CovW-1:CovLoW];
       c_lo[1][i] = {1'b0, c2_i[i][CovLoW-1:0]};
     end
-    for (int unsigned j = 0; j < NumPar; j++) begin
+    for (int unsigned j = 0; j < Entries; j++) begin
       px_hi_d[0][j] = XHiW'($signed(k1_i[j])) * XHiW'(e_hi[0]);
       px_lo_d[0][j] = XLoW'($signed(k1_i[j])) * XLoW'(e_lo[0]);
       px_hi_d[1][j] = XHiW'($signed(k2_i[j])) * XHiW'(e_hi[1]);
       px_lo_d[1][j] = XLoW'($signed(k2_i[j])) * XLoW'(e_lo[1]);
     end
-    for (int unsigned i = 0; i < NumPar; i++) begin
-      for (int unsigned j = i; j < NumPar; j++) begin
-        pp_hi_d[0][cov_index(i, j)] = PHiW'(c_hi[0][i]) * PHiW'($signed(k1_i[j]));
-        pp_lo_d[0][cov_index(i, j)] = PLoW'(c_lo[0][i]) * PLoW'($signed(k1_i[j]));
-        pp_hi_d[1][cov_index(i, j)] = PHiW'(c_hi[1][i]) * PHiW'($signed(k2_i[j]));
-        pp_lo_d[1][cov_index(i, j)] = PLoW'(c_lo[1][i]) * PLoW'($signed(k2_i[j]));
+    for (int unsigned i = 0; i < Entries; i++) begin
+      for (int unsigned j = i; j < Entries; j++) begin
+        pp_hi_d[0][cov_index_of(i, j, Entries)] = PHiW'(c_hi[0][i]) * PHiW'($signed(k1_i[j]));
+        pp_lo_d[0][cov_index_of(i, j, Entries)] = PLoW'(c_lo[0][i]) * PLoW'($signed(k1_i[j]));
+        pp_hi_d[1][cov_index_of(i, j, Entries)] = PHiW'(c_hi[1][i]) * PHiW'($signed(k2_i[j]));
+        pp_lo_d[1][cov_index_of(i, j, Entries)] = PLoW'(c_lo[1][i]) * PLoW'($signed(k2_i[j]));
       end
     end
     pq_hi_d[0] = QHiW'(e1_i) * QHiW'(w_hi[0]);
@@ -111,21 +118,21 @@ module gct_kf_commit
   end
 
   // corrections and the quadratic form, four terms per sum
-  logic signed [DxW-1:0] dx_d[NumPar], dx_q[NumPar];
-  logic signed [DpW-1:0] dp_d[NumCov], dp_q[NumCov];
+  logic signed [DxW-1:0] dx_d[Entries], dx_q[Entries];
+  logic signed [DpW-1:0] dp_d[Covs], dp_q[Covs];
   logic signed [QW-1:0] q_d, q_q;
   carry_t carry22_q;
 
   always_comb begin
-    for (int unsigned j = 0; j < NumPar; j++) begin
+    for (int unsigned j = 0; j < Entries; j++) begin
       dx_d[j] = DxW'(((XProdW + 1)'(px_hi_q[0][j]) <<< ResLoW) + (XProdW + 1)'(px_lo_q[0][j])
                      + ((XProdW + 1)'(px_hi_q[1][j]) <<< ResLoW) + (XProdW + 1)'(px_lo_q[1][j])
-                     + DxRound >>> GainFrac);
+                     + DxRound >>> KFrac);
     end
-    for (int unsigned m = 0; m < NumCov; m++) begin
+    for (int unsigned m = 0; m < Covs; m++) begin
       dp_d[m] = DpW'(((PProdW + 1)'(pp_hi_q[0][m]) <<< CovLoW) + (PProdW + 1)'(pp_lo_q[0][m])
                      + ((PProdW + 1)'(pp_hi_q[1][m]) <<< CovLoW) + (PProdW + 1)'(pp_lo_q[1][m])
-                     >>> GainFrac);
+                     >>> KFrac);
     end
     q_d = QW'(((QProdW + 1)'(pq_hi_q[0]) <<< WvecLoW) + (QProdW + 1)'(pq_lo_q[0])
               + ((QProdW + 1)'(pq_hi_q[1]) <<< WvecLoW) + (QProdW + 1)'(pq_lo_q[1])
@@ -140,7 +147,7 @@ module gct_kf_commit
   end
 
   // new state, taken only for a hit with a usable determinant
-  kf_ctx_t ctx_d, ctx23_q, ctx24_q;
+  ctx_t ctx_d, ctx23_q, ctx24_q;
   logic [Chi2LayerW-1:0] chi2_new;
   logic update;
 
@@ -160,10 +167,10 @@ module gct_kf_commit
       chi2_new = Chi2LayerW'(Chi2LayerMax);
     end
     if (update) begin
-      for (int unsigned j = 0; j < NumPar; j++) begin
+      for (int unsigned j = 0; j < Entries; j++) begin
         ctx_d.x[j] = ParW'(sat_wide(wide_t'($signed(carry22_q.ctx.x[j])) + wide_t'(dx_q[j]), ParW));
       end
-      for (int unsigned m = 0; m < NumCov; m++) begin
+      for (int unsigned m = 0; m < Covs; m++) begin
         ctx_d.cov[m] =
             CovW'(sat_wide(wide_t'($signed(carry22_q.ctx.cov[m])) - wide_t'(dp_q[m]), CovW));
       end
@@ -191,9 +198,11 @@ module gct_kf_commit
   end
 
   assign ctx_o  = ctx24_q;
+  assign x_pre_o = ctx23_q.x;
   assign chi2_o = chi2_q;
 
   `GCT_ASSERT_INIT(chi2_sum_fits, NumLayers * Chi2LayerMax <= Chi2Max)
   `GCT_ASSERT_INIT(commit_latency, CommitStages == 4)
+  `GCT_ASSERT_INIT(covariance_entries, Covs == Entries * (Entries + 1) / 2)
 
 endmodule

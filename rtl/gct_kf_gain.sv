@@ -3,22 +3,29 @@
 module gct_kf_gain
   import gct_pkg::*;
   import gct_kf_pkg::*;
-(
+#(
+    parameter int unsigned Entries = NumPar,
+    parameter int unsigned KW = GainW,
+    parameter int unsigned KTermW = GainTermW,
+    parameter int unsigned KOffset = GainOffset,
+    // cycles between the gain inputs and a residual that is ready with them
+    parameter int unsigned ResidualWait = 2
+) (
     input  logic                                clk_i,
     input  logic        [  LenW-1:0]            n_i,
     input  logic        [ MantW-1:0]            y1_i,
     input  logic        [NumAdj-1:0][MantW-1:0] am_i,
     input  logic        [NumAdj-1:0][ ExpW-1:0] f_i,
-    input  kf_col_t                             c1_i,
-    input  kf_col_t                             c2_i,
+    input  logic        [Entries-1:0][CovW-1:0] c1_i,
+    input  logic        [Entries-1:0][CovW-1:0] c2_i,
     input  logic signed [  ResW-1:0]            e1_i,
     input  logic signed [  ResW-1:0]            e2_i,
-    output logic        [NumPar-1:0][GainW-1:0] k1_o,
-    output logic        [NumPar-1:0][GainW-1:0] k2_o,
+    output logic        [Entries-1:0][  KW-1:0] k1_o,
+    output logic        [Entries-1:0][  KW-1:0] k2_o,
     output logic signed [ WvecW-1:0]            w1_o,
     output logic signed [ WvecW-1:0]            w2_o,
-    output kf_col_t                             c1_o,
-    output kf_col_t                             c2_o,
+    output logic        [Entries-1:0][CovW-1:0] c1_o,
+    output logic        [Entries-1:0][CovW-1:0] c2_o,
     output logic signed [  ResW-1:0]            e1_o,
     output logic signed [  ResW-1:0]            e2_o
 );
@@ -26,7 +33,7 @@ module gct_kf_gain
   localparam int unsigned GProdW = 2 * MantW + 1;
   localparam int unsigned KProdW = CovW + MantW;
   localparam int unsigned WProdW = ResW + MantW;
-  localparam logic signed [ExpW-1:0] GainOffsetExp = ExpW'(GainOffset);
+  localparam logic signed [ExpW-1:0] GainOffsetExp = ExpW'(KOffset);
   localparam logic signed [ExpW-1:0] WvecOffsetExp = ExpW'(WvecOffset);
 
   // the four products of one gain row: c1*g11, c2*g12, c1*g12, c2*g22
@@ -41,8 +48,9 @@ module gct_kf_gain
   localparam int unsigned WLoW = ResLoW + 1 + MantW;
 
   // c and e ride along to the products
-  kf_col_t c1_15_q, c1_16_q, c2_15_q, c2_16_q;
+  logic [Entries-1:0][CovW-1:0] c1_15_q, c1_16_q, c2_15_q, c2_16_q;
   logic signed [ResW-1:0] e1_15_q, e1_16_q, e2_15_q, e2_16_q;
+  logic signed [ResW-1:0] e1_sel, e2_sel;
 
   always_ff @(posedge clk_i) begin
     c1_15_q <= c1_i;
@@ -55,12 +63,15 @@ module gct_kf_gain
     e2_16_q <= e2_15_q;
   end
 
+  assign e1_sel = (ResidualWait == 0) ? e1_i : e1_16_q;
+  assign e2_sel = (ResidualWait == 0) ? e2_i : e2_16_q;
+
   gct_kf_delay #(
-      .Width(2 * NumPar * CovW + 2 * ResW),
+      .Width(2 * Entries * CovW + 2 * ResW),
       .Depth(GainStages - 2)
   ) u_pass (
       .clk_i (clk_i),
-      .data_i({c1_16_q, c2_16_q, e1_16_q, e2_16_q}),
+      .data_i({c1_16_q, c2_16_q, e1_sel, e2_sel}),
       .data_o({c1_o, c2_o, e1_o, e2_o})
   );
 
@@ -100,28 +111,28 @@ module gct_kf_gain
   end
 
   // half products with the columns and the residual
-  logic signed [CovW-CovLoW-1:0] c_hi[2][NumPar];
-  logic signed [CovLoW:0] c_lo[2][NumPar];
+  logic signed [CovW-CovLoW-1:0] c_hi[2][Entries];
+  logic signed [CovLoW:0] c_lo[2][Entries];
   logic signed [ResW-ResLoW-1:0] e_hi[2];
   logic signed [ResLoW:0] e_lo[2];
-  logic signed [KHiW-1:0] pk_hi_d[NumTerms][NumPar], pk_hi_q[NumTerms][NumPar];
-  logic signed [KLoW-1:0] pk_lo_d[NumTerms][NumPar], pk_lo_q[NumTerms][NumPar];
+  logic signed [KHiW-1:0] pk_hi_d[NumTerms][Entries], pk_hi_q[NumTerms][Entries];
+  logic signed [KLoW-1:0] pk_lo_d[NumTerms][Entries], pk_lo_q[NumTerms][Entries];
   logic signed [WHiW-1:0] pw_hi_d[NumTerms], pw_hi_q[NumTerms];
   logic signed [WLoW-1:0] pw_lo_d[NumTerms], pw_lo_q[NumTerms];
   logic signed [ExpW-1:0] shift_k17_q[NumAdj], shift_w17_q[NumAdj];
 
   always_comb begin
-    for (int unsigned j = 0; j < NumPar; j++) begin
+    for (int unsigned j = 0; j < Entries; j++) begin
       c_hi[0][j] = c1_16_q[j][CovW-1:CovLoW];
       c_lo[0][j] = {1'b0, c1_16_q[j][CovLoW-1:0]};
       c_hi[1][j] = c2_16_q[j][CovW-1:CovLoW];
       c_lo[1][j] = {1'b0, c2_16_q[j][CovLoW-1:0]};
     end
-    e_hi[0] = e1_16_q[ResW-1:ResLoW];
-    e_lo[0] = {1'b0, e1_16_q[ResLoW-1:0]};
-    e_hi[1] = e2_16_q[ResW-1:ResLoW];
-    e_lo[1] = {1'b0, e2_16_q[ResLoW-1:0]};
-    for (int unsigned j = 0; j < NumPar; j++) begin
+    e_hi[0] = e1_sel[ResW-1:ResLoW];
+    e_lo[0] = {1'b0, e1_sel[ResLoW-1:0]};
+    e_hi[1] = e2_sel[ResW-1:ResLoW];
+    e_lo[1] = {1'b0, e2_sel[ResLoW-1:0]};
+    for (int unsigned j = 0; j < Entries; j++) begin
       pk_hi_d[0][j] = KHiW'(c_hi[0][j]) * KHiW'(g_q[Adj11]);
       pk_lo_d[0][j] = KLoW'(c_lo[0][j]) * KLoW'(g_q[Adj11]);
       pk_hi_d[1][j] = KHiW'(c_hi[1][j]) * KHiW'(g_q[Adj12]);
@@ -151,13 +162,13 @@ module gct_kf_gain
   end
 
   // full products
-  logic signed [KProdW-1:0] pk_d[NumTerms][NumPar], pk_q[NumTerms][NumPar];
+  logic signed [KProdW-1:0] pk_d[NumTerms][Entries], pk_q[NumTerms][Entries];
   logic signed [WProdW-1:0] pw_d[NumTerms], pw_q[NumTerms];
   logic signed [ExpW-1:0] shift_k18_q[NumAdj], shift_w18_q[NumAdj];
 
   always_comb begin
     for (int unsigned m = 0; m < NumTerms; m++) begin
-      for (int unsigned j = 0; j < NumPar; j++) begin
+      for (int unsigned j = 0; j < Entries; j++) begin
         pk_d[m][j] = (KProdW'(pk_hi_q[m][j]) <<< CovLoW) + KProdW'(pk_lo_q[m][j]);
       end
       pw_d[m] = (WProdW'(pw_hi_q[m]) <<< ResLoW) + WProdW'(pw_lo_q[m]);
@@ -174,14 +185,14 @@ module gct_kf_gain
   // scale every term to its fixed point
   localparam int unsigned TermAdj[NumTerms] = '{Adj11, Adj12, Adj12, Adj22};
 
-  logic signed [GainTermW-1:0] tk_d[NumTerms][NumPar], tk_q[NumTerms][NumPar];
+  logic signed [KTermW-1:0] tk_d[NumTerms][Entries], tk_q[NumTerms][Entries];
   logic signed [WvecTermW-1:0] tw_d[NumTerms], tw_q[NumTerms];
 
   always_comb begin
     for (int unsigned m = 0; m < NumTerms; m++) begin
-      for (int unsigned j = 0; j < NumPar; j++) begin
-        tk_d[m][j] = GainTermW
-            '(sat_wide(shift_wide(wide_t'(pk_q[m][j]), shift_k18_q[TermAdj[m]]), GainTermW));
+      for (int unsigned j = 0; j < Entries; j++) begin
+        tk_d[m][j] = KTermW
+            '(sat_wide(shift_wide(wide_t'(pk_q[m][j]), shift_k18_q[TermAdj[m]]), KTermW));
       end
       tw_d[m] =
           WvecTermW'(sat_wide(shift_wide(wide_t'(pw_q[m]), shift_w18_q[TermAdj[m]]), WvecTermW));
@@ -194,13 +205,13 @@ module gct_kf_gain
   end
 
   // gain rows and w
-  logic [NumPar-1:0][GainW-1:0] k1_d, k1_q, k2_d, k2_q;
+  logic [Entries-1:0][KW-1:0] k1_d, k1_q, k2_d, k2_q;
   logic signed [WvecW-1:0] w1_d, w1_q, w2_d, w2_q;
 
   always_comb begin
-    for (int unsigned j = 0; j < NumPar; j++) begin
-      k1_d[j] = GainW'(sat_wide(wide_t'(tk_q[0][j]) + wide_t'(tk_q[1][j]), GainW));
-      k2_d[j] = GainW'(sat_wide(wide_t'(tk_q[2][j]) + wide_t'(tk_q[3][j]), GainW));
+    for (int unsigned j = 0; j < Entries; j++) begin
+      k1_d[j] = KW'(sat_wide(wide_t'(tk_q[0][j]) + wide_t'(tk_q[1][j]), KW));
+      k2_d[j] = KW'(sat_wide(wide_t'(tk_q[2][j]) + wide_t'(tk_q[3][j]), KW));
     end
     w1_d = WvecW'(sat_wide(wide_t'(tw_q[0]) + wide_t'(tw_q[1]), WvecW));
     w2_d = WvecW'(sat_wide(wide_t'(tw_q[2]) + wide_t'(tw_q[3]), WvecW));
@@ -219,5 +230,6 @@ module gct_kf_gain
   assign w2_o = w2_q;
 
   `GCT_ASSERT_INIT(gain_latency, GainStages == 6)
+  `GCT_ASSERT_INIT(residual_wait_supported, ResidualWait == 0 || ResidualWait == 2)
 
 endmodule

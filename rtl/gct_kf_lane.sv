@@ -3,18 +3,41 @@
 module gct_kf_lane
   import gct_pkg::*;
   import gct_kf_pkg::*;
-(
+#(
+    // 4 in the prompt build, 5 with d0 in the displaced build
+    parameter int unsigned NumPar = gct_kf_pkg::NumPar,
+    parameter type fit_in_t = fit_wr_t,
+    parameter type fit_out_t = fitted_t
+) (
     input  logic        clk_i,
     input  logic        rst_ni,
     input  win_t        win_fit_i,
     input  const_wr_t   const_wr_i,
-    input  fit_wr_t     fit_wr_i,
+    input  fit_in_t     fit_wr_i,
     input  fit_rd_t     ft_rd_i     [2],
-    output fitted_t     ft_rd_data_o[2]
+    output fit_out_t    ft_rd_data_o[2]
 );
 
   localparam int unsigned LastPass = FitPasses - 1;
   localparam int unsigned LastPos = RingDepth - 1;
+  localparam bit FitD0 = NumPar == NumPar5;
+  localparam int unsigned NumCovLane = NumPar * (NumPar + 1) / 2;
+
+  typedef struct packed {
+    logic [NumPar-1:0][ParW-1:0]     x;
+    logic [NumCovLane-1:0][CovW-1:0] cov;
+    kf_chi2_t                        chi2_layer;
+  } ctx_t;
+
+  // a thread as read from the fit input buffer
+  typedef struct packed {
+    kf_ctl_t                ctl;
+    logic                   hit;
+    kf_meas_t               meas;
+    logic [TypeW-1:0]       stype;
+    helix_t                 par;
+    logic signed [D0W-1:0]  d0;
+  } thread_t;
 
   typedef struct packed {
     logic             active;
@@ -32,7 +55,10 @@ module gct_kf_lane
     in_waddr = {fit_wr_i.page, fit_wr_i.slot};
     cand_wdata.valid = fit_wr_i.cand.valid;
     cand_wdata.stype = fit_wr_i.cand.cid.stype;
-    cand_wdata.par = fit_wr_i.cand.par;
+    cand_wdata.par.rinv = fit_wr_i.cand.par.rinv;
+    cand_wdata.par.phi0 = fit_wr_i.cand.par.phi0;
+    cand_wdata.par.tanl = fit_wr_i.cand.par.tanl;
+    cand_wdata.par.z0 = fit_wr_i.cand.par.z0;
     cand_wdata.hit = fit_wr_i.cand.hit;
     meta_wdata.valid = fit_wr_i.cand.valid;
     meta_wdata.cid = fit_wr_i.cand.cid;
@@ -151,12 +177,111 @@ module gct_kf_lane
     end
   end
 
+  // thread as read, and as it enters the update once the front stages have passed
+  thread_t read_thread;
+  thread_t entry_thread;
+  // verilator lint_off UNUSEDSIGNAL
+  // the thread one stage before its entry feeds the five-parameter update only
+  thread_t pre_thread;
+  logic [SlopeW-1:0] slope_pre;
+  // verilator lint_on UNUSEDSIGNAL
+  logic signed [D0W-1:0] d0_rdata;
+
+  always_comb begin
+    read_thread.ctl = entry_q;
+    read_thread.ctl.live = entry_q.valid && cand_rdata.valid;
+    read_thread.hit = read_thread.ctl.live && cand_rdata.hit[entry_q.pass];
+    read_thread.meas = cand_rdata.meas[entry_q.pass];
+    read_thread.stype = cand_rdata.stype;
+    read_thread.par = cand_rdata.par;
+    read_thread.d0 = d0_rdata;
+  end
+
+  if (FitD0) begin : g_front
+    // d0 beside the candidate, and 1/r and the slope in d0 ahead of the update
+    gct_ram_1r1w #(
+        .Width(D0W),
+        .Depth(BufDepth)
+    ) u_d0_ram (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .we_i   (fit_wr_i.en),
+        .waddr_i(in_waddr),
+        .wdata_i(fit_wr_i.cand.par.d0),
+        .re_i   (cand_re),
+        .raddr_i(cand_raddr),
+        .rdata_o(d0_rdata)
+    );
+
+    gct_kf_slope u_slope (
+        .clk_i     (clk_i),
+        .rst_ni    (rst_ni),
+        .const_wr_i(const_wr_i),
+        .valid_i   (read_thread.ctl.valid),
+        .bank_i    (read_thread.ctl.bank),
+        .r_i       (read_thread.meas.r),
+        .g_o       (slope_pre)
+    );
+
+    thread_t pre_q;
+    logic [FrontStages-2:0] pre_valid_q;
+
+    // only the control bits of the delayed thread are reset
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        pre_valid_q <= '0;
+      end else begin
+        pre_valid_q <= {pre_valid_q[FrontStages-3:0], read_thread.ctl.valid};
+      end
+    end
+
+    gct_kf_delay #(
+        .Width($bits(thread_t)),
+        .Depth(FrontStages - 1)
+    ) u_front_delay (
+        .clk_i (clk_i),
+        .data_i(read_thread),
+        .data_o(pre_q)
+    );
+
+    kf_ctl_t entry_ctl_q;
+    thread_t entry_data_q;
+
+    always_comb begin
+      pre_thread = pre_q;
+      pre_thread.ctl.valid = pre_valid_q[FrontStages-2] && pre_q.ctl.valid;
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        entry_ctl_q <= '0;
+      end else begin
+        entry_ctl_q <= pre_thread.ctl;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      entry_data_q <= pre_thread;
+    end
+
+    always_comb begin
+      entry_thread = entry_data_q;
+      entry_thread.ctl = entry_ctl_q;
+    end
+  end else begin : g_front
+    assign d0_rdata = '0;
+    assign slope_pre = '0;
+    assign pre_thread = read_thread;
+    assign entry_thread = read_thread;
+  end
+
   // start and measurement tables of both banks
   localparam int unsigned LayerIdxW = $clog2(NumLayers);
   localparam int unsigned TypeIdxW = $clog2(NumSeedTypesMax);
-  localparam int unsigned CovIdxW = $clog2(NumCovInit);
+  localparam int unsigned CovIdxW = FitD0 ? $clog2(NumCovInit + 1) : $clog2(NumCovInit);
 
   logic [NumSeedTypesMax-1:0][NumCovInit-1:0][CovW-1:0] cov_init_table;
+  logic [NumSeedTypesMax-1:0][CovW-1:0] cov_init_d0_table;
   logic [NumLayers-1:0][CovW-1:0] var_phi_table;
   logic [NumLayers-1:0][CovW-1:0] var_z_table;
 
@@ -172,10 +297,32 @@ module gct_kf_lane
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .const_wr_i(const_wr_i),
-      .bank_i    (entry_q.bank),
+      .bank_i    (entry_thread.ctl.bank),
       .banks_o   (),
       .table_o   (cov_init_table)
   );
+
+  if (FitD0) begin : g_cov_init_d0
+    gct_table_copy #(
+        .Table   (TBL_COV_INIT),
+        .Rows    (NumSeedTypesMax),
+        .Cols    (1),
+        .Width   (CovW),
+        .RowBits (TypeIdxW),
+        .ColBits (CovIdxW),
+        .FirstCol(ParD0),
+        .Default (DefaultCovInitD0)
+    ) u_cov_init_d0 (
+        .clk_i     (clk_i),
+        .rst_ni    (rst_ni),
+        .const_wr_i(const_wr_i),
+        .bank_i    (entry_thread.ctl.bank),
+        .banks_o   (),
+        .table_o   (cov_init_d0_table)
+    );
+  end else begin : g_cov_init_d0
+    assign cov_init_d0_table = '0;
+  end
 
   gct_table_copy #(
       .Table  (TBL_VAR_PHI),
@@ -188,7 +335,7 @@ module gct_kf_lane
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .const_wr_i(const_wr_i),
-      .bank_i    (entry_q.bank),
+      .bank_i    (entry_thread.ctl.bank),
       .banks_o   (),
       .table_o   (var_phi_table)
   );
@@ -204,20 +351,23 @@ module gct_kf_lane
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .const_wr_i(const_wr_i),
-      .bank_i    (entry_q.bank),
+      .bank_i    (entry_thread.ctl.bank),
       .banks_o   (),
       .table_o   (var_z_table)
   );
 
   // new threads start from the seed, returning ones from the ring
   kf_ctl_t ctl_d, ctl_q;
-  kf_ctx_t ctx_d, ctx_q;
+  ctx_t ctx_d, ctx_q;
   logic hit_d, hit_q;
+  // verilator lint_off UNUSEDSIGNAL
+  // the five-parameter update takes the measurement one stage before its entry
   logic [RadiusW-1:0] r_q;
   logic signed [ResW-1:0] m1_q, m2_q;
+  // verilator lint_on UNUSEDSIGNAL
   logic [CovW-1:0] var_phi_q, var_z_q;
   kf_ctl_t ring_ctl;
-  kf_ctx_t ring_ctx;
+  ctx_t ring_ctx;
   logic [Chi2W-1:0] ring_chi2;
   // verilator lint_off UNUSEDSIGNAL
   // only the address of the thread one stage before the ring end is needed
@@ -225,22 +375,31 @@ module gct_kf_lane
   // verilator lint_on UNUSEDSIGNAL
   kf_meas_t meas;
   logic [NumPar-1:0][CovW-1:0] cov_init;
+  logic type_known;
 
   always_comb begin
-    ctl_d = entry_q;
-    ctl_d.live = entry_q.valid && cand_rdata.valid;
-    hit_d = ctl_d.live && cand_rdata.hit[entry_q.pass];
-    meas = cand_rdata.meas[entry_q.pass];
-    cov_init = (cand_rdata.stype < TypeW'(NumSeedTypesMax))
-             ? cov_init_table[cand_rdata.stype] : '0;
-    if (entry_q.pass == '0) begin
+    ctl_d = entry_thread.ctl;
+    hit_d = entry_thread.hit;
+    meas = entry_thread.meas;
+    type_known = entry_thread.stype < TypeW'(NumSeedTypesMax);
+    for (int unsigned k = 0; k < NumPar; k++) begin
+      if (!type_known) begin
+        cov_init[k] = '0;
+      end else if (k < NumCovInit) begin
+        cov_init[k] = cov_init_table[entry_thread.stype][k];
+      end else begin
+        cov_init[k] = cov_init_d0_table[entry_thread.stype];
+      end
+    end
+    if (entry_thread.ctl.pass == '0) begin
       ctx_d = '0;
-      ctx_d.x[ParRinv] = cand_rdata.par.rinv;
-      ctx_d.x[ParPhi0] = cand_rdata.par.phi0;
-      ctx_d.x[ParTanl] = cand_rdata.par.tanl;
-      ctx_d.x[ParZ0] = cand_rdata.par.z0;
+      ctx_d.x[ParRinv] = entry_thread.par.rinv;
+      ctx_d.x[ParPhi0] = entry_thread.par.phi0;
+      ctx_d.x[ParTanl] = entry_thread.par.tanl;
+      ctx_d.x[ParZ0] = entry_thread.par.z0;
+      if (FitD0) ctx_d.x[NumPar-1] = entry_thread.d0;
       for (int unsigned k = 0; k < NumPar; k++) begin
-        ctx_d.cov[cov_index(k, k)] = cov_init[k][CovW-1] ? CovW'(CovMax) : cov_init[k];
+        ctx_d.cov[cov_index_of(k, k, NumPar)] = cov_init[k][CovW-1] ? CovW'(CovMax) : cov_init[k];
       end
     end else begin
       ctx_d = ring_ctx;
@@ -261,50 +420,105 @@ module gct_kf_lane
     r_q <= meas.r;
     m1_q <= {meas.phi, 2'b00};
     m2_q <= {meas.z, 3'b000};
-    var_phi_q <= var_phi_table[entry_q.pass];
-    var_z_q <= var_z_table[entry_q.pass];
+    var_phi_q <= var_phi_table[entry_thread.ctl.pass];
+    var_z_q <= var_z_table[entry_thread.ctl.pass];
   end
 
-  gct_kf_update u_update (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .const_wr_i(const_wr_i),
-      .ctl_i    (ctl_q),
-      .ctx_i    (ctx_q),
-      .hit_i    (hit_q),
-      .r_i      (r_q),
-      .m1_i     (m1_q),
-      .m2_i     (m2_q),
-      .var_phi_i(var_phi_q),
-      .var_z_i  (var_z_q),
-      .ctl_pre_o(ring_pre_ctl),
-      .ctl_o    (ring_ctl),
-      .ctx_o    (ring_ctx),
-      .chi2_o   (ring_chi2)
-  );
+  if (FitD0) begin : g_update
+    kf5_par_t x_pre;
+
+    always_comb begin
+      x_pre[ParRinv] = pre_thread.par.rinv;
+      x_pre[ParPhi0] = pre_thread.par.phi0;
+      x_pre[ParTanl] = pre_thread.par.tanl;
+      x_pre[ParZ0] = pre_thread.par.z0;
+      x_pre[ParD0] = pre_thread.d0;
+    end
+
+    gct_kf_update5 u_update (
+        .clk_i     (clk_i),
+        .rst_ni    (rst_ni),
+        .const_wr_i(const_wr_i),
+        .seed_pre_i(pre_thread.ctl.pass == '0),
+        .x_pre_i   (x_pre),
+        .r_pre_i   (pre_thread.meas.r),
+        .g_pre_i   (slope_pre),
+        .m1_pre_i  ({pre_thread.meas.phi, 2'b00}),
+        .m2_pre_i  ({pre_thread.meas.z, 3'b000}),
+        .ctl_i     (ctl_q),
+        .ctx_i     (ctx_q),
+        .hit_i     (hit_q),
+        .var_phi_i (var_phi_q),
+        .var_z_i   (var_z_q),
+        .ctl_pre_o (ring_pre_ctl),
+        .ctl_o     (ring_ctl),
+        .ctx_o     (ring_ctx),
+        .chi2_o    (ring_chi2)
+    );
+  end else begin : g_update
+    gct_kf_update u_update (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .const_wr_i(const_wr_i),
+        .ctl_i    (ctl_q),
+        .ctx_i    (ctx_q),
+        .hit_i    (hit_q),
+        .r_i      (r_q),
+        .m1_i     (m1_q),
+        .m2_i     (m2_q),
+        .var_phi_i(var_phi_q),
+        .var_z_i  (var_z_q),
+        .ctl_pre_o(ring_pre_ctl),
+        .ctl_o    (ring_ctl),
+        .ctx_o    (ring_ctx),
+        .chi2_o   (ring_chi2)
+    );
+  end
 
   // fitted track at the end of the sixth pass
   logic ft_we;
   logic [BufAddrW-1:0] ft_waddr;
-  fitted_t ft_wdata;
+  fit_out_t ft_wdata;
 
   always_comb begin
     meta_re = ring_pre_ctl.valid && (ring_pre_ctl.pass == PassW'(LastPass));
     meta_raddr = {ring_pre_ctl.page, ring_pre_ctl.slot};
     ft_we = ring_ctl.valid && (ring_ctl.pass == PassW'(LastPass));
     ft_waddr = {ring_ctl.page, ring_ctl.slot};
-    ft_wdata = '0;
-    if (meta_rdata.valid) begin
-      ft_wdata.valid = 1'b1;
-      ft_wdata.cid = meta_rdata.cid;
-      ft_wdata.par.rinv = ring_ctx.x[ParRinv];
-      ft_wdata.par.phi0 = ring_ctx.x[ParPhi0];
-      ft_wdata.par.tanl = ring_ctx.x[ParTanl];
-      ft_wdata.par.z0 = ring_ctx.x[ParZ0];
-      ft_wdata.chi2 = ring_chi2;
-      ft_wdata.chi2_layer = ring_ctx.chi2_layer;
-      ft_wdata.hit = meta_rdata.hit;
-      ft_wdata.origin = meta_rdata.origin;
+  end
+
+  if (FitD0) begin : g_fitted
+    always_comb begin
+      ft_wdata = '0;
+      if (meta_rdata.valid) begin
+        ft_wdata.valid = 1'b1;
+        ft_wdata.cid = meta_rdata.cid;
+        ft_wdata.par.rinv = ring_ctx.x[ParRinv];
+        ft_wdata.par.phi0 = ring_ctx.x[ParPhi0];
+        ft_wdata.par.tanl = ring_ctx.x[ParTanl];
+        ft_wdata.par.z0 = ring_ctx.x[ParZ0];
+        ft_wdata.par.d0 = ring_ctx.x[NumPar-1];
+        ft_wdata.chi2 = ring_chi2;
+        ft_wdata.chi2_layer = ring_ctx.chi2_layer;
+        ft_wdata.hit = meta_rdata.hit;
+        ft_wdata.origin = meta_rdata.origin;
+      end
+    end
+  end else begin : g_fitted
+    always_comb begin
+      ft_wdata = '0;
+      if (meta_rdata.valid) begin
+        ft_wdata.valid = 1'b1;
+        ft_wdata.cid = meta_rdata.cid;
+        ft_wdata.par.rinv = ring_ctx.x[ParRinv];
+        ft_wdata.par.phi0 = ring_ctx.x[ParPhi0];
+        ft_wdata.par.tanl = ring_ctx.x[ParTanl];
+        ft_wdata.par.z0 = ring_ctx.x[ParZ0];
+        ft_wdata.chi2 = ring_chi2;
+        ft_wdata.chi2_layer = ring_ctx.chi2_layer;
+        ft_wdata.hit = meta_rdata.hit;
+        ft_wdata.origin = meta_rdata.origin;
+      end
     end
   end
 
@@ -322,7 +536,7 @@ module gct_kf_lane
 
   for (genvar p = 0; p < 2; p++) begin : g_port
     gct_ram_1r1w #(
-        .Width($bits(fitted_t)),
+        .Width($bits(fit_out_t)),
         .Depth(BufDepth)
     ) u_ft_ram (
         .clk_i  (clk_i),
@@ -343,10 +557,10 @@ module gct_kf_lane
   // ring occupancy
   `GCT_ASSERT(
       returning_thread_in_ring,
-      entry_q.valid && entry_q.pass != '0 |-> ring_ctl.valid && ring_ctl.page == entry_q.page && ring_ctl.slot == entry_q.slot && ring_ctl.bank == entry_q.bank && ring_ctl.pass == entry_q.pass - 1'b1)
+      ctl_d.valid && ctl_d.pass != '0 |-> ring_ctl.valid && ring_ctl.page == ctl_d.page && ring_ctl.slot == ctl_d.slot && ring_ctl.bank == ctl_d.bank && ring_ctl.pass == ctl_d.pass - 1'b1)
   `GCT_ASSERT(
       new_thread_finds_free_position,
-      entry_q.valid && entry_q.pass == '0 |-> !ring_ctl.valid || ring_ctl.pass == PassW'(LastPass))
+      ctl_d.valid && ctl_d.pass == '0 |-> !ring_ctl.valid || ring_ctl.pass == PassW'(LastPass))
   `GCT_ASSERT(fitted_matches_candidate, ft_we |-> ring_ctl.live == meta_rdata.valid)
   `GCT_ASSERT(event_on_own_parity, owner.active |-> owner.page[0] == pos_q[0])
   `GCT_ASSERT(start_on_ring_boundary,
@@ -361,6 +575,10 @@ module gct_kf_lane
       input_write_page_not_read,
       fit_wr_i.en |-> !(tracker_q[0].active && fit_wr_i.page == tracker_q[0].page) && !(tracker_q[1].active && fit_wr_i.page == tracker_q[1].page) && !(meta_re && fit_wr_i.page == ring_pre_ctl.page))
   `GCT_ASSERT(input_slot_in_range, fit_wr_i.en |-> 32'(fit_wr_i.slot) < ThreadsPerLane)
-  `GCT_ASSERT(seed_type_in_range, ctl_d.live |-> 32'(cand_rdata.stype) < NumSeedTypesMax)
+  `GCT_ASSERT(seed_type_in_range, ctl_d.live |-> 32'(entry_thread.stype) < NumSeedTypesMax)
+  `GCT_ASSERT_INIT(parameters_supported, NumPar == gct_kf_pkg::NumPar || NumPar == NumPar5)
+  `GCT_ASSERT_INIT(input_record_fits, $bits(fit_in_t) == (FitD0 ? $bits(fit5_wr_t) : $bits(fit_wr_t)))
+  `GCT_ASSERT_INIT(fitted_record_fits,
+                   $bits(fit_out_t) == (FitD0 ? $bits(fitted5_t) : $bits(fitted_t)))
 
 endmodule

@@ -112,6 +112,49 @@ package gct_kf_pkg;
     origin_t [NumLayers-1:0] origin;
   } kf_meta_t;
 
+  // five-parameter fit of the displaced build
+  localparam int unsigned NumPar5 = NumParDisplaced;
+  localparam int unsigned NumCov5 = NumCovDisplaced;
+  localparam int unsigned ParD0 = 4;
+  localparam int unsigned Gain5W = 23;
+  localparam int unsigned Gain5TermW = 25;
+  localparam int unsigned Gain5Frac = 17;
+  localparam int unsigned Gain5Offset = 18;
+  localparam int unsigned SlopeW = 18;
+  localparam int unsigned SlopeShift = 16;
+  localparam int unsigned ArgW = 22;
+
+  // 1/r and the slope in d0 are formed ahead of the update, so the thread waits for them
+  localparam int unsigned SlopeStages = 8;
+  localparam int unsigned FrontStages = SlopeStages + 1;
+
+  // the phi residual of step 2b starts from the state one stage before the update entry
+  localparam int unsigned Residual5Stages = 17;
+
+  typedef logic [NumPar5-1:0][ParW-1:0] kf5_par_t;
+  typedef logic [NumCov5-1:0][CovW-1:0] kf5_cov_t;
+  typedef logic [NumPar5-1:0][CovW-1:0] kf5_col_t;
+
+  typedef struct packed {
+    kf5_par_t x;
+    kf5_cov_t cov;
+    kf_chi2_t chi2_layer;
+  } kf5_ctx_t;
+
+  // start variance of d0, which the default constant set holds for the displaced build
+  localparam logic [NumSeedTypesMax-1:0][CovW-1:0] DefaultCovInitD0 = {
+    {NumTripletTypes{CovW'(261051)}}, {FirstTripletType{CovW'(65536)}}
+  };
+
+  function automatic int unsigned cov_index_of(input int unsigned i, input int unsigned j,
+                                               input int unsigned n);
+    int unsigned lo;
+    int unsigned hi;
+    lo = (i < j) ? i : j;
+    hi = (i < j) ? j : i;
+    return lo * n - (lo * (lo - 1)) / 2 + (hi - lo);
+  endfunction
+
   function automatic int unsigned cov_index(input int unsigned i, input int unsigned j);
     int unsigned lo;
     int unsigned hi;

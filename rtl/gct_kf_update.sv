@@ -161,6 +161,11 @@ module gct_kf_update
   );
 
   // state, covariance and chi-square
+  // verilator lint_off UNUSEDSIGNAL
+  // the state one stage early feeds the residual of the five-parameter fit only
+  kf_par_t x_pre;
+  // verilator lint_on UNUSEDSIGNAL
+
   gct_kf_commit u_commit (
       .clk_i   (clk_i),
       .ctx_i   (ctx_20),
@@ -176,6 +181,7 @@ module gct_kf_update
       .e1_i    (e1_20),
       .e2_i    (e2_20),
       .ctx_o   (ctx_o),
+      .x_pre_o (x_pre),
       .chi2_o  (chi2_o)
   );
 

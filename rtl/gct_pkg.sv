@@ -600,4 +600,30 @@ package gct_pkg;
     logic [CrcW-1:0]  data;
   } spy_frame_t;
 
+  // five-parameter fit records of the displaced build
+  typedef struct packed {
+    logic                  valid;
+    cid_t                  cid;
+    helix5_t               par;
+    logic [NumLayers-1:0]  hit;
+    stub_t [NumLayers-1:0] stub;
+  } cand5_t;
+
+  typedef struct packed {
+    logic               en;
+    logic [1:0]         page;
+    logic [ThreadW-1:0] slot;
+    cand5_t             cand;
+  } fit5_wr_t;
+
+  typedef struct packed {
+    logic                                 valid;
+    cid_t                                 cid;
+    helix5_t                              par;
+    logic [Chi2W-1:0]                     chi2;
+    logic [NumLayers-1:0][Chi2LayerW-1:0] chi2_layer;
+    logic [NumLayers-1:0]                 hit;
+    origin_t [NumLayers-1:0]              origin;
+  } fitted5_t;
+
 endpackage

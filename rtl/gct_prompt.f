@@ -25,6 +25,11 @@ rtl/gct_kf_predict.sv
 rtl/gct_recip_table.sv
 rtl/gct_kf_recip.sv
 rtl/gct_kf_update.sv
+rtl/gct_kf_slope.sv
+rtl/gct_kf_asin.sv
+rtl/gct_kf_residual5.sv
+rtl/gct_kf_cols5.sv
+rtl/gct_kf_update5.sv
 rtl/gct_link_lane.sv
 rtl/gct_match.sv
 rtl/gct_match_arb.sv
