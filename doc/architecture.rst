@@ -735,3 +735,56 @@ level for each doubling.
 The rank counts from the pointer. A visit at or above the pointer skips the
 passes of its round below the pointer, and a visit below the pointer follows all
 passes of its round from the pointer up.
+
+Kalman lane
+===========
+
+A lane holds 24 thread contexts in a ring whose length equals the depth of the
+update pipeline. The ring position advances in every cycle. Even events own the
+even positions and odd events the odd ones, and the thread at position ``p`` is
+slot ``p / 2`` of its event. A thread reads its candidate from the fit input buffer
+at its position, passes through the update and meets its own position again 24
+cycles later for the next layer, so the six passes of an event end within the two
+slots of its fit window. The fitted track is written at the end of the sixth pass.
+
+.. list-table:: Update stages
+   :header-rows: 1
+
+   * - Stages
+     - Module
+     - Work
+   * - 1
+     - ``gct_kf_lane``
+     - Seed or returning context
+   * - 2 to 5
+     - ``gct_kf_predict`` (``gct_kf_cols5``)
+     - Columns of ``P H^T`` and ``S``
+   * - 6 to 14
+     - ``gct_kf_recip``
+     - Determinant, table seed and Newton step, mantissas of ``adj(S)``
+   * - 15 to 20
+     - ``gct_kf_gain``
+     - Entries of ``S^-1``, gain rows and ``w``
+   * - 21 to 24
+     - ``gct_kf_commit``
+     - State, covariance and chi-square
+
+The residual is formed beside the covariance path and meets it in the gain. In the
+prompt build it is ready after stage 9 and waits for the reciprocal. The lane
+parameter ``NumPar`` selects the five-parameter update of the displaced build
+(``gct_kf_update5``), with the records ``fit5_wr_t`` and ``fitted5_t`` as the type
+parameters ``fit_in_t`` and ``fit_out_t``. Its residual of step 2b
+(``gct_kf_residual5``) has 17 stages and is ready after stage 16, in time for the
+products of ``w``. It starts one stage before the thread enters the update, from
+the seed or from the state that the commit holds one stage before the ring end.
+Its series runs twice, from ``a`` and from ``A`` (``gct_kf_asin``).
+
+The slope ``g`` enters the columns in stage 2, so the five-parameter lane forms it
+ahead of the update. Nine front stages lie between the fit input buffer and the
+entry. ``gct_kf_slope`` normalizes ``r``, reads its own copy of ``fit_recip``
+and takes the Newton step and the product with the slope constant in eight of
+them, while the thread waits beside it. The front stages keep the ring and the
+thread schedule of the prompt build and only delay every fitted track by 9
+cycles. The ``d0`` of the candidates is held in a RAM of its own beside the fit
+input buffer, and the start variance of ``d0`` in a table copy of its own, so the
+four-parameter lane is unchanged.

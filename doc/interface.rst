@@ -745,6 +745,12 @@ fit. A thread starts from the seed's ``d0``, which is 0 for a pair type, with
 ``P[4][4] = min(cov_init[s][4], 2^23 - 1)``. Every candidate of the displaced
 build is fitted this way, whatever its seed type.
 
+In the displaced build a candidate reaches the fitter as ``cand5_t`` in the fit
+input record ``fit5_wr_t``. Its helix ``helix5_t`` carries ``d0`` after ``z0``. The
+fitted track is a ``fitted5_t``, which holds ``x[4]`` in ``par.d0``. The other
+fields are those of ``cand_t``, ``fit_wr_t`` and ``fitted_t``. On the table write
+bus, ``cov_init[s][4]`` is entry 4 of the ``cov_init`` row of seed type ``s``.
+
 The fit follows the exact circle with impact parameter. With ``C`` the signed
 curvature (``rinv``) and ``e = C d0``, the track crosses radius ``r`` at
 
@@ -772,6 +778,8 @@ the same table and Newton step as step 6 takes ``1/det``.
          ur    = clamp(2^18 - tr, 0, 2^18 - 1)
          y1r   = min((y0r * ur + 2^16) >>> 17, 2^18 - 1)
          g     = min((y1r * 83443 + 2^(nr + 5)) >>> (nr + 6), 2^18 - 1)
+
+Step 1b reads ``fit_recip`` in the bank of the thread, as step 6 does.
 
 Step 2 keeps its lines for ``a``, ``b``, ``q``, ``h2``, ``h1``, ``w``, ``e1`` and
 ``e2``, and its ``p1`` and ``p2`` are replaced by the lines below, which add the
@@ -837,6 +845,14 @@ The slopes neglect the arcsine and the factor ``1 + e`` in the terms in ``d0``, 
 the four-parameter fit neglects the slope of ``z`` in ``rinv``. The fitted helix is
 ``x`` after the last layer with ``d0`` in ``x[4]``, and the chi-square of each layer
 and the total are formed as in the four-parameter fit.
+
+The five-parameter update keeps the thread schedule of the prompt build. An update
+takes 24 stages, a lane holds 24 thread contexts and fits 12 candidates per event,
+so the fit quotas and the capacities are those of the prompt build. Because ``g``
+is formed before a thread enters the update, every fitted track of the displaced
+build is written 9 cycles later than in the prompt build. The last track of an
+event is written 178 cycles after the fit window starts, before duplicate removal
+reads it.
 
 Duplicate removal
 =================

@@ -6,16 +6,16 @@ module gct_kf #(
     parameter type fit_in_t = gct_pkg::fit_wr_t,
     parameter type fit_out_t = gct_pkg::fitted_t
 ) (
-    input  logic                 clk_i,
+    input  logic               clk_i,
     // verilator lint_off SYNCASYNCNET
     // the assertion macros sample the asynchronous reset in their disable clause
-    input  logic                 rst_ni,
+    input  logic               rst_ni,
     // verilator lint_on SYNCASYNCNET
-    input  gct_pkg::win_t        win_fit_i,
-    input  gct_pkg::const_wr_t   const_wr_i,
-    input  fit_in_t              fit_wr_i    [NumLanes],
-    input  gct_pkg::fit_rd_t     ft_rd_i     [       2][NumLanes],
-    output fit_out_t             ft_rd_data_o[       2][NumLanes]
+    input  gct_pkg::win_t      win_fit_i,
+    input  gct_pkg::const_wr_t const_wr_i,
+    input  fit_in_t            fit_wr_i    [NumLanes],
+    input  gct_pkg::fit_rd_t   ft_rd_i     [       2][NumLanes],
+    output fit_out_t           ft_rd_data_o[       2][NumLanes]
 );
 
   // table writes, registered once more for the fan-out to the lanes

@@ -20,14 +20,14 @@ module gct_kf_cols5
   localparam int unsigned CovProdW = CovW + RW;
   localparam int unsigned SlopeProdW = CovW + SlopeW + 1;
 
-  logic signed [RW-1:0] r_signed;
+  logic signed [  RW-1:0] r_signed;
   logic signed [SlopeW:0] g_signed;
 
   assign r_signed = $signed({1'b0, r_i});
   assign g_signed = $signed({1'b0, g_i});
 
   function automatic logic signed [CovW-1:0] entry(input kf5_cov_t cov, input int unsigned i,
-                                                    input int unsigned j);
+                                                   input int unsigned j);
     return $signed(cov[cov_index_of(i, j, NumPar5)]);
   endfunction
 
@@ -44,8 +44,8 @@ module gct_kf_cols5
       col0_r_q[i] <= CovProdW'(entry(cov_i, i, 0)) * CovProdW'(r_signed);
       col2_r_q[i] <= CovProdW'(entry(cov_i, i, 2)) * CovProdW'(r_signed);
       col4_g_q[i] <= SlopeProdW'(entry(cov_i, i, 4)) * SlopeProdW'(g_signed);
-      col1_q[i] <= entry(cov_i, i, 1);
-      col3_q[i] <= entry(cov_i, i, 3);
+      col1_q[i]   <= entry(cov_i, i, 1);
+      col3_q[i]   <= entry(cov_i, i, 3);
     end
     r2_q <= r_i;
     g2_q <= g_i;
@@ -58,8 +58,11 @@ module gct_kf_cols5
 
   always_ff @(posedge clk_i) begin
     for (int unsigned i = 0; i < NumPar5; i++) begin
-      c1_q[i] <= CovW'(sat_wide(wide_t'(col1_q[i]) - (wide_t'(col0_r_q[i]) >>> PhiShift)
-                                - (wide_t'(col4_g_q[i]) >>> SlopeShift), CovW));
+      c1_q[i] <= CovW'(sat_wide(
+          wide_t'(col1_q[i]) - (wide_t'(col0_r_q[i]) >>> PhiShift)
+                                - (wide_t'(col4_g_q[i]) >>> SlopeShift),
+          CovW
+      ));
       c2_q[i] <= CovW'(sat_wide(wide_t'(col3_q[i]) + (wide_t'(col2_r_q[i]) >>> ZShift), CovW));
     end
     r3_q <= r2_q;
@@ -69,7 +72,7 @@ module gct_kf_cols5
   end
 
   // products for H P H^T
-  logic signed [RW-1:0] r3_signed;
+  logic signed [  RW-1:0] r3_signed;
   logic signed [SlopeW:0] g3_signed;
   logic signed [CovProdW-1:0] c10_r_q, c20_r_q, c22_r_q;
   logic signed [SlopeProdW-1:0] c14_g_q, c24_g_q;
@@ -95,13 +98,19 @@ module gct_kf_cols5
   logic signed [CovW-1:0] c1_5_q[NumPar5], c2_5_q[NumPar5];
 
   always_ff @(posedge clk_i) begin
-    s11_q <= CovW'(sat_wide(wide_t'(c1_4_q[ParPhi0]) - (wide_t'(c10_r_q) >>> PhiShift)
+    s11_q <= CovW'(sat_wide(
+        wide_t'(c1_4_q[ParPhi0]) - (wide_t'(c10_r_q) >>> PhiShift)
                             - (wide_t'(c14_g_q) >>> SlopeShift) + wide_t'({1'b0, var_phi4_q}),
-                            CovW));
-    s12_q <= CovW'(sat_wide(wide_t'(c2_4_q[ParPhi0]) - (wide_t'(c20_r_q) >>> PhiShift)
-                            - (wide_t'(c24_g_q) >>> SlopeShift), CovW));
-    s22_q <= CovW'(sat_wide(wide_t'(c2_4_q[ParZ0]) + (wide_t'(c22_r_q) >>> ZShift)
-                            + wide_t'({1'b0, var_z4_q}), CovW));
+        CovW
+    ));
+    s12_q <= CovW'(sat_wide(
+        wide_t'(c2_4_q[ParPhi0]) - (wide_t'(c20_r_q) >>> PhiShift)
+                            - (wide_t'(c24_g_q) >>> SlopeShift),
+        CovW
+    ));
+    s22_q <= CovW'(sat_wide(
+        wide_t'(c2_4_q[ParZ0]) + (wide_t'(c22_r_q) >>> ZShift) + wide_t'({1'b0, var_z4_q}), CovW
+    ));
     c1_5_q <= c1_4_q;
     c2_5_q <= c2_4_q;
   end

@@ -12,20 +12,20 @@ module gct_kf_commit
 ) (
     input  logic                                clk_i,
     input  ctx_t                                ctx_i,
-    input  logic        [ PassW-1:0]            pass_i,
+    input  logic        [  PassW-1:0]           pass_i,
     input  logic                                hit_i,
     input  logic                                det_ok_i,
     input  logic        [Entries-1:0][  KW-1:0] k1_i,
     input  logic        [Entries-1:0][  KW-1:0] k2_i,
-    input  logic signed [ WvecW-1:0]            w1_i,
-    input  logic signed [ WvecW-1:0]            w2_i,
+    input  logic signed [  WvecW-1:0]           w1_i,
+    input  logic signed [  WvecW-1:0]           w2_i,
     input  logic        [Entries-1:0][CovW-1:0] c1_i,
     input  logic        [Entries-1:0][CovW-1:0] c2_i,
-    input  logic signed [  ResW-1:0]            e1_i,
-    input  logic signed [  ResW-1:0]            e2_i,
+    input  logic signed [   ResW-1:0]           e1_i,
+    input  logic signed [   ResW-1:0]           e2_i,
     output ctx_t                                ctx_o,
     output logic        [Entries-1:0][ParW-1:0] x_pre_o,
-    output logic        [ Chi2W-1:0]            chi2_o
+    output logic        [  Chi2W-1:0]           chi2_o
 );
 
   localparam int unsigned XProdW = KW + ResW;
@@ -197,9 +197,9 @@ module gct_kf_commit
     chi2_q <= chi2_d;
   end
 
-  assign ctx_o  = ctx24_q;
+  assign ctx_o   = ctx24_q;
   assign x_pre_o = ctx23_q.x;
-  assign chi2_o = chi2_q;
+  assign chi2_o  = chi2_q;
 
   `GCT_ASSERT_INIT(chi2_sum_fits, NumLayers * Chi2LayerMax <= Chi2Max)
   `GCT_ASSERT_INIT(commit_latency, CommitStages == 4)

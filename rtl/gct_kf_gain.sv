@@ -11,23 +11,23 @@ module gct_kf_gain
     // cycles between the gain inputs and a residual that is ready with them
     parameter int unsigned ResidualWait = 2
 ) (
-    input  logic                                clk_i,
-    input  logic        [  LenW-1:0]            n_i,
-    input  logic        [ MantW-1:0]            y1_i,
-    input  logic        [NumAdj-1:0][MantW-1:0] am_i,
-    input  logic        [NumAdj-1:0][ ExpW-1:0] f_i,
-    input  logic        [Entries-1:0][CovW-1:0] c1_i,
-    input  logic        [Entries-1:0][CovW-1:0] c2_i,
-    input  logic signed [  ResW-1:0]            e1_i,
-    input  logic signed [  ResW-1:0]            e2_i,
-    output logic        [Entries-1:0][  KW-1:0] k1_o,
-    output logic        [Entries-1:0][  KW-1:0] k2_o,
-    output logic signed [ WvecW-1:0]            w1_o,
-    output logic signed [ WvecW-1:0]            w2_o,
-    output logic        [Entries-1:0][CovW-1:0] c1_o,
-    output logic        [Entries-1:0][CovW-1:0] c2_o,
-    output logic signed [  ResW-1:0]            e1_o,
-    output logic signed [  ResW-1:0]            e2_o
+    input  logic                                 clk_i,
+    input  logic        [   LenW-1:0]            n_i,
+    input  logic        [  MantW-1:0]            y1_i,
+    input  logic        [ NumAdj-1:0][MantW-1:0] am_i,
+    input  logic        [ NumAdj-1:0][ ExpW-1:0] f_i,
+    input  logic        [Entries-1:0][ CovW-1:0] c1_i,
+    input  logic        [Entries-1:0][ CovW-1:0] c2_i,
+    input  logic signed [   ResW-1:0]            e1_i,
+    input  logic signed [   ResW-1:0]            e2_i,
+    output logic        [Entries-1:0][   KW-1:0] k1_o,
+    output logic        [Entries-1:0][   KW-1:0] k2_o,
+    output logic signed [  WvecW-1:0]            w1_o,
+    output logic signed [  WvecW-1:0]            w2_o,
+    output logic        [Entries-1:0][ CovW-1:0] c1_o,
+    output logic        [Entries-1:0][ CovW-1:0] c2_o,
+    output logic signed [   ResW-1:0]            e1_o,
+    output logic signed [   ResW-1:0]            e2_o
 );
 
   localparam int unsigned GProdW = 2 * MantW + 1;
@@ -191,8 +191,8 @@ module gct_kf_gain
   always_comb begin
     for (int unsigned m = 0; m < NumTerms; m++) begin
       for (int unsigned j = 0; j < Entries; j++) begin
-        tk_d[m][j] = KTermW
-            '(sat_wide(shift_wide(wide_t'(pk_q[m][j]), shift_k18_q[TermAdj[m]]), KTermW));
+        tk_d[m][j] =
+            KTermW'(sat_wide(shift_wide(wide_t'(pk_q[m][j]), shift_k18_q[TermAdj[m]]), KTermW));
       end
       tw_d[m] =
           WvecTermW'(sat_wide(shift_wide(wide_t'(pw_q[m]), shift_w18_q[TermAdj[m]]), WvecTermW));

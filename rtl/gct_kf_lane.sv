@@ -9,19 +9,21 @@ module gct_kf_lane
     parameter type fit_in_t = fit_wr_t,
     parameter type fit_out_t = fitted_t
 ) (
-    input  logic        clk_i,
-    input  logic        rst_ni,
-    input  win_t        win_fit_i,
-    input  const_wr_t   const_wr_i,
-    input  fit_in_t     fit_wr_i,
-    input  fit_rd_t     ft_rd_i     [2],
-    output fit_out_t    ft_rd_data_o[2]
+    input  logic      clk_i,
+    input  logic      rst_ni,
+    input  win_t      win_fit_i,
+    input  const_wr_t const_wr_i,
+    input  fit_in_t   fit_wr_i,
+    input  fit_rd_t   ft_rd_i     [2],
+    output fit_out_t  ft_rd_data_o[2]
 );
 
   localparam int unsigned LastPass = FitPasses - 1;
   localparam int unsigned LastPos = RingDepth - 1;
   localparam bit FitD0 = NumPar == NumPar5;
   localparam int unsigned NumCovLane = NumPar * (NumPar + 1) / 2;
+  localparam int unsigned InputBits = FitD0 ? $bits(fit5_wr_t) : $bits(fit_wr_t);
+  localparam int unsigned FittedBits = FitD0 ? $bits(fitted5_t) : $bits(fitted_t);
 
   typedef struct packed {
     logic [NumPar-1:0][ParW-1:0]     x;
@@ -31,12 +33,12 @@ module gct_kf_lane
 
   // a thread as read from the fit input buffer
   typedef struct packed {
-    kf_ctl_t                ctl;
-    logic                   hit;
-    kf_meas_t               meas;
-    logic [TypeW-1:0]       stype;
-    helix_t                 par;
-    logic signed [D0W-1:0]  d0;
+    kf_ctl_t               ctl;
+    logic                  hit;
+    kf_meas_t              meas;
+    logic [TypeW-1:0]      stype;
+    helix_t                par;
+    logic signed [D0W-1:0] d0;
   } thread_t;
 
   typedef struct packed {
@@ -224,14 +226,19 @@ module gct_kf_lane
     );
 
     thread_t pre_q;
-    logic [FrontStages-2:0] pre_valid_q;
+    kf_ctl_t pre_ctl_q[FrontStages-1];
 
-    // only the control bits of the delayed thread are reset
+    // thread control is reset, the data beside it is not
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        pre_valid_q <= '0;
+        for (int unsigned k = 0; k < FrontStages - 1; k++) begin
+          pre_ctl_q[k] <= '0;
+        end
       end else begin
-        pre_valid_q <= {pre_valid_q[FrontStages-3:0], read_thread.ctl.valid};
+        pre_ctl_q[0] <= read_thread.ctl;
+        for (int unsigned k = 1; k < FrontStages - 1; k++) begin
+          pre_ctl_q[k] <= pre_ctl_q[k-1];
+        end
       end
     end
 
@@ -249,7 +256,7 @@ module gct_kf_lane
 
     always_comb begin
       pre_thread = pre_q;
-      pre_thread.ctl.valid = pre_valid_q[FrontStages-2] && pre_q.ctl.valid;
+      pre_thread.ctl = pre_ctl_q[FrontStages-2];
     end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -431,15 +438,15 @@ module gct_kf_lane
       x_pre[ParRinv] = pre_thread.par.rinv;
       x_pre[ParPhi0] = pre_thread.par.phi0;
       x_pre[ParTanl] = pre_thread.par.tanl;
-      x_pre[ParZ0] = pre_thread.par.z0;
-      x_pre[ParD0] = pre_thread.d0;
+      x_pre[ParZ0]   = pre_thread.par.z0;
+      x_pre[ParD0]   = pre_thread.d0;
     end
 
     gct_kf_update5 u_update (
         .clk_i     (clk_i),
         .rst_ni    (rst_ni),
         .const_wr_i(const_wr_i),
-        .seed_pre_i(pre_thread.ctl.pass == '0),
+        .ctl_pre_i (pre_thread.ctl),
         .x_pre_i   (x_pre),
         .r_pre_i   (pre_thread.meas.r),
         .g_pre_i   (slope_pre),
@@ -457,21 +464,21 @@ module gct_kf_lane
     );
   end else begin : g_update
     gct_kf_update u_update (
-        .clk_i    (clk_i),
-        .rst_ni   (rst_ni),
+        .clk_i     (clk_i),
+        .rst_ni    (rst_ni),
         .const_wr_i(const_wr_i),
-        .ctl_i    (ctl_q),
-        .ctx_i    (ctx_q),
-        .hit_i    (hit_q),
-        .r_i      (r_q),
-        .m1_i     (m1_q),
-        .m2_i     (m2_q),
-        .var_phi_i(var_phi_q),
-        .var_z_i  (var_z_q),
-        .ctl_pre_o(ring_pre_ctl),
-        .ctl_o    (ring_ctl),
-        .ctx_o    (ring_ctx),
-        .chi2_o   (ring_chi2)
+        .ctl_i     (ctl_q),
+        .ctx_i     (ctx_q),
+        .hit_i     (hit_q),
+        .r_i       (r_q),
+        .m1_i      (m1_q),
+        .m2_i      (m2_q),
+        .var_phi_i (var_phi_q),
+        .var_z_i   (var_z_q),
+        .ctl_pre_o (ring_pre_ctl),
+        .ctl_o     (ring_ctl),
+        .ctx_o     (ring_ctx),
+        .chi2_o    (ring_chi2)
     );
   end
 
@@ -577,8 +584,7 @@ module gct_kf_lane
   `GCT_ASSERT(input_slot_in_range, fit_wr_i.en |-> 32'(fit_wr_i.slot) < ThreadsPerLane)
   `GCT_ASSERT(seed_type_in_range, ctl_d.live |-> 32'(entry_thread.stype) < NumSeedTypesMax)
   `GCT_ASSERT_INIT(parameters_supported, NumPar == gct_kf_pkg::NumPar || NumPar == NumPar5)
-  `GCT_ASSERT_INIT(input_record_fits, $bits(fit_in_t) == (FitD0 ? $bits(fit5_wr_t) : $bits(fit_wr_t)))
-  `GCT_ASSERT_INIT(fitted_record_fits,
-                   $bits(fit_out_t) == (FitD0 ? $bits(fitted5_t) : $bits(fitted_t)))
+  `GCT_ASSERT_INIT(input_record_fits, $bits(fit_in_t) == InputBits)
+  `GCT_ASSERT_INIT(fitted_record_fits, $bits(fit_out_t) == FittedBits)
 
 endmodule

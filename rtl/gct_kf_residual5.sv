@@ -41,7 +41,7 @@ module gct_kf_residual5
   localparam wide_t Half18 = wide_t'(1) <<< (RoundShift - 1);
   localparam wide_t One18 = wide_t'(1) <<< RoundShift;
 
-  logic signed [RW-1:0] r_signed;
+  logic signed [  RW-1:0] r_signed;
   logic signed [SlopeW:0] g_signed;
 
   assign r_signed = $signed({1'b0, r_i});
@@ -94,20 +94,22 @@ module gct_kf_residual5
   logic signed [DlW-1:0] dl_0, dl_1, dl_2, dl_3;
 
   always_ff @(posedge clk_i) begin
-    af_0 <= ArgW'(((wide_t'($signed(x_i[ParRinv])) * wide_t'(r_signed)) + (wide_t'(1) <<< 7)) >>> 8);
-    a_0  <= AW'(((wide_t'($signed(x_i[ParRinv])) * wide_t'(r_signed)) + (wide_t'(1) <<< 11)) >>> 12);
-    b_0  <= BW'(((wide_t'($signed(x_i[ParTanl])) * wide_t'(r_signed)) + (wide_t'(1) <<< 8)) >>> 9);
+    af_0 <= ArgW'(((wide_t'($signed(
+        x_i[ParRinv]
+    )) * wide_t'(r_signed)) + (wide_t'(1) <<< 7)) >>> 8);
+    a_0 <= AW'(((wide_t'($signed(x_i[ParRinv])) * wide_t'(r_signed)) + (wide_t'(1) <<< 11)) >>> 12);
+    b_0 <= BW'(((wide_t'($signed(x_i[ParTanl])) * wide_t'(r_signed)) + (wide_t'(1) <<< 8)) >>> 9);
     dl_0 <= DlW'(((wide_t'($signed(x_i[ParD0])) * wide_t'(g_signed)) + (wide_t'(1) <<< 11)) >>> 12);
     af_1 <= af_0;
-    b_1  <= b_0;
+    b_1 <= b_0;
     dl_1 <= dl_0;
     af_2 <= af_1;
-    b_2  <= b_1;
+    b_2 <= b_1;
     dl_2 <= dl_1;
     af_3 <= af_2;
-    b_3  <= b_2;
+    b_3 <= b_2;
     dl_3 <= dl_2;
-    b_4  <= b_3;
+    b_4 <= b_3;
   end
 
   // series of the prompt prediction, from a
@@ -144,7 +146,7 @@ module gct_kf_residual5
   end
 
   // v = (d0 / r)^2 and ep = C d0
-  logic signed [VW-1:0] v_3;
+  logic signed [ VW-1:0] v_3;
   logic signed [EpW-1:0] ep_3;
 
   always_ff @(posedge clk_i) begin
@@ -164,12 +166,12 @@ module gct_kf_residual5
   logic signed [DlW:0] afdl_4, afdl_5;
 
   always_ff @(posedge clk_i) begin
-    sh_4 <= (EpW + EpW / 2)'(wide_t'(ep_3) * wide_t'($signed(ep_3[EpW-1:EpW/2])));
-    sl_4 <= (EpW + EpW / 2 + 1)'(wide_t'(ep_3) * wide_t'($signed({1'b0, ep_3[EpW/2-1:0]})));
-    uh_4 <= (ArgW + VW / 2 + 1)'(wide_t'(af_3) * wide_t'($signed(v_3[VW-1:VW/2])));
-    ul_4 <= (ArgW + VW / 2 + 1)'(wide_t'(af_3) * wide_t'($signed({1'b0, v_3[VW/2-1:0]})));
-    lam_4 <= LamW'(One18 - ((wide_t'(v_3) + wide_t'(ep_3) + wide_t'(1)) >>> 1));
-    ep_4 <= ep_3;
+    sh_4   <= (EpW + EpW / 2)'(wide_t'(ep_3) * wide_t'($signed(ep_3[EpW-1:EpW/2])));
+    sl_4   <= (EpW + EpW / 2 + 1)'(wide_t'(ep_3) * wide_t'($signed({1'b0, ep_3[EpW/2-1:0]})));
+    uh_4   <= (ArgW + VW / 2 + 1)'(wide_t'(af_3) * wide_t'($signed(v_3[VW-1:VW/2])));
+    ul_4   <= (ArgW + VW / 2 + 1)'(wide_t'(af_3) * wide_t'($signed({1'b0, v_3[VW/2-1:0]})));
+    lam_4  <= LamW'(One18 - ((wide_t'(v_3) + wide_t'(ep_3) + wide_t'(1)) >>> 1));
+    ep_4   <= ep_3;
     afdl_4 <= (DlW + 1)'(wide_t'(af_3) + wide_t'(dl_3));
   end
 
@@ -179,11 +181,11 @@ module gct_kf_residual5
   logic signed [BW+LamW/2:0] bl_5;
 
   always_ff @(posedge clk_i) begin
-    ep2_5 <= Ep2W'(((wide_t'(sh_4) <<< (EpW / 2)) + wide_t'(sl_4) + Half18) >>> RoundShift);
-    afv_5 <= AfvW'(((wide_t'(uh_4) <<< (VW / 2)) + wide_t'(ul_4) + Half18) >>> RoundShift);
-    bh_5 <= (BW + LamW / 2)'(wide_t'(b_4) * wide_t'($signed(lam_4[LamW-1:LamW/2])));
-    bl_5 <= (BW + LamW / 2 + 1)'(wide_t'(b_4) * wide_t'($signed({1'b0, lam_4[LamW/2-1:0]})));
-    ep_5 <= ep_4;
+    ep2_5  <= Ep2W'(((wide_t'(sh_4) <<< (EpW / 2)) + wide_t'(sl_4) + Half18) >>> RoundShift);
+    afv_5  <= AfvW'(((wide_t'(uh_4) <<< (VW / 2)) + wide_t'(ul_4) + Half18) >>> RoundShift);
+    bh_5   <= (BW + LamW / 2)'(wide_t'(b_4) * wide_t'($signed(lam_4[LamW-1:LamW/2])));
+    bl_5   <= (BW + LamW / 2 + 1)'(wide_t'(b_4) * wide_t'($signed({1'b0, lam_4[LamW/2-1:0]})));
+    ep_5   <= ep_4;
     afdl_5 <= afdl_4;
   end
 
@@ -192,9 +194,9 @@ module gct_kf_residual5
   logic signed [BLW-1:0] bl_6;
 
   always_ff @(posedge clk_i) begin
-    a0_6 <= ArgW'(sat_wide(wide_t'(afdl_5) + wide_t'(afv_5), ArgW));
-    bl_6 <= BLW'(((wide_t'(bh_5) <<< (LamW / 2)) + wide_t'(bl_5) + Half18) >>> RoundShift);
-    ep_6 <= ep_5;
+    a0_6  <= ArgW'(sat_wide(wide_t'(afdl_5) + wide_t'(afv_5), ArgW));
+    bl_6  <= BLW'(((wide_t'(bh_5) <<< (LamW / 2)) + wide_t'(bl_5) + Half18) >>> RoundShift);
+    ep_6  <= ep_5;
     ep2_6 <= ep2_5;
   end
 
@@ -215,34 +217,35 @@ module gct_kf_residual5
     qh_7 <= (ArgW + Ep2W / 2)'(wide_t'(a0_6) * wide_t'($signed(ep2_6[Ep2W-1:Ep2W/2])));
     ql_7 <= (ArgW + Ep2W / 2 + 1)'(wide_t'(a0_6) * wide_t'($signed({1'b0, ep2_6[Ep2W/2-1:0]})));
     rh_7 <= (BLW / 2 + RatioW + 1)'(wide_t'($signed(bl_6[BLW-1:BLW/2])) * wide_t'(ratio_signed));
-    rl_7 <= (BLW / 2 + RatioW + 2)'(wide_t'($signed({1'b0, bl_6[BLW/2-1:0]}))
-                                    * wide_t'(ratio_signed));
+    rl_7 <= (BLW / 2 + RatioW + 2)'(wide_t'($signed(
+        {1'b0, bl_6[BLW/2-1:0]}
+    )) * wide_t'(ratio_signed));
     a0_7 <= a0_6;
   end
 
-  logic signed [T1W-1:0] t1_8;
-  logic signed [T2W-1:0] t2_8;
+  logic signed [  T1W-1:0] t1_8;
+  logic signed [  T2W-1:0] t2_8;
   logic signed [RiseW-1:0] rise_8;
 
   always_ff @(posedge clk_i) begin
-    t1_8 <= T1W'(((wide_t'(ph_7) <<< (EpW / 2)) + wide_t'(pl_7) + Half18) >>> RoundShift);
-    t2_8 <= T2W'(((wide_t'(qh_7) <<< (Ep2W / 2)) + wide_t'(ql_7) + Half18) >>> RoundShift);
+    t1_8   <= T1W'(((wide_t'(ph_7) <<< (EpW / 2)) + wide_t'(pl_7) + Half18) >>> RoundShift);
+    t2_8   <= T2W'(((wide_t'(qh_7) <<< (Ep2W / 2)) + wide_t'(ql_7) + Half18) >>> RoundShift);
     rise_8 <= RiseW'(((wide_t'(rh_7) <<< (BLW / 2)) + wide_t'(rl_7) + Half18) >>> RoundShift);
-    a0_8 <= a0_7;
+    a0_8   <= a0_7;
   end
 
   // A1, its 18-bit form A, and the z prediction
   logic signed [SumW-1:0] sum_a1;
   logic signed [ArgW-1:0] a1_9;
-  logic signed [AW-1:0] arg_9;
+  logic signed [  AW-1:0] arg_9;
   logic signed [ResW-1:0] p2_9;
 
   assign sum_a1 = SumW'(wide_t'(a0_8) - wide_t'(t1_8) + wide_t'(t2_8));
 
   always_ff @(posedge clk_i) begin
-    a1_9 <= ArgW'(sat_wide(wide_t'(sum_a1), ArgW));
+    a1_9  <= ArgW'(sat_wide(wide_t'(sum_a1), ArgW));
     arg_9 <= AW'(sat_wide((wide_t'(sum_a1) + (wide_t'(1) <<< (ArgFrac - 1))) >>> ArgFrac, AW));
-    p2_9 <= ResW'(sat_wide(wide_t'(z0_8) + wide_t'(rise_8), ResW));
+    p2_9  <= ResW'(sat_wide(wide_t'(z0_8) + wide_t'(rise_8), ResW));
   end
 
   // series from A, while A1 and the z residual wait
@@ -283,8 +286,9 @@ module gct_kf_residual5
   logic signed [ResW-1:0] p1_15, e1_16;
 
   always_ff @(posedge clk_i) begin
-    turn_14 <= TurnW'((wide_t'(a1_13) * wide_t'($signed({1'b0, ratio_a_13})) + Half18
-                      + (wide_t'(1) <<< (TurnShift - 1))) >>> TurnShift);
+    turn_14 <= TurnW'((wide_t'(a1_13) * wide_t'($signed(
+        {1'b0, ratio_a_13}
+    )) + Half18 + (wide_t'(1) <<< (TurnShift - 1))) >>> TurnShift);
     p1_15 <= ResW'(sat_wide(wide_t'(phi0_14) - wide_t'(turn_14), ResW));
     e1_16 <= ResW'(sat_wide(wide_t'(m1_15) - wide_t'(p1_15), ResW));
   end

@@ -4,13 +4,13 @@ module gct_kf_slope
   import gct_pkg::*;
   import gct_kf_pkg::*;
 (
-    input  logic                 clk_i,
-    input  logic                 rst_ni,
-    input  const_wr_t            const_wr_i,
-    input  logic                 valid_i,
-    input  logic                 bank_i,
-    input  logic [RadiusW-1:0]   r_i,
-    output logic [ SlopeW-1:0]   g_o
+    input  logic                    clk_i,
+    input  logic                    rst_ni,
+    input  const_wr_t               const_wr_i,
+    input  logic                    valid_i,
+    input  logic                    bank_i,
+    input  logic      [RadiusW-1:0] r_i,
+    output logic      [ SlopeW-1:0] g_o
 );
 
   localparam int unsigned RLenW = $clog2(RadiusW + 1);

@@ -8,7 +8,7 @@ module gct_kf_update5
     input  logic                      rst_ni,
     input  const_wr_t                 const_wr_i,
     // the thread one stage ahead of its entry
-    input  logic                      seed_pre_i,
+    input  kf_ctl_t                   ctl_pre_i,
     input  kf5_par_t                  x_pre_i,
     input  logic        [RadiusW-1:0] r_pre_i,
     input  logic        [ SlopeW-1:0] g_pre_i,
@@ -52,7 +52,7 @@ module gct_kf_update5
   kf5_par_t x_start;
   logic signed [ResW-1:0] e1_16, e2_16;
 
-  assign x_start = seed_pre_i ? x_pre_i : ring_x_pre;
+  assign x_start = (ctl_pre_i.pass == '0) ? x_pre_i : ring_x_pre;
 
   gct_kf_residual5 u_residual (
       .clk_i(clk_i),
@@ -213,5 +213,8 @@ module gct_kf_update5
   `GCT_ASSERT_INIT(ring_matches_pipeline, UpdateStages == RingDepth)
   `GCT_ASSERT_INIT(residual_meets_gain, ResidualOut == RecipOut + 2)
   `GCT_ASSERT(hit_needs_live_thread, ctl_i.valid && hit_i |-> ctl_i.live)
+  `GCT_ASSERT(
+      residual_starts_from_own_state,
+      ctl_pre_i.valid && ctl_pre_i.pass != '0 |-> ctl_q[UpdateStages-1].valid && ctl_q[UpdateStages-1].page == ctl_pre_i.page && ctl_q[UpdateStages-1].slot == ctl_pre_i.slot && ctl_q[UpdateStages-1].pass == ctl_pre_i.pass - 1'b1)
 
 endmodule

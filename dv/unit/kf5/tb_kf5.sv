@@ -125,10 +125,19 @@ module tb_kf5;
     for (int l = 0; l < NumLayers; l++) begin
       longint r, m1, m2;
       if (!cand.hit[l]) continue;
-      st4.x = '{longint'(cand.par.rinv), longint'(cand.par.phi0), longint'(cand.par.tanl),
-                longint'(cand.par.z0)};
-      st5.x = '{num_t'(cand.par.rinv), num_t'(cand.par.phi0), num_t'(cand.par.tanl),
-                num_t'(cand.par.z0), 0};
+      st4.x = '{
+          longint'(cand.par.rinv),
+          longint'(cand.par.phi0),
+          longint'(cand.par.tanl),
+          longint'(cand.par.z0)
+      };
+      st5.x = '{
+          num_t'(cand.par.rinv),
+          num_t'(cand.par.phi0),
+          num_t'(cand.par.tanl),
+          num_t'(cand.par.z0),
+          0
+      };
       tb_kf_model_pkg::measurement(cand.stub[l], r, m1, m2);
       tb_kf_model_pkg::residual(st4, r, m1, m2, e1_4, e2_4);
       g = slope(num_t'(r), c);
@@ -164,8 +173,8 @@ module tb_kf5;
     prompt_phi_off = 0;
     for (int e = 0; e < NumEvents; e++) begin
       ev_slot[e] += shift;
-      window[e] = FirstWindow + SlotCycles * ev_slot[e];
-      reload[e] = (loaded[ev_bank[e]] != ev_set[e]);
+      window[e]  = FirstWindow + SlotCycles * ev_slot[e];
+      reload[e]  = (loaded[ev_bank[e]] != ev_set[e]);
       load_at[e] = -1;
       if (reload[e]) begin
         int ready;
@@ -247,8 +256,8 @@ module tb_kf5;
         "  %-8s valid %0d cid %0d/%0d/%0d par %0d %0d %0d %0d %0d chi2 %0d layers %0d %0d %0d %0d %0d %0d hit %b",
         name, ft.valid, ft.cid.region, ft.cid.stype, ft.cid.index, int'(ft.par.rinv),
         int'(ft.par.phi0), int'(ft.par.tanl), int'(ft.par.z0), int'(ft.par.d0), ft.chi2,
-        ft.chi2_layer[0], ft.chi2_layer[1], ft.chi2_layer[2], ft.chi2_layer[3],
-        ft.chi2_layer[4], ft.chi2_layer[5], ft.hit);
+        ft.chi2_layer[0], ft.chi2_layer[1], ft.chi2_layer[2], ft.chi2_layer[3], ft.chi2_layer[4],
+        ft.chi2_layer[5], ft.hit);
   endfunction
 
   task automatic compare(input int port, input int e, input int lane, input int slot);
@@ -267,7 +276,7 @@ module tb_kf5;
   endtask
 
   // every state entry, covariance entry and layer chi-square after every pass of a live thread
-  gct_kf_pkg::kf_ctl_t tap_ctl[Lanes];
+  gct_kf_pkg::kf_ctl_t  tap_ctl[Lanes];
   gct_kf_pkg::kf5_ctx_t tap_ctx[Lanes];
 
   for (genvar i = 0; i < Lanes; i++) begin : g_tap
@@ -283,14 +292,14 @@ module tb_kf5;
     ctl = tap_ctl[lane];
     got = tap_ctx[lane];
     if (!(ctl.valid && ctl.live)) return;
-    e = page_event[ctl.page];
+    e   = page_event[ctl.page];
     exp = expected[e][lane][ctl.slot].after[ctl.pass];
     checked_passes++;
     if ($test$plusargs("trace")) begin
-      $display("pass e%0d l%0d s%0d p%0d got x %0d %0d %0d %0d %0d exp %0d %0d %0d %0d %0d", e, lane,
-               ctl.slot, ctl.pass, int'($signed(got.x[0])), int'($signed(got.x[1])),
-               int'($signed(got.x[2])), int'($signed(got.x[3])), int'($signed(got.x[4])),
-               exp.x[0], exp.x[1], exp.x[2], exp.x[3], exp.x[4]);
+      $display("pass e%0d l%0d s%0d p%0d got x %0d %0d %0d %0d %0d exp %0d %0d %0d %0d %0d", e,
+               lane, ctl.slot, ctl.pass, int'($signed(got.x[0])), int'($signed(got.x[1])),
+               int'($signed(got.x[2])), int'($signed(got.x[3])), int'($signed(got.x[4])), exp.x[0],
+               exp.x[1], exp.x[2], exp.x[3], exp.x[4]);
     end
     for (int i = 0; i < 5; i++) begin
       if (num_t'($signed(got.x[i])) != exp.x[i]) begin
@@ -301,8 +310,8 @@ module tb_kf5;
       for (int j = i; j < 5; j++) begin
         if (num_t'($signed(got.cov[gct_kf_pkg::cov_index_of(i, j, 5)])) != exp.p[i][j]) begin
           $display("FAIL event %0d lane %0d slot %0d pass %0d P[%0d][%0d] %0d, expected %0d", e,
-                   lane, ctl.slot, ctl.pass, i, j,
-                   $signed(got.cov[gct_kf_pkg::cov_index_of(i, j, 5)]), exp.p[i][j]);
+                   lane, ctl.slot, ctl.pass, i, j, $signed(got.cov[gct_kf_pkg::cov_index_of(i, j, 5
+                                                               )]), exp.p[i][j]);
           $fatal(1);
         end
       end
@@ -317,7 +326,7 @@ module tb_kf5;
   endtask
 
   always @(negedge clk) begin
-    win <= '0;
+    win   <= '0;
     d0_wr <= '0;
     for (int l = 0; l < Lanes; l++) begin
       fit_wr[l]   <= '0;
@@ -362,7 +371,12 @@ module tb_kf5;
       if (cycle >= w - AdmitLead && cycle < w - AdmitLead + Slots) begin
         s = cycle - (w - AdmitLead);
         for (int l = 0; l < Lanes; l++) begin
-          fit_wr[l] <= '{en: 1'b1, page: 2'(ev_slot[e]), slot: ThreadW'(s), cand: cands[e][l][s]};
+          fit_wr[l] <= '{
+              en: 1'b1,
+              page: 2'(ev_slot[e]),
+              slot: ThreadW'(s),
+              cand: cands[e][l][s]
+          };
         end
       end
 
@@ -398,8 +412,8 @@ module tb_kf5;
       bit missing;
       $display("checked %0d slots, %0d with a track, %0d passes", checked_total, checked_valid,
                checked_passes);
-      $display("d0 = 0 residuals against the prompt build %0d, phi off by one %0d",
-               prompt_checked, prompt_phi_off);
+      $display("d0 = 0 residuals against the prompt build %0d, phi off by one %0d", prompt_checked,
+               prompt_phi_off);
       missing = 1'b0;
       for (int k = 0; k < NUM_SEEN; k++) begin
         seen_e what;

@@ -101,13 +101,13 @@ package tb_kf5_model_pkg;
   function automatic void reciprocal(input num_t v, input const_bank_t c, output int n,
                                      output num_t y1, output bit u_clamped, output bit y1_max);
     num_t d, y0, t, u, y;
-    n  = bitlen(v);
-    d  = shl(v, 18 - n);
-    y0 = num_t'(c.fit_recip[int'((d >>> 9) & 255)]);
-    t  = (d * y0) >>> 17;
-    u  = clamp(pow2(18) - t, 0, pow2(18) - 1);
+    n = bitlen(v);
+    d = shl(v, 18 - n);
+    y0 = num_t'(c.fit_recip[int'((d>>>9)&255)]);
+    t = (d * y0) >>> 17;
+    u = clamp(pow2(18) - t, 0, pow2(18) - 1);
     u_clamped = (u != pow2(18) - t);
-    y  = (y0 * u + pow2(16)) >>> 17;
+    y = (y0 * u + pow2(16)) >>> 17;
     y1 = min2(y, pow2(18) - 1);
     y1_max = (y1 != y);
   endfunction
@@ -168,8 +168,8 @@ package tb_kf5_model_pkg;
     raw = st.x[3] + bl + ((bl * w + pow2(17)) >>> 18);
     p2  = sat(raw, 18);
     note(SEEN_P2_SAT, p2 != raw);
-    e1  = sat(m1 - p1, 18);
-    e2  = sat(m2 - p2, 18);
+    e1 = sat(m1 - p1, 18);
+    e2 = sat(m2 - p2, 18);
     note(SEEN_E1_SAT, e1 != m1 - p1);
     note(SEEN_E2_SAT, e2 != m2 - p2);
   endfunction
@@ -193,8 +193,8 @@ package tb_kf5_model_pkg;
   function automatic num_t comb(num_t v1, num_t v2, num_t ga, int fa, num_t gb, int fb, int n,
                                 int o, int tw, int w);
     num_t t1, t2, sum;
-    t1  = sat(shl(v1 * ga, fa - n + o), tw);
-    t2  = sat(shl(v2 * gb, fb - n + o), tw);
+    t1 = sat(shl(v1 * ga, fa - n + o), tw);
+    t2 = sat(shl(v2 * gb, fb - n + o), tw);
     note(SEEN_TERM_SAT, t1 != shl(v1 * ga, fa - n + o) || t2 != shl(v2 * gb, fb - n + o));
     sum = sat(t1 + t2, w);
     if (sum != t1 + t2) begin
@@ -227,10 +227,10 @@ package tb_kf5_model_pkg;
     residual(st, r, g, m1, m2, e1, e2);
 
     for (int i = 0; i < 5; i++) begin
-      raw = entry(st, i, 1) - ((entry(st, i, 0) * r) >>> 12) - ((entry(st, i, 4) * g) >>> 16);
+      raw   = entry(st, i, 1) - ((entry(st, i, 0) * r) >>> 12) - ((entry(st, i, 4) * g) >>> 16);
       c1[i] = sat(raw, 24);
       note(SEEN_C1_SAT, c1[i] != raw);
-      raw = entry(st, i, 3) + ((entry(st, i, 2) * r) >>> 9);
+      raw   = entry(st, i, 3) + ((entry(st, i, 2) * r) >>> 9);
       c2[i] = sat(raw, 24);
       note(SEEN_C2_SAT, c2[i] != raw);
     end

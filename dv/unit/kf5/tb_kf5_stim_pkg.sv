@@ -64,15 +64,17 @@ package tb_kf5_stim_pkg;
     w = widen(base, seed_d0);
     for (int l = 0; l < NumLayers; l++) begin
       if (w.hit[l]) begin
-        w.stub[l].phi = PhiStoredW'(clip(longint'($signed(w.stub[l].phi))
-                                         - d0_turn(d0, longint'(w.stub[l].r)), PhiStoredW));
+        w.stub[l].phi = PhiStoredW'(clip(longint'($signed(w.stub[l].phi)) -
+                                         d0_turn(d0, longint'(w.stub[l].r)), PhiStoredW));
       end
     end
     return w;
   endfunction
 
   function automatic int signed pick_d0();
-    case ($urandom_range(0, 5))
+    case ($urandom_range(
+        0, 5
+    ))
       0: return 0;
       1: return (1 << 17) - 1;
       2: return -(1 << 17);

@@ -1,0 +1,31 @@
+# the gain stages at their four-parameter defaults
+
+read_slang -D SYNTHESIS -I gold gold/gct_pkg.sv gold/gct_const_pkg.sv gold/gct_kf_pkg.sv gold/gct_ram_1r1w.sv gold/gct_kf_delay.sv gold/gct_kf_predict.sv gold/gct_recip_table.sv gold/gct_kf_recip.sv gold/gct_kf_gain.sv gold/gct_kf_commit.sv gold/gct_kf_update.sv gold/gct_table_copy.sv gold/gct_kf_lane.sv --top gct_kf_gain 
+hierarchy -top gct_kf_gain
+proc
+memory
+flatten
+async2sync
+opt_clean
+rename gct_kf_gain gold
+design -stash gold
+
+read_slang -D SYNTHESIS -I rtl rtl/gct_pkg.sv rtl/gct_const_pkg.sv rtl/gct_kf_pkg.sv rtl/gct_ram_1r1w.sv rtl/gct_kf_delay.sv rtl/gct_kf_predict.sv rtl/gct_recip_table.sv rtl/gct_kf_recip.sv rtl/gct_kf_gain.sv rtl/gct_kf_commit.sv rtl/gct_kf_update.sv rtl/gct_kf_slope.sv rtl/gct_kf_asin.sv rtl/gct_kf_residual5.sv rtl/gct_kf_cols5.sv rtl/gct_kf_update5.sv rtl/gct_table_copy.sv rtl/gct_kf_lane.sv --top gct_kf_gain 
+hierarchy -top gct_kf_gain
+proc
+memory
+flatten
+async2sync
+opt_clean
+rename gct_kf_gain gate
+design -stash gate
+
+design -copy-from gold -as gold gold
+design -copy-from gate -as gate gate
+equiv_make gold gate equiv
+hierarchy -top equiv
+equiv_simple
+equiv_struct
+equiv_simple -seq 2
+equiv_induct
+equiv_status -assert
