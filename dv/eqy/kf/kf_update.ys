@@ -25,8 +25,8 @@ design -copy-from gate -as gate gate
 design -copy-from gold A:blackbox
 equiv_make gold gate equiv
 hierarchy -top equiv
-equiv_simple
 equiv_struct
+equiv_simple
 equiv_simple -seq 2
 equiv_induct
 equiv_status -assert
