@@ -7,8 +7,11 @@ module gct_kf_update5
     input  logic                      clk_i,
     input  logic                      rst_ni,
     input  const_wr_t                 const_wr_i,
-    // the thread one stage ahead of its entry
+    // the thread one stage ahead of its entry, whose control beyond the pass only the
+    // assertions read
+    // verilator lint_off UNUSEDSIGNAL
     input  kf_ctl_t                   ctl_pre_i,
+    // verilator lint_on UNUSEDSIGNAL
     input  kf5_par_t                  x_pre_i,
     input  logic        [RadiusW-1:0] r_pre_i,
     input  logic        [ SlopeW-1:0] g_pre_i,
