@@ -463,32 +463,43 @@ of an event arrive 20 to 75 cycles after its match window starts. Both grants of
 a cycle can belong to one region. While the other regions have no pass left, the
 pointer stays in the region and all 32 passes of its eight seed types follow each
 other, so the region takes two rows of four candidates (1,776 bits each) in each
-of 16 cycles. Admission reads a page no earlier than 96 cycles after the match
-window of its event starts, while the next event writes the other page, so a read
-and a write never meet on one row.
+of 16 cycles. Admission reads row ``i`` of a page ``97 + i`` cycles after the
+match window of its event starts (``98 + i`` with eleven seed types), while the
+next event writes the other page, so a read and a write never meet on one row.
 
 A register file takes one write per cycle, so a region that takes two rows in one
 cycle would need two copies of its rows. The candidate buffer keeps one copy per
-region instead, and each region writes one row per cycle. When both rows of a
-cycle belong to one region, the row of port 0 is written and the row of port 1
-waits in a queue shared by the eight regions. A region without a new row writes
-its lowest queued row, and the place it frees can take a new row in the same
-cycle.
+region instead, and each bank of a region writes one row per cycle. When both
+rows of a cycle belong to one bank, the row of port 0 is written and the row of
+port 1 waits in a queue shared by all regions. A bank without a new row writes its
+lowest queued row, and the place it frees can take a new row in the same cycle.
 
-The queue grows only in a cycle in which both rows belong to one region and no
-other region has a queued row, so it then holds rows of that region alone. A
-region writes a row in every cycle from its first row until none is left. The
-queue therefore holds at most half the rows that a region takes in one event, or
-that number less the 16 cycles of a slot in which no row arrives, whichever is
-larger. With eight seed types that is 16 rows, and every queued row is written
-before admission reads the page. With eleven seed types the bound is 28 rows, but
-a region's 44 rows can then straddle the grants of two events, and a row of the
-first event can still wait when admission reads its page (unit test
-``cand_buf_t11``, a known issue). Assertions check that no row enters a full queue
-and that no queued row belongs to a page that is read or cleared.
+The queue grows only in a cycle in which both rows belong to one bank and no
+other bank has a queued row, so it then holds rows of that bank alone. A bank
+writes a row in every cycle from its first row until none is left. The queue
+therefore holds at most half the rows that a region takes in one event, 16 with
+eight seed types and 22 with eleven. Once the last row of an event has arrived,
+its bank drains one queued row per cycle for as long as no new row of the bank
+arrives. With eight seed types a region has one bank for both pages, and the 16
+cycles of a slot in which no row arrives drain the queue before the next event
+writes, so every row of an event is in place 91 cycles after its match window
+starts. From nine seed types on, that wait no longer fits in the 16 cycles. A
+region that takes a burst at the end of one event and another at the start of the
+next would then keep writing new rows, and its queued rows of the first event
+would wait until after admission had read their page. Each page of a region
+therefore has a bank of its own from nine seed types on, and the next event's
+rows never take the write port of the page being drained. With eleven seed types
+the last row is in place 97 cycles after the match window starts, the cycle of
+the first read in the prompt schedule, so admission starts its reads one cycle
+later in that build (``ReadStart`` of ``gct_admit``). The unit test
+``cand_buf_t11`` drives this worst burst and reads the last queued row in the
+first cycle allowed. Assertions check that no row enters a full queue and that no
+queued row belongs to a page that is read or cleared.
 
 The 64 rows of a region (two pages, eight seed types, four passes) fill 28
-``fakeregfile_64x64`` macros to 99 %, 224 in all. The row-wide word gives
+``fakeregfile_64x64`` macros to 99 %, 224 in all. With eleven seed types each
+page bank holds 44 rows on 28 macros at 69 %, which gives 448 in all, as many as
+one bank of 88 rows two macros deep, and the queue holds 22 rows in flops. The row-wide word gives
 admission a row of four positions per cycle. Two copies per region would take 448
 register files at 50 % fill. With two seed types the buffer had 16 rows per region
 on 39 ``fakeregfile_32x46`` macros, and the table compares the organizations that

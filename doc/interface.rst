@@ -573,6 +573,19 @@ hit hold zero.
 
 Candidates are written into the region's candidate buffer at position
 ``s * 16 + index``, so the buffer is in canonical order whatever the grant order.
+The four positions of one pass form a row, and the row of grant ``g`` reaches the
+buffer in cycle ``284 + g div 2`` of the event, so the rows of an event arrive in
+cycles 284 to 339. A region's buffer writes one row per cycle into each of its
+banks. The prompt build has one bank per region for both pages, and the displaced
+build one bank per region and page. When both rows of a cycle belong to one bank,
+the second waits in a queue and is written in a later cycle in which that bank
+takes no new row. A region's page holds ``P = 4 * NumSeedTypes`` rows (32, or 44 in
+the displaced build), and at most ``P / 2`` of them wait at one time. Every row
+of an event is therefore written by cycle ``339 + P / 2``, which is cycle 355 in
+the prompt build and cycle 361 in the displaced build. In the prompt build the 16
+cycles of a slot without rows (cycles 340 to 355) cover the wait before the next
+event's rows arrive. In the displaced build a page has a bank of its own, so the
+next event's rows never delay it.
 
 Admission
 =========
@@ -595,10 +608,14 @@ lower types. For each candidate:
 Slots that receive no candidate are empty for the event.
 
 Admission reads the buffer one row of four positions (the four seeds of one pass)
-per cycle, so the 128 positions of a region are read in 32 cycles. In the displaced
-build a region has 176 positions, read in 44 cycles. The outcome is
-that of the rule above applied one position at a time, including a merge into a
-candidate admitted earlier in the same row.
+per cycle, so the 128 positions of a region are read in 32 cycles, row ``i`` of
+every region in cycle ``361 + i`` of the event. In the displaced build a region has
+176 positions, read in 44 cycles, row ``i`` in cycle ``362 + i``. The first read
+follows the last cycle in which a row of the event can still be written (see
+Projection and match), and the last read precedes cycle 408, in which the match
+window two events later clears the page. The outcome is that of the rule above
+applied one position at a time, including a merge into a candidate admitted earlier
+in the same row.
 
 Kalman fit
 ==========
@@ -1485,6 +1502,12 @@ Requests that meet
      - The event takes the values from before the write. A write to ``SPY_EVERY`` restarts the count after that event is counted
    * - A readout record completed while a spy segment is being sent (third release)
      - The record waits for the end of the segment
+   * - Two candidate rows of one region and bank in one cycle
+     - Both are stored. The row of grant ``2c + 1`` is written later, by the bound of
+       the capacity table, and admission reads the same rows either way
+   * - An admission read of a candidate page and a write of a waiting row of it
+     - They never meet, because every row of an event is written before admission
+       reads its first row
 
 Capacities
 ==========
@@ -1522,6 +1545,9 @@ Capacities
    * - Tracks per event
      - 64
      - Output overflow
+   * - Candidate rows waiting for a write, per region
+     - Half the rows of a page, 16 (22 in the displaced build)
+     - Never exceeded, written by cycle 355 (361 in the displaced build)
    * - Confirming stubs per triplet pair (displaced build)
      - 1
      - Not counted, the best one is taken

@@ -28,7 +28,15 @@ module gct_admit
   localparam int unsigned NumSlots = ThreadsPerLane;
   localparam int unsigned ReadDeadline = 48;
   localparam int unsigned WriteDeadline = 80;
-  localparam int unsigned DataPhase = 1 + ReadLatency;
+  // The rows of an event reach the candidate buffer from FirstRow cycles after its match window
+  // starts, one grant pair a cycle, and a region's rows that wait for a write port are written
+  // within half a page of cycles after the last. With eleven seed types that can be the cycle of
+  // the first read, so the reads start one phase later there.
+  localparam int unsigned FirstRow = 20;
+  localparam int unsigned RowsWritten = FirstRow + MatchPasses / GrantsPerCycle + NumRows / 2;
+  localparam int unsigned ReadStart = (RowsWritten > WinAdmit - WinMatch + 1) ?
+      RowsWritten - (WinAdmit - WinMatch) : 1;
+  localparam int unsigned DataPhase = ReadStart + ReadLatency;
   // the slots are written after the decision on the last row, two stages behind its read data
   localparam int unsigned FillPhase = DataPhase + NumRows + 2;
   localparam int unsigned ReportPhase = FillPhase + NumSlots;
@@ -68,13 +76,23 @@ module gct_admit
   end
 
   // read request, counted in its own register so that it leaves the unit registered
+  logic     read_go;
+  logic     read_page;
   cand_rd_t cb_rd_q;
+
+  if (ReadStart == 1) begin : g_read_at_start
+    assign read_go   = win_admit_i.start;
+    assign read_page = win_admit_i.desc.number[0];
+  end else begin : g_read_later
+    assign read_go   = active_q && 32'(phase_q) == ReadStart - 1;
+    assign read_page = number_q[0];
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cb_rd_q <= '0;
-    end else if (win_admit_i.start) begin
-      cb_rd_q <= '{valid: 1'b1, page: win_admit_i.desc.number[0], row: '0};
+    end else if (read_go) begin
+      cb_rd_q <= '{valid: 1'b1, page: read_page, row: '0};
     end else if (cb_rd_q.valid) begin
       cb_rd_q.valid <= 32'(cb_rd_q.row) != NumRows - 1;
       cb_rd_q.row   <= cb_rd_q.row + 1'b1;
@@ -160,17 +178,20 @@ module gct_admit
   assign rpt_valid_o = rpt_valid_q;
   assign rpt_event_o = number_q;
 
+  // phases of the row reads
+  logic read_phase;
+
+  assign read_phase = active_q && 32'(phase_q) >= ReadStart && 32'(phase_q) < ReadStart + NumRows;
+
   // verilator lint_off SYNCASYNCNET
   // the assertions sample the asynchronous reset through disable iff
-  `GCT_ASSERT_INIT(reads_fit_deadline, NumRows <= ReadDeadline)
+  `GCT_ASSERT_INIT(reads_fit_deadline, ReadStart + NumRows <= ReadDeadline + 1)
   `GCT_ASSERT_INIT(report_fits_window, ReportPhase < WriteDeadline)
   `GCT_ASSERT_INIT(rows_fit_read_port, NumRows <= 2 ** CandRowW)
   `GCT_ASSERT(start_while_idle, win_admit_i.start |-> !active_q)
-  `GCT_ASSERT(read_in_phase,
-              cb_rd_q.valid == (active_q && 32'(phase_q) >= 1 && 32'(phase_q) <= NumRows))
-  `GCT_ASSERT(
-      read_row,
-      cb_rd_q.valid |-> cb_rd_q.row == CandRowW'(phase_q - 1'b1) && cb_rd_q.page == number_q[0])
+  `GCT_ASSERT(read_in_phase, cb_rd_q.valid == read_phase)
+  `GCT_ASSERT(read_row, cb_rd_q.valid |-> cb_rd_q.row == CandRowW'(32'(phase_q) - ReadStart))
+  `GCT_ASSERT(read_of_event_page, cb_rd_q.valid |-> cb_rd_q.page == number_q[0])
   // verilator lint_on SYNCASYNCNET
 
 endmodule

@@ -40,21 +40,23 @@ module gct_cand_buf
   localparam int unsigned RowAddrW = $clog2(Rows);
   localparam int unsigned RowIdxW = $clog2(RowsPerEvent);
 
-  // A region writes one row per cycle, and the second row of a cycle with two rows for one region
-  // waits in a queue shared by all regions. The queue grows only in such a cycle while it holds
-  // rows of that region alone. A region takes at most RowsPerEvent rows of an event, and in the
-  // IdleCycles of every slot without rows its queued rows drain one a cycle. A burst of two rows a
-  // cycle leaves half the rows of an event queued, and a burst at the end of one event followed by
-  // one at the start of the next leaves RowsPerEvent - IdleCycles, which is more from nine seed
-  // types on.
+  // A region writes one row per cycle into each of its banks, and the second row of a cycle with
+  // two rows for one bank waits in a queue shared by all regions. The queue grows only in such a
+  // cycle while it holds rows of that bank alone, and the rows of one event that wait for a bank
+  // are never more than half of them. Up to eight seed types they drain in the IdleCycles of a slot
+  // without rows, so one bank holds both pages. From nine seed types on every page has a bank of
+  // its own, because a burst of the next event would otherwise hold them back past the admission
+  // read. A page then drains one row a cycle from its last row on, whatever the next event writes.
   localparam int unsigned IdleCycles = SlotCycles - MatchPasses / GrantsPerCycle;
-  localparam int unsigned QueueRows = (RowsPerEvent > IdleCycles + RowsPerEvent / 2) ?
-      RowsPerEvent - IdleCycles : RowsPerEvent / 2;
+  localparam int unsigned QueueRows = RowsPerEvent / 2;
   localparam int unsigned SlotW = $clog2(QueueRows);
+  localparam int unsigned Banks = (QueueRows > IdleCycles) ? CandPages : 1;
+  localparam int unsigned BankRows = Rows / Banks;
+  localparam int unsigned BankAddrW = $clog2(BankRows);
 
   // 32x46 register files where the rows fill half of them, 64x64 above
-  localparam int unsigned MacroDepth = (Rows <= 32) ? 32 : 64;
-  localparam int unsigned MacroWidth = (Rows <= 32) ? 46 : 64;
+  localparam int unsigned MacroDepth = (BankRows <= 32) ? 32 : 64;
+  localparam int unsigned MacroWidth = (BankRows <= 32) ? 46 : 64;
 
   typedef struct packed {
     helix_t                par;
@@ -70,11 +72,25 @@ module gct_cand_buf
     return RowAddrW'((32'(page) * NumTypes + 32'(stype)) * PassesPerType + 32'(pass));
   endfunction
 
-  // rows and row addresses of the write ports
-  data_row_t                wr_row [GrantsPerCycle];
-  logic      [RowAddrW-1:0] wr_addr[GrantsPerCycle];
-  logic      [ RowIdxW-1:0] wr_idx [GrantsPerCycle];
-  logic                     wr_here[GrantsPerCycle] [NumRegions];
+  // a bank of its own per page takes the row index within the page as its address
+  function automatic logic [BankAddrW-1:0] bank_addr_of(logic page, logic [TypeW-1:0] stype,
+                                                        logic [PassW-1:0] pass);
+    if (Banks == 1) begin
+      return BankAddrW'(row_of(page, stype, pass));
+    end
+    return BankAddrW'(32'(stype) * PassesPerType + 32'(pass));
+  endfunction
+
+  function automatic int unsigned bank_of(logic page);
+    return (Banks == 1) ? 0 : 32'(page);
+  endfunction
+
+  // rows, banks and bank addresses of the write ports
+  data_row_t                 wr_row [GrantsPerCycle];
+  logic      [BankAddrW-1:0] wr_addr[GrantsPerCycle];
+  logic      [  RowIdxW-1:0] wr_idx [GrantsPerCycle];
+  logic                      wr_here[GrantsPerCycle] [NumRegions];
+  logic                      wr_bank[GrantsPerCycle] [NumRegions] [Banks];
 
   for (genvar p = 0; p < GrantsPerCycle; p++) begin : g_port
     for (genvar k = 0; k < SeedsPerPass; k++) begin : g_seed
@@ -83,55 +99,65 @@ module gct_cand_buf
       assign wr_row[p][k].stub = wr_cand_i[p][k].stub;
     end
 
-    assign wr_addr[p] = row_of(wr_page_i[p], wr_stype_i[p], wr_pass_i[p]);
+    assign wr_addr[p] = bank_addr_of(wr_page_i[p], wr_stype_i[p], wr_pass_i[p]);
     assign wr_idx[p]  = RowIdxW'(32'(wr_stype_i[p]) * PassesPerType + 32'(wr_pass_i[p]));
 
     for (genvar r = 0; r < NumRegions; r++) begin : g_region
       assign wr_here[p][r] = wr_valid_i[p] && wr_region_i[p] == RegionW'(r);
+      for (genvar b = 0; b < Banks; b++) begin : g_bank
+        assign wr_bank[p][r][b] = wr_here[p][r] && bank_of(wr_page_i[p]) == b;
+      end
     end
   end
 
   // queue
-  logic                                    push;
-  logic      [QueueRows-1:0]               used_q;
-  logic      [QueueRows-1:0][ RegionW-1:0] slot_region_q;
-  logic      [QueueRows-1:0]               slot_page_q;
-  logic      [QueueRows-1:0][RowAddrW-1:0] slot_addr_q;
-  data_row_t                               slot_row_q    [QueueRows];
-  logic      [QueueRows-1:0]               drained;
-  logic      [QueueRows-1:0]               free_now;
-  logic      [    SlotW-1:0]               alloc;
-  logic                                    alloc_found;
+  logic                                     push;
+  logic      [QueueRows-1:0]                used_q;
+  logic      [QueueRows-1:0][  RegionW-1:0] slot_region_q;
+  logic      [QueueRows-1:0]                slot_page_q;
+  logic      [QueueRows-1:0][BankAddrW-1:0] slot_addr_q;
+  data_row_t                                slot_row_q    [QueueRows];
+  logic      [QueueRows-1:0]                drained;
+  logic      [QueueRows-1:0]                free_now;
+  logic      [    SlotW-1:0]                alloc;
+  logic                                     alloc_found;
 
+  // both rows of a cycle come from one grant pair and so from one page
   assign push = wr_valid_i[0] && wr_valid_i[1] && wr_region_i[0] == wr_region_i[1];
 
-  // queued rows of each region
+  // queued rows of each region and bank
   logic [QueueRows-1:0] region_slots[NumRegions];
+  logic [QueueRows-1:0] bank_slots  [NumRegions] [Banks];
 
   always_comb begin
     for (int r = 0; r < NumRegions; r++) begin
       for (int s = 0; s < QueueRows; s++) begin
         region_slots[r][s] = used_q[s] && slot_region_q[s] == RegionW'(r);
+        for (int b = 0; b < Banks; b++) begin
+          bank_slots[r][b][s] = region_slots[r][s] && bank_of(slot_page_q[s]) == b;
+        end
       end
     end
   end
 
-  // each region without a new row takes its lowest queued row
-  logic [NumRegions-1:0] queued;
-  logic [     SlotW-1:0] pick   [NumRegions];
+  // each bank without a new row takes its lowest queued row
+  logic             queued[NumRegions][Banks];
+  logic [SlotW-1:0] pick  [NumRegions][Banks];
 
   always_comb begin
     drained = '0;
     for (int r = 0; r < NumRegions; r++) begin
-      queued[r] = |region_slots[r];
-      pick[r]   = '0;
-      for (int s = QueueRows - 1; s >= 0; s--) begin
-        if (region_slots[r][s]) begin
-          pick[r] = SlotW'(s);
+      for (int b = 0; b < Banks; b++) begin
+        queued[r][b] = |bank_slots[r][b];
+        pick[r][b]   = '0;
+        for (int s = QueueRows - 1; s >= 0; s--) begin
+          if (bank_slots[r][b][s]) begin
+            pick[r][b] = SlotW'(s);
+          end
         end
-      end
-      if (queued[r] && !wr_here[0][r] && !wr_here[1][r]) begin
-        drained[pick[r]] = 1'b1;
+        if (queued[r][b] && !wr_bank[0][r][b] && !wr_bank[1][r][b]) begin
+          drained[pick[r][b]] = 1'b1;
+        end
       end
     end
   end
@@ -172,55 +198,77 @@ module gct_cand_buf
   logic [CandPages-1:0][RowsPerEvent-1:0][SeedsPerPass-1:0] valid_q[NumRegions];
 
   for (genvar r = 0; r < NumRegions; r++) begin : g_region
-    // write, a new row first and else a queued one
-    logic                     we;
-    logic                     wpage;
-    logic      [RowAddrW-1:0] waddr;
-    data_row_t                wdata;
-
-    always_comb begin
-      we    = 1'b1;
-      wpage = slot_page_q[pick[r]];
-      waddr = slot_addr_q[pick[r]];
-      wdata = slot_row_q[pick[r]];
-      if (wr_here[0][r]) begin
-        wpage = wr_page_i[0];
-        waddr = wr_addr[0];
-        wdata = wr_row[0];
-      end else if (wr_here[1][r]) begin
-        wpage = wr_page_i[1];
-        waddr = wr_addr[1];
-        wdata = wr_row[1];
-      end else begin
-        we = queued[r];
-      end
-    end
-
-    // read, two cycles
-    logic                     rd_in_range;
-    logic      [ RowIdxW-1:0] rd_idx;
-    logic      [RowAddrW-1:0] rd_row_addr;
-    data_row_t                rd_row;
+    logic                      rd_in_range;
+    logic      [  RowIdxW-1:0] rd_idx;
+    logic      [BankAddrW-1:0] rd_addr;
+    data_row_t                 bank_row    [Banks];
+    data_row_t                 rd_row;
 
     assign rd_in_range = 32'(rd_i[r].row) < RowsPerEvent;
-    assign rd_idx      = rd_in_range ? RowIdxW'(rd_i[r].row) : '0;
-    assign rd_row_addr = row_of(rd_i[r].page, rd_i[r].row[PassW+:TypeW], rd_i[r].row[PassW-1:0]);
+    assign rd_idx = rd_in_range ? RowIdxW'(rd_i[r].row) : '0;
+    assign rd_addr = bank_addr_of(rd_i[r].page, rd_i[r].row[PassW+:TypeW], rd_i[r].row[PassW-1:0]);
 
-    gct_ram_1r1w #(
-        .Width     (DataW),
-        .Depth     (Rows),
-        .MacroDepth(MacroDepth),
-        .MacroWidth(MacroWidth)
-    ) u_ram (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .we_i   (we),
-        .waddr_i(waddr),
-        .wdata_i(wdata),
-        .re_i   (rd_i[r].valid && rd_in_range),
-        .raddr_i(rd_row_addr),
-        .rdata_o(rd_row)
-    );
+    for (genvar b = 0; b < Banks; b++) begin : g_bank
+      // write, a new row first and else a queued one
+      logic                      we;
+      logic                      wpage;
+      logic      [BankAddrW-1:0] waddr;
+      data_row_t                 wdata;
+
+      always_comb begin
+        we    = 1'b1;
+        wpage = slot_page_q[pick[r][b]];
+        waddr = slot_addr_q[pick[r][b]];
+        wdata = slot_row_q[pick[r][b]];
+        if (wr_bank[0][r][b]) begin
+          wpage = wr_page_i[0];
+          waddr = wr_addr[0];
+          wdata = wr_row[0];
+        end else if (wr_bank[1][r][b]) begin
+          wpage = wr_page_i[1];
+          waddr = wr_addr[1];
+          wdata = wr_row[1];
+        end else begin
+          we = queued[r][b];
+        end
+      end
+
+      // read, two cycles
+      gct_ram_1r1w #(
+          .Width     (DataW),
+          .Depth     (BankRows),
+          .MacroDepth(MacroDepth),
+          .MacroWidth(MacroWidth)
+      ) u_ram (
+          .clk_i  (clk_i),
+          .rst_ni (rst_ni),
+          .we_i   (we),
+          .waddr_i(waddr),
+          .wdata_i(wdata),
+          .re_i   (rd_i[r].valid && rd_in_range && bank_of(rd_i[r].page) == b),
+          .raddr_i(rd_addr),
+          .rdata_o(bank_row[b])
+      );
+
+      `GCT_ASSERT(no_write_to_read_page, we && rd_i[r].valid |-> wpage != rd_i[r].page)
+      `GCT_ASSERT(write_in_own_bank, we |-> bank_of(wpage) == b)
+    end
+
+    if (Banks == 1) begin : g_one_bank
+      assign rd_row = bank_row[0];
+    end else begin : g_page_banks
+      logic rd_bank_q;
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          rd_bank_q <= 1'b0;
+        end else if (rd_i[r].valid && rd_in_range) begin
+          rd_bank_q <= rd_i[r].page;
+        end
+      end
+
+      assign rd_row = bank_row[rd_bank_q];
+    end
 
     // valid bits, set as the rows arrive and cleared for the page at the window start
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -299,10 +347,9 @@ module gct_cand_buf
       end
     end
 
-    `GCT_ASSERT(no_write_to_read_page, we && rd_i[r].valid |-> wpage != rd_i[r].page)
     `GCT_ASSERT(no_read_of_queued_page, rd_i[r].valid |-> !queued_read_page)
     `GCT_ASSERT(no_clear_of_read_page, clear_i && rd_i[r].valid |-> clear_page_i != rd_i[r].page)
-    `GCT_ASSERT(read_row_in_range, rd_i[r].valid && rd_in_range |-> 32'(rd_row_addr) < Rows)
+    `GCT_ASSERT(read_row_in_range, rd_i[r].valid && rd_in_range |-> 32'(rd_addr) < BankRows)
   end
 
   // checks of the write ports and the queue
@@ -310,19 +357,20 @@ module gct_cand_buf
     `GCT_ASSERT(no_write_to_cleared_page, wr_valid_i[p] && clear_i |-> wr_page_i[p] != clear_page_i)
     `GCT_ASSERT(write_known_region, wr_valid_i[p] |-> 32'(wr_region_i[p]) < NumRegions)
     `GCT_ASSERT(write_known_type, wr_valid_i[p] |-> 32'(wr_stype_i[p]) < NumTypes)
-    `GCT_ASSERT(write_row_in_range, wr_valid_i[p] |-> 32'(wr_addr[p]) < Rows)
+    `GCT_ASSERT(write_row_in_range, wr_valid_i[p] |-> 32'(wr_addr[p]) < BankRows)
   end
 
   for (genvar s = 0; s < QueueRows; s++) begin : g_check_slot
     `GCT_ASSERT(queued_page_not_cleared, used_q[s] && clear_i |-> slot_page_q[s] != clear_page_i)
     for (genvar p = 0; p < GrantsPerCycle; p++) begin : g_port
       `GCT_ASSERT(queued_row_not_rewritten,
-                  used_q[s] && wr_valid_i[p] && wr_region_i[p] == slot_region_q[s] |->
-                  wr_addr[p] != slot_addr_q[s])
+                  used_q[s] && wr_valid_i[p] && wr_region_i[p] == slot_region_q[s]
+                  && wr_page_i[p] == slot_page_q[s] |-> wr_addr[p] != slot_addr_q[s])
     end
   end
 
   `GCT_ASSERT(writes_on_two_rows, push |-> wr_addr[0] != wr_addr[1])
+  `GCT_ASSERT(writes_of_one_page, push |-> wr_page_i[0] == wr_page_i[1])
   `GCT_ASSERT(queue_has_room, push |-> alloc_found)
   `GCT_COVER(queue_full, &used_q)
   `GCT_COVER(push_into_drained_slot, push && drained[alloc])
@@ -330,5 +378,6 @@ module gct_cand_buf
   `GCT_ASSERT_INIT(types_fit_row, NumTypes <= 2 ** TypeW && RowsPerEvent <= 2 ** CandRowW)
   `GCT_ASSERT_INIT(row_holds_pass,
                    CandRowW == TypeW + PassW && SeedsPerEngine == 2 ** (PassW + PassBitW))
+  `GCT_ASSERT_INIT(banks_hold_pages, Banks == 1 || Banks == CandPages)
 
 endmodule

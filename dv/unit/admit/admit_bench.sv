@@ -5,11 +5,13 @@ module admit_bench
 #(
     parameter int unsigned NumRandom = 40,
     // wide events give a region more guests or merges than six bits hold
-    parameter bit Wide = 1'b0
+    parameter bit Wide = 1'b0,
+    parameter int unsigned Types = NumSeedTypes,
+    // window starts apart, wider where the quotas of all types take more table writes than a slot
+    parameter int unsigned EventGap = SlotCycles
 );
 
   localparam int unsigned Regions = gct_pkg::NumRegions;
-  localparam int unsigned Types = NumSeedTypes;
   localparam int unsigned NumPos = Types * SeedsPerEngine;
   localparam int unsigned NumRows = NumPos / SeedsPerPass;
   localparam int unsigned NumSlots = ThreadsPerLane;
@@ -18,10 +20,10 @@ module admit_bench
   localparam int unsigned NarrowMax = 63;
   // the quotas of an event go out on the table write bus in the slot before its window
   localparam int unsigned FirstStart = 100;
-  localparam int unsigned LoadLead = SlotCycles - 1;
+  localparam int unsigned LoadLead = EventGap - 1;
   localparam int unsigned ReadDeadline = 48;
   localparam int unsigned WriteDeadline = 80;
-  localparam int unsigned RunEnd = FirstStart + SlotCycles * NumEvents + WriteDeadline + 4;
+  localparam int unsigned RunEnd = FirstStart + EventGap * NumEvents + WriteDeadline + 4;
   localparam int unsigned KeyRange = NumLinks * SlotCycles;
 
   logic clk = 1'b0;
@@ -258,11 +260,12 @@ module admit_bench
     return quota;
   endfunction
 
+  // quotas of every type that fill the slots of a lane exactly, two for the lowest types
   function automatic logic [NumSeedTypesMax-1:0][FitQuotaW-1:0] even_quota();
     logic [NumSeedTypesMax-1:0][FitQuotaW-1:0] quota;
     quota = '0;
     for (int s = 0; s < Types; s++) begin
-      quota[s] = (s < 4) ? FitQuotaW'(2) : FitQuotaW'(1);
+      quota[s] = (s + Types < NumSlots) ? FitQuotaW'(2) : FitQuotaW'(1);
     end
     return quota;
   endfunction
@@ -745,6 +748,7 @@ module admit_bench
       void'($urandom(seed));
     end
     model = new();
+    model.num_types = Types;
     if (Wide) begin
       wide_events();
     end else begin
@@ -769,7 +773,7 @@ module admit_bench
         end
         wide_regions += 32'(wide_region(i, r));
       end
-      start_cycle[i] = FirstStart + SlotCycles * i;
+      start_cycle[i] = FirstStart + EventGap * i;
       reported[i] = 0;
     end
 
@@ -889,8 +893,8 @@ module admit_bench
       end
     end
 
-    $display("%0d events, %0d admitted, %0d guests, %0d merged, %0d truncated", NumEvents,
-             admitted, guests, merges, truncs);
+    $display("%0d seed types, %0d events, %0d admitted, %0d guests, %0d merged, %0d truncated",
+             Types, NumEvents, admitted, guests, merges, truncs);
     if (Wide && wide_regions == 0) begin
       fail("no region holds more guests or merges than six bits");
     end

@@ -298,6 +298,88 @@ module cand_buf_bench
     repeat (3) @(negedge clk);
   endtask
 
+  // The worst burst of the schedule. One region takes all its rows two a cycle in the last grant
+  // cycles of an event, after single rows of the other regions, and again in the first grant
+  // cycles of the next event. Its row 0 comes last on port 1, so it waits longest, and it is read
+  // in the first cycle from which admission may read the page. The whole page follows in order.
+  task automatic worst_burst(int unsigned region);
+    int unsigned burst_first;
+    int unsigned first_read;
+    int unsigned next_other;
+    int unsigned next_burst;
+    int unsigned waiting;
+
+    clear_both_pages();
+    burst_first = FirstRow + GrantCycles - RowsPerPage / 2;
+    first_read = FirstRow + GrantCycles + RowsPerPage / 2;
+    next_other = 0;
+    next_burst = 0;
+    waiting = 0;
+    for (int unsigned cycle = 0; cycle < 2 * SlotCycles; cycle++) begin
+      @(negedge clk);
+      idle_ports();
+      if (cycle % SlotCycles == 0) begin
+        clear = 1'b1;
+        clear_page = 1'(cycle / SlotCycles);
+      end
+
+      // other regions one row each on the two ports, then the burst in falling row order
+      if (cycle >= FirstRow && cycle < burst_first) begin
+        for (int p = 0; p < GrantsPerCycle; p++) begin
+          int unsigned other;
+          other = (region + 1 + (2 * next_other + p) % (Regions - 1)) % Regions;
+          drive_write(p, other, 1'b0, next_other % RowsPerPage, '1);
+        end
+        next_other++;
+      end else if (cycle >= burst_first && cycle < FirstRow + GrantCycles) begin
+        for (int p = 0; p < GrantsPerCycle; p++) begin
+          drive_write(p, region, 1'b0, RowsPerPage - 1 - 2 * next_burst - p, '1);
+        end
+        next_burst++;
+        double_writes++;
+      end
+
+      // the next event's burst of the same region
+      if (cycle >= SlotCycles + FirstRow && cycle < SlotCycles + FirstRow + RowsPerPage / 2) begin
+        for (int p = 0; p < GrantsPerCycle; p++) begin
+          drive_write(p, region, 1'b1, 2 * (cycle - SlotCycles - FirstRow) + p, '1);
+        end
+        double_writes++;
+      end
+
+      if (cycle == FirstRow + GrantCycles) begin
+        waiting = $countones(u_dut.used_q);
+      end
+      if (cycle == first_read - 1) begin
+        logic row_waits;
+        row_waits = 1'b0;
+        for (int i = 0; i < u_dut.QueueRows; i++) begin
+          row_waits |= u_dut.used_q[i] && u_dut.slot_page_q[i] == 1'b0;
+        end
+        if (!row_waits) begin
+          fail("the worst burst was not reached, no row waits before the first read");
+        end
+      end
+      if (cycle == first_read) begin
+        read(region, 1'b0, 0);
+      end else if (cycle > first_read && cycle <= first_read + RowsPerPage) begin
+        for (int r = 0; r < Regions; r++) begin
+          read(r, 1'b0, cycle - first_read - 1);
+        end
+      end
+    end
+    @(negedge clk);
+    idle_ports();
+    repeat (RowsPerPage) @(negedge clk);
+    if (waiting != RowsPerPage / 2) begin
+      fail($sformatf(
+           "the worst burst was not reached, %0d rows waiting, expected %0d",
+           waiting,
+           RowsPerPage / 2
+           ));
+    end
+  endtask
+
   // Rows of one event in grant order, two a cycle. A burst gives one region all its rows in a
   // row, at the start or at the end of the grants, the rest of the grants going to random rows
   // of the other regions. Otherwise the rows are a random subset of every region's rows, in
@@ -472,6 +554,7 @@ module cand_buf_bench
     reset_reads();
     directed();
     two_page_queue();
+    worst_burst($urandom_range(0, Regions - 1));
 
     // one region takes a burst at the end of one event and another at the start of the next,
     // twice in every eight events, and the other events take random orders

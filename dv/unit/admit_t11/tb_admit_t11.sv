@@ -1,0 +1,10 @@
+module tb_admit_t11;
+
+  // 88 quota entries can change from one event to the next, one table write a cycle
+  admit_bench #(
+      .NumRandom(40),
+      .Types    (11),
+      .EventGap (96)
+  ) u_bench ();
+
+endmodule
