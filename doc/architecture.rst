@@ -471,12 +471,16 @@ A register file takes one write per cycle, so a region that takes two rows in on
 cycle would need two copies of its rows. The candidate buffer keeps one copy per
 region instead, and each bank of a region writes one row per cycle. When both
 rows of a cycle belong to one bank, the row of port 0 is written and the row of
-port 1 waits in a queue shared by all regions. A bank without a new row writes its
-lowest queued row, and the place it frees can take a new row in the same cycle.
+port 1 waits in a queue shared by all regions. Each region selects one queued row
+per cycle, its lowest, and writes it unless the bank of that row takes a new row in
+the cycle. The place it frees can take a new row in the same cycle. With a bank per
+page, the region selects the rows of the earlier event first. One row per region
+keeps the queue to one multiplexer per region, as with a single bank.
 
 The queue grows only in a cycle in which both rows belong to one bank and no
 other bank has a queued row, so it then holds rows of that bank alone. A bank
-writes a row in every cycle from its first row until none is left. The queue
+writes a row in every cycle from its first row until none is left, except that the
+rows of a later event wait for those of the earlier one. The queue
 therefore holds at most half the rows that a region takes in one event, 16 with
 eight seed types and 22 with eleven. Once the last row of an event has arrived,
 its bank drains one queued row per cycle for as long as no new row of the bank
@@ -488,7 +492,8 @@ region that takes a burst at the end of one event and another at the start of th
 next would then keep writing new rows, and its queued rows of the first event
 would wait until after admission had read their page. Each page of a region
 therefore has a bank of its own from nine seed types on, and the next event's
-rows never take the write port of the page being drained. With eleven seed types
+rows neither take the write port of the page being drained nor go ahead of its
+queued rows. With eleven seed types
 the last row is in place 97 cycles after the match window starts, the cycle of
 the first read in the prompt schedule, so admission starts its reads one cycle
 later in that build (``ReadStart`` of ``gct_admit``). The unit test

@@ -578,9 +578,10 @@ buffer in cycle ``284 + g div 2`` of the event, so the rows of an event arrive i
 cycles 284 to 339. A region's buffer writes one row per cycle into each of its
 banks. The prompt build has one bank per region for both pages, and the displaced
 build one bank per region and page. When both rows of a cycle belong to one bank,
-the second waits in a queue and is written in a later cycle in which that bank
-takes no new row. A region's page holds ``P = 4 * NumSeedTypes`` rows (32, or 44 in
-the displaced build), and at most ``P / 2`` of them wait at one time. Every row
+the second waits in a queue. A region writes one waiting row per cycle, the rows
+of the earlier event first, in a cycle in which the row's bank takes no new row.
+A region's page holds ``P = 4 * NumSeedTypes`` rows (32, or 44 in the displaced
+build), and at most ``P / 2`` of them wait at one time. Every row
 of an event is therefore written by cycle ``339 + P / 2``, which is cycle 355 in
 the prompt build and cycle 361 in the displaced build. In the prompt build the 16
 cycles of a slot without rows (cycles 340 to 355) cover the wait before the next

@@ -41,12 +41,14 @@ module gct_cand_buf
   localparam int unsigned RowIdxW = $clog2(RowsPerEvent);
 
   // A region writes one row per cycle into each of its banks, and the second row of a cycle with
-  // two rows for one bank waits in a queue shared by all regions. The queue grows only in such a
-  // cycle while it holds rows of that bank alone, and the rows of one event that wait for a bank
-  // are never more than half of them. Up to eight seed types they drain in the IdleCycles of a slot
-  // without rows, so one bank holds both pages. From nine seed types on every page has a bank of
-  // its own, because a burst of the next event would otherwise hold them back past the admission
-  // read. A page then drains one row a cycle from its last row on, whatever the next event writes.
+  // two rows for one bank waits in a queue shared by all regions. A region takes at most one
+  // queued row a cycle, and it writes it unless that row's bank takes a new row. The queue grows
+  // only in a cycle with two rows for one bank while it holds rows of that bank alone, and the
+  // rows of one event that wait for a bank are never more than half of them. Up to eight seed
+  // types they drain in the IdleCycles of a slot without rows, so one bank holds both pages.
+  // From nine seed types on every page has a bank of its own, because a burst of the next event
+  // would otherwise hold them back past the admission read. A region then takes the rows of the
+  // earlier event first, so that page drains one row a cycle from its last row on.
   localparam int unsigned IdleCycles = SlotCycles - MatchPasses / GrantsPerCycle;
   localparam int unsigned QueueRows = RowsPerEvent / 2;
   localparam int unsigned SlotW = $clog2(QueueRows);
@@ -125,39 +127,65 @@ module gct_cand_buf
   // both rows of a cycle come from one grant pair and so from one page
   assign push = wr_valid_i[0] && wr_valid_i[1] && wr_region_i[0] == wr_region_i[1];
 
-  // queued rows of each region and bank
+  // page of the event whose rows are arriving, whose queued rows wait for those of the event before
+  logic new_page;
+
+  if (Banks == 1) begin : g_one_bank_order
+    assign new_page = 1'b0;
+  end else begin : g_page_order
+    logic new_page_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        new_page_q <= 1'b0;
+      end else if (clear_i) begin
+        new_page_q <= clear_page_i;
+      end
+    end
+
+    assign new_page = new_page_q;
+  end
+
+  // queued rows of each region, those of the earlier page first
   logic [QueueRows-1:0] region_slots[NumRegions];
-  logic [QueueRows-1:0] bank_slots  [NumRegions] [Banks];
+  logic [QueueRows-1:0] early_slots [NumRegions];
+  logic [QueueRows-1:0] pick_slots  [NumRegions];
 
   always_comb begin
     for (int r = 0; r < NumRegions; r++) begin
       for (int s = 0; s < QueueRows; s++) begin
         region_slots[r][s] = used_q[s] && slot_region_q[s] == RegionW'(r);
-        for (int b = 0; b < Banks; b++) begin
-          bank_slots[r][b][s] = region_slots[r][s] && bank_of(slot_page_q[s]) == b;
-        end
+        early_slots[r][s]  = region_slots[r][s] && slot_page_q[s] != new_page;
       end
+      pick_slots[r] = (Banks > 1 && |early_slots[r]) ? early_slots[r] : region_slots[r];
     end
   end
 
-  // each bank without a new row takes its lowest queued row
-  logic             queued[NumRegions][Banks];
-  logic [SlotW-1:0] pick  [NumRegions][Banks];
+  // each region takes its lowest such row, written when its bank has no new row
+  logic [NumRegions-1:0] queued;
+  logic [     SlotW-1:0] pick     [NumRegions];
+  logic                  pick_bank[NumRegions] [Banks];
+  logic [NumRegions-1:0] drain;
 
   always_comb begin
     drained = '0;
     for (int r = 0; r < NumRegions; r++) begin
+      queued[r] = |region_slots[r];
+      pick[r]   = '0;
+      for (int s = QueueRows - 1; s >= 0; s--) begin
+        if (pick_slots[r][s]) begin
+          pick[r] = SlotW'(s);
+        end
+      end
+      drain[r] = queued[r];
       for (int b = 0; b < Banks; b++) begin
-        queued[r][b] = |bank_slots[r][b];
-        pick[r][b]   = '0;
-        for (int s = QueueRows - 1; s >= 0; s--) begin
-          if (bank_slots[r][b][s]) begin
-            pick[r][b] = SlotW'(s);
-          end
+        pick_bank[r][b] = bank_of(slot_page_q[pick[r]]) == b;
+        if (pick_bank[r][b] && (wr_bank[0][r][b] || wr_bank[1][r][b])) begin
+          drain[r] = 1'b0;
         end
-        if (queued[r][b] && !wr_bank[0][r][b] && !wr_bank[1][r][b]) begin
-          drained[pick[r][b]] = 1'b1;
-        end
+      end
+      if (drain[r]) begin
+        drained[pick[r]] = 1'b1;
       end
     end
   end
@@ -203,6 +231,13 @@ module gct_cand_buf
     logic      [BankAddrW-1:0] rd_addr;
     data_row_t                 bank_row    [Banks];
     data_row_t                 rd_row;
+    logic                      queued_page;
+    logic      [BankAddrW-1:0] queued_addr;
+    data_row_t                 queued_row;
+
+    assign queued_page = slot_page_q[pick[r]];
+    assign queued_addr = slot_addr_q[pick[r]];
+    assign queued_row = slot_row_q[pick[r]];
 
     assign rd_in_range = 32'(rd_i[r].row) < RowsPerEvent;
     assign rd_idx = rd_in_range ? RowIdxW'(rd_i[r].row) : '0;
@@ -217,9 +252,9 @@ module gct_cand_buf
 
       always_comb begin
         we    = 1'b1;
-        wpage = slot_page_q[pick[r][b]];
-        waddr = slot_addr_q[pick[r][b]];
-        wdata = slot_row_q[pick[r][b]];
+        wpage = queued_page;
+        waddr = queued_addr;
+        wdata = queued_row;
         if (wr_bank[0][r][b]) begin
           wpage = wr_page_i[0];
           waddr = wr_addr[0];
@@ -229,7 +264,7 @@ module gct_cand_buf
           waddr = wr_addr[1];
           wdata = wr_row[1];
         end else begin
-          we = queued[r][b];
+          we = drain[r] && pick_bank[r][b];
         end
       end
 
