@@ -477,40 +477,38 @@ the cycle. The place it frees can take a new row in the same cycle. With a bank 
 page, the region selects the rows of the earlier event first. One row per region
 keeps the queue to one multiplexer per region, as with a single bank.
 
-The queue grows only in a cycle in which both rows belong to one bank and no
-other bank has a queued row, so it then holds rows of that bank alone. A bank
-writes a row in every cycle from its first row until none is left, except that the
-rows of a later event wait for those of the earlier one. The queue
-therefore holds at most half the rows that a region takes in one event, 16 with
-eight seed types and 22 with eleven. Once the last row of an event has arrived,
-its bank drains one queued row per cycle for as long as no new row of the bank
-arrives. With eight seed types a region has one bank for both pages, and the 16
-cycles of a slot in which no row arrives drain the queue before the next event
-writes, so every row of an event is in place 91 cycles after its match window
-starts. From nine seed types on, that wait no longer fits in the 16 cycles. A
-region that takes a burst at the end of one event and another at the start of the
-next would then keep writing new rows, and its queued rows of the first event
-would wait until after admission had read their page. Each page of a region
-therefore has a bank of its own from nine seed types on, and the next event's
-rows neither take the write port of the page being drained nor go ahead of its
-queued rows. With eleven seed types
-the last row is in place 97 cycles after the match window starts, the cycle of
-the first read in the prompt schedule, so admission starts its reads one cycle
-later in that build (``ReadStart`` of ``gct_admit``). The unit test
-``cand_buf_t11`` drives this worst burst and reads the last queued row in the
-first cycle allowed. Assertions check that no row enters a full queue and that no
-queued row belongs to a page that is read or cleared.
+The queue grows only in a cycle in which both rows belong to one bank and no other
+bank has a queued row, so it then holds rows of that bank alone. A bank writes a
+row in every cycle from its first row until none is left, except that the rows of a
+later event wait for those of the earlier one. The queue therefore holds at most
+half the rows that a region takes in one event, 16 with eight seed types and 22
+with eleven. Once the last row of an event has arrived, its bank drains one queued
+row per cycle for as long as no new row of the bank arrives. With eight seed types
+a region has one bank for both pages, and the 16 cycles of a slot in which no row
+arrives drain the queue before the next event writes, so every row of an event is
+written by cycle 91 of its match window. From nine seed types on, that wait no
+longer fits in the 16 cycles. A region that takes a burst at the end of one event
+and another at the start of the next would then keep writing new rows, and its
+queued rows of the first event would wait until after admission had read their
+page. Each page of a region therefore has a bank of its own from nine seed types
+on, and the next event's rows neither take the write port of the page being drained
+nor go ahead of its queued rows. With eleven seed types the last row is written in
+cycle 97 of the match window, the cycle of the first read in the prompt schedule,
+so admission starts its reads one cycle later in that build (``ReadStart`` of
+``gct_admit``). The unit test ``cand_buf_t11`` drives this worst burst and reads
+the last queued row in the first cycle allowed. Assertions check that no row enters
+a full queue and that no queued row belongs to a page that is read or cleared.
 
 The 64 rows of a region (two pages, eight seed types, four passes) fill 28
-``fakeregfile_64x64`` macros to 99 %, 224 in all. With eleven seed types each
-page bank holds 44 rows on 28 macros at 69 %, which gives 448 in all, as many as
-one bank of 88 rows two macros deep, and the queue holds 22 rows in flops. The row-wide word gives
-admission a row of four positions per cycle. Two copies per region would take 448
-register files at 50 % fill. With two seed types the buffer had 16 rows per region
-on 39 ``fakeregfile_32x46`` macros, and the table compares the organizations that
-were synthesized for that build, each alone as described in the verification
-report, section "Synthesis and timing", with the Liberty area of the macros (82
-µm² for a 32x46 and 229 µm² for a 64x64 register file).
+``fakeregfile_64x64`` macros to 99 %, 224 in all. With eleven seed types each page
+bank holds 44 rows on 28 macros at 69 %, which gives 448 in all, as many as one
+bank of 88 rows two macros deep, and the queue holds 22 rows in flops. The row-wide
+word gives admission a row of four positions per cycle. Two copies per region would
+take 448 register files at 50 % fill. With two seed types the buffer had 16 rows
+per region on 39 ``fakeregfile_32x46`` macros, and the table compares the
+organizations that were synthesized for that build, each alone as described in the
+verification report, section "Synthesis and timing", with the Liberty area of the
+macros (82 µm² for a 32x46 and 229 µm² for a 64x64 register file).
 
 .. list-table:: Candidate buffer organizations with two seed types, eight regions
    :header-rows: 1
