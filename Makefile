@@ -6,11 +6,19 @@ SLANG ?= slang
 YOSYS ?= yosys
 JOBS ?= $(shell nproc)
 
-# ccache, where installed, keeps the Verilator runtime and unchanged classes between builds
+# ccache, where installed, keeps the Verilator runtime and unchanged classes between builds. Its
+# cache sits in the build folder, because CI starts with an empty HOME.
 ifndef OBJCACHE
 OBJCACHE := $(if $(shell command -v ccache 2> /dev/null),ccache)
 endif
 export OBJCACHE
+CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_DIR
+
+# KEEP_OBJECTS=0 leaves only the binary and the logs in a bench folder once it is linked, as in
+# CI, where the generated code and objects of every bench would fill the disk
+KEEP_OBJECTS ?= 1
+trim_objects = $(if $(filter 0,$(KEEP_OBJECTS)),find $(1) -maxdepth 1 -type f ! -name sim ! -name '*.log' -delete)
 
 PROMPT_F := rtl/gct_prompt.f
 LINT_FLAGS := --lint-only -Wall -Irtl rtl/lint_waivers.vlt
@@ -73,10 +81,10 @@ MUTANT_TESTS := $(shell awk -F'\t' '!/^\#/ && NF >= 8 { print $$8 }' dv/mutants/
 unit_split = $(if $(OBJCACHE),$(if $(filter $(1),$(MUTANT_TESTS)),1,0),0)
 unit_groups = $(if $(filter 1,$(call unit_split,$(1))),--output-groups 0)
 
-# the match bench runs about nine times faster with its fast code at -O1, which pays for the
-# longer compile in its first run
-UNIT_OPT_FAST := match
-unit_opt = $(if $(filter $(1),$(UNIT_OPT_FAST)),-MAKEFLAGS "OPT_FAST=-O1")
+# the benches with the longest runs compile their fast code at -Og
+FAST_OPT ?= -Og
+UNIT_OPT_FAST ?= match arb_sat
+unit_opt = $(if $(filter $(1),$(UNIT_OPT_FAST)),-MAKEFLAGS "OPT_FAST=$(FAST_OPT)")
 
 $(BUILD)/unit/%/sim: $(UNIT_DEPS)
 	@mkdir -p $(@D)
@@ -84,6 +92,7 @@ $(BUILD)/unit/%/sim: $(UNIT_DEPS)
 	  $(call unit_groups,$*) \
 	  -f dv/unit/$*/files.f --top-module tb_$* \
 	  --Mdir $(@D) -o sim > $(@D)/build.log 2>&1 || { tail -30 $(@D)/build.log; exit 1; }
+	@$(call trim_objects,$(@D))
 
 unit-%: $(BUILD)/unit/%/sim
 	cd $(BUILD)/unit/$* && timeout -k 10 $(RUN_TIMEOUT) ./sim $(RUN_FLAGS) > seed$(SEED).log 2>&1; \

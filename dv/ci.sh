@@ -9,6 +9,12 @@ mkdir -p "$results"
 rm -f "$results"/*
 start=$SECONDS
 
+# benches keep only their binaries and logs, and the peak size of the build folder is sampled
+# every 10 s, because a full folder ends the run with no space left on the device
+export KEEP_OBJECTS=0
+( while sleep 10; do du -sm "$build" 2> /dev/null | cut -f1; done > "$results/size" ) &
+sampler=$!
+
 # a step leaves its log in build and a line in results: passed, failed, seconds and a note,
 # and the CPU seconds of all its processes in a file of its own
 TIMEFORMAT='%U %S'
@@ -69,6 +75,7 @@ run_totals tests env BUILD="$build" SEEDS="1 2" TB_SEEDS=1 dv/run_tests.sh
 run_totals mutants env BUILD="$build" COVERAGE=0 SEEDS="1 2" BASE_RESULTS="$build/results" \
   dv/mutants/run.sh
 wait "$side"
+kill "$sampler" 2> /dev/null
 
 passed=0
 failed=0
@@ -104,5 +111,7 @@ for name in lint elab tests formal mutants; do
   failed=$((failed + step_failed))
 done
 echo "time  total $((SECONDS - start)) s, cpu $cpu_total s"
+peak=$(sort -n "$results/size" 2> /dev/null | tail -1)
+echo "disk  build folder at most ${peak:-unknown} MB"
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]

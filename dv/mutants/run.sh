@@ -13,9 +13,49 @@ ids=${MUTANT_IDS:-}
 base_results=${BASE_RESULTS:+$(cd "$BASE_RESULTS" 2> /dev/null && pwd)}
 mkdir -p "$build"
 
+# every copy compiles through the object cache of the main build, so that only the files that
+# the mutated line changes are compiled again
+CCACHE_DIR=${CCACHE_DIR:-$(cd "$build/.." && pwd)/ccache}
+export CCACHE_DIR
+
 # a row runs when its unit is enabled and, where MUTANT_IDS lists rows, it is one of them
 selected() {
   grep -qx "$1" "$enabled" 2> /dev/null && { [ -z "$ids" ] || [[ " $ids " == *" $2 "* ]]; }
+}
+
+# adds the CPU seconds of a command to one account of the row in copy (build, run or eqy)
+timed() {
+  local account=$1 rc
+  shift
+  local TIMEFORMAT='%3U %3S'
+  { time "$@"; } 2> "$copy/time.tmp"
+  rc=$?
+  awk -v account="$account" 'NF == 2 { printf "%s %.1f\n", account, $1 + $2 }' \
+    "$copy/time.tmp" >> "$copy/cpu"
+  rm -f "$copy/time.tmp"
+  return $rc
+}
+
+# a finished row keeps its status, times and logs, and its tree, objects and proof files go
+trim() {
+  local copy=$1
+  [ -n "$copy" ] && [ -d "$copy" ] || return 0
+  find "$copy" -mindepth 1 -maxdepth 1 -type d -exec rm -rf {} +
+  find "$copy" -mindepth 1 -maxdepth 1 -type f ! -name status ! -name cpu ! -name seconds \
+    ! -name reused ! -name eqy_seconds ! -name '*.log' -delete
+}
+
+build_bench() {
+  ( cd "$copy" && make -s "build/unit/$1/sim" BUILD=build JOBS=1 > build.log 2>&1 )
+}
+
+run_eqy() {
+  ( cd "$copy" && timeout -k 10 1800 eqy -j 2 -d eqy -f "dv/mutants/eqy/$1.eqy" > eqy.log 2>&1 )
+}
+
+run_seed() {
+  ( ulimit -t "$2" && cd "$copy" && make -s -o "build/unit/$1/sim" "unit-$1" \
+    BUILD=build SEED="$3" RUN_TIMEOUT=3600 > "seed$3.log" 2>&1 )
 }
 
 # a test that fails without a mutant can kill none, so its rows are not run and count as failed
@@ -43,23 +83,25 @@ run_base() {
     fi
   fi
   cp -r "$root/rtl" "$root/dv" "$root/Makefile" "$copy/"
-  if ! ( cd "$copy" && make -s "build/unit/$test/sim" BUILD=build JOBS=1 > build.log 2>&1 ); then
+  if ! timed build build_bench "$test"; then
     echo "NOBUILD" > "$copy/status"
+    trim "$copy"
     return
   fi
   # limited by CPU time like the mutant runs below, so that a loaded machine fails no base
   local seed begin longest=0
   for seed in $seeds; do
     begin=$SECONDS
-    if ! ( ulimit -t 600 && cd "$copy" && make -s -o "build/unit/$test/sim" "unit-$test" \
-      BUILD=build SEED="$seed" RUN_TIMEOUT=3600 > "seed$seed.log" 2>&1 ); then
+    if ! timed run run_seed "$test" 600 "$seed"; then
       echo "FAILED seed $seed" > "$copy/status"
+      trim "$copy"
       return
     fi
     [ $((SECONDS - begin)) -gt "$longest" ] && longest=$((SECONDS - begin))
   done
   echo "$longest" > "$copy/seconds"
   echo "PASSED" > "$copy/status"
+  trim "$copy"
 }
 
 run_one() {
@@ -82,7 +124,7 @@ run_one() {
   printf '%s\n' "$new" > "$copy/new_line"
   awk -v n="$line" 'NR == FNR { text = $0; next } FNR == n { print text; next } { print }' \
     "$copy/new_line" "$copy/$file" > "$copy/mutated" && mv "$copy/mutated" "$copy/$file"
-  if ! ( cd "$copy" && make -s "build/unit/$test/sim" BUILD=build JOBS=1 > build.log 2>&1 ); then
+  if ! timed build build_bench "$test"; then
     echo "NOBUILD" > "$copy/status"
     return
   fi
@@ -95,8 +137,7 @@ run_one() {
   limit=$(($(cat "$build/base/$test/seconds" 2> /dev/null || echo 60) * 10 + 60))
   [ "$limit" -gt 600 ] && limit=600
   for seed in $seeds; do
-    if ! ( ulimit -t "$limit" && cd "$copy" && make -s -o "build/unit/$test/sim" "unit-$test" \
-      BUILD=build SEED="$seed" RUN_TIMEOUT=3600 > "seed$seed.log" 2>&1 ); then
+    if ! timed run run_seed "$test" "$limit" "$seed"; then
       if grep -q '^FAIL timeout' "$copy/seed$seed.log"; then
         echo "TIMEOUT" > "$copy/status"
       else
@@ -115,10 +156,9 @@ run_one() {
 # a survivor with a proof is compared with the unmutated copy of its RTL, read as gold
 prove() {
   local id=$1 copy=$2
-  local start=$SECONDS
-  ( cd "$copy" && timeout -k 10 1800 eqy -j 2 -d eqy -f "dv/mutants/eqy/$id.eqy" \
-    > eqy.log 2>&1 )
-  local rc=$?
+  local start=$SECONDS rc
+  timed eqy run_eqy "$id"
+  rc=$?
   echo "$((SECONDS - start))" > "$copy/eqy_seconds"
   if [ $rc -eq 0 ] && grep -q "DONE (PASS, rc=0)" "$copy/eqy.log"; then
     echo "EQUIVALENT" > "$copy/status"
@@ -128,9 +168,13 @@ prove() {
     echo "EQY_FAIL" > "$copy/status"
   fi
 }
-export -f prove
-export -f run_one
-export -f run_base
+
+# the copy of a row goes as soon as the row has its status, to keep the build folder small
+run_row() {
+  run_one "$@"
+  trim "$9/$1"
+}
+export -f timed trim build_bench run_eqy run_seed prove run_one run_base run_row
 
 if [ ! -f "$table" ]; then
   echo "FAIL  no mutant table"
@@ -161,7 +205,7 @@ for proved in 1 0; do
     printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$unit" "$file" "$line" "$old" \
       "$new" "$test" "$root" "$build" "$seeds"
   done < "$table"
-done | xargs -0 -r -n 10 -P "$parallel" bash -c 'run_one "$@"' _
+done | xargs -0 -r -n 10 -P "$parallel" bash -c 'run_row "$@"' _
 }
 
 for status_file in "$build"/base/*/status; do
@@ -188,14 +232,15 @@ while IFS=$'\t' read -r id unit kind file line old new test; do
     seed=", seed ${status##* }"
     status=KILLED
   fi
+  cpu=$(awk '{ total += $2 } END { printf "%.0f", total }' "$build/$id/cpu" 2> /dev/null)
   waived=$(grep -E "^${id}[[:space:]]" dv/mutants/waived.txt 2> /dev/null | cut -f2-)
   known=$(grep -E "^${id}[[:space:]]" dv/mutants/known_survivors.txt 2> /dev/null | cut -f2-)
   if [ "$status" = KILLED ]; then
     passed=$((passed + 1))
-    echo "KILLED    $id $unit $file:$line ($test$seed)"
+    echo "KILLED    $id $unit $file:$line ($test$seed, cpu ${cpu:-0} s)"
   elif [ "$status" = EQUIVALENT ]; then
     passed=$((passed + 1))
-    echo "EQUIVALENT $id $unit $file:$line (eqy, $(cat "$build/$id/eqy_seconds") s)"
+    echo "EQUIVALENT $id $unit $file:$line (eqy, $(cat "$build/$id/eqy_seconds") s, cpu ${cpu:-0} s)"
   elif [ "$status" = SURVIVED ] && [ -n "$waived" ]; then
     passed=$((passed + 1))
     echo "WAIVED    $id $unit $file:$line: $waived"
@@ -209,6 +254,11 @@ while IFS=$'\t' read -r id unit kind file line old new test; do
     echo "$status  $id $unit $file:$line ($test)"
   fi
 done < "$table"
+
+# CPU seconds by account over the rows and the base runs
+cat "$build"/*/cpu "$build"/base/*/cpu 2> /dev/null |
+  awk '{ total[$1] += $2 } END { printf "mutant cpu: build %.0f s, runs %.0f s, eqy %.0f s\n", \
+    total["build"], total["run"], total["eqy"] }'
 [ "$skipped" -eq 0 ] || echo "$skipped rows skipped, not in $enabled${ids:+ or not in MUTANT_IDS}"
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]

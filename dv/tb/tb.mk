@@ -4,6 +4,11 @@ TB_SIM := $(TB_DIR)/sim
 TB_TESTS := $(shell grep -v '^\#' dv/tb/tests.txt)
 # included from the Makefile, whose simulation and run flags it shares
 TB_FLAGS := $(SIM_FLAGS) --timescale 1ns/1ps
+# The fast code compiles at FAST_OPT except the file of the initial blocks of tb_top, which holds
+# every test as one coroutine and takes minutes at any level above -O0. Four output groups keep
+# that file apart from the others and the compile the same for every job count.
+TB_OPT_FLAGS := --output-groups 4 \
+  -MAKEFLAGS "OPT_FAST=$(FAST_OPT) '--eval=Vtb_top_tb_top__0.o: override OPT_FAST := -O0'"
 TB_RUN_FLAGS := $(RUN_FLAGS)
 TB_DEPS := $(wildcard rtl/*.sv rtl/*.svh rtl/*.f dv/model/*.sv dv/tb/*.sv dv/tb/*.svh dv/tb/*.f)
 
@@ -13,8 +18,9 @@ tb-build: $(TB_SIM)
 
 $(TB_SIM): $(TB_DEPS)
 	@mkdir -p $(TB_DIR)
-	$(VERILATOR) $(TB_FLAGS) $(TB_FILES) --top-module tb_top --Mdir $(TB_DIR) -o sim \
+	$(VERILATOR) $(TB_FLAGS) $(TB_OPT_FLAGS) $(TB_FILES) --top-module tb_top --Mdir $(TB_DIR) -o sim \
 	  > $(TB_DIR)/build.log 2>&1 || { tail -30 $(TB_DIR)/build.log; exit 1; }
+	@$(call trim_objects,$(TB_DIR))
 
 # one test on the bench built by tb-build, CASE=<file> feeds a stub file to the test named case
 tb-%: | $(TB_SIM)
