@@ -16,14 +16,20 @@ export KEEP_OBJECTS=0
 sampler=$!
 
 # a step leaves its log in build and a line in results: passed, failed, seconds and a note,
-# and the CPU seconds of all its processes in a file of its own
+# and the CPU seconds of all its processes in a file of its own. The time is taken in a subshell
+# of its own, because the shell that reaps the side job would add its CPU time to the step.
 TIMEFORMAT='%U %S'
+timed_step() {
+  local name=$1
+  shift
+  ( time timeout -k 30 "$step_timeout" "$@" > "$build/$name.log" 2>&1 ) 2> "$results/$name.cpu"
+}
+
 run_check() {
   local name=$1
   shift
   local begin=$SECONDS
-  if { time timeout -k 30 "$step_timeout" "$@" > "$build/$name.log" 2>&1; } 2> "$results/$name.cpu"
-  then
+  if timed_step "$name" "$@"; then
     echo "1 0 $((SECONDS - begin))" > "$results/$name"
   else
     echo "0 1 $((SECONDS - begin))" > "$results/$name"
@@ -37,7 +43,7 @@ run_totals() {
   shift
   local begin=$SECONDS
   local status line passed=0 failed=1 note=
-  { time timeout -k 30 "$step_timeout" "$@" > "$build/$name.log" 2>&1; } 2> "$results/$name.cpu"
+  timed_step "$name" "$@"
   status=$?
   line=$(tail -1 "$build/$name.log")
   if [[ $line =~ ^([0-9]+)\ passed,\ ([0-9]+)\ failed$ ]]; then
