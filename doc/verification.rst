@@ -617,8 +617,17 @@ result, wall time and CPU time in ``build/results``.
 other beside ``make test`` and ``make mutants``, to fill the cores that the last
 jobs of each step leave idle. It ends with the line ``N passed, M failed``. A
 missing tool, a step without its total line, a crash and a step stopped after
-``STEP_TIMEOUT`` (3,600 s) count as failed, and the time of each step is printed
-after its results.
+``STEP_TIMEOUT`` (3,600 s) count as failed, and the wall and CPU time of each step
+are printed after its results. The CPU time of a step is taken in a subshell of its
+own, so the side job of lint, elaboration and proofs is counted once.
+
+In ``make ci`` a bench folder keeps only its binary and its logs once the bench is
+linked (``KEEP_OBJECTS=0``), because the generated code and objects of every bench
+and mutant copy would otherwise fill the disk. The ccache cache is kept in
+``build/ccache``, so that a fresh clone with an empty HOME still reuses the
+Verilator runtime objects and, in the mutant copies, the unchanged files of each
+bench. The size of the build folder is sampled every 10 s, and the largest sample
+is printed on the line that starts with ``disk``.
 
 Measured results
 ================
@@ -1544,9 +1553,13 @@ stand for this base run, and ``make mutants`` alone builds and runs the tests
 itself. A row whose test fails there is reported as ``NOBASE`` and counts as
 failed, because that test cannot kill anything. Each mutant is then built once and
 run on seeds 1 and 2, and it is killed when its test fails on either seed, its
-assertions or its cycle watchdog included. The benches of the table are compiled
-as split files under ccache, so a mutant recompiles only the files that its change
-touches. A mutant's run may use ten times the wall time of its longest base run
+assertions or its cycle watchdog included. The second seed is not run once the
+first has killed the mutant. The benches of the table are compiled as split files
+under ccache, whose cache the copies share with the main build, so a mutant
+recompiles only the files that its change touches. A row's copy is deleted once
+the row has its status, and only the status, the logs and the CPU times are kept.
+Each row line gives the CPU time of the row, and the line ``mutant cpu:`` gives the
+totals of the builds, the runs and the eqy proofs. A mutant's run may use ten times the wall time of its longest base run
 and one minute more of CPU time, at most 600 s, with a wall-clock limit of one
 hour behind it. The limit is on CPU time because on a loaded machine a bench took
 ten times its CPU time in wall time. A build error or a time-out is not a kill,
