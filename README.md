@@ -92,9 +92,8 @@ These items are open in this release:
   and two of the four weight sets for 200 rather than 1,000 events. The default
   constants give match and fit quotas to seed types 0 to 3 only, so the floods of
   seed types 4 to 7 ask the arbiter for nothing.
-- `make ci` misses its 45 minutes on two cores. A run on six cores took 2,422 s
-  and 12,908 s of CPU, so two cores need at least 108 minutes. The largest costs
-  are the top-level tests, the bench builds and the mutants.
+- `make ci` has not been timed on two cores. A run on four cores used 3,876 s of
+  CPU, so two cores need at least 33 of the 45 minutes.
 - `make synth` did not run to its end at eight seed types after two attempts. The
   second mapped 45 of 93 classes in two hours.
 - `unit-cand_buf_t11` fails. At eleven seed types, which only the displaced build
@@ -199,7 +198,7 @@ keeps them marked as figures of the two-type build.
 | Layout of the formatter (one lane) | Failed twice, out of memory in detailed routing and in detailed placement (DPL-0036) at `727fc3f` | `make -C syn pnr UNIT=gct_format` |
 | Layout of the other units | Not measured at eight seed types | `make -C syn pnr UNIT=<module>` |
 | Line and branch coverage of `rtl/` (target 90 % per file) | Not measured at eight seed types | `make coverage-run` |
-| CI on a fresh clone (target 45 minutes on two cores), commit `09cf4cc` | 2,422 s on six cores (`taskset -c 2-7`), 237 passed, 0 failed, 12,908 s of CPU. The target is missed: two cores need at least 6,454 s | `.ci/run` |
+| CI on a fresh clone (target 45 minutes on two cores), commit `2482848` | 1,156 s on four cores (`taskset -c 4-7`), 237 passed, 0 failed, 3,876 s of CPU, so two cores need at least 1,938 s. The build folder reached 1,591 MB | `.ci/run` |
 
 The verification report gives every figure with its conditions, and its
 known-issues list says what is missing or failing.
