@@ -4,11 +4,10 @@ TB_SIM := $(TB_DIR)/sim
 TB_TESTS := $(shell grep -v '^\#' dv/tb/tests.txt)
 # included from the Makefile, whose simulation and run flags it shares
 TB_FLAGS := $(SIM_FLAGS) --timescale 1ns/1ps
-# The fast code compiles at FAST_OPT except the file of the initial blocks of tb_top, which holds
-# every test as one coroutine and takes minutes at any level above -O0. That file compiles without
-# the precompiled header, which gcc rejects at another level, and its settings are private so that
-# the header is still built at FAST_OPT. Four output groups keep the file apart from the others
-# and the compile the same for every job count.
+# the fast code compiles at FAST_OPT except the file of the initial blocks of tb_top, which holds
+# every test as one coroutine and takes minutes above -O0. That file is compiled without the
+# precompiled header, which gcc rejects at another level, and its settings are private so that the
+# header is still built at FAST_OPT. Four output groups keep the file apart for every job count.
 TB_SELECTOR := Vtb_top_tb_top__0.o
 TB_OPT_FLAGS := --output-groups 4 -MAKEFLAGS "OPT_FAST=$(FAST_OPT) \
   '--eval=$(TB_SELECTOR): private override OPT_FAST := -O0' \
