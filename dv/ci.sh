@@ -9,15 +9,27 @@ mkdir -p "$results"
 rm -f "$results"/*
 start=$SECONDS
 
+# benches keep only their binaries and logs, and the peak size of the build folder is sampled
+# every 10 s, because a full folder ends the run with no space left on the device
+export KEEP_OBJECTS=0
+( while sleep 10; do du -sm "$build" 2> /dev/null | cut -f1; done > "$results/size" ) &
+sampler=$!
+
 # a step leaves its log in build and a line in results: passed, failed, seconds and a note,
-# and the CPU seconds of all its processes in a file of its own
+# and the CPU seconds of all its processes in a file of its own. The time is taken in a subshell
+# of its own, because the shell that reaps the side job would add its CPU time to the step.
 TIMEFORMAT='%U %S'
+timed_step() {
+  local name=$1
+  shift
+  ( time timeout -k 30 "$step_timeout" "$@" > "$build/$name.log" 2>&1 ) 2> "$results/$name.cpu"
+}
+
 run_check() {
   local name=$1
   shift
   local begin=$SECONDS
-  if { time timeout -k 30 "$step_timeout" "$@" > "$build/$name.log" 2>&1; } 2> "$results/$name.cpu"
-  then
+  if timed_step "$name" "$@"; then
     echo "1 0 $((SECONDS - begin))" > "$results/$name"
   else
     echo "0 1 $((SECONDS - begin))" > "$results/$name"
@@ -31,7 +43,7 @@ run_totals() {
   shift
   local begin=$SECONDS
   local status line passed=0 failed=1 note=
-  { time timeout -k 30 "$step_timeout" "$@" > "$build/$name.log" 2>&1; } 2> "$results/$name.cpu"
+  timed_step "$name" "$@"
   status=$?
   line=$(tail -1 "$build/$name.log")
   if [[ $line =~ ^([0-9]+)\ passed,\ ([0-9]+)\ failed$ ]]; then
@@ -69,6 +81,7 @@ run_totals tests env BUILD="$build" SEEDS="1 2" TB_SEEDS=1 dv/run_tests.sh
 run_totals mutants env BUILD="$build" COVERAGE=0 SEEDS="1 2" BASE_RESULTS="$build/results" \
   dv/mutants/run.sh
 wait "$side"
+kill "$sampler" 2> /dev/null
 
 passed=0
 failed=0
@@ -104,5 +117,7 @@ for name in lint elab tests formal mutants; do
   failed=$((failed + step_failed))
 done
 echo "time  total $((SECONDS - start)) s, cpu $cpu_total s"
+peak=$(sort -n "$results/size" 2> /dev/null | tail -1)
+echo "disk  build folder at most ${peak:-unknown} MB"
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]

@@ -4,6 +4,14 @@ TB_SIM := $(TB_DIR)/sim
 TB_TESTS := $(shell grep -v '^\#' dv/tb/tests.txt)
 # included from the Makefile, whose simulation and run flags it shares
 TB_FLAGS := $(SIM_FLAGS) --timescale 1ns/1ps
+# the fast code compiles at FAST_OPT except the file of the initial blocks of tb_top, which holds
+# every test as one coroutine and takes minutes above -O0. That file is compiled without the
+# precompiled header, which gcc rejects at another level, and its settings are private so that the
+# header is still built at FAST_OPT. Four output groups keep the file apart for every job count.
+TB_SELECTOR := Vtb_top_tb_top__0.o
+TB_OPT_FLAGS := --output-groups 4 -MAKEFLAGS "OPT_FAST=$(FAST_OPT) \
+  '--eval=$(TB_SELECTOR): private override OPT_FAST := -O0' \
+  '--eval=$(TB_SELECTOR): private override VK_PCH_I_FAST :='"
 TB_RUN_FLAGS := $(RUN_FLAGS)
 TB_DEPS := $(wildcard rtl/*.sv rtl/*.svh rtl/*.f dv/model/*.sv dv/tb/*.sv dv/tb/*.svh dv/tb/*.f)
 
@@ -13,8 +21,9 @@ tb-build: $(TB_SIM)
 
 $(TB_SIM): $(TB_DEPS)
 	@mkdir -p $(TB_DIR)
-	$(VERILATOR) $(TB_FLAGS) $(TB_FILES) --top-module tb_top --Mdir $(TB_DIR) -o sim \
+	$(VERILATOR) $(TB_FLAGS) $(TB_OPT_FLAGS) $(TB_FILES) --top-module tb_top --Mdir $(TB_DIR) -o sim \
 	  > $(TB_DIR)/build.log 2>&1 || { tail -30 $(TB_DIR)/build.log; exit 1; }
+	@$(call trim_objects,$(TB_DIR))
 
 # one test on the bench built by tb-build, CASE=<file> feeds a stub file to the test named case
 tb-%: | $(TB_SIM)
