@@ -218,6 +218,10 @@ done
 passed=0
 failed=0
 skipped=0
+killed=0
+equivalent=0
+waived_rows=0
+known_rows=0
 while IFS=$'\t' read -r id unit kind file line old new test; do
   [[ $id =~ ^# ]] && continue
   [ -z "$id" ] && continue
@@ -237,14 +241,18 @@ while IFS=$'\t' read -r id unit kind file line old new test; do
   known=$(grep -E "^${id}[[:space:]]" dv/mutants/known_survivors.txt 2> /dev/null | cut -f2-)
   if [ "$status" = KILLED ]; then
     passed=$((passed + 1))
+    killed=$((killed + 1))
     echo "KILLED    $id $unit $file:$line ($test$seed, cpu ${cpu:-0} s)"
   elif [ "$status" = EQUIVALENT ]; then
     passed=$((passed + 1))
+    equivalent=$((equivalent + 1))
     echo "EQUIVALENT $id $unit $file:$line (eqy, $(cat "$build/$id/eqy_seconds") s, cpu ${cpu:-0} s)"
   elif [ "$status" = SURVIVED ] && [ -n "$waived" ]; then
     passed=$((passed + 1))
+    waived_rows=$((waived_rows + 1))
     echo "WAIVED    $id $unit $file:$line: $waived"
   elif [ "$status" = SURVIVED ] && [ -n "$known" ]; then
+    known_rows=$((known_rows + 1))
     echo "KNOWN     $id $unit $file:$line: $known"
   elif [ "$status" = NOBASE ]; then
     failed=$((failed + 1))
@@ -259,6 +267,8 @@ done < "$table"
 cat "$build"/*/cpu "$build"/base/*/cpu 2> /dev/null |
   awk '{ total[$1] += $2 } END { printf "mutant cpu: build %.0f s, runs %.0f s, eqy %.0f s\n", \
     total["build"], total["run"], total["eqy"] }'
+echo "mutant rows: $((passed + failed + known_rows)) run, $killed killed, $equivalent proved equivalent," \
+  "$waived_rows waived, $known_rows known survivors, $failed failed, $skipped skipped"
 [ "$skipped" -eq 0 ] || echo "$skipped rows skipped, not in $enabled${ids:+ or not in MUTANT_IDS}"
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]
