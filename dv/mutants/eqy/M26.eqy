@@ -15,10 +15,6 @@ proc
 [collect *]
 join *
 
-[strategy sat]
-use sat
-depth 2
-
 [strategy pdr]
 use sby
 engine abc pdr

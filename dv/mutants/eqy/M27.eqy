@@ -28,10 +28,6 @@ gate-nomatch *.load_i,*.slot_i,*.clear_i,active_q,phase_q,data_phase,data_slot,r
 [collect *]
 join *
 
-[strategy sat]
-use sat
-depth 2
-
 [strategy pdr]
 use sby
 engine abc pdr

@@ -3,8 +3,7 @@
 # the end of reset sets no removed flag. each proof step has one clock edge, so a reset
 # spans at least one edge, as the reset synchronizer of the block ensures. the load flag,
 # the pair results and the valid bits stay out of the match points, so the removed flags
-# are proved from reset, and valid_o is amended into their partition. the sat strategy
-# runs first because abc pdr alone does not finish the wide origin_q partition.
+# are proved from reset, and valid_o is amended into their partition.
 
 [gold]
 read_slang -D SYNTHESIS -I gold gold/gct_pkg.sv gold/gct_const_pkg.sv gold/gct_dup_row.sv --top gct_dup_row
@@ -26,10 +25,6 @@ join *
 [partition gct_dup_row]
 amend valid_o
 
-[strategy sat]
-use sat
-depth 2
-
-[strategy pdr]
+[strategy induction]
 use sby
-engine abc pdr
+depth 2
