@@ -1507,7 +1507,7 @@ pipeline has no test of its own.
 Mutants
 =======
 
-The mutant table ``dv/mutants/mutants.tsv`` holds 85 one-line faults. Each row
+The mutant table ``dv/mutants/mutants.tsv`` holds 93 one-line faults. Each row
 gives the unit, the kind (control or data), the file and line, the old line, the
 new line and the unit test that is expected to catch it. The rows are drawn by
 ``dv/mutants/draw.py`` with ``shuf`` from a fixed random source, split between
@@ -1522,11 +1522,23 @@ control logic and data paths. With ``--since`` a draw takes only the lines that
 Rows M60 to M78 were drawn over the lines that the eight-type change touched in
 seeding, match, the candidate buffer, the arbiter, duplicate removal, the constant
 bank and the stub memory, and rows M79 to M85 over the changed lines of admission
-and the monitor. A row follows its line when edits above it move it, and no row is
-redrawn or rewritten. The rows of the register file branch (M77 in
-``gct_ram_1r1w`` and M78 in ``gct_stubmem_cell``) run on ``stubmem_macro``, the
-only bench that builds that branch, and M75 runs on ``ctrl_apb``, whose weight edges reach a weight share of
-exactly four.
+and the monitor. Rows M86 to M89 cover the triplet seeding engine
+(``gct_seed_triplet``, ``gct_seed_triplet_calc``) and run on ``seed_triplet``, and
+rows M90 to M93 cover the five-parameter Kalman lane (``gct_kf_residual5``,
+``gct_kf_cols5``, ``gct_kf_slope``) and run on ``kf5``. A row follows its line when
+edits above it move it, and no row is redrawn or has its fault rewritten. Where a
+change rewrote the line of a row, the row keeps its fault on the line that took over
+the job. M46 moved in this way onto the registered last flag of the track stream
+(``out_last_q`` in ``gct_format_emit``) when the unit outputs were registered, and
+M38 from the default pick of each bank to the default pick of each region when the
+candidate buffer came to write one queued row per region. The five-parameter lane
+moved the lines of M20, M22, M47 and M49 and rewrote those of M23 and M48, where the
+loop bound ``NumPar`` of the gain rows became the parameter ``Entries`` and the
+shift ``GainFrac`` of the state correction became ``KFrac``. The six rows follow
+their lines with the same faults. The rows of the
+register file branch (M77 in ``gct_ram_1r1w`` and M78 in ``gct_stubmem_cell``) run
+on ``stubmem_macro``, the only bench that builds that branch, and M75 runs on
+``ctrl_apb``, whose weight edges reach a weight share of exactly four.
 
 Seven rows were dropped from the table when the eight-type change rewrote their
 lines, although the logic that they mutate stayed in the design. They are back at
@@ -1556,10 +1568,10 @@ over the job of its old one:
      - ``gct_match_engine.sv`` 318, where the lookup now reads the pass register
    * - M45
      - read valid taken when the request is valid or in range instead of both
-     - ``gct_cand_buf.sv`` 253, which now builds the four read-seed bits of a row
+     - ``gct_cand_buf.sv`` 336, which now builds the four read-seed bits of a row, the same line and fault as M67
    * - M56
      - last read of the read counter compared one past the end
-     - ``gct_admit.sv`` 79, where the counter now counts rows
+     - ``gct_admit.sv`` 97, where the counter now counts rows
 
 The mutants are deliberate test bugs, applied by ``make mutants`` to a copy of the
 tree and never to the product. Each test that the rows name must first pass
@@ -1574,11 +1586,14 @@ under ccache, whose cache the copies share with the main build, so a mutant
 recompiles only the files that its change touches. A row's copy is deleted once
 the row has its status, and only the status, the logs and the CPU times are kept.
 Each row line gives the CPU time of the row, and the line ``mutant cpu:`` gives the
-totals of the builds, the runs and the eqy proofs. A mutant's run may use ten times the wall time of its longest base run
-and one minute more of CPU time, at most 600 s, with a wall-clock limit of one
-hour behind it. The limit is on CPU time because on a loaded machine a bench took
-ten times its CPU time in wall time. A build error or a time-out is not a kill,
-and counts as a failed row.
+totals of the builds, the runs and the eqy proofs. The line ``mutant rows:`` gives
+the number of rows run and how many of them were killed, proved equivalent,
+waived, known survivors, failed or skipped, ahead of the total line. ``make ci``
+runs the whole table and prints both lines in its mutant step. A mutant's run may
+use ten times the wall time of its longest base run and one minute more of CPU
+time, at most 600 s, with a wall-clock limit of one hour behind it. The limit is on
+CPU time because on a loaded machine a bench took ten times its CPU time in wall
+time. A build error or a time-out is not a kill, and counts as a failed row.
 
 A survivor must be proved equivalent by eqy, or waived by a written argument in
 ``dv/mutants/waived.txt`` (at most two rows), or listed as a known issue in
@@ -1635,45 +1650,61 @@ a memory as undefined, and a proof of one stub memory bank passed a gate whose
 read row register resets to 1 before the bank was read from reset in its wrapper.
 Each proof was therefore run by hand against a gate with a real change in its cone
 (the negative control in the table), and eqy rejected every one. A proof that
-passes such a change checks nothing and is not used. The times are those of eqy in
-the ``make ci`` run of section "Run of ``make ci``".
+passes such a change checks nothing and is not used. The proofs of M26, M27 and M71
+listed the sat strategy ahead of the sby strategy, so some of their partitions
+rested on it. The sat strategy was taken out of them, and the three pass on the
+sby strategy alone and reject their negative controls again. The times are those
+of eqy in the ``make mutants`` runs of section "Results", on a loaded machine.
 
 .. csv-table::
    :header-rows: 1
    :delim: |
 
    Row | Module and cone | Engine | Negative control rejected | Time (s)
-   M01 | ``gct_link_lane``, stage 2 flags from reset, stage 1 cut | abc pdr | stage 2 valid and last also set at reset | 6
-   M05 | ``gct_router_mem`` through ``gct_router_mem_stored``, write words | abc pdr | enable reset to ones; a pick bit flipped every cycle | 24
-   M10 | ``gct_seed``, seed counts of both pages, engines black boxes | abc pdr | page 0 counts not reset | 130
-   M12 | ``gct_seq``, alignment loss output, slot timing amended | abc pdr | a real change in the same cone | 9
-   M15 | ``gct_monitor_totals``, outputs of the ten sum trees | k-induction | a real change in the same cone | 3
-   M16 | ``gct_monitor_totals``, the twelve totals rings | abc pdr | a real change in the same cone | 39
-   M18 | ``gct_match``, registers of the event constants, table copy outputs cut | k-induction | ``win_phi_q`` loaded with the table value inverted | 29
-   M21 | ``gct_kf_recip``, registers of the Newton step | k-induction | a real change in the same cone | 5
-   M22 | ``gct_kf_lane``, registers loaded from the ring entry, table copy outputs cut | k-induction | ``var_phi_q`` loaded with the table value inverted | 16
-   M23 | ``gct_kf_gain``, gain and w registers | k-induction | a real change in the same cone | 6
-   M26 | ``gct_dup_row`` at full size, compare results | k-induction | loop one slot short; removal loop widened | 5
-   M27 | ``gct_dup`` at one region, from reset | abc pdr | a second register of the row set at reset | 93
-   M31 | ``gct_match_arb``, truncation outputs, granted passes cut | k-induction | cast one bit narrower | 20
-   M35 | ``gct_match_array`` through ``gct_match_array_written`` | abc pdr | write valid set at reset | 6
-   M39 | ``gct_cand_buf`` through ``gct_cand_buf_taken``, one region a partition | k-induction, depth 2 | read word kept at its reset value (found at depth 4) | 75
-   M49 | ``gct_kf_commit``, quadratic form register | k-induction | shift by one bit less | 1
-   M61 | ``gct_seed``, read registers of the grant ports | k-induction | port 0 never loaded | 16
-   M63 | ``gct_match_engine`` through ``gct_match_engine_built``, projection layers | abc pdr | type 7 left to the default; an unbuilt type after reset | 23
-   M64 | ``gct_match_engine`` through ``gct_match_engine_built``, done layers from reset | abc pdr | done set at reset (abc pdr reported the failure and sby then ended with an error) | 33
-   M65 | ``gct_match_engine`` through ``gct_match_engine_built``, outer layer | abc pdr | type 7 left to the default | 30
-   M69 | ``gct_match_arb``, grant count outputs, granted pass registers cut | k-induction | the tree leaves out the last region | 19
-   M71 | ``gct_dup_row``, removed flags from reset | k-induction | pair load or removed flag set at reset | 6
-   M76 | ``gct_const_regs``, shares and weight check in one partition | k-induction | one added to a share | 7
-   M77 | one stub memory bank copy through ``gct_stubmem_bank``, from reset | k-induction | read row register reset to 1 | 9
+   M01 | ``gct_link_lane``, stage 2 flags from reset, stage 1 cut | abc pdr | stage 2 valid and last also set at reset | 30
+   M05 | ``gct_router_mem`` through ``gct_router_mem_stored``, write words | abc pdr | enable reset to ones; a pick bit flipped every cycle | 162
+   M10 | ``gct_seed``, seed counts of both pages, engines black boxes | abc pdr | page 0 counts not reset | 1,012
+   M12 | ``gct_seq``, alignment loss output, slot timing amended | abc pdr | a real change in the same cone | 34
+   M15 | ``gct_monitor_totals``, outputs of the ten sum trees | k-induction | a real change in the same cone | 17
+   M16 | ``gct_monitor_totals``, the twelve totals rings | abc pdr | a real change in the same cone | 191
+   M18 | ``gct_match``, registers of the event constants, table copy outputs cut | k-induction | ``win_phi_q`` loaded with the table value inverted | 212
+   M21 | ``gct_kf_recip``, registers of the Newton step | k-induction | a real change in the same cone | 24
+   M22 | ``gct_kf_lane``, registers loaded from the ring entry, table copy outputs cut | k-induction | ``var_phi_q`` loaded with the table value inverted | 117
+   M23 | ``gct_kf_gain``, gain and w registers | k-induction | a real change in the same cone | 40
+   M26 | ``gct_dup_row`` at full size, compare results | abc pdr | loop one slot short | 79
+   M27 | ``gct_dup`` at one region, from reset | abc pdr | every load sets the valid bit | 476
+   M31 | ``gct_match_arb``, truncation outputs, granted passes cut | k-induction | cast to ``SeedIdxW - PassBitW`` bits, one narrower than the mutant | 186
+   M35 | ``gct_match_array`` through ``gct_match_array_written`` | abc pdr | write valid set at reset | 26
+   M38 | ``gct_cand_buf`` at two regions with ``gct_ram_1r1w_ports``, queue and register file write ports, queued row data cut | k-induction, depth 1, bitwuzla | drain pick never takes slot 0 (the fault of M42) | 291
+   M39 | ``gct_cand_buf`` through ``gct_cand_buf_taken``, one region a partition | k-induction, depth 2 | read word kept at its reset value (found at depth 4) | 454
+   M49 | ``gct_kf_commit``, quadratic form register | k-induction | shift by one bit less | 10
+   M61 | ``gct_seed``, read registers of the grant ports | k-induction | port 0 never loaded | 25
+   M63 | ``gct_match_engine`` through ``gct_match_engine_built``, projection layers | abc pdr | type 7 left to the default; an unbuilt type after reset | 79
+   M64 | ``gct_match_engine`` through ``gct_match_engine_built``, done layers from reset | abc pdr | done set at reset (abc pdr reported the failure and sby then ended with an error) | 82
+   M65 | ``gct_match_engine`` through ``gct_match_engine_built``, outer layer | abc pdr | type 7 left to the default | 65
+   M69 | ``gct_match_arb``, grant count outputs, granted pass registers cut | k-induction | the tree leaves out the last region | 43
+   M71 | ``gct_dup_row``, removed flags from reset | k-induction | removed flags also set at reset | 46
+   M76 | ``gct_const_regs``, shares and weight check in one partition | k-induction | one added to a share | 15
+   M77 | one stub memory bank copy through ``gct_stubmem_bank``, from reset | k-induction | read row register reset to 1 | 23
+   M91 | ``gct_kf_cols5``, column registers, product registers cut | k-induction | loop one parameter short; a column product shifted one bit further | 10
+   M92 | ``gct_kf_slope``, every register and the slope output, fit reciprocal table a black box | k-induction | zero flag of r inverted | 33
 
 M49 turns the arithmetic shift of the quadratic form into a logical one. The sum
 is taken one bit wider than its products and cut to the width of the register
 after the shift, which drops exactly the top bits in which the two shifts differ.
 M69 lets the sum tree of the per-type grant counts add the region one past the
 last wherever ``r + 2^l`` equals the region count, which with eight regions no step
-of the tree reaches. ``dv/mutants/waived.txt`` holds no row.
+of the tree reaches.
+
+M91 adds a pass of the column loop of ``gct_kf_cols5`` past the last parameter,
+whose writes SystemVerilog ignores. Its proof reads the module with
+``--no-implicit-memories``, because Yosys otherwise keeps the unpacked column
+registers as memories, which the proof script then deletes. Read that way, the
+proof passed its first negative control and checked nothing. M92 sets the
+first-stage valid bit of ``gct_kf_slope`` at reset. Only the assertion
+``radius_normalized`` reads that bit, and it did not fire on either seed, so the
+proof keeps the bit out of the match points and compares the slope output and every
+other register of the module.
 
 M39's proof holds by induction at depth 2, and its negative control needs four
 cycles to show, so at depth 2 eqy reports that control as unknown, which is a
@@ -1682,24 +1713,78 @@ failed proof. A copy of the file at depth 4 rejects it with a counterexample.
 Results
 -------
 
-The whole table ran in the ``make ci`` run at commit ``2482848`` (section "Run of
-``make ci``"): ``84 passed, 0 failed``, with 60 rows killed, 24 proved equivalent
-by eqy and M38 a known survivor. No row is waived. The mutant step took 484 s on
-four cores and 1,822 s of CPU, with the base runs taken from the test step. Every
-killed row was killed on seed 1. The
-rows that their benches killed are listed below with the rows of the eight-type
-change and of the candidate buffer rebuild. The killed rows M01 to M37 that are
-not listed are killed by the bench that the table names.
+The table ran with ``make mutants`` in three parts on the shared eight-core
+machine under a load of about 24, each part four rows at a time (``PARALLEL=4``)
+in a build folder of its own and with its own base runs. The first part ran the
+whole table at commit ``dac1193``. It reported the six Kalman rows M20, M22, M23,
+M47, M48 and M49 as ``GONE``, because the five-parameter lane had moved or
+rewritten their lines, and it was stopped once its 24 other proofs had ended. The
+table then followed the six lines at commit ``cbac9d3``, which differs from
+``dac1193`` only in those six rows, and the six rows and the 63 other rows without
+a proof file ran there. Over the 93 rows, 66 were killed, every one on seed 1, and
+27 were proved equivalent by eqy. No row is waived, and no survivor is left.
 
-M38 is the one survivor, listed in ``dv/mutants/known_survivors.txt``. It sets
-the default pick of a region in ``gct_cand_buf``, which is read only while the
-region has no queued row, and then the region's register file write enable is
-low, so no test can see it. An eqy proof of the candidate buffer at its real size,
-with ``gct_ram_1r1w_ports`` and the pick, enable, address, row and page of each
-region kept out of the match points, did not end within 900 s with abc pdr or with
-the sat strategy, because partitioning the eight regions of 1,776-bit row
-multiplexers takes about seven minutes. The partitions that it reached were
-proved. No proof file is committed for it.
+.. csv-table::
+   :header-rows: 1
+   :delim: |
+
+   Command | Commit | Rows | Result | Time (s) | CPU (s)
+   ``PARALLEL=4 make mutants``, stopped after its proofs | ``dac1193`` | 24 with a proof file | 24 proved equivalent | 3,170 | 2,391
+   ``PARALLEL=4 MUTANT_IDS="M20 M22 M23 M47 M48 M49" make mutants`` | ``cbac9d3`` | 6 | 3 killed, 3 proved equivalent | 246 | 89
+   ``PARALLEL=4 MUTANT_IDS="<the 63 other rows>" make mutants`` | ``cbac9d3`` | 63 without a proof file | 63 killed | 1,014 | 1,024
+
+The CPU time of the first part counts its base runs and its 24 proved rows, and
+leaves out the rows without a proof file that it had started when it was stopped.
+The rows that their benches killed are listed below with the rows of the
+eight-type change, of the candidate buffer rebuild and of the displaced build. The
+killed rows M01 to M37 that are not listed are killed by the bench that the table
+names.
+
+M38 sets the default pick of a region in ``gct_cand_buf``. That pick is read only
+while the region has no queued row, and then the region drains no slot and its
+register file write enable is low, so no test can see it. Its proof takes the
+buffer at two regions (``-G NumRegions=2``), because every region is built by the
+same loop and the queue that the regions share keeps its 16 rows at that size. An
+earlier attempt at eight regions, which kept the pick, enable, address, row and
+page of each region out of the match points, did not end within 900 s, because
+partitioning took about seven minutes. The proof that passes keeps every register
+in the match points and leaves out only the nets between the queue state and the
+register file write ports, cuts the queued row data to free inputs and deletes the
+read path, so it has 32 partitions at two regions. The same file without the two
+``-G NumRegions=2`` overrides was run by hand on the RTL of commit ``dac1193`` and
+passed at eight regions in 1,043 s on the loaded machine (328 s of user time),
+which fits the time limit of a row but would add most of that time to ``make ci``.
+
+.. list-table:: Rows of the displaced build
+   :header-rows: 1
+
+   * - Row
+     - Change
+     - Result
+   * - M86
+     - ``gct_seed_triplet``, a third-layer stub hits when the phi half or the z half of the triplet window holds, instead of both
+     - Killed by ``unit-seed_triplet``
+   * - M87
+     - ``gct_seed_triplet_calc``, stage valid bits set at reset
+     - Killed by ``unit-seed_triplet``
+   * - M88
+     - ``gct_seed_triplet``, every parameter saturated, in range or not
+     - Killed by ``unit-seed_triplet``
+   * - M89
+     - ``gct_seed_triplet_calc``, line added to the third-layer phi instead of subtracted
+     - Killed by ``unit-seed_triplet``
+   * - M90
+     - ``gct_kf_residual5``, low half product of the residual cast too narrow
+     - Killed by ``unit-kf5``
+   * - M91
+     - ``gct_kf_cols5``, column loop runs one parameter past the last
+     - Survived the test, proved equivalent by eqy
+   * - M92
+     - ``gct_kf_slope``, first-stage valid bit set at reset
+     - Survived the test, proved equivalent by eqy
+   * - M93
+     - ``gct_kf_slope``, Newton step takes the zero case for every nonzero ``t``
+     - Killed by ``unit-kf5``
 
 .. list-table:: Rows drawn over the eight-type change
    :header-rows: 1
@@ -1804,7 +1889,7 @@ unit outputs.
      - Result
    * - M38
      - ``gct_cand_buf``, pick of a region without a queued row set to the last slot
-     - Survived, known survivor (section "Results")
+     - Survived the test, proved equivalent by eqy
    * - M39
      - ``gct_cand_buf``, read word set to ones at reset
      - Survived the test, proved equivalent by eqy
@@ -2358,14 +2443,14 @@ it.
      - When both rows of a cycle belong to one region, the second waits in a queue shared by the regions, which holds at most 16 rows at eight seed types. The bound rests on the schedule (architecture manual, section "Memories") and is checked by the assertions ``queue_has_room`` and ``no_read_of_queued_page``, not by a proof. The reduced match build of ``make -C syn timing-gct_match`` sends every write to one port, so synthesis removes the queue there
    * - Coverage is not part of CI and was not measured at eight seed types
      - The instrumented run of the two-type build took 947 s with two parallel jobs at commit ``695f61b`` (section "Coverage"), more than CI can hold beside its other steps
-   * - One mutant survives without a proof
-     - M38 survives ``unit-cand_buf`` and is listed in ``dv/mutants/known_survivors.txt``. It is equivalent by argument, and its eqy proof did not end within 900 s (section "Mutants"). No row is waived
+   * - Two mutant proofs at a reduced size
+     - In ``make mutants`` the proof of M27 takes duplicate removal at one region and that of M38 the candidate buffer at two regions, because every region is built by the same loop (section "Equivalence proofs"). The other regions are covered by that argument. M38 was also proved at eight regions by hand (section "Results"), and M27 was not
    * - Registered unit outputs not checked at eight seed types
      - ``make -C syn boundary`` synthesizes ten units, duplicate removal at full size among them, and was not run at eight seed types for lack of machine time and memory
    * - Readout isolation with both streams stalled
      - ``readout_isolation`` and ``make readout-long`` stall the readout stream while the track stream is always ready, so readout stalls together with track backpressure are not covered. In the quick test the stall ends at about cycle 3,030, when the bench drains
    * - Proofs from reset assume a reset of one clock edge
-     - The mutant proofs of reset values start from a reset that lasts at least one clock edge, as the reset synchronizer of the block gives. A unit driven directly by a shorter reset pulse is not covered. M25 and M82 are the same fault on the same line
+     - The mutant proofs of reset values start from a reset that lasts at least one clock edge, as the reset synchronizer of the block gives. A unit driven directly by a shorter reset pulse is not covered
    * - Spy capture and the displaced build are specified ahead of their design review
      - The specification of spy capture keeps the raw words of two events around each early decision and sends records in segments of at most 64 words, which goes beyond the architecture plan and has not been reviewed. Its check of the arithmetic of the displaced build was made with scratch scripts outside the project. In that check the z prior of seeds from outer layers stays narrow because of the half-range limit of S22, which held tan lambda and z0 at 1.03 to 1.04 of the double-precision resolution. The limit applies to prompt seed types 4 to 7 as well, whose fit accuracy has not been measured
    * - Unit benches whose stimulus does not follow the seed
@@ -2373,7 +2458,9 @@ it.
    * - Register timings that the specification leaves open
      - The specification does not say what a change of ``LINK_EN`` or ``ALIGN_CFG`` means in the middle of a slot with traffic, nor the cycle in which alignment lost is set or a refused swap shows its code. The top-level tests change those registers only between events and read the status far from slot edges, so a fault at those edges would not be caught
    * - Mutant draws may pick lines that only an assertion reads
-     - ``dv/mutants/draw.py`` drew M58, which changes ``held`` in ``gct_format_emit``, a signal that only the ``output_valid`` assertion reads. It is equivalent in the product and killed by that assertion alone
+     - ``dv/mutants/draw.py`` drew M58, which changes ``held`` in ``gct_format_emit``, a signal that only the ``output_valid`` assertion reads. It is equivalent in the product and killed by that assertion alone. M92 sets ``valid1_q`` of ``gct_kf_slope``, which only the ``radius_normalized`` assertion reads, at reset. That assertion did not fire, and eqy proves the mutant equivalent
+   * - Duplicate mutant rows
+     - Two rows that came back on the lines that took over their jobs repeat a drawn row: M25 is the same fault on the same line as M82, and M45 as M67. Each pair is run and counted twice
    * - Readout record write cycle not specified
      - The record is written in cycle 729 of its event, and the scoreboard accepts a drop when the FIFO lacked room in cycle 720 and requires one when it still lacks room in cycle 1024 (section "Scoreboard"). A wrong drop when the FIFO is full in cycle 720 but has room by cycle 729 would not be caught
    * - Unused arbiter bank input
