@@ -1715,8 +1715,8 @@ Results
 
 The table ran with ``make mutants`` in three parts on the shared eight-core
 machine under a load of about 24, each part four rows at a time (``PARALLEL=4``)
-in a build folder of its own and with its own base runs. The first part ran the
-whole table at commit ``dac1193``. It reported the six Kalman rows M20, M22, M23,
+in a build folder of its own and with its own base runs. The first part was started
+on the whole table at commit ``dac1193``. It reported the six Kalman rows M20, M22, M23,
 M47, M48 and M49 as ``GONE``, because the five-parameter lane had moved or
 rewritten their lines, and it was stopped once its 24 other proofs had ended. The
 table then followed the six lines at commit ``cbac9d3``, which differs from
