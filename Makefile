@@ -104,12 +104,14 @@ unit-tests: $(addprefix unit-,$(UNIT_TESTS))
 -include dv/gate/gate.mk
 -include dv/formal/formal.mk
 
-# seed 1 keeps the plain name that the coverage report reads
+# seed 1 keeps the plain name that the coverage report reads, and runs of the displaced bench
+# keep their own files
 COV_NAME = $(1)$(if $(filter-out 1,$(SEED)),.seed$(SEED)).dat
+TB_COV_PREFIX = $(if $(filter displaced,$(TB_BUILD)),displaced-)
 ifeq ($(COVERAGE),1)
 unit-%: private RUN_FLAGS += +verilator+coverage+file+$(COV_DIR)/$(call COV_NAME,$@)
-tb-%: private TB_RUN_FLAGS += +verilator+coverage+file+$(COV_DIR)/$(call COV_NAME,$@)
-meas-%: private TB_RUN_FLAGS += +verilator+coverage+file+$(COV_DIR)/$(call COV_NAME,$@)
+tb-%: private TB_RUN_FLAGS += +verilator+coverage+file+$(COV_DIR)/$(TB_COV_PREFIX)$(call COV_NAME,$@)
+meas-%: private TB_RUN_FLAGS += +verilator+coverage+file+$(COV_DIR)/$(TB_COV_PREFIX)$(call COV_NAME,$@)
 endif
 
 ifdef TB_SIM

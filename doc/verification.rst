@@ -26,8 +26,8 @@ event and sets the page drop bit of its readout record.
 Testbench
 =========
 
-The top-level testbench (``dv/tb/tb_top.sv``) holds one ``gct_top`` with
-``Build = BUILD_PROMPT``, a link driver for each of the 24 links, an APB master, a
+The top-level testbench (``dv/tb/tb_top.sv``) holds one ``gct_top`` of the
+build chosen by ``TB_BUILD`` (section "Displaced build"), a link driver for each of the 24 links, an APB master, a
 sink on each output stream and a scoreboard. The clock runs at 450 MHz. A cycle is
 counted at the rising edge that samples the ports, so the cycle of a word is the
 cycle in which the block sees or presents it. Every test runs with
@@ -62,6 +62,8 @@ cycle in which the block sees or presents it. Every test runs with
      - Tests of the register map, the constants check, the limits, stream patterns, interrupts, link enables, the run bit, reset values, swap positions and the counter clear, included in ``tb_top``
    * - ``dv/tb/tb_types.svh``
      - Boundary flood, grant counter and fairness tests, included in ``tb_top``
+   * - ``dv/tb/tb_displaced.svh``
+     - Displaced track, latency and constant table swap tests, included in ``tb_top``
 
 Link drivers
 ------------
@@ -501,6 +503,63 @@ results".
    * - ``fairness_quick``
      - Three saturated events on weights of 4, 3, 2 and five 1 with match quotas of 31, the form of ``make fairness`` (section "Measured results") with three events. Every engine must fill its seed buffer and every event take 112 grants, the counters must equal the model's grants, and each seed type's share must lie within 5 % of its weight share
 
+Displaced build
+===============
+
+``TB_BUILD=displaced`` builds the same testbench from ``rtl/gct_displaced.f``
+into ``build/tb_displaced``, with ``Build = BUILD_DISPLACED`` and the reference
+model of the displaced build. The define ``GCT_TB_DISPLACED`` selects the build in
+``tb_pkg`` (``TbBuild``), from which the number of seed types of every loop, the
+``BUILD`` value 0x00300B01 and the default constants follow. The scoreboard keeps
+both banks of the tables of the displaced build (triplet cuts, ``cov_init[s][4]``,
+``d0_proj`` and the triplet gains) beside the others, and hands them to the model
+at every write. The build fails when ``rtl/gct_displaced.f`` does not exist.
+Every ``make tb-<test>``, ``make readout-long`` and ``make fairness`` takes
+``TB_BUILD=displaced``, and ``MEAS_BUILD=displaced`` selects that bench for the
+measurements.
+
+The quick tests of the displaced build are listed in
+``dv/tb/tests_displaced.txt``. Besides the tests below, it runs ``smoke`` (which
+reads the ``BUILD`` value), ``random``, ``full_links``, ``readout_isolation``,
+``isolation``, ``grant_counters`` and ``fairness_quick`` of the prompt build at
+eleven seed types. Chains of the bench's own generator have ``d0 = 0``, so the
+displaced tracks come from the event generator (``--d0-max``). The grant tests use
+weights of 3, 2 and nine 1, which sum to 14, so one round of the weights takes the
+112 passes. ``make fairness TB_BUILD=displaced`` runs the weight sets 11111111111,
+21111111111, 22211111111, 41111111111 and 32111111111 with 1,000 saturated events
+each.
+
+.. list-table:: Tests of the displaced build
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``d0_tracks``
+     - Six generated events of six tracks with ``|d0|`` up to 20 mm on ``SEED``, the ``BUILD`` register, and at least one sent track of a triplet type with ``|d0|`` of at least 1 mm (``make tb-d0_tracks``)
+   * - ``latency``
+     - Two rounds of an event without stubs, a full event of 48 chains, an event whose region 3 or 4 takes four times the budget of every memory with 24 chains in it, a full event with region 6 flooded, and an empty slot. Every header must leave exactly 1,024 cycles after the event's cycle 0 with TREADY high, the event without stubs must send no track and every flooded event must truncate
+   * - ``swap_tables``
+     - Bank 1 loaded before the run with a copy of bank 0 that differs in every table the tracks depend on: radii, bands, ``min_layers``, quality cuts, weights, seeding cuts, ``gap_recip``, match windows, match and fit quotas, measurement variances, ``cov_init``, region caps and ``fit_recip``, and in the displaced build the triplet cuts, triplet gains, ``cov_init[s][4]`` and ``d0_proj``. At least half of the events must give other words on the two banks in the model. Swap requests then complete at slot positions 0, 71 and ten others at random while events run, each after the previous swap is taken. ``make swap-tables-long`` requests a swap at all 72 positions
+
+The flooding isolation of the displaced build is measured by ``make
+meas-isolation MEAS_BUILD=displaced``, which floods triplet type 8 in the quick
+form and every one of the eleven seed types at full size. A triplet type is
+flooded in its inner, outer and third memories, and its isolation row needs as
+many flood tracks with all three seeding stubs stored as the match quota asks
+for. Efficiency and fit accuracy are measured by ``make measure
+MEAS_BUILD=displaced``, with the targets of the requirements: an efficiency of at
+least 90 % over the configured ``d0`` range at 60 % of the stub budgets, and an
+RMS of each of the five parameters no more than 5 % above that of the
+double-precision fit on 500 events.
+
+``make test`` adds the displaced build when ``rtl/gct_displaced.f`` exists and
+``make tb-displaced-elab`` elaborates ``gct_top`` with ``Build = BUILD_DISPLACED``.
+It then builds the second bench and runs the tests of
+``dv/tb/tests_displaced.txt`` and the three quick measurements of the displaced
+build, named ``dtb-<test>`` and ``dmeas-<name>`` in the results. Otherwise it
+prints a ``SKIP`` line with the reason. ``DISPLACED=1`` or ``DISPLACED=0`` sets
+the choice without the check.
+
 Unit tests
 ==========
 
@@ -554,7 +613,7 @@ Running the tests
 =================
 
 The rules are in ``dv/tb/tb.mk``. ``make tb-build`` builds the testbench into
-``build/tb`` from ``dv/tb/files.f``, the reference model and ``dv/tb/tb_files.f``.
+``build/tb`` from ``rtl/gct_prompt.f``, the reference model and ``dv/tb/tb_files.f``.
 The bench is built only against the RTL. ``make tb-<test>`` runs one test on that
 build with ``SEED`` (default 1), and passes when the simulation exits with 0 and
 prints a line starting with ``PASS``. A test does not rebuild the bench, so

@@ -14,16 +14,26 @@ MEAS := meas-efficiency meas-fit meas-isolation
 endif
 UNIT_RUNS := $(addprefix unit-,$(UNITS))
 TB_RUNS := $(addprefix tb-,$(TB_TESTS)) $(MEAS)
-TESTS := $(UNIT_RUNS) $(TB_RUNS)
+
+# the displaced build's bench and quick measurements, named dtb- and dmeas-, with DISPLACED=1
+DISPLACED ?= 0
+ifeq ($(DISPLACED),1)
+DTB_TESTS := $(shell grep -v '^\#' dv/tb/tests_displaced.txt)
+DMEAS := dmeas-efficiency dmeas-fit dmeas-isolation
+endif
+DTB_RUNS := $(addprefix dtb-,$(DTB_TESTS)) $(DMEAS)
+TESTS := $(UNIT_RUNS) $(TB_RUNS) $(DTB_RUNS)
 
 # the longest top-level runs start first, so the last run to finish is a short one
 LONG_RUNS := tb-fairness_quick meas-isolation tb-flood_boundary tb-isolation tb-full_links \
              tb-random tb-backpressure tb-readout_backpressure meas-efficiency meas-fit
 TB_ORDER := $(filter $(TB_RUNS),$(LONG_RUNS)) $(filter-out $(LONG_RUNS),$(TB_RUNS))
+DTB_LONG_RUNS := dtb-fairness_quick dmeas-isolation dtb-swap_tables dtb-readout_isolation
+DTB_ORDER := $(filter $(DTB_RUNS),$(DTB_LONG_RUNS)) $(filter-out $(DTB_LONG_RUNS),$(DTB_RUNS))
 
 # top-level runs go ahead of unit runs, whose builds and runs fill the other cores while
 # the top-level bench builds
-RUNS := $(foreach test,$(TB_ORDER),$(foreach seed,$(TB_SEEDS),$(test).seed$(seed))) \
+RUNS := $(foreach test,$(TB_ORDER) $(DTB_ORDER),$(foreach seed,$(TB_SEEDS),$(test).seed$(seed))) \
         $(foreach test,$(UNIT_RUNS),$(foreach seed,$(SEEDS),$(test).seed$(seed)))
 
 SUB := $(MAKE) --no-print-directory -s BUILD=$(BUILD) COVERAGE=$(COVERAGE)
@@ -34,7 +44,8 @@ run_test = $(basename $(1))
 .SECONDEXPANSION:
 
 # the top-level bench goes first, because its build is the longest and most runs wait for it
-all: $(if $(MEAS)$(TB_TESTS),$(RESULTS)/build-tb.status) $(patsubst %,$(RESULTS)/%.status,$(RUNS))
+all: $(if $(MEAS)$(TB_TESTS),$(RESULTS)/build-tb.status) $(if $(DTB_RUNS),$(RESULTS)/build-dtb.status) \
+     $(patsubst %,$(RESULTS)/%.status,$(RUNS))
 
 list:
 	@printf '%s\n' $(TESTS)
@@ -48,6 +59,9 @@ endef
 
 $(RESULTS)/build-tb.status:
 	@$(call record,$(SUB) tb-build JOBS=$(TB_JOBS),$(RESULTS)/build-tb.log)
+
+$(RESULTS)/build-dtb.status:
+	@$(call record,$(SUB) tb-build TB_BUILD=displaced JOBS=$(TB_JOBS),$(RESULTS)/build-dtb.log)
 
 $(RESULTS)/build-unit-%.status:
 	@$(call record,$(SUB) $(BUILD)/unit/$*/sim JOBS=1,$(RESULTS)/build-unit-$*.log)
@@ -70,3 +84,16 @@ $(RESULTS)/tb-%.status: $(RESULTS)/build-tb.status
 
 $(RESULTS)/meas-%.status: $(RESULTS)/build-tb.status
 	$(tb_run)
+
+define dtb_run
+@$(call record,if [[ $$(cat $<) == pass* ]]; then \
+  $(SUB) -o $(BUILD)/tb_displaced/sim TB_BUILD=displaced MEAS_BUILD=displaced \
+    $(patsubst d%,%,$(call run_test,$(notdir $(@:.status=)))) SEED=$(call run_seed,$*); \
+  else echo "build failed: see $(<:.status=.log)"; false; fi,$(@:.status=.log))
+endef
+
+$(RESULTS)/dtb-%.status: $(RESULTS)/build-dtb.status
+	$(dtb_run)
+
+$(RESULTS)/dmeas-%.status: $(RESULTS)/build-dtb.status
+	$(dtb_run)

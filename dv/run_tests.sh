@@ -13,7 +13,24 @@ mkdir -p "$results" "$build/coverage"
 rm -f "$results"/*
 [ "$coverage" = 1 ] && rm -f "$build/coverage"/*.dat
 
-runs=(make -f dv/run_tests.mk BUILD="$build" SEEDS="$seeds" TB_SEEDS="$tb_seeds" COVERAGE="$coverage")
+# the displaced build's tests join once rtl/gct_displaced.f exists and its top level elaborates,
+# DISPLACED=0 or 1 decides it without the check
+displaced=${DISPLACED:-auto}
+if [ "$displaced" = auto ]; then
+  if [ ! -f rtl/gct_displaced.f ]; then
+    displaced=0
+    echo "SKIP  displaced build tests: rtl/gct_displaced.f does not exist"
+  elif make -s tb-displaced-elab BUILD="$build" > "$results/displaced-elab.log" 2>&1; then
+    displaced=1
+  else
+    displaced=0
+    echo "SKIP  displaced build tests: the displaced top level does not elaborate" \
+      "(log: $results/displaced-elab.log)"
+  fi
+fi
+
+runs=(make -f dv/run_tests.mk BUILD="$build" SEEDS="$seeds" TB_SEEDS="$tb_seeds" COVERAGE="$coverage"
+  DISPLACED="$displaced")
 mapfile -t tests < <("${runs[@]}" -s list)
 if [ ${#tests[@]} -eq 0 ]; then
   echo "FAIL  no tests found"

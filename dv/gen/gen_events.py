@@ -8,8 +8,8 @@ import pathlib
 import numpy as np
 
 from fit5 import PARAMS as PARAMS5, helix_fit5
-from gen_consts import B_TESLA, PHI_UNIT, PROMPT_TYPES, R_LSB_MM, RADIUS_MM, SEED_HALF, \
-    SEED_LAYERS, Z_LSB_MM, build
+from gen_consts import B_TESLA, NUM_TYPES, PHI_UNIT, R_LSB_MM, RADIUS_MM, SEED_HALF, \
+    SEED_LAYERS, THIRD_LAYER, Z_LSB_MM, build
 
 CONSTS = build()
 
@@ -111,9 +111,10 @@ def memory_index(layer, half):
 
 
 def seed_memories(region, stype):
-    """Inner and outer memory of a seed type in one region."""
+    """Inner and outer memory of a seed type in one region, and the third of a triplet type."""
     half = SEED_HALF[stype] or 0
-    return [MEMS_PER_REGION * region + memory_index(layer, half) for layer in SEED_LAYERS[stype]]
+    layers = list(SEED_LAYERS[stype]) + ([THIRD_LAYER[stype]] if stype in THIRD_LAYER else [])
+    return [MEMS_PER_REGION * region + memory_index(layer, half) for layer in layers]
 
 
 def stub_memories(stub):
@@ -332,8 +333,8 @@ def main():
     parser.add_argument("--flood", type=int, metavar="REGION",
                         help="add stubs of stiff tracks inside one region, four times the "
                              "budget of each of its memories")
-    parser.add_argument("--flood-type", type=int, choices=range(PROMPT_TYPES),
-                        help="flood only the inner and outer memories of this seed type")
+    parser.add_argument("--flood-type", type=int, choices=range(NUM_TYPES),
+                        help="flood only the seeding memories of this seed type")
     parser.add_argument("--stub-efficiency", type=float, default=1.0)
     parser.add_argument("--idle", type=float, default=0.3,
                         help="fraction of free cycles left idle before the stubs")

@@ -8,7 +8,7 @@ import sys
 import numpy as np
 
 from gen_consts import B_TESLA, PHI_UNIT, PROMPT_TYPES, PT_MIN_GEV, SEED_HALF, SEED_LAYERS, \
-    SEED_PROJ, Z0_MAX_MM, Z_LSB_MM
+    SEED_PROJ, Z0_MAX_MM, Z_LSB_MM, build_displaced
 from fit5 import helix_fit5
 from gen_events import CONSTS, FLOOD_FACTOR, MEM_DEPTH, MEMS_PER_REGION, NUM_REGIONS, \
     PORT_LIMIT, REGION_WIDTH, SEEDS_PER_ENGINE, helix_fit, memories, memory_index, seed_memories
@@ -412,13 +412,12 @@ def stored(event):
 
 
 def flood_pairs(event, region, stype):
-    """Flood tracks with both seed stubs of the flooded type stored."""
-    inner, outer = seed_memories(region, stype)
+    """Flood tracks with every seeding stub of the flooded type stored."""
     kept = stored(event)
     parts = [{event["stubs"][index]["part"] for index, where in kept
               if where == memory and event["stubs"][index]["track"] == -2}
-             for memory in (inner, outer)]
-    return len(parts[0] & parts[1])
+             for memory in seed_memories(region, stype)]
+    return len(set.intersection(*parts))
 
 
 def edges_carried(event, region):
@@ -466,7 +465,8 @@ def isolation(args):
         sys.exit(f"FAIL an event without generated tracks on both edges of region {args.region}")
     if args.type is not None:
         # the seed buffer holds 16 seeds, so a quota above 4 cannot be asked for four times
-        quota = CONSTS["match_quota"][args.region][args.type]
+        consts = build_displaced()[0] if args.build == "displaced" else CONSTS
+        quota = consts["match_quota"][args.region][args.type]
         need = min(FLOOD_FACTOR * quota, SEEDS_PER_ENGINE)
         pairs = min(flood_pairs(event, args.region, args.type) for event in truth)
         print(f"# at least {pairs} stored flood pairs of type {args.type} in every event, "
@@ -498,6 +498,7 @@ def main():
     command.add_argument("flooded")
     command.add_argument("--region", type=int, required=True)
     command.add_argument("--type", type=int)
+    command.add_argument("--build", choices=("prompt", "displaced"), default="prompt")
     args = parser.parse_args()
     check = {"efficiency": efficiency, "fit": fit_accuracy, "duplicates": duplicates,
              "isolation": isolation, "losses": losses}[args.command]

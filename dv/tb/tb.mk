@@ -1,9 +1,24 @@
+# TB_BUILD=displaced builds the bench on the displaced build of gct_top in a folder of its own,
+# with the reference model of that build and its own test list
+TB_BUILD ?= $(if $(filter displaced,$(MEAS_BUILD)),displaced,prompt)
+ifeq ($(TB_BUILD),displaced)
+TB_DIR := $(BUILD)/tb_displaced
+TB_RTL_F := rtl/gct_displaced.f
+TB_LIST := dv/tb/tests_displaced.txt
+TB_DEFINES := +define+GCT_TB_DISPLACED
+else ifeq ($(TB_BUILD),prompt)
 TB_DIR := $(BUILD)/tb
-TB_FILES := -f dv/tb/files.f dv/model/gct_model_pkg.sv -f dv/tb/tb_files.f
+TB_RTL_F := rtl/gct_prompt.f
+TB_LIST := dv/tb/tests.txt
+TB_DEFINES :=
+else
+$(error TB_BUILD is prompt or displaced)
+endif
+TB_FILES := -f $(TB_RTL_F) dv/model/gct_model_pkg.sv -f dv/tb/tb_files.f
 TB_SIM := $(TB_DIR)/sim
-TB_TESTS := $(shell grep -v '^\#' dv/tb/tests.txt)
+TB_TESTS := $(shell grep -v '^\#' $(TB_LIST))
 # included from the Makefile, whose simulation and run flags it shares
-TB_FLAGS := $(SIM_FLAGS) --timescale 1ns/1ps
+TB_FLAGS := $(SIM_FLAGS) --timescale 1ns/1ps $(TB_DEFINES)
 # the fast code compiles at FAST_OPT except the file of the initial blocks of tb_top, which holds
 # every test as one coroutine and takes minutes above -O0. That file is compiled without the
 # precompiled header, which gcc rejects at another level, and its settings are private so that the
@@ -19,7 +34,15 @@ TB_DEPS := $(wildcard rtl/*.sv rtl/*.svh rtl/*.f dv/model/*.sv dv/tb/*.sv dv/tb/
 
 tb-build: $(TB_SIM)
 
+# the displaced build elaborates at the top level, which switches its tests on in make test
+.PHONY: tb-displaced-elab
+tb-displaced-elab:
+	@test -f rtl/gct_displaced.f || { echo "rtl/gct_displaced.f does not exist"; exit 1; }
+	$(VERILATOR) --lint-only -Wno-fatal -Wno-lint -Wno-style -Irtl -f rtl/gct_displaced.f \
+	  --top-module gct_top -GBuild=1\'b1
+
 $(TB_SIM): $(TB_DEPS)
+	@test -f $(TB_RTL_F) || { echo "FAIL $(TB_RTL_F) does not exist"; exit 1; }
 	@mkdir -p $(TB_DIR)
 	$(VERILATOR) $(TB_FLAGS) $(TB_OPT_FLAGS) $(TB_FILES) --top-module tb_top --Mdir $(TB_DIR) -o sim \
 	  > $(TB_DIR)/build.log 2>&1 || { tail -30 $(TB_DIR)/build.log; exit 1; }
@@ -74,13 +97,38 @@ readout-long: | $(TB_SIM)
 	  > $(READOUT_LONG_DIR)/long.seed$(SEED).log 2>&1; rc=$$?; \
 	  tail -3 $(READOUT_LONG_DIR)/long.seed$(SEED).log; $(call run_result,$(READOUT_LONG_DIR)/long.seed$(SEED).log)
 
-# grant shares of the arbiter over saturated events, one run per weight set given as eight digits,
-# outside make test. 44111111 is the most unequal set that the constants check accepts, because a
-# weight above 2 passes it only when one round of the weights takes exactly the 112 passes.
+# displaced tracks of the event generator, new events on every seed
+D0_TRACKS_DIR = $(TB_DIR)/d0_tracks
+D0_TRACKS_GEN := python3 dv/gen/gen_events.py --events 6 --tracks 6 --pt-min 2 --d0-max 20
+
+tb-d0_tracks: | $(TB_SIM)
+	@mkdir -p $(D0_TRACKS_DIR)
+	$(D0_TRACKS_GEN) $(D0_TRACKS_DIR)/seed$(SEED).stubs --seed $(SEED)
+	timeout -k 10 $(RUN_TIMEOUT) $(TB_SIM) $(TB_RUN_FLAGS) +TEST=d0_tracks \
+	  +CASE=$(D0_TRACKS_DIR)/seed$(SEED).stubs > $(TB_DIR)/d0_tracks.seed$(SEED).log 2>&1; rc=$$?; \
+	  tail -5 $(TB_DIR)/d0_tracks.seed$(SEED).log; $(call run_result,$(TB_DIR)/d0_tracks.seed$(SEED).log)
+
+# swaps requested at every one of the 72 slot positions on SEED, outside make test
+.PHONY: swap-tables-long
+swap-tables-long: | $(TB_SIM)
+	@mkdir -p $(TB_DIR)/swap
+	timeout -k 10 $(READOUT_LONG_TIMEOUT) $(TB_SIM) $(TB_RUN_FLAGS) +TEST=swap_tables +POSITIONS=72 \
+	  > $(TB_DIR)/swap/long.seed$(SEED).log 2>&1; rc=$$?; \
+	  tail -3 $(TB_DIR)/swap/long.seed$(SEED).log; $(call run_result,$(TB_DIR)/swap/long.seed$(SEED).log)
+
+# grant shares of the arbiter over saturated events, one run per weight set given as one digit per
+# seed type, outside make test. 44111111 is the most unequal set of eight types that the constants
+# check accepts, because a weight above 2 passes it only when one round of the weights takes
+# exactly the 112 passes, and 41111111111 is that of the eleven types of the displaced build.
 FAIR_EVENTS ?= 1000
 FAIR_JOBS ?= 2
+ifeq ($(TB_BUILD),displaced)
+FAIR_SETS := 11111111111 21111111111 22211111111 41111111111 32111111111
+FAIR_DIR = $(BUILD)/fairness_displaced
+else
 FAIR_SETS := 11111111 22221111 44111111 43211111
 FAIR_DIR = $(BUILD)/fairness
+endif
 FAIR_TIMEOUT ?= 14400
 
 .PHONY: fairness
@@ -111,15 +159,15 @@ MEAS_EFF_EVENTS := 1000
 MEAS_FIT_EVENTS := 500
 MEAS_ISO_EVENTS := 200
 MEAS_FLOOD_REGIONS := 0 1 2 3 4 5 6 7
-MEAS_FLOOD_TYPES := 0 1 2 3 4 5 6 7
+MEAS_FLOOD_TYPES = 0 1 2 3 4 5 6 7 $(if $(MEAS_BUILD_DIR),8 9 10)
 MEAS_TIMEOUT := 14400
 else
-MEAS_DIR = $(BUILD)/meas$(MEAS_MODEL_DIR)/quick/seed$(SEED)
+MEAS_DIR = $(BUILD)/meas$(MEAS_MODEL_DIR)$(MEAS_BUILD_DIR)/quick/seed$(SEED)
 MEAS_EFF_EVENTS := 4
 MEAS_FIT_EVENTS := 4
 MEAS_ISO_EVENTS := 4
 MEAS_FLOOD_REGIONS := 2
-MEAS_FLOOD_TYPES := 0
+MEAS_FLOOD_TYPES = $(if $(MEAS_BUILD_DIR),8,0)
 MEAS_TIMEOUT := $(RUN_TIMEOUT)
 endif
 MEAS_GEN := python3 dv/gen/gen_events.py --tracks 8 --pt-min 2
@@ -135,26 +183,21 @@ MODEL_DIR = $(BUILD)/model_run
 ifeq ($(MEAS_ON),model)
 MEAS_SIM = $(MODEL_DIR)/sim
 MEAS_MODEL_HASH = $(if $(MODEL_ARGS),/$(shell echo '$(MODEL_ARGS)' | md5sum | cut -c1-8))
-MEAS_MODEL_DIR = /model$(MEAS_MODEL_HASH)$(MEAS_BUILD_DIR)
+MEAS_MODEL_DIR = /model$(MEAS_MODEL_HASH)
 else
 MEAS_SIM = $(TB_SIM)
 endif
 
-# MEAS_BUILD=displaced measures efficiency and fit accuracy of the displaced build on the model,
-# with signal tracks whose d0 is drawn evenly over the configured range of 20 mm
+# MEAS_BUILD=displaced measures the displaced build, on the bench of TB_BUILD=displaced or on the
+# model, with signal tracks whose d0 is drawn evenly over the configured range of 20 mm and the
+# three triplet types flooded as well
 MEAS_BUILD ?= prompt
 MEAS_RUNS := meas-efficiency meas-fit meas-isolation
 ifeq ($(MEAS_BUILD),displaced)
-ifneq ($(MEAS_ON),model)
-ifneq ($(filter measure meas-%,$(MAKECMDGOALS)),)
-$(error MEAS_BUILD=displaced needs MEAS_ON=model)
-endif
-endif
 MEAS_BUILD_DIR := /displaced
 MEAS_SIGNAL := --d0-max 20
 MEAS_BUILD_ARGS := +BUILD=displaced
 MEAS_PY_BUILD := --build displaced
-MEAS_RUNS := meas-efficiency meas-fit
 endif
 
 $(MODEL_DIR)/sim: rtl/gct_pkg.sv rtl/gct_const_pkg.sv dv/model/gct_model_pkg.sv dv/gen/model_run.sv
@@ -212,7 +255,8 @@ fit-split:
 
 # each region and each seed type of one region flooded in turn, in events that carry a track at
 # every region edge, and the region flood takes 1,024 stubs, so the events are filled to 30 %
-MEAS_ISO_GEN = $(MEAS_GEN) --events $(MEAS_ISO_EVENTS) --fill 0.3 --seed 23 --edge-tracks 1
+MEAS_ISO_GEN = $(MEAS_GEN) --events $(MEAS_ISO_EVENTS) --fill 0.3 --seed 23 --edge-tracks 1 \
+  $(MEAS_SIGNAL)
 MEAS_ISO_RUNS = base $(addprefix region,$(MEAS_FLOOD_REGIONS)) $(addprefix type,$(MEAS_FLOOD_TYPES))
 
 .PHONY: meas-iso-base
@@ -239,20 +283,20 @@ meas-isolation: | $(MEAS_SIM)
 	    || { echo "FAIL no isolation row for $$1, log $(MEAS_DIR)/$$1.log"; false; }; }; \
 	  for region in $(MEAS_FLOOD_REGIONS); do \
 	    passed base && passed region$$region && $(MEAS_PY) isolation $(MEAS_DIR)/region$$region.json \
-	      $(MEAS_DIR)/base.trk $(MEAS_DIR)/region$$region.trk --region $$region \
+	      $(MEAS_DIR)/base.trk $(MEAS_DIR)/region$$region.trk --region $$region $(MEAS_PY_BUILD) \
 	      >> $(MEAS_DIR)/iso.rows || status=1; \
 	  done; \
 	  for type in $(MEAS_FLOOD_TYPES); do \
 	    passed base && passed type$$type && $(MEAS_PY) isolation $(MEAS_DIR)/type$$type.json \
 	      $(MEAS_DIR)/base.trk $(MEAS_DIR)/type$$type.trk --region $(MEAS_FLOOD_TYPE_REGION) \
-	      --type $$type >> $(MEAS_DIR)/iso.rows || status=1; \
+	      --type $$type $(MEAS_PY_BUILD) >> $(MEAS_DIR)/iso.rows || status=1; \
 	  done; \
-	  passed base && $(MEAS_PY) duplicates $(MEAS_DIR)/base.json $(MEAS_DIR)/base.trk \
+	  passed base && $(MEAS_PY) duplicates $(MEAS_DIR)/base.json $(MEAS_DIR)/base.trk $(MEAS_PY_BUILD) \
 	    >> $(MEAS_DIR)/iso.rows || status=1; \
 	  cat $(MEAS_DIR)/iso.rows; exit $$status
 
 # all three at full size, MEAS_JOBS simulations at a time, then one table
-MEAS_FULL_DIR = $(BUILD)/meas$(MEAS_MODEL_DIR)/full
+MEAS_FULL_DIR = $(BUILD)/meas$(MEAS_MODEL_DIR)$(MEAS_BUILD_DIR)/full
 MEAS_JOBS ?= 3
 
 measure: | $(MEAS_SIM)

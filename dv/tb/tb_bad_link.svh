@@ -302,7 +302,7 @@
       addresses.push_back(CntBudgetBase + 4 * mem);
     end
     for (int unsigned region = 0; region < NumRegions; region++) begin
-      for (int unsigned stype = 0; stype < NumSeedTypes; stype++) begin
+      for (int unsigned stype = 0; stype < TbNumTypes; stype++) begin
         addresses.push_back(CntPairBase + RegionCounterStride * region + 4 * stype);
         addresses.push_back(CntSeedBufBase + RegionCounterStride * region + 4 * stype);
         addresses.push_back(CntMatchBase + RegionCounterStride * region + 4 * stype);

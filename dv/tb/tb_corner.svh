@@ -175,8 +175,8 @@
 
   task automatic corner_setup();
     apply_reset();
-    corner_bank[0] = DefaultConsts;
-    corner_bank[1] = DefaultConsts;
+    corner_bank[0] = build_defaults();
+    corner_bank[1] = build_defaults();
     corner_active  = 1'b0;
   endtask
 

@@ -4,6 +4,26 @@ package tb_pkg;
   import gct_const_pkg::*;
   import gct_model_pkg::*;
 
+  // build under test, chosen by the make variable TB_BUILD
+`ifdef GCT_TB_DISPLACED
+  localparam build_e TbBuild = BUILD_DISPLACED;
+`else
+  localparam build_e TbBuild = BUILD_PROMPT;
+`endif
+  localparam int unsigned TbNumTypes =
+      TbBuild == BUILD_DISPLACED ? NumSeedTypesDisplaced : NumSeedTypes;
+
+  typedef int unsigned type_values_t[TbNumTypes];
+
+  // one value per seed type of the build under test
+  function automatic type_values_t by_build(int unsigned prompt[NumSeedTypes],
+                                            int unsigned displaced[NumSeedTypesDisplaced]);
+    type_values_t values;
+    foreach (values[stype])
+      values[stype] = TbBuild == BUILD_DISPLACED ? displaced[stype] : prompt[stype % NumSeedTypes];
+    return values;
+  endfunction
+
   // register map
   localparam logic [ApbAddrW-1:0] RegId = 16'h0000;
   localparam logic [ApbAddrW-1:0] RegBuild = 16'h0004;
@@ -18,7 +38,8 @@ package tb_pkg;
   localparam logic [ApbAddrW-1:0] RegCounterClear = 16'h0F00;
 
   localparam logic [ApbDataW-1:0] IdValue = 32'h4743_5446;
-  localparam logic [ApbDataW-1:0] BuildValue = 32'h0020_0800;
+  localparam logic [ApbDataW-1:0] BuildValue =
+      TbBuild == BUILD_DISPLACED ? BuildRegDisplaced : 32'h0020_0800;
   localparam logic [ApbDataW-1:0] LinkEnReset = 32'h00FF_FFFF;
   localparam logic [ApbDataW-1:0] AlignCfgReset = 32'h0000_040D;
 
@@ -39,7 +60,7 @@ package tb_pkg;
   localparam logic [ApbAddrW-1:0] CntUnrouted = 16'h0E8C;
   localparam logic [ApbAddrW-1:0] CntReadoutWritten = 16'h0E90;
   localparam logic [ApbAddrW-1:0] CntGrantBase = 16'h0F40;
-  localparam logic [ApbAddrW-1:0] CntGrantLast = CntGrantBase + 4 * (NumSeedTypes - 1);
+  localparam logic [ApbAddrW-1:0] CntGrantLast = CntGrantBase + 4 * (TbNumTypes - 1);
   localparam longint unsigned GrantCntMax = (longint'(1) << GrantCntW) - 1;
   localparam logic [ApbAddrW-1:0] CounterFirst = 16'h0100;
   localparam logic [ApbAddrW-1:0] CounterLast = 16'h0EFC;
@@ -318,6 +339,68 @@ package tb_pkg;
     return 1'b1;
   endfunction
 
+  // tables of the displaced build alone, unmapped in the prompt build
+  function automatic logic disp_access(ref disp_bank_t bank, input logic [BankOffsetW-1:0] offset,
+                                       input logic write, input logic [31:0] wdata,
+                                       output logic [31:0] rdata);
+    int unsigned index;
+    int unsigned field;
+    rdata = '0;
+    if (TbBuild != BUILD_DISPLACED || offset[1:0] != 2'b00) return 1'b0;
+
+    if (offset >= 'h80 && offset < 'h80 + 32 * NumSeedTypesMax) begin
+      index = (int'(offset) - 'h80) / 32;
+      field = ((int'(offset) - 'h80) % 32) / 4;
+      if (index < FirstTripletType) return 1'b0;
+      case (field)
+        5: begin
+          if (write) bank.trip_dphi[index] = wdata[WindowW-1:0];
+          rdata = 32'(bank.trip_dphi[index]);
+        end
+        6: begin
+          if (write) bank.trip_dz[index] = wdata[WindowW-1:0];
+          rdata = 32'(bank.trip_dz[index]);
+        end
+        7: begin
+          if (write) bank.d0_max[index] = wdata[CutW-1:0];
+          rdata = 32'(bank.d0_max[index]);
+        end
+        default: return 1'b0;
+      endcase
+    end else if (offset >= 'h1040 && offset < 'h1040 + 32 * NumSeedTypesMax) begin
+      index = (int'(offset) - 'h1040) / 32;
+      if ((int'(offset) - 'h1040) % 32 != 16) return 1'b0;
+      if (write) bank.cov_init_d0[index] = wdata[CovW-1:0];
+      rdata = 32'(bank.cov_init_d0[index]);
+    end else if (offset >= 'h1800 && offset < 'h1800 + 4 * NumLayers) begin
+      index = (int'(offset) - 'h1800) / 4;
+      if (write) bank.d0_proj[index] = wdata[D0ProjW-1:0];
+      rdata = 32'(bank.d0_proj[index]);
+    end else if (offset >= 'h1880 && offset < 'h1880 + 32 * NumSeedTypesMax) begin
+      index = (int'(offset) - 'h1880) / 32;
+      field = ((int'(offset) - 'h1880) % 32) / 4;
+      if (index < FirstTripletType) return 1'b0;
+      case (field)
+        0: begin
+          if (write) bank.d0_gain[index] = wdata[TripGainW-1:0];
+          rdata = 32'(bank.d0_gain[index]);
+        end
+        1: begin
+          if (write) bank.rinv_corr[index] = wdata[TripGainW-1:0];
+          rdata = 32'(bank.rinv_corr[index]);
+        end
+        2: begin
+          if (write) bank.phi0_corr[index] = wdata[TripGainW-1:0];
+          rdata = 32'(bank.phi0_corr[index]);
+        end
+        default: return 1'b0;
+      endcase
+    end else begin
+      return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
   function automatic logic [ApbAddrW-1:0] bank_address(logic bank, int unsigned offset);
     return ApbAddrW'(int'(BankBase) + (int'(bank) << BankOffsetW) + int'(offset));
   endfunction
@@ -327,11 +410,11 @@ package tb_pkg;
     int unsigned round;
     int unsigned rounds;
     round = 0;
-    for (int unsigned stype = 0; stype < NumSeedTypes; stype++) round += bank.weight[stype];
+    for (int unsigned stype = 0; stype < TbNumTypes; stype++) round += bank.weight[stype];
     round *= NumRegions;
-    if (NumRegions * NumSeedTypes * SeedsPerPass <= MatchPasses || round == 0) return 1'b1;
+    if (NumRegions * TbNumTypes * SeedsPerPass <= MatchPasses || round == 0) return 1'b1;
     rounds = MatchPasses / round;
-    for (int unsigned stype = 0; stype < NumSeedTypes; stype++) begin
+    for (int unsigned stype = 0; stype < TbNumTypes; stype++) begin
       int unsigned weight;
       int unsigned rest;
       weight = bank.weight[stype];
@@ -339,6 +422,15 @@ package tb_pkg;
       if (rounds * weight + (weight < rest ? weight : rest) > SeedsPerPass) return 1'b0;
     end
     return 1'b1;
+  endfunction
+
+  // default constants of the build under test
+  function automatic const_bank_t build_defaults();
+    const_bank_t consts;
+    disp_bank_t disp;
+    if (TbBuild == BUILD_PROMPT) return DefaultConsts;
+    displaced_defaults(consts, disp);
+    return consts;
   endfunction
 
   // constants check run on a swap request, 0 when it passes
@@ -349,13 +441,13 @@ package tb_pkg;
     for (int unsigned region = 0; region < NumRegions; region++) begin
       int unsigned quotas;
       quotas = 0;
-      for (int unsigned stype = 0; stype < NumSeedTypes; stype++) begin
+      for (int unsigned stype = 0; stype < TbNumTypes; stype++) begin
         quotas += bank.fit_quota[region][stype];
       end
       if (quotas > ThreadsPerLane) return 1;
     end
     weights = 0;
-    for (int unsigned stype = 0; stype < NumSeedTypes; stype++) begin
+    for (int unsigned stype = 0; stype < TbNumTypes; stype++) begin
       if (bank.weight[stype] == 0) return 2;
       weights += bank.weight[stype];
     end
@@ -420,6 +512,7 @@ package tb_pkg;
     logic [IrqBits-1:0] irq_enable;
     logic [31:0] event_count;
     const_bank_t banks[2];
+    disp_bank_t disp_banks[2];
     logic active;
     logic pending;
     longint unsigned swap_cycle;
@@ -446,14 +539,14 @@ package tb_pkg;
     slot_out history[$];
 
     function new();
-      model = new();
+      model = new(TbBuild);
       reset();
     endfunction
 
     function void reset();
       model.reset();
-      banks[0] = DefaultConsts;
-      banks[1] = DefaultConsts;
+      banks = model.bank;
+      disp_banks = model.disp;
       run = 1'b0;
       enable = LinkEnReset[NumLinks-1:0];
       threshold = AlignCfgReset[4:0];
@@ -537,8 +630,10 @@ package tb_pkg;
       if (address >= BankBase) begin
         logic bank;
         bank = address[BankOffsetW];
-        void'(const_access(banks[bank], address[BankOffsetW-1:0], 1'b1, wdata, unused));
+        if (!const_access(banks[bank], address[BankOffsetW-1:0], 1'b1, wdata, unused))
+          void'(disp_access(disp_banks[bank], address[BankOffsetW-1:0], 1'b1, wdata, unused));
         model.set_const(bank, banks[bank]);
+        model.set_disp(bank, disp_banks[bank]);
         return;
       end
       case (address)
@@ -611,7 +706,7 @@ package tb_pkg;
       end
       add(CntOverflow, out.overflow);
       add(CntUnrouted, out.unrouted);
-      foreach (out.grants[grant]) add(CntGrantBase + 4 * (out.grants[grant] % NumSeedTypes), 1);
+      foreach (out.grants[grant]) add(CntGrantBase + 4 * (out.grants[grant] % TbNumTypes), 1);
     endfunction
 
     function tb_expect finish_slot();
@@ -1124,19 +1219,24 @@ package tb_pkg;
     function tb_event track_event(int unsigned tracks, int unsigned noise);
       tb_event event_item;
       event_item = new(random_tag());
-      repeat (tracks) void'(add_track(event_item, urange(0, NumSeedTypes - 1)));
+      repeat (tracks) void'(add_track(event_item, urange(0, TbNumTypes - 1)));
       add_noise(event_item, noise);
       return event_item;
     endfunction
   endclass
 
   // the reference model's result for one event on its own, used to choose a stimulus before it is sent
-  function automatic slot_out preview_event(tb_event event_item, const_bank_t bank);
+  function automatic slot_out preview_event(tb_event event_item, const_bank_t bank,
+                                            bit with_disp = 1'b0, disp_bank_t disp = '0);
     gct_model model;
     slot_in in;
-    model = new();
+    model = new(TbBuild);
     model.set_const(1'b0, bank);
     model.set_const(1'b1, bank);
+    if (with_disp) begin
+      model.set_disp(1'b0, disp);
+      model.set_disp(1'b1, disp);
+    end
     in = new();
     in.enable = LinkEnReset[NumLinks-1:0];
     in.threshold = AlignCfgReset[4:0];

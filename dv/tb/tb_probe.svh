@@ -53,7 +53,7 @@
     if (address >= CntPairBase && address < CntGuestBase) begin
       offset = (int'(address) - int'(CntPairBase)) % (RegionCounterStride * NumRegions);
       stype  = (offset % RegionCounterStride) / 4;
-      if (stype < NumSeedTypes) return ADDR_COUNTER;
+      if (stype < TbNumTypes) return ADDR_COUNTER;
       if (stype < NumSeedTypesMax) return ADDR_UNBUILT;
       return ADDR_UNMAPPED;
     end
@@ -376,8 +376,8 @@
     for (int unsigned region = 0; region < NumRegions; region++) begin
       for (int unsigned stype = 0; stype < NumSeedTypesMax; stype++) begin
         int unsigned quota;
-        quota = region == 3 ? quotas[stype] : stype < NumSeedTypes ? base[stype] : 0;
-        if (region == 4 && stype == NumSeedTypes) quota = unbuilt_quota;
+        quota = region == 3 ? quotas[stype] : stype < TbNumTypes ? base[stype] : 0;
+        if (region == 4 && stype == TbNumTypes) quota = unbuilt_quota;
         reg_write(bank_address(shadow, 'hE00 + 64 * region + 4 * stype), quota);
       end
       reg_write(bank_address(shadow, 'h1200 + 4 * region), caps[region]);
@@ -635,7 +635,7 @@
     // the fit quotas of types 0 and 1 at 6, so the chains found by the other types are truncated
     reg_write(bank_address(1'b1, 'hC00 + 64 * 7), 32'd5);
     for (int unsigned region = 0; region < NumRegions; region++) begin
-      for (int unsigned stype = 0; stype < NumSeedTypes; stype++)
+      for (int unsigned stype = 0; stype < TbNumTypes; stype++)
         reg_write(bank_address(1'b1, 'hE00 + 64 * region + 4 * stype), stype < 2 ? 6 : 0);
     end
     reg_write(RegSwap, 32'h1);
@@ -1051,7 +1051,7 @@
       addresses.push_back(CntBudgetBase + 4 * mem);
     end
     for (int unsigned region = 0; region < NumRegions; region++) begin
-      for (int unsigned stype = 0; stype < NumSeedTypes; stype++) begin
+      for (int unsigned stype = 0; stype < TbNumTypes; stype++) begin
         addresses.push_back(CntPairBase + RegionCounterStride * region + 4 * stype);
         addresses.push_back(CntSeedBufBase + RegionCounterStride * region + 4 * stype);
         addresses.push_back(CntMatchBase + RegionCounterStride * region + 4 * stype);
@@ -1064,7 +1064,7 @@
     end
     addresses.push_back(CntOverflow);
     addresses.push_back(CntUnrouted);
-    for (int unsigned stype = 0; stype < NumSeedTypes; stype++)
+    for (int unsigned stype = 0; stype < TbNumTypes; stype++)
       addresses.push_back(CntGrantBase + 4 * stype);
   endfunction
 

@@ -70,7 +70,7 @@ module tb_top;
   // design under test
 
   gct_top #(
-      .Build(BUILD_PROMPT)
+      .Build(TbBuild)
   ) dut (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
@@ -320,7 +320,7 @@ module tb_top;
       addresses.push_back(CntBudgetBase + 4 * mem);
     end
     for (int unsigned region = 0; region < NumRegions; region++) begin
-      for (int unsigned stype = 0; stype < NumSeedTypes; stype++) begin
+      for (int unsigned stype = 0; stype < TbNumTypes; stype++) begin
         addresses.push_back(CntPairBase + RegionCounterStride * region + 4 * stype);
         addresses.push_back(CntSeedBufBase + RegionCounterStride * region + 4 * stype);
         addresses.push_back(CntMatchBase + RegionCounterStride * region + 4 * stype);
@@ -336,7 +336,7 @@ module tb_top;
     addresses.push_back(CntReadoutDrop);
     addresses.push_back(CntUnrouted);
     addresses.push_back(CntReadoutWritten);
-    for (int unsigned stype = 0; stype < NumSeedTypes; stype++)
+    for (int unsigned stype = 0; stype < TbNumTypes; stype++)
       addresses.push_back(CntGrantBase + 4 * stype);
     foreach (addresses[index]) begin
       reg_read(addresses[index], value);
@@ -423,7 +423,7 @@ module tb_top;
     for (int unsigned index = 0; index < 4; index++) begin
       tb_event event_item;
       event_item = new(TagW'(16'h100 + index));
-      void'(gen.add_track(event_item, index % NumSeedTypes));
+      void'(gen.add_track(event_item, index % TbNumTypes));
       events.push_back(event_item);
     end
     send_all(events);
@@ -489,7 +489,7 @@ module tb_top;
     int sides[4] = '{-1, 1, -1, 1};
     types_setup(all_types_bank());
     start_run();
-    for (int unsigned stype = 0; stype < NumSeedTypes; stype++) begin
+    for (int unsigned stype = 0; stype < TbNumTypes; stype++) begin
       tb_event event_item;
       event_item = new(random_tag());
       if (!gen.add_typed_track(event_item, stype, regions[stype%4], sides[stype%4]))
@@ -559,7 +559,7 @@ module tb_top;
     // steep and curved tracks against the cuts
     event_item = new('1);
     for (int unsigned count = 0; count < 8; count++) begin
-      void'(gen.add_track(event_item, count % NumSeedTypes, -1, 0, 2.95));
+      void'(gen.add_track(event_item, count % TbNumTypes, -1, 0, 2.95));
     end
     events.push_back(event_item);
 
@@ -916,13 +916,13 @@ module tb_top;
 
     // every seed type twice and every region twice, each chain chosen so that the model sends
     // exactly one track of its region and type
-    for (int unsigned index = 0; index < 2 * NumSeedTypes; index++) begin
+    for (int unsigned index = 0; index < 2 * TbNumTypes; index++) begin
       tb_event event_item;
       int unsigned region;
       int unsigned stype;
       bit found;
-      stype  = index % NumSeedTypes;
-      region = (index + index / NumSeedTypes) % NumRegions;
+      stype  = index % TbNumTypes;
+      region = (index + index / TbNumTypes) % NumRegions;
       found  = 1'b0;
       for (int attempt = 0; attempt < 40 && !found; attempt++) begin
         gct_model_pkg::slot_out out;
@@ -946,7 +946,7 @@ module tb_top;
       cid_t cid;
       tracks = track_count(results[index]);
       cid = results[index].words[tracks][30:20];
-      if (tracks != 1 || cid.region != regions[index] || cid.stype != index % NumSeedTypes)
+      if (tracks != 1 || cid.region != regions[index] || cid.stype != index % TbNumTypes)
         fail($sformatf(
              "single track event %0d gives %0d tracks, the last of region %0d type %0d",
              index,
@@ -1099,11 +1099,11 @@ module tb_top;
     start_run();
 
     event_item = new(random_tag());
-    repeat (24) void'(gen.add_track(event_item, urange(0, NumSeedTypes - 1), 2));
+    repeat (24) void'(gen.add_track(event_item, urange(0, TbNumTypes - 1), 2));
     events.push_back(event_item);
     probe = new(random_tag());
     for (int unsigned region = 0; region < NumRegions; region++) begin
-      void'(gen.add_track(probe, region % NumSeedTypes, region));
+      void'(gen.add_track(probe, region % TbNumTypes, region));
       void'(gen.add_central_track(probe, region));
     end
     gen.add_noise(probe, 40);
@@ -1175,6 +1175,7 @@ module tb_top;
   `include "tb/tb_types.svh"
   `include "tb/tb_readback.svh"
   `include "tb/tb_readout.svh"
+  `include "tb/tb_displaced.svh"
 
   // test selector
 
@@ -1243,6 +1244,9 @@ module tb_top;
       "fairness_quick": test_fairness_quick();
       "apb_readback_saturated": test_apb_readback_saturated();
       "counter_saturation": test_counter_saturation();
+      "d0_tracks": test_d0_tracks();
+      "latency": test_latency();
+      "swap_tables": test_swap_tables();
       "case": test_case();
       default: fail($sformatf("unknown test %s", test_name));
     endcase

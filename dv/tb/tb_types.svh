@@ -1,4 +1,4 @@
-  // boundary flood, grant counters and arbiter fairness at eight seed types
+  // boundary flood, grant counters and arbiter fairness
 
   localparam int unsigned ChainCycle = 34;
   localparam int unsigned ChainLink = 8;
@@ -14,15 +14,17 @@
   // every seed type matched and fitted, whatever the default quotas, with weights that pass the
   // constants check
   function automatic const_bank_t all_types_bank();
-    int unsigned weights[NumSeedTypes] = '{2, 2, 2, 2, 2, 2, 1, 1};
-    int unsigned quotas[NumSeedTypes] = '{2, 2, 2, 2, 1, 1, 1, 1};
+    type_values_t weights;
+    type_values_t quotas;
     const_bank_t bank;
-    bank = DefaultConsts;
+    weights = by_build('{2, 2, 2, 2, 2, 2, 1, 1}, '{1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1});
+    quotas = by_build('{2, 2, 2, 2, 1, 1, 1, 1}, '{2, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1});
+    bank = build_defaults();
     for (int unsigned stype = 0; stype < NumSeedTypesMax; stype++) begin
-      bank.weight[stype] = stype < NumSeedTypes ? WeightW'(weights[stype]) : WeightW'(1);
+      bank.weight[stype] = stype < TbNumTypes ? WeightW'(weights[stype]) : WeightW'(1);
       for (int unsigned region = 0; region < NumRegions; region++) begin
-        bank.match_quota[region][stype] = stype < NumSeedTypes ? MatchQuotaW'(8) : '0;
-        bank.fit_quota[region][stype] = stype < NumSeedTypes ? FitQuotaW'(quotas[stype]) : '0;
+        bank.match_quota[region][stype] = stype < TbNumTypes ? MatchQuotaW'(8) : '0;
+        bank.fit_quota[region][stype] = stype < TbNumTypes ? FitQuotaW'(quotas[stype]) : '0;
       end
     end
     return bank;
@@ -221,10 +223,10 @@
     return event_item;
   endfunction
 
-  function automatic const_bank_t saturated_bank(int unsigned weights[NumSeedTypes]);
+  function automatic const_bank_t saturated_bank(int unsigned weights[TbNumTypes]);
     const_bank_t bank;
-    bank = DefaultConsts;
-    for (int unsigned stype = 0; stype < NumSeedTypes; stype++) begin
+    bank = build_defaults();
+    for (int unsigned stype = 0; stype < TbNumTypes; stype++) begin
       bank.weight[stype] = WeightW'(weights[stype]);
       for (int unsigned region = 0; region < NumRegions; region++)
         bank.match_quota[region][stype] = MatchQuotaW'(QuotaAboveSaturation);
@@ -236,7 +238,7 @@
     gct_model_pkg::slot_out out;
     out = preview_event(saturated_event(), bank);
     for (int unsigned region = 0; region < NumRegions; region++) begin
-      for (int unsigned stype = 0; stype < NumSeedTypes; stype++) begin
+      for (int unsigned stype = 0; stype < TbNumTypes; stype++) begin
         if (out.seeds[region][stype].size() != SeedsPerEngine)
           fail($sformatf("saturating event gives %0d seeds to region %0d type %0d",
                          out.seeds[region][stype].size(), region, stype));
@@ -247,9 +249,9 @@
   endtask
 
   // grant counters over apb and the model's grants since the last clear
-  task automatic read_grants(output longint unsigned grants[NumSeedTypes]);
+  task automatic read_grants(output longint unsigned grants[TbNumTypes]);
     logic [ApbDataW-1:0] value;
-    for (int unsigned stype = 0; stype < NumSeedTypes; stype++) begin
+    for (int unsigned stype = 0; stype < TbNumTypes; stype++) begin
       reg_read(CntGrantBase + 4 * stype, value);
       grants[stype] = value;
       if (value !== 32'(sb.expected_counter(CntGrantBase + 4 * stype)))
@@ -258,26 +260,27 @@
     end
   endtask
 
-  // weights as eight digits, from +WEIGHTS
-  function automatic void fair_weights(string text, output int unsigned weights[NumSeedTypes]);
-    if (text.len() != NumSeedTypes) fail($sformatf("+WEIGHTS=%s is not eight digits", text));
-    for (int unsigned stype = 0; stype < NumSeedTypes; stype++) begin
+  // weights as one digit per seed type, from +WEIGHTS
+  function automatic void fair_weights(string text, output int unsigned weights[TbNumTypes]);
+    if (text.len() != TbNumTypes) fail($sformatf("+WEIGHTS=%s needs one digit per seed type", text));
+    for (int unsigned stype = 0; stype < TbNumTypes; stype++) begin
       byte digit;
       digit = text.getc(stype);
-      if (digit < "1" || digit > "9") fail($sformatf("+WEIGHTS=%s is not eight digits", text));
+      if (digit < "1" || digit > "9") fail($sformatf("+WEIGHTS=%s needs one digit per seed type", text));
       weights[stype] = digit - "0";
     end
   endfunction
 
   // saturated events on one weight set, then one row of shares against the weights
-  task automatic fair_run(int unsigned weights[NumSeedTypes], int unsigned count, bit check_share);
+  task automatic fair_run(int unsigned weights[TbNumTypes], int unsigned count, bit check_share);
     const_bank_t bank;
     tb_event events[$];
-    longint unsigned grants[NumSeedTypes];
+    longint unsigned grants[TbNumTypes];
     longint unsigned total;
     int unsigned weight_sum;
     real worst;
     string row;
+    string name;
     bit missed;
 
     bank = saturated_bank(weights);
@@ -319,19 +322,21 @@
       if (error > FairTolerance) missed = 1'b1;
       row = {row, $sformatf(" %6.4f/%6.4f", share, target)};
     end
-    $display("fairness %0d%0d%0d%0d%0d%0d%0d%0d %0d events:%s worst %0.2f %% %s", weights[0],
-             weights[1], weights[2], weights[3], weights[4], weights[5], weights[6], weights[7],
-             count, row, 100.0 * worst, missed ? "FAIL" : "pass");
+    name = "";
+    foreach (weights[stype]) name = {name, $sformatf("%0d", weights[stype])};
+    $display("fairness %s %0d events:%s worst %0.2f %% %s", name, count, row, 100.0 * worst,
+             missed ? "FAIL" : "pass");
     if (check_share && missed)
       fail($sformatf("a grant share misses its weight share by %0.2f %%, over the 5 %% limit",
                      100.0 * worst));
   endtask
 
   task automatic test_fairness();
-    int unsigned weights[NumSeedTypes];
+    int unsigned weights[TbNumTypes];
     int unsigned count;
     string text;
-    if (!$value$plusargs("WEIGHTS=%s", text)) text = "43211111";
+    if (!$value$plusargs("WEIGHTS=%s", text))
+      text = TbBuild == BUILD_DISPLACED ? "32111111111" : "43211111";
     if (!$value$plusargs("EVENTS=%d", count)) count = 1000;
     fair_weights(text, weights);
     watchdog = longint'(count + 40) * SlotCycles * 4 + DefaultWatchdog;
@@ -340,20 +345,20 @@
 
   // a few saturated events, the counters equal to the model's grants and the shares to the weights
   task automatic test_fairness_quick();
-    int unsigned weights[NumSeedTypes] = '{4, 3, 2, 1, 1, 1, 1, 1};
-    fair_run(weights, 3, 1'b1);
+    fair_run(by_build('{4, 3, 2, 1, 1, 1, 1, 1}, '{3, 2, 1, 1, 1, 1, 1, 1, 1, 1, 1}), 3, 1'b1);
   endtask
 
   // grant counters from reset, accumulating over events and banks, and cleared
 
   task automatic test_grant_counters();
-    int unsigned unequal[NumSeedTypes] = '{4, 4, 1, 1, 1, 1, 1, 1};
-    longint unsigned grants[NumSeedTypes];
+    type_values_t unequal;
+    longint unsigned grants[TbNumTypes];
     tb_event events[$];
     logic shadow;
+    unequal = by_build('{4, 4, 1, 1, 1, 1, 1, 1}, '{3, 2, 1, 1, 1, 1, 1, 1, 1, 1, 1});
     apply_reset();
 
-    for (int unsigned stype = 0; stype < NumSeedTypes; stype++) begin
+    for (int unsigned stype = 0; stype < TbNumTypes; stype++) begin
       reg_check(CntGrantBase + 4 * stype, '0, "grant counter after reset");
       reg_write(CntGrantBase + 4 * stype, 32'h1, 1'b1);
     end
@@ -371,11 +376,11 @@
 
     // cleared, then saturated events on unequal weights after a swap while running
     reg_write(RegCounterClear, 32'h1);
-    for (int unsigned stype = 0; stype < NumSeedTypes; stype++)
+    for (int unsigned stype = 0; stype < TbNumTypes; stype++)
       reg_check(CntGrantBase + 4 * stype, '0, "grant counter after a clear");
     shadow = !sb.state.active;
     do @(posedge clk_i); while (sb.bank_in_use(shadow));
-    for (int unsigned stype = 0; stype < NumSeedTypes; stype++) begin
+    for (int unsigned stype = 0; stype < TbNumTypes; stype++) begin
       reg_write(bank_address(shadow, 'h40 + 4 * stype), unequal[stype]);
       for (int unsigned region = 0; region < NumRegions; region++)
         reg_write(bank_address(shadow, 'hC00 + 64 * region + 4 * stype), QuotaAboveSaturation);

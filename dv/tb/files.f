@@ -1,1 +1,0 @@
--f rtl/gct_prompt.f
