@@ -21,6 +21,7 @@ KEEP_OBJECTS ?= 1
 trim_objects = $(if $(filter 0,$(KEEP_OBJECTS)),find $(1) -maxdepth 1 -type f ! -name sim ! -name '*.log' -delete)
 
 PROMPT_F := rtl/gct_prompt.f
+DISPLACED_F := rtl/gct_displaced.f
 LINT_FLAGS := --lint-only -Wall -Irtl rtl/lint_waivers.vlt
 SIM_FLAGS := --binary --timing --assert -j $(JOBS) -Wno-lint -Wno-style -Wno-fatal \
              --x-assign unique --x-initial unique -Irtl -Idv \
@@ -54,17 +55,30 @@ endif
 
 UNIT_TESTS := $(sort $(notdir $(wildcard dv/unit/*)))
 
-.PHONY: ci lint elab test seeds coverage unit-tests mutants eqy-tables synth pnr clean cases
+.PHONY: ci lint elab lint-prompt lint-displaced elab-prompt elab-displaced test seeds coverage unit-tests mutants eqy-tables synth pnr clean cases
 
 ci:
 	dv/ci.sh
 
-lint:
+# both builds, the displaced one by the top-level parameter, which Verilator takes as a number and
+# slang as the enum name
+lint: lint-prompt
+
+lint-prompt:
 	$(VERILATOR) $(LINT_FLAGS) -f $(PROMPT_F) --top-module gct_top
 	$(SLANG) -Irtl -f $(PROMPT_F) --top gct_top --error-limit=20
 
-elab:
+lint-displaced:
+	$(VERILATOR) $(LINT_FLAGS) -f $(DISPLACED_F) --top-module gct_top -GBuild=1
+	$(SLANG) -Irtl -f $(DISPLACED_F) --top gct_top -G Build=gct_pkg::BUILD_DISPLACED --error-limit=20
+
+elab: elab-prompt
+
+elab-prompt:
 	$(MAKE) -j $(JOBS) -f syn/elab.mk BUILD=$(BUILD) elab-units elab-top
+
+elab-displaced:
+	$(MAKE) -j $(JOBS) -f syn/elab.mk BUILD=$(BUILD) elab-displaced
 
 # one unit testbench, dv/unit/NAME/files.f with top module tb_NAME, run on SEED
 UNIT_DEPS := $(wildcard rtl/*.sv rtl/*.svh dv/unit/*/*.sv dv/unit/*/*.svh dv/unit/*/files.f dv/tb/tb_const_bus.sv \
@@ -83,7 +97,7 @@ unit_groups = $(if $(filter 1,$(call unit_split,$(1))),--output-groups 0)
 
 # the benches with the longest runs compile their fast code at -Og
 FAST_OPT ?= -Og
-UNIT_OPT_FAST ?= match arb_sat
+UNIT_OPT_FAST ?= match arb_sat match_t11
 unit_opt = $(if $(filter $(1),$(UNIT_OPT_FAST)),-MAKEFLAGS "OPT_FAST=$(FAST_OPT)")
 
 $(BUILD)/unit/%/sim: $(UNIT_DEPS)

@@ -8,6 +8,7 @@ module gct_cand_buf
     parameter int unsigned NumRegions = 8,
     // verilator lint_on VARHIDDEN
     parameter int unsigned NumTypes = NumSeedTypes,
+    parameter type cand_rec_t = cand_t,
     localparam int unsigned PassW = $clog2(SeedsPerEngine / SeedsPerPass)
 ) (
     input logic clk_i,
@@ -26,11 +27,11 @@ module gct_cand_buf
     input logic  [       TypeW-1:0] wr_stype_i [GrantsPerCycle],
     input logic  [       PassW-1:0] wr_pass_i  [GrantsPerCycle],
     input logic  [SeedsPerPass-1:0] wr_seeds_i [GrantsPerCycle],
-    input cand_t [SeedsPerPass-1:0] wr_cand_i  [GrantsPerCycle],
+    input cand_rec_t [SeedsPerPass-1:0] wr_cand_i [GrantsPerCycle],
 
     // row reads
     input  cand_rd_t  rd_i     [NumRegions],
-    output cand_row_t rd_data_o[NumRegions]
+    output cand_rec_t [SeedsPerPass-1:0] rd_data_o[NumRegions]
 );
 
   localparam int unsigned PassBitW = $clog2(SeedsPerPass);
@@ -60,8 +61,12 @@ module gct_cand_buf
   localparam int unsigned MacroDepth = (BankRows <= 32) ? 32 : 64;
   localparam int unsigned MacroWidth = (BankRows <= 32) ? 46 : 64;
 
+  // the displaced record keeps d0, the lowest field of its helix
+  localparam bit Wide = $bits(cand_rec_t) == $bits(cand5_t);
+  localparam int unsigned ParBits = Wide ? $bits(helix5_t) : $bits(helix_t);
+
   typedef struct packed {
-    helix_t                par;
+    logic [ParBits-1:0]    par;
     logic [NumLayers-1:0]  hit;
     stub_t [NumLayers-1:0] stub;
   } cand_data_t;
@@ -94,11 +99,22 @@ module gct_cand_buf
   logic                      wr_here[GrantsPerCycle] [NumRegions];
   logic                      wr_bank[GrantsPerCycle] [NumRegions] [Banks];
 
+  cand5_t [SeedsPerPass-1:0] wr_wide[GrantsPerCycle];
+
   for (genvar p = 0; p < GrantsPerCycle; p++) begin : g_port
     for (genvar k = 0; k < SeedsPerPass; k++) begin : g_seed
-      assign wr_row[p][k].par  = wr_cand_i[p][k].par;
-      assign wr_row[p][k].hit  = wr_cand_i[p][k].hit;
-      assign wr_row[p][k].stub = wr_cand_i[p][k].stub;
+      if (Wide) begin : g_wide
+        assign wr_wide[p][k] = wr_cand_i[p][k];
+      end else begin : g_narrow
+        cand_t narrow;
+
+        assign narrow        = wr_cand_i[p][k];
+        assign wr_wide[p][k] = cand5_of(narrow);
+      end
+
+      assign wr_row[p][k].par  = ParBits'(wr_wide[p][k].par >> ($bits(helix5_t) - ParBits));
+      assign wr_row[p][k].hit  = wr_wide[p][k].hit;
+      assign wr_row[p][k].stub = wr_wide[p][k].stub;
     end
 
     assign wr_addr[p] = bank_addr_of(wr_page_i[p], wr_stype_i[p], wr_pass_i[p]);
@@ -317,7 +333,7 @@ module gct_cand_buf
           if (wr_here[p][r]) begin
             for (int k = 0; k < SeedsPerPass; k++) begin
               if (wr_seeds_i[p][k]) begin
-                valid_q[r][wr_page_i[p]][wr_idx[p]][k] <= wr_cand_i[p][k].valid;
+                valid_q[r][wr_page_i[p]][wr_idx[p]][k] <= wr_wide[p][k].valid;
               end
             end
           end
@@ -338,8 +354,8 @@ module gct_cand_buf
       end
     end
 
-    cand_row_t rd_word;
-    cand_row_t rd_data_q;
+    cand5_row_t rd_word;
+    cand5_row_t rd_data_q;
 
     // the row is built here and registered whole, because Verilator 5.052 with line coverage
     // drops the type field when the register takes its fields one by one (the test case
@@ -352,7 +368,7 @@ module gct_cand_buf
           rd_word[k].cid.region = RegionW'(r);
           rd_word[k].cid.stype  = rd_row_q[PassW+:TypeW];
           rd_word[k].cid.index  = {rd_row_q[PassW-1:0], PassBitW'(k)};
-          rd_word[k].par        = rd_row[k].par;
+          rd_word[k].par        = $bits(helix5_t)'(rd_row[k].par) << ($bits(helix5_t) - ParBits);
           rd_word[k].hit        = rd_row[k].hit;
           rd_word[k].stub       = rd_row[k].stub;
         end
@@ -367,7 +383,13 @@ module gct_cand_buf
       end
     end
 
-    assign rd_data_o[r] = rd_data_q;
+    for (genvar k = 0; k < SeedsPerPass; k++) begin : g_out
+      if (Wide) begin : g_wide
+        assign rd_data_o[r][k] = rd_data_q[k];
+      end else begin : g_narrow
+        assign rd_data_o[r][k] = cand_of(rd_data_q[k]);
+      end
+    end
 
     // a page is written by one event and read by admission of an earlier one, and its queued
     // rows are written before admission reads it

@@ -61,6 +61,9 @@ module gct_const_regs
   localparam int unsigned OffCovInit = 'h1040;
   localparam int unsigned OffRegionCap = 'h1200;
   localparam int unsigned OffFitRecip = 'h1400;
+  localparam int unsigned OffCovInitD0 = 'h1050;
+  localparam int unsigned OffD0Proj = 'h1800;
+  localparam int unsigned OffTripGain = 'h1880;
 
   // row strides as powers of two
   localparam int unsigned WordShift = 2;
@@ -78,6 +81,12 @@ module gct_const_regs
   localparam int unsigned CovIdxW = $clog2(NumCovInit);
   localparam int unsigned OuterW = RecipIdxW;
   localparam int unsigned InnerW = GapIdxW;
+
+  // tables of the displaced build, columns 5 to 7 of the cut rows and the gains in rows 8 to 10
+  localparam bit Displaced = NumTypes > FirstTripletType;
+  localparam int unsigned FirstTripCut = NumCuts;
+  localparam int unsigned CutCols = NumCuts + NumTripCuts;
+  localparam const_bank_t Defaults = gct_const_pkg::default_consts(NumTypes);
 
   // read-back ram, the words of one bank back to back and the bank in the lowest address bit
   localparam int unsigned WordRadius = 0;
@@ -99,7 +108,12 @@ module gct_const_regs
   localparam int unsigned WordRegionCap = WordCovInit + NumSeedTypesMax * NumCovInit;
   localparam int unsigned WordGapRecip = WordRegionCap + NumRegions;
   localparam int unsigned WordFitRecip = WordGapRecip + NumSeedTypesMax * GapEntries;
-  localparam int unsigned BankWords = WordFitRecip + FitRecipEntries;
+  localparam int unsigned WordTripCuts = WordFitRecip + FitRecipEntries;
+  localparam int unsigned WordTripGain = WordTripCuts + NumTripletTypes * NumTripCuts;
+  localparam int unsigned WordCovInitD0 = WordTripGain + NumTripletTypes * NumTripGains;
+  localparam int unsigned WordD0Proj = WordCovInitD0 + NumSeedTypesMax;
+  localparam int unsigned DisplacedWords = WordD0Proj + NumLayers - WordTripCuts;
+  localparam int unsigned BankWords = WordTripCuts + (Displaced ? DisplacedWords : 0);
   localparam int unsigned WordW = $clog2(BankWords);
   localparam int unsigned RamDepth = 2 * BankWords;
   localparam int unsigned RamAddrW = $clog2(RamDepth);
@@ -156,14 +170,30 @@ module gct_const_regs
       TBL_Q_CHI2_LOOSE: return WordW'(WordChi2Loose);
       TBL_Q_HITS: return WordW'(WordQHits);
       TBL_WEIGHT: return WordW'(WordWeight) + outer;
-      TBL_CUTS: return WordW'(WordCuts) + outer * WordW'(NumCuts) + inner;
+      TBL_CUTS: begin
+        if (Displaced && 32'(entry.inner) >= FirstTripCut) begin
+          return WordW'(WordTripCuts) + (outer - WordW'(FirstTripletType)) * WordW'(NumTripCuts)
+                 + inner - WordW'(FirstTripCut);
+        end
+        return WordW'(WordCuts) + outer * WordW'(NumCuts) + inner;
+      end
       TBL_WIN_PHI: return WordW'(WordWinPhi) + outer * WordW'(NumLayers) + inner;
       TBL_WIN_Z: return WordW'(WordWinZ) + outer * WordW'(NumLayers) + inner;
       TBL_MATCH_QUOTA: return WordW'(WordMatchQuota) + outer * WordW'(NumSeedTypesMax) + inner;
       TBL_FIT_QUOTA: return WordW'(WordFitQuota) + outer * WordW'(NumSeedTypesMax) + inner;
       TBL_VAR_PHI: return WordW'(WordVarPhi) + outer;
       TBL_VAR_Z: return WordW'(WordVarZ) + outer;
-      TBL_COV_INIT: return WordW'(WordCovInit) + outer * WordW'(NumCovInit) + inner;
+      TBL_COV_INIT: begin
+        if (Displaced && 32'(entry.inner) >= NumCovInit) begin
+          return WordW'(WordCovInitD0) + outer;
+        end
+        return WordW'(WordCovInit) + outer * WordW'(NumCovInit) + inner;
+      end
+      TBL_TRIP_GAIN: begin
+        return WordW'(WordTripGain) + (outer - WordW'(FirstTripletType)) * WordW'(NumTripGains)
+               + inner;
+      end
+      TBL_D0_PROJ: return WordW'(WordD0Proj) + outer;
       TBL_REGION_CAP: return WordW'(WordRegionCap) + outer;
       TBL_GAP_RECIP: return WordW'(WordGapRecip) + outer * WordW'(GapEntries) + inner;
       TBL_FIT_RECIP: return WordW'(WordFitRecip) + outer;
@@ -186,6 +216,13 @@ module gct_const_regs
       TBL_Q_HITS: return ConstDataW'(bank.q_hits);
       TBL_WEIGHT: return ConstDataW'(bank.weight[stype]);
       TBL_CUTS: begin
+        if (Displaced && 32'(entry.inner) >= FirstTripCut) begin
+          unique case (entry.inner[CutIdxW-1:0])
+            3'd5: return ConstDataW'(gct_const_pkg::DefaultTripConsts.trip_dphi[stype]);
+            3'd6: return ConstDataW'(gct_const_pkg::DefaultTripConsts.trip_dz[stype]);
+            default: return ConstDataW'(gct_const_pkg::DefaultTripConsts.d0_max[stype]);
+          endcase
+        end
         unique case (entry.inner[CutIdxW-1:0])
           3'd0: return ConstDataW'(bank.pair_dphi[stype]);
           3'd1: return ConstDataW'(bank.pair_dz[stype]);
@@ -205,7 +242,20 @@ module gct_const_regs
       end
       TBL_VAR_PHI: return ConstDataW'(bank.var_phi[entry.outer[LayerIdxW-1:0]]);
       TBL_VAR_Z: return ConstDataW'(bank.var_z[entry.outer[LayerIdxW-1:0]]);
-      TBL_COV_INIT: return ConstDataW'(bank.cov_init[stype][entry.inner[CovIdxW-1:0]]);
+      TBL_COV_INIT: begin
+        if (Displaced && 32'(entry.inner) >= NumCovInit) begin
+          return ConstDataW'(gct_const_pkg::DisplacedCovInitD0[stype]);
+        end
+        return ConstDataW'(bank.cov_init[stype][entry.inner[CovIdxW-1:0]]);
+      end
+      TBL_TRIP_GAIN: begin
+        unique case (entry.inner[1:0])
+          2'd0: return ConstDataW'(gct_const_pkg::DefaultTripConsts.d0_gain[stype]);
+          2'd1: return ConstDataW'(gct_const_pkg::DefaultTripConsts.rinv_corr[stype]);
+          default: return ConstDataW'(gct_const_pkg::DefaultTripConsts.phi0_corr[stype]);
+        endcase
+      end
+      TBL_D0_PROJ: return ConstDataW'(gct_const_pkg::DisplacedD0Proj[entry.outer[LayerIdxW-1:0]]);
       TBL_REGION_CAP: return ConstDataW'(bank.region_cap[entry.outer[RegionW-1:0]]);
       TBL_FIT_RECIP: return ConstDataW'(bank.fit_recip[entry.outer]);
       default: return '0;
@@ -224,6 +274,9 @@ module gct_const_regs
       TBL_Q_CHI2_TIGHT, TBL_Q_CHI2_LOOSE: return Chi2W;
       TBL_WEIGHT: return WeightW;
       TBL_CUTS: begin
+        if (Displaced && 32'(entry.inner) >= FirstTripCut) begin
+          return (entry.inner[CutIdxW-1:0] == 3'd7) ? CutW : WindowW;
+        end
         unique case (entry.inner[CutIdxW-1:0])
           3'd0, 3'd1: return WindowW;
           3'd2: return GapBaseW;
@@ -236,6 +289,8 @@ module gct_const_regs
       TBL_FIT_QUOTA: return FitQuotaW;
       TBL_VAR_PHI, TBL_VAR_Z, TBL_COV_INIT: return CovW;
       TBL_REGION_CAP: return RegionCapW;
+      TBL_TRIP_GAIN: return TripGainW;
+      TBL_D0_PROJ: return D0ProjW;
       default: return 0;
     endcase
   endfunction
@@ -328,6 +383,21 @@ module gct_const_regs
       entry = locate(offset, TBL_REGION_CAP, OffsetW'(OffRegionCap), WordShift);
     end else if (in_table(offset, OffFitRecip, WordShift, FitRecipEntries, 1)) begin
       entry = locate(offset, TBL_FIT_RECIP, OffsetW'(OffFitRecip), WordShift);
+    end else if (Displaced) begin
+      if (in_table(offset, OffCuts, CutShift, NumSeedTypesMax, CutCols)) begin
+        entry = locate(offset, TBL_CUTS, OffsetW'(OffCuts), CutShift);
+      end else if (in_table(offset, OffCovInitD0, CovShift, NumSeedTypesMax, 1)) begin
+        entry = locate(offset, TBL_COV_INIT, OffsetW'(OffCovInit), CovShift);
+      end else if (in_table(offset, OffD0Proj, WordShift, NumLayers, 1)) begin
+        entry = locate(offset, TBL_D0_PROJ, OffsetW'(OffD0Proj), WordShift);
+      end else if (in_table(offset, OffTripGain, CutShift, NumSeedTypesMax, NumTripGains)) begin
+        entry = locate(offset, TBL_TRIP_GAIN, OffsetW'(OffTripGain), CutShift);
+      end
+      // the triplet tables hold rows 8 to 10 alone
+      if ((entry.table_id == TBL_CUTS && 32'(entry.inner) >= FirstTripCut
+           || entry.table_id == TBL_TRIP_GAIN) && 32'(entry.outer) < FirstTripletType) begin
+        entry = '{table_id: TBL_NONE, outer: '0, inner: '0};
+      end
     end
   end
 
@@ -383,7 +453,7 @@ module gct_const_regs
   always_ff @(posedge clk_i) begin
     if (ram_req && !table_we) begin
       read_loaded_q  <= loaded_q[ram_addr] && (entry.table_id != TBL_NONE);
-      read_default_q <= read_entry(gct_const_pkg::DefaultConsts, entry);
+      read_default_q <= read_entry(Defaults, entry);
     end
   end
 
@@ -421,7 +491,7 @@ module gct_const_regs
       .Width  (FitQuotaW),
       .RowBits(RegionW),
       .ColBits(TypeIdxW),
-      .Default(gct_const_pkg::DefaultConsts.fit_quota)
+      .Default(Defaults.fit_quota)
   ) u_fit_quota (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
@@ -437,7 +507,7 @@ module gct_const_regs
       .Width  (WeightW),
       .RowBits(TypeIdxW),
       .ColBits(0),
-      .Default(gct_const_pkg::DefaultConsts.weight)
+      .Default(Defaults.weight)
   ) u_weight (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
@@ -453,7 +523,7 @@ module gct_const_regs
       .Width  (RegionCapW),
       .RowBits(RegionW),
       .ColBits(0),
-      .Default(gct_const_pkg::DefaultConsts.region_cap)
+      .Default(Defaults.region_cap)
   ) u_region_cap (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),

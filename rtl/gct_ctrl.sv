@@ -169,7 +169,8 @@ module gct_ctrl
         reg_err   = pwrite_i;
       end
       RegBuild: begin
-        reg_rdata = {8'd0, BuildVersion, 8'(NumTypes), 7'd0, Build == BUILD_DISPLACED};
+        reg_rdata = (Build == BUILD_DISPLACED) ? BuildRegDisplaced
+                                               : {8'd0, BuildVersion, 8'(NumTypes), 8'd0};
         reg_err   = pwrite_i;
       end
       RegCtrl: reg_rdata = ApbDataW'(run_q);

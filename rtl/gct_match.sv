@@ -7,8 +7,10 @@ module gct_match
     // the unit is built at reduced sizes from the same parameters
     parameter int unsigned NumRegions = 8,
     parameter int unsigned NumTypes = NumSeedTypes,
-    parameter int unsigned NumMatchEngines = 16
+    parameter int unsigned NumMatchEngines = 16,
     // verilator lint_on VARHIDDEN
+    parameter type seed_rec_t = seed_t,
+    parameter type cand_rec_t = cand_t
 ) (
     input logic clk_i,
     // verilator lint_off SYNCASYNCNET
@@ -23,9 +25,9 @@ module gct_match
     input mem_stream_t stream_i[NumRegions*MemsPerRegion],
     input logic [SeedIdxW:0] sb_count_i[SeedPages][NumRegions][NumTypes],
     output seed_rd_t sb_rd_o[GrantsPerCycle],
-    input seed_t sb_rd_data_i[GrantsPerCycle][SeedsPerPass],
+    input seed_rec_t sb_rd_data_i[GrantsPerCycle][SeedsPerPass],
     input cand_rd_t cb_rd_i[NumRegions],
-    output cand_row_t cb_rd_data_o[NumRegions],
+    output cand_rec_t [SeedsPerPass-1:0] cb_rd_data_o[NumRegions],
     output logic rpt_valid_o,
     output logic [EvtW-1:0] rpt_event_o,
     output logic [SeedIdxW:0] rpt_trunc_o[NumRegions][NumTypes],
@@ -55,12 +57,14 @@ module gct_match
 
   // tables of both banks
   localparam int unsigned LayerIdxW = $clog2(NumLayers);
+  localparam bit Triplets = NumTypes > FirstTripletType;
+  localparam const_bank_t Defaults = gct_const_pkg::default_consts(NumTypes);
 
   function automatic logic [NumRegions-1:0][NumTypes-1:0][MatchQuotaW-1:0] default_quota();
     logic [NumRegions-1:0][NumTypes-1:0][MatchQuotaW-1:0] quota;
     for (int r = 0; r < NumRegions; r++) begin
       for (int s = 0; s < NumTypes; s++) begin
-        quota[r][s] = gct_const_pkg::DefaultConsts.match_quota[r][s];
+        quota[r][s] = Defaults.match_quota[r][s];
       end
     end
     return quota;
@@ -79,7 +83,7 @@ module gct_match
       .Width  (RadiusW),
       .RowBits(LayerIdxW),
       .ColBits(0),
-      .Default(gct_const_pkg::DefaultConsts.radius)
+      .Default(Defaults.radius)
   ) u_radius (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
@@ -94,7 +98,7 @@ module gct_match
       .Width  (3),
       .RowBits(0),
       .ColBits(0),
-      .Default(gct_const_pkg::DefaultConsts.min_layers)
+      .Default(Defaults.min_layers)
   ) u_min_layers (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
@@ -110,7 +114,7 @@ module gct_match
       .Cols   (NumLayers),
       .Width  (WindowW),
       .ColBits(LayerIdxW),
-      .Default(gct_const_pkg::DefaultConsts.win_phi[NumTypes-1:0])
+      .Default(Defaults.win_phi[NumTypes-1:0])
   ) u_win_phi (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
@@ -126,7 +130,7 @@ module gct_match
       .Cols   (NumLayers),
       .Width  (WindowW),
       .ColBits(LayerIdxW),
-      .Default(gct_const_pkg::DefaultConsts.win_z[NumTypes-1:0])
+      .Default(Defaults.win_z[NumTypes-1:0])
   ) u_win_z (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
@@ -156,7 +160,7 @@ module gct_match
       .Rows   (NumTypes),
       .Width  (WeightW),
       .ColBits(0),
-      .Default(gct_const_pkg::DefaultConsts.weight[NumTypes-1:0])
+      .Default(Defaults.weight[NumTypes-1:0])
   ) u_weight (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
@@ -166,7 +170,31 @@ module gct_match
       .table_o   (weight_table)
   );
 
+  // d0 slopes of the displaced build
+  logic [NumLayers-1:0][D0ProjW-1:0] d0_proj_table;
+
+  if (Triplets) begin : g_d0_proj
+    gct_table_copy #(
+        .Table  (TBL_D0_PROJ),
+        .Rows   (NumLayers),
+        .Width  (D0ProjW),
+        .RowBits(LayerIdxW),
+        .ColBits(0),
+        .Default(gct_const_pkg::DisplacedD0Proj)
+    ) u_d0_proj (
+        .clk_i     (clk_i),
+        .rst_ni    (rst_ni),
+        .const_wr_i(const_wr_i),
+        .bank_i    (bank),
+        .banks_o   (),
+        .table_o   (d0_proj_table)
+    );
+  end else begin : g_no_d0_proj
+    assign d0_proj_table = '0;
+  end
+
   // constants of the event, held for the window
+  logic [NumLayers-1:0][  D0ProjW-1:0]              d0_proj_q;
   logic [NumLayers-1:0][  RadiusW-1:0]              radius_q;
   logic [ NumTypes-1:0][NumLayers-1:0][WindowW-1:0] win_phi_q;
   logic [ NumTypes-1:0][NumLayers-1:0][WindowW-1:0] win_z_q;
@@ -183,6 +211,7 @@ module gct_match
   always_ff @(posedge clk_i) begin
     if (start) begin
       radius_q <= radius_table;
+      d0_proj_q <= d0_proj_table;
       for (int s = 0; s < NumTypes; s++) begin
         win_phi_q[s] <= win_phi_table[s];
         win_z_q[s]   <= win_z_table[s];
@@ -239,12 +268,14 @@ module gct_match
   logic  [       TypeW-1:0] wr_stype [GrantsPerCycle];
   logic  [       PassW-1:0] wr_pass  [GrantsPerCycle];
   logic  [SeedsPerPass-1:0] wr_seeds [GrantsPerCycle];
-  cand_t [SeedsPerPass-1:0] wr_cand  [GrantsPerCycle];
+  cand_rec_t [SeedsPerPass-1:0] wr_cand [GrantsPerCycle];
 
   gct_match_array #(
       .NumRegions     (NumRegions),
       .NumTypes       (NumTypes),
-      .NumMatchEngines(NumMatchEngines)
+      .NumMatchEngines(NumMatchEngines),
+      .seed_rec_t     (seed_rec_t),
+      .cand_rec_t     (cand_rec_t)
   ) u_array (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -254,6 +285,7 @@ module gct_match
       .seed_i        (sb_rd_data_i),
       .stream_i      (stream_i),
       .radius_i      (radius_q),
+      .d0_proj_i     (d0_proj_q),
       .win_phi_i     (win_phi_q),
       .win_z_i       (win_z_q),
       .min_layers_i  (min_layers_q),
@@ -269,7 +301,8 @@ module gct_match
   // candidate buffers
   gct_cand_buf #(
       .NumRegions(NumRegions),
-      .NumTypes  (NumTypes)
+      .NumTypes  (NumTypes),
+      .cand_rec_t(cand_rec_t)
   ) u_cand_buf (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),

@@ -9,6 +9,8 @@ module gct_match_array
     parameter int unsigned NumTypes = NumSeedTypes,
     parameter int unsigned NumMatchEngines = 16,
     // verilator lint_on VARHIDDEN
+    parameter type seed_rec_t = seed_t,
+    parameter type cand_rec_t = cand_t,
     localparam int unsigned EngineW = (NumMatchEngines > 1) ? $clog2(NumMatchEngines) : 1,
     localparam int unsigned PassW = $clog2(SeedsPerEngine / SeedsPerPass)
 ) (
@@ -22,12 +24,16 @@ module gct_match_array
     input seed_rd_t                    grant_i       [GrantsPerCycle],
     input logic     [     EngineW-1:0] grant_engine_i[GrantsPerCycle],
     input logic     [SeedsPerPass-1:0] grant_seeds_i [GrantsPerCycle],
-    input seed_t                       seed_i        [GrantsPerCycle][SeedsPerPass],
+    input seed_rec_t                   seed_i        [GrantsPerCycle][SeedsPerPass],
 
     input mem_stream_t stream_i[NumRegions*MemsPerRegion],
 
     // event constants
     input logic [NumLayers-1:0][  RadiusW-1:0]              radius_i,
+    // verilator lint_off UNUSEDSIGNAL
+    // pair types alone never project d0
+    input logic [NumLayers-1:0][  D0ProjW-1:0]              d0_proj_i,
+    // verilator lint_on UNUSEDSIGNAL
     input logic [ NumTypes-1:0][NumLayers-1:0][WindowW-1:0] win_phi_i,
     input logic [ NumTypes-1:0][NumLayers-1:0][WindowW-1:0] win_z_i,
     // verilator lint_on UNUSEDSIGNAL
@@ -40,8 +46,12 @@ module gct_match_array
     output logic  [       TypeW-1:0] wr_stype_o [GrantsPerCycle],
     output logic  [       PassW-1:0] wr_pass_o  [GrantsPerCycle],
     output logic  [SeedsPerPass-1:0] wr_seeds_o [GrantsPerCycle],
-    output cand_t [SeedsPerPass-1:0] wr_cand_o  [GrantsPerCycle]
+    output cand_rec_t [SeedsPerPass-1:0] wr_cand_o  [GrantsPerCycle]
 );
+
+  // the records of the build, seeds taken in as seed3_t and candidates built as cand5_t
+  localparam bit WideSeed = $bits(seed_rec_t) == $bits(seed3_t);
+  localparam bit WideCand = $bits(cand_rec_t) == $bits(cand5_t);
 
   // projection layers of the built seed types
   function automatic logic [NumLayers-1:0] proj_union();
@@ -73,11 +83,13 @@ module gct_match_array
   localparam logic [NumProj-1:0][LayerW-1:0] ProjList = proj_list();
 
   logic [ NumProj-1:0][RadiusW-1:0]              proj_radius;
+  logic [ NumProj-1:0][D0ProjW-1:0]              proj_d0;
   logic [NumTypes-1:0][NumProj-1:0][WindowW-1:0] proj_win_phi;
   logic [NumTypes-1:0][NumProj-1:0][WindowW-1:0] proj_win_z;
 
   for (genvar i = 0; i < NumProj; i++) begin : g_layer
     assign proj_radius[i] = radius_i[ProjList[i]];
+    assign proj_d0[i]     = d0_proj_i[ProjList[i]];
     for (genvar s = 0; s < NumTypes; s++) begin : g_type
       assign proj_win_phi[s][i] = win_phi_i[s][ProjList[i]];
       assign proj_win_z[s][i]   = win_z_i[s][ProjList[i]];
@@ -92,7 +104,7 @@ module gct_match_array
   logic  [       TypeW-1:0]                        load_stype     [GrantsPerCycle];
   logic  [       PassW-1:0]                        load_pass      [GrantsPerCycle];
   logic  [SeedsPerPass-1:0]                        load_seeds     [GrantsPerCycle];
-  seed_t [SeedsPerPass-1:0]                        load_seed      [GrantsPerCycle];
+  seed3_t [SeedsPerPass-1:0]                       load_seed      [GrantsPerCycle];
   logic  [SeedsPerPass-1:0][NumProj-1:0][ParW-1:0] load_phi       [GrantsPerCycle];
   logic  [SeedsPerPass-1:0][NumProj-1:0][ParW-1:0] load_z         [GrantsPerCycle];
   logic  [     NumProj-1:0][WindowW-1:0]           load_win_phi   [GrantsPerCycle];
@@ -100,10 +112,17 @@ module gct_match_array
   logic  [             2:0]                        load_min_layers[GrantsPerCycle];
 
   for (genvar p = 0; p < GrantsPerCycle; p++) begin : g_port
-    seed_t [SeedsPerPass-1:0] seeds;
+    seed3_t [SeedsPerPass-1:0] seeds;
 
     for (genvar k = 0; k < SeedsPerPass; k++) begin : g_seed
-      assign seeds[k] = seed_i[p][k];
+      if (WideSeed) begin : g_wide
+        assign seeds[k] = seed_i[p][k];
+      end else begin : g_narrow
+        seed_t narrow;
+
+        assign narrow   = seed_i[p][k];
+        assign seeds[k] = seed3_of(narrow);
+      end
     end
 
     gct_match_proj #(
@@ -118,6 +137,7 @@ module gct_match_array
         .grant_seeds_i    (grant_seeds_i[p]),
         .seed_i           (seeds),
         .radius_i         (proj_radius),
+        .d0_proj_i        (proj_d0),
         .win_phi_i        (proj_win_phi),
         .win_z_i          (proj_win_z),
         .min_layers_i     (min_layers_i),
@@ -147,7 +167,7 @@ module gct_match_array
   logic  [       TypeW-1:0] done_stype [NumMatchEngines];
   logic  [       PassW-1:0] done_pass  [NumMatchEngines];
   logic  [SeedsPerPass-1:0] done_seeds [NumMatchEngines];
-  cand_t [SeedsPerPass-1:0] done_cand  [NumMatchEngines];
+  cand5_t [SeedsPerPass-1:0] done_cand [NumMatchEngines];
 
   for (genvar e = 0; e < NumMatchEngines; e++) begin : g_engine
     localparam int unsigned Port = e % GrantsPerCycle;
@@ -191,7 +211,7 @@ module gct_match_array
     logic  [       TypeW-1:0] stype_d;
     logic  [       PassW-1:0] pass_d;
     logic  [SeedsPerPass-1:0] seeds_d;
-    cand_t [SeedsPerPass-1:0] cand_d;
+    cand5_t [SeedsPerPass-1:0] cand_d;
 
     always_comb begin
       valid_d  = 1'b0;
@@ -232,9 +252,19 @@ module gct_match_array
       end
     end
 
+    cand5_t [SeedsPerPass-1:0] cand_q;
+
     always_ff @(posedge clk_i) begin
       if (valid_d) begin
-        wr_cand_o[p] <= cand_d;
+        cand_q <= cand_d;
+      end
+    end
+
+    for (genvar k = 0; k < SeedsPerPass; k++) begin : g_cand
+      if (WideCand) begin : g_wide
+        assign wr_cand_o[p][k] = cand_q[k];
+      end else begin : g_narrow
+        assign wr_cand_o[p][k] = cand_of(cand_q[k]);
       end
     end
   end
@@ -256,6 +286,7 @@ module gct_match_array
     `GCT_ASSERT(one_done_per_parity, $onehot0(done_all & parity_mask))
   end
 
+  `GCT_ASSERT_INIT(records_of_build, WideSeed == (NumTypes > FirstTripletType) && WideCand == WideSeed)
   `GCT_ASSERT_INIT(
       engines_power_of_two,
       NumMatchEngines >= 1 && NumMatchEngines <= gct_pkg::NumMatchEngines && (NumMatchEngines & (NumMatchEngines - 1)) == 0)

@@ -25,7 +25,7 @@ module gct_match_engine
     input logic  [       TypeW-1:0]                        ld_stype_i,
     input logic  [       PassW-1:0]                        ld_pass_i,
     input logic  [SeedsPerPass-1:0]                        ld_seeds_i,
-    input seed_t [SeedsPerPass-1:0]                        ld_seed_i,
+    input seed3_t [SeedsPerPass-1:0]                       ld_seed_i,
     input logic  [SeedsPerPass-1:0][NumProj-1:0][ParW-1:0] ld_phi_i,
     input logic  [SeedsPerPass-1:0][NumProj-1:0][ParW-1:0] ld_z_i,
     input logic  [     NumProj-1:0][WindowW-1:0]           ld_win_phi_i,
@@ -41,13 +41,15 @@ module gct_match_engine
     output logic  [       TypeW-1:0] done_stype_o,
     output logic  [       PassW-1:0] done_pass_o,
     output logic  [SeedsPerPass-1:0] done_seeds_o,
-    output cand_t [SeedsPerPass-1:0] done_cand_o
+    output cand5_t [SeedsPerPass-1:0] done_cand_o
 );
 
   localparam int unsigned PassBitW = $clog2(SeedsPerPass);
   localparam int unsigned BankW = $clog2(MemBanks);
   localparam int unsigned RowCntW = $clog2(PassCycles);
   localparam int unsigned LayerCntW = $clog2(NumLayers + 1);
+  localparam bit Triplets = NumTypes > FirstTripletType;
+  localparam int unsigned SeedMems = Triplets ? 3 : 2;
 
   function automatic logic proj_mem_used(int unsigned mem);
     for (int i = 0; i < NumProj; i++) begin
@@ -62,11 +64,12 @@ module gct_match_engine
     return 1'b0;
   endfunction
 
-  function automatic int unsigned seed_mem(int unsigned stype, logic outer);
-    return 32'(mem_of_layer(
-        outer ? SeedLayers[stype].outer : SeedLayers[stype].inner,
-        SeedLayers[stype].half == HalfPlus
-    ));
+  // memory of the seed's inner (0), outer (1) and third (2) stub
+  function automatic int unsigned seed_mem(int unsigned stype, int unsigned which);
+    logic [LayerW-1:0] layer;
+    layer = (which == 0) ? SeedLayers[stype].inner
+          : (which == 1) ? SeedLayers[stype].outer : SeedLayers[stype].third;
+    return 32'(mem_of_layer(layer, SeedLayers[stype].half == HalfPlus));
   endfunction
 
   // pass registers
@@ -75,7 +78,7 @@ module gct_match_engine
   logic  [       TypeW-1:0]                        stype_q;
   logic  [       PassW-1:0]                        pass_q;
   logic  [SeedsPerPass-1:0]                        seeds_q;
-  seed_t [SeedsPerPass-1:0]                        seed_q;
+  seed3_t [SeedsPerPass-1:0]                       seed_q;
   logic  [SeedsPerPass-1:0][NumProj-1:0][ParW-1:0] phi_q;
   logic  [SeedsPerPass-1:0][NumProj-1:0][ParW-1:0] z_q;
   logic  [     NumProj-1:0][WindowW-1:0]           win_phi_q;
@@ -188,18 +191,18 @@ module gct_match_engine
     end
   end
 
-  // rows of the seed's own memories
-  mem_stream_t                seed_row_d    [2];
-  mem_stream_t                seed_x_row_q  [2];
-  stub_t       [MemBanks-1:0] seed_y_entry_q[2];
+  // rows of the seed's own memories, the third one for the triplet types
+  mem_stream_t                seed_row_d    [SeedMems];
+  mem_stream_t                seed_x_row_q  [SeedMems];
+  stub_t       [MemBanks-1:0] seed_y_entry_q[SeedMems];
 
   always_comb begin
-    for (int o = 0; o < 2; o++) begin
+    for (int o = 0; o < SeedMems; o++) begin
       seed_row_d[o] = '0;
       for (int r = 0; r < NumRegions; r++) begin
         for (int s = 0; s < NumTypes; s++) begin
           if (region_sel == RegionW'(r) && stype_sel == TypeW'(s)) begin
-            seed_row_d[o] = stream_i[r*MemsPerRegion+seed_mem(s, o[0])];
+            seed_row_d[o] = stream_i[r*MemsPerRegion+seed_mem(s, o)];
           end
         end
       end
@@ -207,7 +210,7 @@ module gct_match_engine
   end
 
   always_ff @(posedge clk_i) begin
-    for (int o = 0; o < 2; o++) begin
+    for (int o = 0; o < SeedMems; o++) begin
       if (x_next) begin
         seed_x_row_q[o] <= seed_row_d[o];
       end
@@ -218,15 +221,19 @@ module gct_match_engine
   end
 
   // seed stubs, captured by address
-  logic  [SeedsPerPass-1:0][1:0][MemBanks-1:0] seed_hit_d;
-  logic  [SeedsPerPass-1:0][1:0][MemBanks-1:0] seed_hit_q;
-  stub_t [SeedsPerPass-1:0][1:0]               seed_stub_q;
+  logic  [SeedsPerPass-1:0][SeedMems-1:0][MemBanks-1:0] seed_hit_d;
+  logic  [SeedsPerPass-1:0][SeedMems-1:0][MemBanks-1:0] seed_hit_q;
+  stub_t [SeedsPerPass-1:0][SeedMems-1:0]               seed_stub_q;
 
   always_comb begin
     for (int k = 0; k < SeedsPerPass; k++) begin
       for (int b = 0; b < MemBanks; b++) begin
         seed_hit_d[k][0][b] = {seed_x_row_q[0].row, BankW'(b)} == seed_q[k].inner_addr;
         seed_hit_d[k][1][b] = {seed_x_row_q[1].row, BankW'(b)} == seed_q[k].outer_addr;
+        if (Triplets) begin
+          seed_hit_d[k][SeedMems-1][b] =
+              {seed_x_row_q[SeedMems-1].row, BankW'(b)} == seed_q[k].third_addr;
+        end
       end
     end
   end
@@ -242,7 +249,7 @@ module gct_match_engine
   always_ff @(posedge clk_i) begin
     if (y_valid_q) begin
       for (int k = 0; k < SeedsPerPass; k++) begin
-        for (int o = 0; o < 2; o++) begin
+        for (int o = 0; o < SeedMems; o++) begin
           if (y_first_q) begin
             seed_stub_q[k][o] <= '0;
           end
@@ -309,16 +316,21 @@ module gct_match_engine
   logic [NumLayers-1:0] type_proj;
   logic [NumLayers-1:0] type_inner;
   logic [NumLayers-1:0] type_outer;
+  logic [NumLayers-1:0] type_third;
 
   always_comb begin
     type_proj  = '0;
     type_inner = '0;
     type_outer = '0;
+    type_third = '0;
     for (int s = 0; s < NumTypes; s++) begin
       if (stype_q == TypeW'(s)) begin
         type_proj  = SeedLayers[s].proj;
         type_inner = NumLayers'(1) << SeedLayers[s].inner;
         type_outer = NumLayers'(1) << SeedLayers[s].outer;
+        if (SeedLayers[s].triplet) begin
+          type_third = NumLayers'(1) << SeedLayers[s].third;
+        end
       end
     end
   end
@@ -329,11 +341,12 @@ module gct_match_engine
   logic   [       TypeW-1:0] done_stype_q;
   logic   [       PassW-1:0] done_pass_q;
   logic   [SeedsPerPass-1:0] done_seeds_q;
-  helix_t [SeedsPerPass-1:0] done_par_q;
+  helix5_t [SeedsPerPass-1:0] done_par_q;
   logic   [             2:0] done_min_layers_q;
   logic   [   NumLayers-1:0] done_proj_q;
   logic   [   NumLayers-1:0] done_inner_q;
   logic   [   NumLayers-1:0] done_outer_q;
+  logic   [   NumLayers-1:0] done_third_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -346,6 +359,7 @@ module gct_match_engine
       done_proj_q       <= '0;
       done_inner_q      <= '0;
       done_outer_q      <= '0;
+      done_third_q      <= '0;
     end else if (x_last) begin
       done_page_q       <= page_q;
       done_region_q     <= region_q;
@@ -356,6 +370,7 @@ module gct_match_engine
       done_proj_q       <= type_proj;
       done_inner_q      <= type_inner;
       done_outer_q      <= type_outer;
+      done_third_q      <= type_third;
     end
   end
 
@@ -390,6 +405,9 @@ module gct_match_engine
         if (done_outer_q[l]) begin
           done_cand_o[k].stub[l] = seed_stub_q[k][1];
         end
+        if (done_third_q[l]) begin
+          done_cand_o[k].stub[l] = seed_stub_q[k][SeedMems-1];
+        end
       end
 
       done_cand_o[k].valid = done_seeds_q[k] && count >= LayerCntW'(done_min_layers_q);
@@ -397,7 +415,7 @@ module gct_match_engine
       done_cand_o[k].cid.stype = done_stype_q;
       done_cand_o[k].cid.index = {done_pass_q, PassBitW'(k)};
       done_cand_o[k].par = done_par_q[k];
-      done_cand_o[k].hit = matched | done_inner_q | done_outer_q;
+      done_cand_o[k].hit = matched | done_inner_q | done_outer_q | done_third_q;
     end
   end
 
@@ -408,16 +426,17 @@ module gct_match_engine
   assign done_pass_o   = done_pass_q;
   assign done_seeds_o  = done_seeds_q;
 
-  `GCT_ASSERT_INIT(pair_types_only, NumTypes <= 8)
   `GCT_ASSERT(load_after_last_row, load_i |-> !x_active_q || x_last)
   `GCT_ASSERT(load_known_type,
               load_i |-> 32'(ld_stype_i) < NumTypes && 32'(ld_region_i) < NumRegions)
   `GCT_ASSERT(done_known_type, 32'(done_stype_q) < NumTypes && 32'(done_region_q) < NumRegions)
   `GCT_ASSERT(
       done_layers_apart,
-      done_o |-> $onehot(done_inner_q) && $onehot(done_outer_q)
-      && ((done_inner_q | done_outer_q) & done_proj_q) == '0 && (done_inner_q & done_outer_q) == '0)
+      done_o |-> $onehot(done_inner_q) && $onehot(done_outer_q) && $onehot0(done_third_q)
+      && ((done_inner_q | done_outer_q | done_third_q) & done_proj_q) == '0
+      && (done_inner_q & done_outer_q) == '0 && (done_third_q & (done_inner_q | done_outer_q)) == '0)
   `GCT_ASSERT_INIT(proj_layers_in_range, NumProj >= 1 && NumProj <= NumLayers)
-  `GCT_ASSERT(seed_rows_streamed, x_active_q |-> seed_x_row_q[0].valid && seed_x_row_q[1].valid)
+  `GCT_ASSERT(seed_rows_streamed, x_active_q |-> seed_x_row_q[0].valid && seed_x_row_q[1].valid
+                                  && seed_x_row_q[SeedMems-1].valid)
 
 endmodule

@@ -17,10 +17,14 @@ module gct_match_proj
     input seed_rd_t                    grant_i,
     input logic     [     EngineW-1:0] grant_engine_i,
     input logic     [SeedsPerPass-1:0] grant_seeds_i,
-    input seed_t    [SeedsPerPass-1:0] seed_i,
+    input seed3_t   [SeedsPerPass-1:0] seed_i,
 
     // event constants
     input logic [ NumProj-1:0][RadiusW-1:0]              radius_i,
+    // verilator lint_off UNUSEDSIGNAL
+    // pair types alone never project d0
+    input logic [ NumProj-1:0][D0ProjW-1:0]              d0_proj_i,
+    // verilator lint_on UNUSEDSIGNAL
     input logic [NumTypes-1:0][NumProj-1:0][WindowW-1:0] win_phi_i,
     input logic [NumTypes-1:0][NumProj-1:0][WindowW-1:0] win_z_i,
     input logic [         2:0]                           min_layers_i,
@@ -33,7 +37,7 @@ module gct_match_proj
     output logic  [       TypeW-1:0]                        load_stype_o,
     output logic  [       PassW-1:0]                        load_pass_o,
     output logic  [SeedsPerPass-1:0]                        load_seeds_o,
-    output seed_t [SeedsPerPass-1:0]                        load_seed_o,
+    output seed3_t [SeedsPerPass-1:0]                       load_seed_o,
     output logic  [SeedsPerPass-1:0][NumProj-1:0][ParW-1:0] load_phi_o,
     output logic  [SeedsPerPass-1:0][NumProj-1:0][ParW-1:0] load_z_o,
     output logic  [     NumProj-1:0][WindowW-1:0]           load_win_phi_o,
@@ -46,6 +50,9 @@ module gct_match_proj
   localparam int unsigned PhiShift = 12;
   localparam int unsigned ZShift = 9;
   localparam int unsigned SumW = ProdW - ZShift + 1;
+  localparam bit Triplets = NumTypes > FirstTripletType;
+  localparam int unsigned D0ProdW = D0W + D0ProjW + 1;
+  localparam int unsigned D0Shift = 16;
   localparam logic signed [SumW-1:0] ParMax = SumW'(2 ** (ParW - 1) - 1);
   localparam logic signed [SumW-1:0] ParMin = -SumW'(2 ** (ParW - 1));
 
@@ -104,8 +111,8 @@ module gct_match_proj
   end
 
   // seeds, then one multiply per stage
-  seed_t [SeedsPerPass-1:0]                         seed_q;
-  seed_t [SeedsPerPass-1:0]                         seed_prod_q;
+  seed3_t [SeedsPerPass-1:0]                        seed_q;
+  seed3_t [SeedsPerPass-1:0]                        seed_prod_q;
   logic  [SeedsPerPass-1:0][NumProj-1:0][ProdW-1:0] rinv_prod_q;
   logic  [SeedsPerPass-1:0][NumProj-1:0][ProdW-1:0] tanl_prod_q;
 
@@ -124,12 +131,40 @@ module gct_match_proj
     end
   end
 
+  // d0 term of the displaced build, in the stage of the other products
+  logic [SeedsPerPass-1:0][NumProj-1:0][SumW-1:0] d0_term;
+
+  if (Triplets) begin : g_d0
+    logic [SeedsPerPass-1:0][NumProj-1:0][D0ProdW-1:0] d0_prod_q;
+
+    always_ff @(posedge clk_i) begin
+      if (valid_q[ReadLatency]) begin
+        for (int k = 0; k < SeedsPerPass; k++) begin
+          for (int i = 0; i < NumProj; i++) begin
+            d0_prod_q[k][i] <= D0ProdW'(seed_q[k].par.d0) * $signed({1'b0, d0_proj_i[i]});
+          end
+        end
+      end
+    end
+
+    always_comb begin
+      for (int k = 0; k < SeedsPerPass; k++) begin
+        for (int i = 0; i < NumProj; i++) begin
+          d0_term[k][i] = SumW'($signed(d0_prod_q[k][i]) >>> D0Shift);
+        end
+      end
+    end
+  end else begin : g_no_d0
+    assign d0_term = '0;
+  end
+
   // projections
   always_comb begin
     for (int k = 0; k < SeedsPerPass; k++) begin
       for (int i = 0; i < NumProj; i++) begin
         load_phi_o[k][i] = sat_par(
-            SumW'(seed_prod_q[k].par.phi0) - SumW'($signed(rinv_prod_q[k][i]) >>> PhiShift));
+            SumW'(seed_prod_q[k].par.phi0) - SumW'($signed(rinv_prod_q[k][i]) >>> PhiShift)
+            - d0_term[k][i]);
         load_z_o[k][i] =
             sat_par(SumW'(seed_prod_q[k].par.z0) + SumW'($signed(tanl_prod_q[k][i]) >>> ZShift));
       end

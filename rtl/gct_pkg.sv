@@ -402,7 +402,8 @@ package gct_pkg;
     TBL_COV_INIT,
     TBL_REGION_CAP,
     TBL_FIT_RECIP,
-    TBL_TRIP_GAIN
+    TBL_TRIP_GAIN,
+    TBL_D0_PROJ
   } table_e;
 
   localparam int unsigned ConstOuterW = $clog2(FitRecipEntries);
@@ -653,12 +654,42 @@ package gct_pkg;
     stub_t [NumLayers-1:0] stub;
   } cand5_t;
 
+  typedef cand5_t [SeedsPerPass-1:0] cand5_row_t;
+
   typedef struct packed {
     logic               en;
     logic [1:0]         page;
     logic [ThreadW-1:0] slot;
     cand5_t             cand;
   } fit5_wr_t;
+
+  // candidates between the two records, d0 taken as 0 or dropped
+  function automatic cand5_t cand5_of(input cand_t cand);
+    cand5_t wide;
+    wide.valid    = cand.valid;
+    wide.cid      = cand.cid;
+    wide.par.rinv = cand.par.rinv;
+    wide.par.phi0 = cand.par.phi0;
+    wide.par.tanl = cand.par.tanl;
+    wide.par.z0   = cand.par.z0;
+    wide.par.d0   = '0;
+    wide.hit      = cand.hit;
+    wide.stub     = cand.stub;
+    return wide;
+  endfunction
+
+  function automatic cand_t cand_of(input cand5_t wide);
+    cand_t cand;
+    cand.valid    = wide.valid;
+    cand.cid      = wide.cid;
+    cand.par.rinv = wide.par.rinv;
+    cand.par.phi0 = wide.par.phi0;
+    cand.par.tanl = wide.par.tanl;
+    cand.par.z0   = wide.par.z0;
+    cand.hit      = wide.hit;
+    cand.stub     = wide.stub;
+    return cand;
+  endfunction
 
   typedef struct packed {
     logic                                 valid;

@@ -42,7 +42,21 @@ module gct_top
   output logic                              irq_o
 );
 
-  localparam int unsigned NumTypes = NumSeedTypes;
+  // build sizes and the records between units
+  // A type cannot be chosen by a condition, so each record is a vector of the width of the build's
+  // struct, which is an equivalent type at every unit port.
+  localparam bit Displaced = Build == BUILD_DISPLACED;
+  localparam int unsigned NumTypes = Displaced ? NumSeedTypesDisplaced : NumSeedTypes;
+  localparam int unsigned NumPar = Displaced ? NumParDisplaced : gct_kf_pkg::NumPar;
+  localparam int unsigned SeedRecW = Displaced ? $bits(seed3_t) : $bits(seed_t);
+  localparam int unsigned CandRecW = Displaced ? $bits(cand5_t) : $bits(cand_t);
+  localparam int unsigned FitInW = Displaced ? $bits(fit5_wr_t) : $bits(fit_wr_t);
+  localparam int unsigned FitOutW = Displaced ? $bits(fitted5_t) : $bits(fitted_t);
+
+  typedef logic [SeedRecW-1:0] seed_rec_t;
+  typedef logic [CandRecW-1:0] cand_rec_t;
+  typedef logic [FitInW-1:0] fit_in_t;
+  typedef logic [FitOutW-1:0] fit_out_t;
 
   // reset
   logic rst_n;
@@ -90,7 +104,7 @@ module gct_top
 
   // seed buffers
   seed_rd_t      sb_rd      [GrantsPerCycle];
-  seed_t         sb_rd_data [GrantsPerCycle][SeedsPerPass];
+  seed_rec_t     sb_rd_data [GrantsPerCycle][SeedsPerPass];
   logic          [SeedIdxW:0] sb_count [SeedPages][NumRegions][NumTypes];
   logic          seed_rpt_valid;
   logic          [EvtW-1:0] seed_rpt_event;
@@ -99,16 +113,16 @@ module gct_top
 
   // candidates
   cand_rd_t      cb_rd      [NumRegions];
-  cand_row_t     cb_rd_data [NumRegions];
+  cand_rec_t     [SeedsPerPass-1:0] cb_rd_data [NumRegions];
   logic          match_rpt_valid;
   logic          [EvtW-1:0] match_rpt_event;
   logic          [SeedIdxW:0] match_trunc [NumRegions][NumTypes];
   logic          [GrantW-1:0] match_grants [NumTypes];
 
   // admission, fit and duplicate removal
-  fit_wr_t       fit_wr     [NumLanes];
+  fit_in_t       fit_wr     [NumLanes];
   fit_rd_t       ft_rd      [2][NumLanes];
-  fitted_t       ft_rd_data [2][NumLanes];
+  fit_out_t      ft_rd_data [2][NumLanes];
   logic          adm_rpt_valid;
   logic          [EvtW-1:0] adm_rpt_event;
   logic          [AdmitCountW-1:0] adm_guest [NumRegions];
@@ -223,7 +237,8 @@ module gct_top
 
   gct_seed #(
     .NumRegions(NumRegions),
-    .NumTypes  (NumTypes)
+    .NumTypes  (NumTypes),
+    .seed_rec_t(seed_rec_t)
   ) u_seed (
     .clk_i           (clk_i),
     .rst_ni          (rst_n),
@@ -242,7 +257,9 @@ module gct_top
   gct_match #(
     .NumRegions      (NumRegions),
     .NumTypes        (NumTypes),
-    .NumMatchEngines (NumMatchEngines)
+    .NumMatchEngines (NumMatchEngines),
+    .seed_rec_t      (seed_rec_t),
+    .cand_rec_t      (cand_rec_t)
   ) u_match (
     .clk_i       (clk_i),
     .rst_ni      (rst_n),
@@ -288,7 +305,8 @@ module gct_top
   );
 
   gct_kf #(
-    .NumLanes(NumLanes)
+    .NumLanes(NumLanes),
+    .NumPar  (NumPar)
   ) u_kf (
     .clk_i       (clk_i),
     .rst_ni      (rst_n),

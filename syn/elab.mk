@@ -3,6 +3,7 @@ BUILD ?= build
 YOSYS ?= yosys
 ELAB_DIR := $(BUILD)/elab
 PROMPT_F := rtl/gct_prompt.f
+DISPLACED_F := rtl/gct_displaced.f
 
 # generate arrays are checked at two instances, where a unit has a size parameter
 ELAB_UNITS := gct_ctrl gct_monitor gct_unpack gct_router gct_stubmem gct_format gct_dupr \
@@ -17,7 +18,7 @@ ELAB_CHECK := hierarchy -check; proc; opt_clean; \
               select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr; \
               simplemap t:\$$mux; check -assert
 
-.PHONY: elab-units elab-top
+.PHONY: elab-units elab-top elab-displaced
 
 $(ELAB_DIR)/%.ok: $(wildcard rtl/*.sv rtl/*.svh) $(PROMPT_F)
 	@mkdir -p $(ELAB_DIR)
@@ -33,3 +34,11 @@ $(ELAB_DIR)/gct_top.ok: $(wildcard rtl/*.sv rtl/*.svh) $(PROMPT_F)
 elab-units: $(addprefix $(ELAB_DIR)/,$(addsuffix .ok,$(ELAB_UNITS)))
 
 elab-top: $(ELAB_DIR)/gct_top.ok
+
+# the displaced build, the top level with its units at the parameters the build gives them
+$(ELAB_DIR)/gct_top_displaced.ok: $(wildcard rtl/*.sv rtl/*.svh) $(PROMPT_F) $(DISPLACED_F)
+	@mkdir -p $(ELAB_DIR)
+	$(YOSYS) -q -l $(ELAB_DIR)/gct_top_displaced.log -s syn/elab_displaced.ys > /dev/null
+	@touch $@
+
+elab-displaced: $(ELAB_DIR)/gct_top_displaced.ok

@@ -329,7 +329,26 @@ def main():
     lines.append("  localparam trip_bank_t DefaultTripConsts = '{")
     lines.append(",\n".join(f"    {name}: {sv_array(trip_rows(trip, name), width)}"
                            for name, width in TRIP_FIELDS))
-    lines += ["  };", "", "endpackage", ""]
+    lines += ["  };", ""]
+    wide, disp = build_displaced()
+    lines.append("  localparam const_bank_t DisplacedConsts = '{")
+    lines.append(",\n".join(
+        f"    {name}: " + (sv_array(wide[name], width) if isinstance(wide[name], list)
+                          else f"{width}'d{wide[name]}") for name, width in FIELDS))
+    lines += ["  };", ""]
+    lines.append("  localparam logic [NumSeedTypesMax-1:0][CovW-1:0] DisplacedCovInitD0 = "
+                 f"{sv_array(disp['cov_init_d0'], 24)};")
+    lines.append("  localparam logic [NumLayers-1:0][D0ProjW-1:0] DisplacedD0Proj = "
+                 f"{sv_array(disp['d0_proj'], 18)};")
+    lines += [
+        "",
+        "  function automatic const_bank_t default_consts(input int unsigned num_types);",
+        "    return (num_types > FirstTripletType) ? DisplacedConsts : DefaultConsts;",
+        "  endfunction",
+        "",
+        "endpackage",
+        "",
+    ]
     out.write_text("\n".join(lines))
 
 

@@ -1,0 +1,1 @@
+-f rtl/gct_prompt.f
