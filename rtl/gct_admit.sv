@@ -7,15 +7,18 @@ module gct_admit
     // the unit size is a parameter named like the package constant it defaults to
     parameter int unsigned NumRegions = gct_pkg::NumRegions,
     // verilator lint_on VARHIDDEN
-    parameter int unsigned NumTypes   = NumSeedTypes
+    parameter int unsigned NumTypes   = NumSeedTypes,
+    // cand5_t and fit5_wr_t in the displaced build
+    parameter type cand_in_t = cand_t,
+    parameter type fit_in_t = fit_wr_t
 ) (
     input  logic                          clk_i,
     input  logic                          rst_ni,
     input  win_t                          win_admit_i,
     input  const_wr_t                     const_wr_i,
     output cand_rd_t                      cb_rd_o        [NumRegions],
-    input  cand_row_t                     cb_rd_data_i   [NumRegions],
-    output fit_wr_t                       fit_wr_o       [NumRegions],
+    input  cand_in_t  [   SeedsPerPass-1:0] cb_rd_data_i   [NumRegions],
+    output fit_in_t                       fit_wr_o       [NumRegions],
     output logic                          rpt_valid_o,
     output logic        [       EvtW-1:0] rpt_event_o,
     output logic        [AdmitCountW-1:0] rpt_guest_o    [NumRegions],
@@ -142,7 +145,9 @@ module gct_admit
     assign cb_rd_o[r] = cb_rd_q;
 
     gct_admit_lane #(
-        .NumTypes(NumTypes)
+        .NumTypes (NumTypes),
+        .cand_in_t(cand_in_t),
+        .fit_in_t (fit_in_t)
     ) u_lane (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),

@@ -3,7 +3,10 @@
 module gct_admit_lane
   import gct_pkg::*;
 #(
-    parameter int unsigned NumTypes = NumSeedTypes
+    parameter int unsigned NumTypes = NumSeedTypes,
+    // cand5_t and fit5_wr_t in the displaced build
+    parameter type cand_in_t = cand_t,
+    parameter type fit_in_t = fit_wr_t
 ) (
     input  logic                                       clk_i,
     input  logic                                       rst_ni,
@@ -12,10 +15,10 @@ module gct_admit_lane
     input  logic      [            1:0]                page_i,
     input  logic                                       row_valid_i,
     input  logic      [      TypeW-1:0]                row_type_i,
-    input  cand_row_t                                  row_i,
+    input  cand_in_t  [   SeedsPerPass-1:0]                row_i,
     input  logic                                       fill_valid_i,
     input  logic      [    ThreadW-1:0]                fill_slot_i,
-    output fit_wr_t                                    fit_wr_o,
+    output fit_in_t                                    fit_wr_o,
     output logic      [AdmitCountW-1:0]                guest_o,
     output logic      [AdmitCountW-1:0]                merge_o,
     output logic      [   NumTypes-1:0][   SeedIdxW:0] trunc_o
@@ -96,7 +99,7 @@ module gct_admit_lane
   end
 
   // admitted candidates by slot, which are also the merge table
-  cand_t      [NumSlots-1:0] slot_q;
+  cand_in_t   [NumSlots-1:0] slot_q;
   logic       [NumSlots-1:0] filled_q;
   merge_key_t [NumSlots-1:0] slot_key;
 
@@ -109,7 +112,7 @@ module gct_admit_lane
   // input register
   logic                  in_valid_q;
   logic      [TypeW-1:0] in_type_q;
-  cand_row_t             in_row_q;
+  cand_in_t  [Seeds-1:0]  in_row_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -150,7 +153,7 @@ module gct_admit_lane
   logic       [FitQuotaW-1:0]            a_remain_q;
   logic       [  ThreadW-1:0]            a_slot_q;
   merge_key_t [    Seeds-1:0]            a_key_q;
-  cand_row_t                             a_row_q;
+  cand_in_t   [    Seeds-1:0]            a_row_q;
 
   always_comb begin
     for (int k = 0; k < Seeds; k++) begin
@@ -332,8 +335,8 @@ module gct_admit_lane
   logic                wr_en_q;
   logic  [        1:0] wr_page_q;
   logic  [ThreadW-1:0] wr_slot_q;
-  cand_t               wr_cand_q;
-  cand_t               fill_cand;
+  cand_in_t            wr_cand_q;
+  cand_in_t            fill_cand;
 
   always_comb begin
     fill_cand = '0;
@@ -368,6 +371,10 @@ module gct_admit_lane
   // verilator lint_off SYNCASYNCNET
   // the assertions sample the asynchronous reset through disable iff
   `GCT_ASSERT_INIT(counts_fit_report, NumTypes * SeedsPerEngine < 2 ** AdmitCountW)
+  `GCT_ASSERT_INIT(candidate_record_known,
+                   $bits(cand_in_t) == $bits(cand_t) || $bits(cand_in_t) == $bits(cand5_t))
+  `GCT_ASSERT_INIT(fit_record_fits,
+                   $bits(fit_in_t) == $bits(fit_wr_t) - $bits(cand_t) + $bits(cand_in_t))
   `GCT_ASSERT(fill_after_decisions, !(a_valid_q && fill_valid_i))
   `GCT_ASSERT(slot_in_range, wr_en_q |-> 32'(wr_slot_q) < NumSlots)
   `GCT_ASSERT(clear_while_idle, clear_i |-> !in_valid_q && !a_valid_q && !fill_valid_i)

@@ -8,7 +8,9 @@ module admit_bench
     parameter bit Wide = 1'b0,
     parameter int unsigned Types = NumSeedTypes,
     // window starts apart, wider where the quotas of all types take more table writes than a slot
-    parameter int unsigned EventGap = SlotCycles
+    parameter int unsigned EventGap = SlotCycles,
+    // 5 gives the records of the displaced build, which carry d0
+    parameter int unsigned NumPar = 4
 );
 
   localparam int unsigned Regions = gct_pkg::NumRegions;
@@ -25,6 +27,7 @@ module admit_bench
   localparam int unsigned WriteDeadline = 80;
   localparam int unsigned RunEnd = FirstStart + EventGap * NumEvents + WriteDeadline + 4;
   localparam int unsigned KeyRange = NumLinks * SlotCycles;
+  localparam bit FitD0 = NumPar == NumParDisplaced;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -48,35 +51,105 @@ module admit_bench
       .bank_idle_o()
   );
 
+  // the bench side holds the records of the displaced build, and the prompt build drops d0
+  typedef cand5_t [SeedsPerPass-1:0] row5_t;
+
   cand_rd_t                      cb_rd     [Regions];
-  cand_row_t                     cb_rd_data[Regions];
-  fit_wr_t                       fit_wr    [Regions];
+  row5_t                         cb_rd_data[Regions];
+  fit5_wr_t                      fit_wr    [Regions];
   logic                          rpt_valid;
   logic        [       EvtW-1:0] rpt_event;
   logic        [AdmitCountW-1:0] rpt_guest [Regions];
   logic        [AdmitCountW-1:0] rpt_merge [Regions];
   logic        [     SeedIdxW:0] rpt_trunc [Regions] [Types];
 
-  gct_admit #(
-      .NumRegions(Regions),
-      .NumTypes  (Types)
-  ) u_dut (
-      .clk_i          (clk),
-      .rst_ni         (rst_n),
-      .win_admit_i    (win),
-      .const_wr_i     (const_wr),
-      .cb_rd_o        (cb_rd),
-      .cb_rd_data_i   (cb_rd_data),
-      .fit_wr_o       (fit_wr),
-      .rpt_valid_o    (rpt_valid),
-      .rpt_event_o    (rpt_event),
-      .rpt_guest_o    (rpt_guest),
-      .rpt_merge_o    (rpt_merge),
-      .rpt_fit_trunc_o(rpt_trunc)
-  );
+  function automatic cand_t narrow(cand5_t wide);
+    cand_t cand;
+    cand.valid    = wide.valid;
+    cand.cid      = wide.cid;
+    cand.par.rinv = wide.par.rinv;
+    cand.par.phi0 = wide.par.phi0;
+    cand.par.tanl = wide.par.tanl;
+    cand.par.z0   = wide.par.z0;
+    cand.hit      = wide.hit;
+    cand.stub     = wide.stub;
+    return cand;
+  endfunction
+
+  function automatic cand5_t widen(cand_t cand, logic [D0W-1:0] d0);
+    cand5_t wide;
+    wide.valid    = cand.valid;
+    wide.cid      = cand.cid;
+    wide.par.rinv = cand.par.rinv;
+    wide.par.phi0 = cand.par.phi0;
+    wide.par.tanl = cand.par.tanl;
+    wide.par.z0   = cand.par.z0;
+    wide.par.d0   = d0;
+    wide.hit      = cand.hit;
+    wide.stub     = cand.stub;
+    return wide;
+  endfunction
+
+  if (FitD0) begin : g_dut
+    gct_admit #(
+        .NumRegions(Regions),
+        .NumTypes  (Types),
+        .cand_in_t (cand5_t),
+        .fit_in_t  (fit5_wr_t)
+    ) u_dut (
+        .clk_i          (clk),
+        .rst_ni         (rst_n),
+        .win_admit_i    (win),
+        .const_wr_i     (const_wr),
+        .cb_rd_o        (cb_rd),
+        .cb_rd_data_i   (cb_rd_data),
+        .fit_wr_o       (fit_wr),
+        .rpt_valid_o    (rpt_valid),
+        .rpt_event_o    (rpt_event),
+        .rpt_guest_o    (rpt_guest),
+        .rpt_merge_o    (rpt_merge),
+        .rpt_fit_trunc_o(rpt_trunc)
+    );
+  end else begin : g_dut
+    cand_row_t rd_data[Regions];
+    fit_wr_t   wr     [Regions];
+
+    always_comb begin
+      for (int r = 0; r < Regions; r++) begin
+        for (int k = 0; k < SeedsPerPass; k++) begin
+          rd_data[r][k] = narrow(cb_rd_data[r][k]);
+        end
+        fit_wr[r] = '{
+            en: wr[r].en,
+            page: wr[r].page,
+            slot: wr[r].slot,
+            cand: widen(wr[r].cand, '0)
+        };
+      end
+    end
+
+    gct_admit #(
+        .NumRegions(Regions),
+        .NumTypes  (Types)
+    ) u_dut (
+        .clk_i          (clk),
+        .rst_ni         (rst_n),
+        .win_admit_i    (win),
+        .const_wr_i     (const_wr),
+        .cb_rd_o        (cb_rd),
+        .cb_rd_data_i   (rd_data),
+        .fit_wr_o       (wr),
+        .rpt_valid_o    (rpt_valid),
+        .rpt_event_o    (rpt_event),
+        .rpt_guest_o    (rpt_guest),
+        .rpt_merge_o    (rpt_merge),
+        .rpt_fit_trunc_o(rpt_trunc)
+    );
+  end
 
   // events and their expected results from the model
   cand_t ev_cand[NumEvents][Regions][NumPos];
+  logic [D0W-1:0] ev_d0[NumEvents][Regions][NumPos];
   logic ev_bank[NumEvents];
   logic [NumSeedTypesMax-1:0][FitQuotaW-1:0] ev_quota[NumEvents][Regions];
   string ev_name[NumEvents];
@@ -634,24 +707,24 @@ module admit_bench
   endtask
 
   // candidate buffer model, two pages, read latency ReadLatency
-  cand_t       cbuf       [          2] [Regions] [  NumPos];
+  cand5_t      cbuf       [          2] [Regions] [  NumPos];
   cand_rd_t    rd_pipe    [ReadLatency] [Regions];
   int unsigned rd_count   [          2] [Regions] [ NumRows];
 
   // fit input capture per page
   int unsigned wr_count   [          4] [Regions] [NumSlots];
-  cand_t       wr_data    [          4] [Regions] [NumSlots];
+  cand5_t      wr_data    [          4] [Regions] [NumSlots];
   int unsigned wr_last    [          4];
   int unsigned start_cycle[  NumEvents];
   int unsigned reported   [  NumEvents];
 
-  function automatic cand_row_t garbage_row();
-    logic [$bits(cand_row_t)-1:0] bits;
+  function automatic row5_t garbage_row();
+    logic [$bits(row5_t)-1:0] bits;
     bits = '0;
-    for (int i = 0; i < $bits(cand_row_t); i += 32) begin
-      bits = (bits << 32) | $bits(cand_row_t)'($urandom());
+    for (int i = 0; i < $bits(row5_t); i += 32) begin
+      bits = (bits << 32) | $bits(row5_t)'($urandom());
     end
-    return cand_row_t'(bits);
+    return row5_t'(bits);
   endfunction
 
   function automatic string cand_text(cand_t cand);
@@ -682,10 +755,18 @@ module admit_bench
                "event %0d region %0d slot %0d written %0d times", e, r, k, wr_count[page][r][k]));
         end
         if (exp_slot[e][r][k].valid != wr_data[page][r][k].valid
-            || (exp_slot[e][r][k].valid && exp_slot[e][r][k] != wr_data[page][r][k])) begin
+            || (exp_slot[e][r][k].valid && exp_slot[e][r][k] != narrow(wr_data[page][r][k]))) begin
           $display("expected %s", cand_text(exp_slot[e][r][k]));
-          $display("seen     %s", cand_text(wr_data[page][r][k]));
+          $display("seen     %s", cand_text(narrow(wr_data[page][r][k])));
           fail($sformatf("event %0d (%s) region %0d slot %0d", e, ev_name[e], r, k));
+        end
+        if (exp_slot[e][r][k].valid) begin
+          int unsigned pos;
+          pos = 32'(exp_slot[e][r][k].cid.stype) * SeedsPerEngine + 32'(exp_slot[e][r][k].cid.index);
+          if (wr_data[page][r][k].par.d0 != ev_d0[e][r][pos]) begin
+            fail($sformatf("event %0d region %0d slot %0d d0 %h, expected %h", e, r, k,
+                           wr_data[page][r][k].par.d0, ev_d0[e][r][pos]));
+          end
         end
       end
     end
@@ -755,6 +836,14 @@ module admit_bench
       directed_events();
     end
     random_events();
+    // every candidate its own d0, which the merge test must ignore
+    for (int i = 0; i < n_events; i++) begin
+      for (int r = 0; r < n_regions; r++) begin
+        for (int p = 0; p < n_pos; p++) begin
+          ev_d0[i][r][p] = FitD0 ? D0W'($urandom()) : '0;
+        end
+      end
+    end
     admitted = 0;
     guests = 0;
     merges = 0;
@@ -862,7 +951,7 @@ module admit_bench
       if (e < n_events && cycle == start_cycle[e] - 1) begin
         for (int r = 0; r < n_regions; r++) begin
           for (int p = 0; p < n_pos; p++) begin
-            cbuf[e%2][r][p] = ev_cand[e][r][p];
+            cbuf[e%2][r][p] = widen(ev_cand[e][r][p], ev_d0[e][r][p]);
           end
           for (int row = 0; row < NumRows; row++) begin
             rd_count[e%2][r][row] = 0;
@@ -893,8 +982,8 @@ module admit_bench
       end
     end
 
-    $display("%0d seed types, %0d events, %0d admitted, %0d guests, %0d merged, %0d truncated",
-             Types, NumEvents, admitted, guests, merges, truncs);
+    $display("%0d seed types, %0d parameters, %0d events, %0d admitted, %0d guests, %0d merged, %0d truncated",
+             Types, NumPar, NumEvents, admitted, guests, merges, truncs);
     if (Wide && wide_regions == 0) begin
       fail("no region holds more guests or merges than six bits");
     end
