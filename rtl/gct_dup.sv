@@ -5,14 +5,16 @@ module gct_dup
 #(
     // verilator lint_off VARHIDDEN
     // the unit size is a parameter named like the package constant it defaults to
-    parameter int unsigned NumRegions = gct_pkg::NumRegions
+    parameter int unsigned NumRegions = gct_pkg::NumRegions,
     // verilator lint_on VARHIDDEN
+    // fitted5_t in the displaced build, as the struct or a vector of its width
+    parameter type fit_out_t = fitted_t
 ) (
     input  logic                         clk_i,
     input  logic                         rst_ni,
     input  win_t                         win_dup_i,
     output fit_rd_t                      ft_rd_o      [NumRegions],
-    input  fitted_t                      ft_rd_data_i [NumRegions],
+    input  fit_out_t                     ft_rd_data_i [NumRegions],
     output logic                         keep_valid_o,
     output logic    [          EvtW-1:0] keep_event_o,
     output logic    [ThreadsPerLane-1:0] keep_o       [NumRegions],
@@ -32,6 +34,7 @@ module gct_dup
   localparam int unsigned KeepPhase = 66;
   localparam int unsigned KeepDeadline = 80;
   localparam int unsigned PhaseW = $clog2(KeepPhase + 1);
+  localparam bit FitD0 = $bits(fit_out_t) == $bits(fitted5_t);
 
   // window sequence
   logic              active_q;
@@ -80,6 +83,33 @@ module gct_dup
     assign ft_rd_o[r] = ft_rd_q;
   end
 
+  // the tracks as the rule reads them, without d0
+  // verilator lint_off UNUSEDSIGNAL
+  // the rule reads no helix and no chi-square of a layer
+  fitted_t track[NumRegions];
+  // verilator lint_on UNUSEDSIGNAL
+
+  for (genvar r = 0; r < NumRegions; r++) begin : g_track
+    if (FitD0) begin : g_fitted
+      // verilator lint_off UNUSEDSIGNAL
+      fitted5_t wide;
+      // verilator lint_on UNUSEDSIGNAL
+
+      assign wide = ft_rd_data_i[r];
+      assign track[r] = '{
+          valid: wide.valid,
+          cid: wide.cid,
+          par: '{rinv: wide.par.rinv, phi0: wide.par.phi0, tanl: wide.par.tanl, z0: wide.par.z0},
+          chi2: wide.chi2,
+          chi2_layer: wide.chi2_layer,
+          hit: wide.hit,
+          origin: wide.origin
+      };
+    end else begin : g_prompt
+      assign track[r] = ft_rd_data_i[r];
+    end
+  end
+
   // one row per region, each comparing the pairs of its own lane, where every canonical id has
   // the region of the lane, so the order leaves the region out
   logic [NumSlots-1:0] row_valid  [NumRegions];
@@ -92,10 +122,10 @@ module gct_dup
         .clear_i  (win_dup_i.start),
         .load_i   (data_phase),
         .slot_i   (data_slot),
-        .valid_i  (ft_rd_data_i[r].valid),
-        .order_i  ({ft_rd_data_i[r].chi2, ft_rd_data_i[r].cid.stype, ft_rd_data_i[r].cid.index}),
-        .hit_i    (ft_rd_data_i[r].hit),
-        .origin_i (ft_rd_data_i[r].origin),
+        .valid_i  (track[r].valid),
+        .order_i  ({track[r].chi2, track[r].cid.stype, track[r].cid.index}),
+        .hit_i    (track[r].hit),
+        .origin_i (track[r].origin),
         .valid_o  (row_valid[r]),
         .removed_o(row_removed[r])
     );
@@ -139,6 +169,8 @@ module gct_dup
   `GCT_ASSERT_INIT(rows_done_before_keep, DonePhase <= KeepPhase)
   `GCT_ASSERT_INIT(keep_after_format_take, KeepPhase > FormatTakePhase)
   `GCT_ASSERT_INIT(keep_fits_window, KeepPhase < KeepDeadline)
+  `GCT_ASSERT_INIT(fitted_record_known,
+                   $bits(fit_out_t) == $bits(fitted_t) || $bits(fit_out_t) == $bits(fitted5_t))
   `GCT_ASSERT(start_while_idle, win_dup_i.start |-> !active_q)
   `GCT_ASSERT(read_in_phase,
               ft_rd_q.valid == (active_q && 32'(phase_q) >= 1 && 32'(phase_q) <= NumSlots))
@@ -147,7 +179,7 @@ module gct_dup
       ft_rd_q.valid |-> ft_rd_q.slot == ThreadW'(phase_q - 1'b1) && ft_rd_q.page == number_q[1:0])
   for (genvar r = 0; r < NumRegions; r++) begin : g_region_check
     `GCT_ASSERT(lane_is_region,
-                data_phase && ft_rd_data_i[r].valid |-> 32'(ft_rd_data_i[r].cid.region) == r)
+                data_phase && track[r].valid |-> 32'(track[r].cid.region) == r)
   end
   // verilator lint_on SYNCASYNCNET
 

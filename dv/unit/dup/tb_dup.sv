@@ -1,5 +1,10 @@
-module tb_dup;
+module tb_dup
   import gct_pkg::*;
+#(
+    parameter int unsigned Types = NumSeedTypes,
+    // the fitted tracks of the displaced build, which carry d0
+    parameter bit FitD0 = 1'b0
+);
 
   localparam int unsigned Regions = 8;
   localparam int unsigned NumSlots = ThreadsPerLane;
@@ -21,7 +26,8 @@ module tb_dup;
   // dut
   win_t                         win;
   fit_rd_t                      ft_rd      [Regions];
-  fitted_t                      ft_rd_data [Regions];
+  // the bench side holds the records of the displaced build, and the prompt build drops d0
+  fitted5_t                     ft_rd_data [Regions];
   logic                         keep_valid;
   logic    [          EvtW-1:0] keep_event;
   logic    [ThreadsPerLane-1:0] keep       [Regions];
@@ -29,21 +35,72 @@ module tb_dup;
   logic    [          EvtW-1:0] rpt_event;
   logic    [               6:0] rpt_removed[Regions];
 
-  gct_dup #(
-      .NumRegions(Regions)
-  ) u_dut (
-      .clk_i        (clk),
-      .rst_ni       (rst_n),
-      .win_dup_i    (win),
-      .ft_rd_o      (ft_rd),
-      .ft_rd_data_i (ft_rd_data),
-      .keep_valid_o (keep_valid),
-      .keep_event_o (keep_event),
-      .keep_o       (keep),
-      .rpt_valid_o  (rpt_valid),
-      .rpt_event_o  (rpt_event),
-      .rpt_removed_o(rpt_removed)
-  );
+  if (FitD0) begin : g_dut
+    // the displaced build passes its records between units as vectors of their width
+    typedef logic [$bits(fitted5_t)-1:0] track_vec_t;
+
+    track_vec_t track[Regions];
+
+    always_comb begin
+      for (int r = 0; r < Regions; r++) begin
+        track[r] = ft_rd_data[r];
+      end
+    end
+
+    gct_dup #(
+        .NumRegions(Regions),
+        .fit_out_t (track_vec_t)
+    ) u_dut (
+        .clk_i        (clk),
+        .rst_ni       (rst_n),
+        .win_dup_i    (win),
+        .ft_rd_o      (ft_rd),
+        .ft_rd_data_i (track),
+        .keep_valid_o (keep_valid),
+        .keep_event_o (keep_event),
+        .keep_o       (keep),
+        .rpt_valid_o  (rpt_valid),
+        .rpt_event_o  (rpt_event),
+        .rpt_removed_o(rpt_removed)
+    );
+  end else begin : g_dut
+    fitted_t track[Regions];
+
+    always_comb begin
+      for (int r = 0; r < Regions; r++) begin
+        track[r] = '{
+            valid: ft_rd_data[r].valid,
+            cid: ft_rd_data[r].cid,
+            par: '{
+                rinv: ft_rd_data[r].par.rinv,
+                phi0: ft_rd_data[r].par.phi0,
+                tanl: ft_rd_data[r].par.tanl,
+                z0: ft_rd_data[r].par.z0
+            },
+            chi2: ft_rd_data[r].chi2,
+            chi2_layer: ft_rd_data[r].chi2_layer,
+            hit: ft_rd_data[r].hit,
+            origin: ft_rd_data[r].origin
+        };
+      end
+    end
+
+    gct_dup #(
+        .NumRegions(Regions)
+    ) u_dut (
+        .clk_i        (clk),
+        .rst_ni       (rst_n),
+        .win_dup_i    (win),
+        .ft_rd_o      (ft_rd),
+        .ft_rd_data_i (track),
+        .keep_valid_o (keep_valid),
+        .keep_event_o (keep_event),
+        .keep_o       (keep),
+        .rpt_valid_o  (rpt_valid),
+        .rpt_event_o  (rpt_event),
+        .rpt_removed_o(rpt_removed)
+    );
+  end
 
   // loop bounds held in variables, so the simulator build does not unroll the model
   int      n_regions = Regions;
@@ -52,7 +109,7 @@ module tb_dup;
   int      n_events = NumEvents;
   int      n_layers = NumLayers;
 
-  fitted_t ev_track             [NumEvents] [NumTracks];
+  fitted5_t ev_track             [NumEvents] [NumTracks];
   bit      exp_keep             [NumEvents] [NumTracks];
   int      exp_removed          [NumEvents] [  Regions];
   bit      seen_keep            [NumEvents] [NumTracks];
@@ -78,15 +135,16 @@ module tb_dup;
   endfunction
 
   // track building, origins of the hit layers drawn from key
-  function automatic fitted_t make_track(input int lane, input int stype, input int index,
+  function automatic fitted5_t make_track(input int lane, input int stype, input int index,
                                          input int chi2, input logic [5:0] hit, input int key);
-    fitted_t track;
+    fitted5_t track;
     track = '0;
     track.valid = 1'b1;
     track.cid.region = RegionW'(lane);
     track.cid.stype = TypeW'(stype);
     track.cid.index = SeedIdxW'(index);
     track.par.rinv = 18'($urandom());
+    track.par.d0 = FitD0 ? D0W'($urandom()) : '0;
     track.chi2 = Chi2W'(chi2);
     track.hit = hit;
     for (int l = 0; l < n_layers; l++) begin
@@ -97,7 +155,7 @@ module tb_dup;
   endfunction
 
   // removal rule in closed form, pairs of one lane only
-  function automatic int shared_stubs(input fitted_t a, input fitted_t b);
+  function automatic int shared_stubs(input fitted5_t a, input fitted5_t b);
     int n;
     n = 0;
     for (int l = 0; l < n_layers; l++) begin
@@ -108,7 +166,7 @@ module tb_dup;
     return n;
   endfunction
 
-  function automatic bit beats(input fitted_t b, input fitted_t a);
+  function automatic bit beats(input fitted5_t b, input fitted5_t a);
     return b.chi2 < a.chi2 || (b.chi2 == a.chi2 && b.cid < a.cid);
   endfunction
 
@@ -117,11 +175,11 @@ module tb_dup;
       exp_removed[e][r] = 0;
       for (int k = 0; k < n_slots; k++) begin
         bit removed;
-        fitted_t ta;
+        fitted5_t ta;
         ta = ev_track[e][at(r, k)];
         removed = 1'b0;
         for (int j = 0; j < n_slots; j++) begin
-          fitted_t tb;
+          fitted5_t tb;
           tb = ev_track[e][at(r, j)];
           if (j != k && ta.valid && tb.valid && shared_stubs(ta, tb) >= 2 && beats(tb, ta)) begin
             removed = 1'b1;
@@ -232,12 +290,12 @@ module tb_dup;
 
     // event 5: all 96 tracks on the same stubs, one survivor per lane
     for (int t = 0; t < n_tracks; t++) begin
-      ev_track[5][t] = make_track(t / NumSlots, t % 8, t % NumSlots, 1000 - t, 6'b111111, 25);
+      ev_track[5][t] = make_track(t / NumSlots, t % Types, t % NumSlots, 1000 - t, 6'b111111, 25);
     end
 
     // event 6: all 96 tracks on the same stubs with the same chi-square
     for (int t = 0; t < n_tracks; t++) begin
-      ev_track[6][t] = make_track(t / NumSlots, (t * 3) % 8, (t * 5) % 16, 777, 6'b011110, 26);
+      ev_track[6][t] = make_track(t / NumSlots, (t * 3) % Types, (t * 5) % 16, 777, 6'b011110, 26);
     end
 
     // events 7 to 9: full lanes sharing two to four stubs of a few roads, then the same tracks
@@ -247,7 +305,7 @@ module tb_dup;
         ev_track[e][t] = make_track(
             t / NumSlots,
             int'($urandom_range(
-                0, 7
+                0, Types - 1
             )),
             int'($urandom_range(
                 0, 15
@@ -278,7 +336,7 @@ module tb_dup;
         ev_track[e][t] = make_track(
             t / NumSlots,
             int'($urandom_range(
-                0, 7
+                0, Types - 1
             )),
             int'($urandom_range(
                 0, 15
@@ -409,7 +467,7 @@ module tb_dup;
   endtask
 
   // fitted-track buffer model, four pages, read latency two
-  fitted_t                      ftbuf            [          4] [NumTracks];
+  fitted5_t                      ftbuf            [          4] [NumTracks];
   fit_rd_t                      rd_pipe          [ReadLatency] [  Regions];
 
   int                           cycle = 0;
@@ -488,7 +546,7 @@ module tb_dup;
       for (int r = 0; r < n_regions; r++) begin
         fit_rd_t rd;
         rd = rd_pipe[1][r];
-        ft_rd_data[r] = rd.valid ? ftbuf[rd.page][at(r, int'(rd.slot))] : fitted_t'($urandom());
+        ft_rd_data[r] = rd.valid ? ftbuf[rd.page][at(r, int'(rd.slot))] : fitted5_t'($urandom());
         rd_pipe[1][r] = rd_pipe[0][r];
         rd_pipe[0][r] = ft_rd[r];
         if (ft_rd[r].valid && 32'(ft_rd[r].slot) >= NumSlots) begin
@@ -562,8 +620,8 @@ module tb_dup;
         end
       end
       $display(
-          "PASS dup: %0d events, %0d removed, %0d kept but beaten across regions, keep at W+%0d",
-          NumEvents, removed, cross_kept, keep_offset);
+          "PASS dup: %0d types, %0d events, %0d removed, %0d kept but beaten across regions, keep at W+%0d",
+          Types, NumEvents, removed, cross_kept, keep_offset);
     end
     $finish;
   end
