@@ -6,6 +6,7 @@ module gct_kf_lane
 #(
     // 4 in the prompt build, 5 with d0 in the displaced build
     parameter int unsigned NumPar = gct_kf_pkg::NumPar,
+    // the records as structs or as vectors of their width
     parameter type fit_in_t = fit_wr_t,
     parameter type fit_out_t = fitted_t
 ) (
@@ -48,28 +49,62 @@ module gct_kf_lane
     logic             bank;
   } tracker_t;
 
+  // the input record without d0, and d0 beside it
+  // verilator lint_off UNUSEDSIGNAL
+  // the lane stores no bend and no primary bit, and d0 only with five parameters
+  fit_wr_t wr;
+  logic signed [D0W-1:0] wr_d0;
+  // verilator lint_on UNUSEDSIGNAL
+
+  if (FitD0) begin : g_input
+    fit5_wr_t wide;
+
+    assign wide = fit_wr_i;
+    assign wr = '{
+        en: wide.en,
+        page: wide.page,
+        slot: wide.slot,
+        cand: '{
+            valid: wide.cand.valid,
+            cid: wide.cand.cid,
+            par: '{
+                rinv: wide.cand.par.rinv,
+                phi0: wide.cand.par.phi0,
+                tanl: wide.cand.par.tanl,
+                z0: wide.cand.par.z0
+            },
+            hit: wide.cand.hit,
+            stub: wide.cand.stub
+        }
+    };
+    assign wr_d0 = wide.cand.par.d0;
+  end else begin : g_input
+    assign wr = fit_wr_i;
+    assign wr_d0 = '0;
+  end
+
   // fit input buffer
   kf_cand_t cand_wdata;
   kf_meta_t meta_wdata;
   logic [BufAddrW-1:0] in_waddr;
 
   always_comb begin
-    in_waddr = {fit_wr_i.page, fit_wr_i.slot};
-    cand_wdata.valid = fit_wr_i.cand.valid;
-    cand_wdata.stype = fit_wr_i.cand.cid.stype;
-    cand_wdata.par.rinv = fit_wr_i.cand.par.rinv;
-    cand_wdata.par.phi0 = fit_wr_i.cand.par.phi0;
-    cand_wdata.par.tanl = fit_wr_i.cand.par.tanl;
-    cand_wdata.par.z0 = fit_wr_i.cand.par.z0;
-    cand_wdata.hit = fit_wr_i.cand.hit;
-    meta_wdata.valid = fit_wr_i.cand.valid;
-    meta_wdata.cid = fit_wr_i.cand.cid;
-    meta_wdata.hit = fit_wr_i.cand.hit;
+    in_waddr = {wr.page, wr.slot};
+    cand_wdata.valid = wr.cand.valid;
+    cand_wdata.stype = wr.cand.cid.stype;
+    cand_wdata.par.rinv = wr.cand.par.rinv;
+    cand_wdata.par.phi0 = wr.cand.par.phi0;
+    cand_wdata.par.tanl = wr.cand.par.tanl;
+    cand_wdata.par.z0 = wr.cand.par.z0;
+    cand_wdata.hit = wr.cand.hit;
+    meta_wdata.valid = wr.cand.valid;
+    meta_wdata.cid = wr.cand.cid;
+    meta_wdata.hit = wr.cand.hit;
     for (int unsigned l = 0; l < NumLayers; l++) begin
-      cand_wdata.meas[l].phi = fit_wr_i.cand.stub[l].phi;
-      cand_wdata.meas[l].z   = fit_wr_i.cand.stub[l].z;
-      cand_wdata.meas[l].r   = fit_wr_i.cand.stub[l].r;
-      meta_wdata.origin[l]   = fit_wr_i.cand.stub[l].origin;
+      cand_wdata.meas[l].phi = wr.cand.stub[l].phi;
+      cand_wdata.meas[l].z   = wr.cand.stub[l].z;
+      cand_wdata.meas[l].r   = wr.cand.stub[l].r;
+      meta_wdata.origin[l]   = wr.cand.stub[l].origin;
     end
   end
 
@@ -83,7 +118,7 @@ module gct_kf_lane
   ) u_cand_ram (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .we_i   (fit_wr_i.en),
+      .we_i   (wr.en),
       .waddr_i(in_waddr),
       .wdata_i(cand_wdata),
       .re_i   (cand_re),
@@ -101,7 +136,7 @@ module gct_kf_lane
   ) u_meta_ram (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .we_i   (fit_wr_i.en),
+      .we_i   (wr.en),
       .waddr_i(in_waddr),
       .wdata_i(meta_wdata),
       .re_i   (meta_re),
@@ -207,9 +242,9 @@ module gct_kf_lane
     ) u_d0_ram (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
-        .we_i   (fit_wr_i.en),
+        .we_i   (wr.en),
         .waddr_i(in_waddr),
-        .wdata_i(fit_wr_i.cand.par.d0),
+        .wdata_i(wr_d0),
         .re_i   (cand_re),
         .raddr_i(cand_raddr),
         .rdata_o(d0_rdata)
@@ -495,38 +530,46 @@ module gct_kf_lane
   end
 
   if (FitD0) begin : g_fitted
+    fitted5_t fitted;
+
     always_comb begin
-      ft_wdata = '0;
+      fitted = '0;
       if (meta_rdata.valid) begin
-        ft_wdata.valid = 1'b1;
-        ft_wdata.cid = meta_rdata.cid;
-        ft_wdata.par.rinv = ring_ctx.x[ParRinv];
-        ft_wdata.par.phi0 = ring_ctx.x[ParPhi0];
-        ft_wdata.par.tanl = ring_ctx.x[ParTanl];
-        ft_wdata.par.z0 = ring_ctx.x[ParZ0];
-        ft_wdata.par.d0 = ring_ctx.x[NumPar-1];
-        ft_wdata.chi2 = ring_chi2;
-        ft_wdata.chi2_layer = ring_ctx.chi2_layer;
-        ft_wdata.hit = meta_rdata.hit;
-        ft_wdata.origin = meta_rdata.origin;
+        fitted.valid = 1'b1;
+        fitted.cid = meta_rdata.cid;
+        fitted.par.rinv = ring_ctx.x[ParRinv];
+        fitted.par.phi0 = ring_ctx.x[ParPhi0];
+        fitted.par.tanl = ring_ctx.x[ParTanl];
+        fitted.par.z0 = ring_ctx.x[ParZ0];
+        fitted.par.d0 = ring_ctx.x[NumPar-1];
+        fitted.chi2 = ring_chi2;
+        fitted.chi2_layer = ring_ctx.chi2_layer;
+        fitted.hit = meta_rdata.hit;
+        fitted.origin = meta_rdata.origin;
       end
     end
+
+    assign ft_wdata = fitted;
   end else begin : g_fitted
+    fitted_t fitted;
+
     always_comb begin
-      ft_wdata = '0;
+      fitted = '0;
       if (meta_rdata.valid) begin
-        ft_wdata.valid = 1'b1;
-        ft_wdata.cid = meta_rdata.cid;
-        ft_wdata.par.rinv = ring_ctx.x[ParRinv];
-        ft_wdata.par.phi0 = ring_ctx.x[ParPhi0];
-        ft_wdata.par.tanl = ring_ctx.x[ParTanl];
-        ft_wdata.par.z0 = ring_ctx.x[ParZ0];
-        ft_wdata.chi2 = ring_chi2;
-        ft_wdata.chi2_layer = ring_ctx.chi2_layer;
-        ft_wdata.hit = meta_rdata.hit;
-        ft_wdata.origin = meta_rdata.origin;
+        fitted.valid = 1'b1;
+        fitted.cid = meta_rdata.cid;
+        fitted.par.rinv = ring_ctx.x[ParRinv];
+        fitted.par.phi0 = ring_ctx.x[ParPhi0];
+        fitted.par.tanl = ring_ctx.x[ParTanl];
+        fitted.par.z0 = ring_ctx.x[ParZ0];
+        fitted.chi2 = ring_chi2;
+        fitted.chi2_layer = ring_ctx.chi2_layer;
+        fitted.hit = meta_rdata.hit;
+        fitted.origin = meta_rdata.origin;
       end
     end
+
+    assign ft_wdata = fitted;
   end
 
   // fitted-track buffer, one copy per read port
@@ -580,8 +623,8 @@ module gct_kf_lane
   // buffer pages
   `GCT_ASSERT(
       input_write_page_not_read,
-      fit_wr_i.en |-> !(tracker_q[0].active && fit_wr_i.page == tracker_q[0].page) && !(tracker_q[1].active && fit_wr_i.page == tracker_q[1].page) && !(meta_re && fit_wr_i.page == ring_pre_ctl.page))
-  `GCT_ASSERT(input_slot_in_range, fit_wr_i.en |-> 32'(fit_wr_i.slot) < ThreadsPerLane)
+      wr.en |-> !(tracker_q[0].active && wr.page == tracker_q[0].page) && !(tracker_q[1].active && wr.page == tracker_q[1].page) && !(meta_re && wr.page == ring_pre_ctl.page))
+  `GCT_ASSERT(input_slot_in_range, wr.en |-> 32'(wr.slot) < ThreadsPerLane)
   `GCT_ASSERT(seed_type_in_range, ctl_d.live |-> 32'(entry_thread.stype) < NumSeedTypesMax)
   `GCT_ASSERT_INIT(parameters_supported, NumPar == gct_kf_pkg::NumPar || NumPar == NumPar5)
   `GCT_ASSERT_INIT(input_record_fits, $bits(fit_in_t) == InputBits)

@@ -6,7 +6,7 @@ module tb_kf5;
   import tb_kf5_model_pkg::*;
   import tb_kf5_stim_pkg::*;
 
-  localparam int Lanes = 2;
+  localparam int Lanes = NumLanes;
   localparam int Slots = ThreadsPerLane;
   localparam int NumEvents = 16;
   localparam int NumSets = 5;
@@ -65,7 +65,8 @@ module tb_kf5;
   int ev_slot[NumEvents] = '{0, 1, 2, 3, 4, 5, 6, 8, 9, 10, 11, 12, 14, 15, 16, 17};
   int ev_bank[NumEvents] = '{0, 1, 0, 1, 0, 1, 0, 0, 1, 0, 1, 0, 0, 1, 0, 1};
   int ev_set[NumEvents] = '{0, 0, 0, 0, 1, 1, 0, 2, 1, 2, 1, 3, 3, 4, 0, 4};
-  stim5_e ev_stim[NumEvents][Lanes] = '{
+  // stimulus kinds of lanes 0 and 1, which the other lanes take from later events
+  stim5_e ev_stim[NumEvents][2] = '{
       '{STIM5_PROMPT, STIM5_DISPLACED},
       '{STIM5_TRIPLET, STIM5_PROMPT},
       '{STIM5_DISPLACED, STIM5_R_ZERO},
@@ -195,7 +196,7 @@ module tb_kf5;
       loaded[ev_bank[e]] = ev_set[e];
       for (int l = 0; l < Lanes; l++) begin
         for (int s = 0; s < Slots; s++) begin
-          cands[e][l][s] = make_cand5(ev_stim[e][l], sets[ev_set[e]], l, s);
+          cands[e][l][s] = make_cand5(ev_stim[(e+l/2)%NumEvents][l%2], sets[ev_set[e]], l, s);
           expected[e][l][s] = fit(cands[e][l][s], sets[ev_set[e]], cov_d0[ev_bank[e]]);
           check_prompt_prediction(cands[e][l][s], sets[ev_set[e]]);
         end

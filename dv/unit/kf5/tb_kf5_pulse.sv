@@ -39,11 +39,12 @@ module tb_kf5_pulse #(
   fit_rd_t ft_rd[2][Lanes];
   fitted5_t ft_rd_data[2][Lanes];
 
+  // records as vectors of their width, as the top level passes them
   gct_kf #(
       .NumLanes (Lanes),
       .NumPar   (NumParDisplaced),
-      .fit_in_t (fit5_wr_t),
-      .fit_out_t(fitted5_t)
+      .fit_in_t (logic [$bits(fit5_wr_t)-1:0]),
+      .fit_out_t(logic [$bits(fitted5_t)-1:0])
   ) u_dut (
       .clk_i       (clk),
       .rst_ni      (rst_n),
@@ -60,7 +61,7 @@ module tb_kf5_pulse #(
 
   for (genvar i = 0; i < Lanes; i++) begin : g_tap
     assign tap_we[i] = u_dut.g_lane[i].u_lane.ft_we;
-    assign tap_valid[i] = u_dut.g_lane[i].u_lane.ft_wdata.valid;
+    assign tap_valid[i] = u_dut.g_lane[i].u_lane.g_fitted.fitted.valid;
   end
 
   // one candidate per event, in lane ev_lane and slot ev_slot
