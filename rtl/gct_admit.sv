@@ -8,9 +8,12 @@ module gct_admit
     parameter int unsigned NumRegions = gct_pkg::NumRegions,
     // verilator lint_on VARHIDDEN
     parameter int unsigned NumTypes   = NumSeedTypes,
-    // cand5_t and fit5_wr_t in the displaced build
+    // cand5_t and fit5_wr_t in the displaced build, as the struct or a vector of its width
     parameter type cand_in_t = cand_t,
-    parameter type fit_in_t = fit_wr_t
+    parameter type fit_in_t = fit_wr_t,
+    // reset value of the fit quotas, whose defaults differ in the displaced build
+    parameter logic [gct_pkg::NumRegions-1:0][NumSeedTypesMax-1:0][FitQuotaW-1:0] DefaultFitQuota =
+        gct_const_pkg::DefaultConsts.fit_quota
 ) (
     input  logic                          clk_i,
     input  logic                          rst_ni,
@@ -107,7 +110,7 @@ module gct_admit
     logic [NumRegions-1:0][NumTypes-1:0][FitQuotaW-1:0] quota;
     for (int r = 0; r < NumRegions; r++) begin
       for (int s = 0; s < NumTypes; s++) begin
-        quota[r][s] = gct_const_pkg::DefaultConsts.fit_quota[r][s];
+        quota[r][s] = DefaultFitQuota[r][s];
       end
     end
     return quota;

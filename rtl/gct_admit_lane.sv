@@ -4,7 +4,7 @@ module gct_admit_lane
   import gct_pkg::*;
 #(
     parameter int unsigned NumTypes = NumSeedTypes,
-    // cand5_t and fit5_wr_t in the displaced build
+    // cand5_t and fit5_wr_t in the displaced build, as the struct or a vector of its width
     parameter type cand_in_t = cand_t,
     parameter type fit_in_t = fit_wr_t
 ) (
@@ -28,6 +28,7 @@ module gct_admit_lane
   localparam int unsigned Seeds = SeedsPerPass;
   localparam int unsigned SlotSumW = ThreadW + TypeW;
   localparam int unsigned TakenW = $clog2(Seeds + 1);
+  localparam bit FitD0 = $bits(cand_in_t) == $bits(cand5_t);
 
   typedef struct packed {
     logic [NumLayers-1:0] hit;
@@ -41,6 +42,19 @@ module gct_admit_lane
       key.origin[l] = hit[l] ? stub[l].origin : '0;
     end
     return key;
+  endfunction
+
+  function automatic cand_t without_d0(cand5_t wide);
+    cand_t cand;
+    cand.valid    = wide.valid;
+    cand.cid      = wide.cid;
+    cand.par.rinv = wide.par.rinv;
+    cand.par.phi0 = wide.par.phi0;
+    cand.par.tanl = wide.par.tanl;
+    cand.par.z0   = wide.par.z0;
+    cand.hit      = wide.hit;
+    cand.stub     = wide.stub;
+    return cand;
   endfunction
 
   // the innermost stub is a secondary copy
@@ -103,16 +117,45 @@ module gct_admit_lane
   logic       [NumSlots-1:0] filled_q;
   merge_key_t [NumSlots-1:0] slot_key;
 
-  always_comb begin
-    for (int i = 0; i < NumSlots; i++) begin
-      slot_key[i] = key_of(slot_q[i].hit, slot_q[i].stub);
-    end
-  end
-
   // input register
   logic                  in_valid_q;
   logic      [TypeW-1:0] in_type_q;
   cand_in_t  [Seeds-1:0]  in_row_q;
+
+  // the candidates as the rules read them, without d0
+  // verilator lint_off UNUSEDSIGNAL
+  // the rules read neither the helix nor the canonical id
+  cand_t [NumSlots-1:0] slot_view;
+  cand_t [   Seeds-1:0] in_view;
+  // verilator lint_on UNUSEDSIGNAL
+
+  if (FitD0) begin : g_view
+    // verilator lint_off UNUSEDSIGNAL
+    cand5_t [NumSlots-1:0] slot_wide;
+    cand5_t [   Seeds-1:0] in_wide;
+    // verilator lint_on UNUSEDSIGNAL
+
+    assign slot_wide = slot_q;
+    assign in_wide   = in_row_q;
+
+    always_comb begin
+      for (int i = 0; i < NumSlots; i++) begin
+        slot_view[i] = without_d0(slot_wide[i]);
+      end
+      for (int k = 0; k < Seeds; k++) begin
+        in_view[k] = without_d0(in_wide[k]);
+      end
+    end
+  end else begin : g_view
+    assign slot_view = slot_q;
+    assign in_view   = in_row_q;
+  end
+
+  always_comb begin
+    for (int i = 0; i < NumSlots; i++) begin
+      slot_key[i] = key_of(slot_view[i].hit, slot_view[i].stub);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -157,9 +200,9 @@ module gct_admit_lane
 
   always_comb begin
     for (int k = 0; k < Seeds; k++) begin
-      in_key[k]   = key_of(in_row_q[k].hit, in_row_q[k].stub);
-      in_guest[k] = in_valid_q && in_row_q[k].valid && guest_of(in_row_q[k].hit, in_row_q[k].stub);
-      in_live[k]  = in_valid_q && in_row_q[k].valid && !guest_of(in_row_q[k].hit, in_row_q[k].stub);
+      in_key[k]   = key_of(in_view[k].hit, in_view[k].stub);
+      in_guest[k] = in_valid_q && in_view[k].valid && guest_of(in_view[k].hit, in_view[k].stub);
+      in_live[k]  = in_valid_q && in_view[k].valid && !guest_of(in_view[k].hit, in_view[k].stub);
     end
     for (int k = 0; k < Seeds; k++) begin
       in_known[k] = 1'b0;
@@ -363,7 +406,8 @@ module gct_admit_lane
     wr_cand_q <= fill_valid_i ? fill_cand : '0;
   end
 
-  assign fit_wr_o = '{en: wr_en_q, page: wr_page_q, slot: wr_slot_q, cand: wr_cand_q};
+  // the record is packed in field order, so a vector of its width is filled the same way
+  assign fit_wr_o = fit_in_t'({wr_en_q, wr_page_q, wr_slot_q, wr_cand_q});
   assign guest_o  = guest_q;
   assign merge_o  = merge_q;
   assign trunc_o  = trunc_q;

@@ -7,7 +7,13 @@ module gct_dupr
     // the unit size is a parameter named like the package constant it defaults to
     parameter int unsigned NumRegions = gct_pkg::NumRegions,
     // verilator lint_on VARHIDDEN
-    parameter int unsigned NumTypes   = NumSeedTypes
+    parameter int unsigned NumTypes   = NumSeedTypes,
+    // cand5_t, fit5_wr_t and fitted5_t in the displaced build, as structs or vectors
+    parameter type cand_in_t = cand_t,
+    parameter type fit_in_t = fit_wr_t,
+    parameter type fit_out_t = fitted_t,
+    parameter logic [gct_pkg::NumRegions-1:0][NumSeedTypesMax-1:0][FitQuotaW-1:0] DefaultFitQuota =
+        gct_const_pkg::DefaultConsts.fit_quota
 ) (
     input  logic                             clk_i,
     input  logic                             rst_ni,
@@ -15,10 +21,10 @@ module gct_dupr
     input  win_t                             win_dup_i,
     input  const_wr_t                        const_wr_i,
     output cand_rd_t                         cb_rd_o        [NumRegions],
-    input  cand_row_t                        cb_rd_data_i   [NumRegions],
-    output fit_wr_t                          fit_wr_o       [NumRegions],
+    input  cand_in_t  [   SeedsPerPass-1:0]  cb_rd_data_i   [NumRegions],
+    output fit_in_t                          fit_wr_o       [NumRegions],
     output fit_rd_t                          ft_rd_o        [NumRegions],
-    input  fitted_t                          ft_rd_data_i   [NumRegions],
+    input  fit_out_t                         ft_rd_data_i   [NumRegions],
     output logic                             keep_valid_o,
     output logic        [          EvtW-1:0] keep_event_o,
     output logic        [ThreadsPerLane-1:0] keep_o         [NumRegions],
@@ -33,8 +39,11 @@ module gct_dupr
 );
 
   gct_admit #(
-      .NumRegions(NumRegions),
-      .NumTypes  (NumTypes)
+      .NumRegions     (NumRegions),
+      .NumTypes       (NumTypes),
+      .cand_in_t      (cand_in_t),
+      .fit_in_t       (fit_in_t),
+      .DefaultFitQuota(DefaultFitQuota)
   ) u_admit (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -51,7 +60,8 @@ module gct_dupr
   );
 
   gct_dup #(
-      .NumRegions(NumRegions)
+      .NumRegions(NumRegions),
+      .fit_out_t (fit_out_t)
   ) u_dup (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
