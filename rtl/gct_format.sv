@@ -5,8 +5,10 @@ module gct_format
 #(
     // verilator lint_off VARHIDDEN
     // the unit size is a parameter named like the package constant it defaults to
-    parameter int unsigned NumLanes = gct_pkg::NumLanes
+    parameter int unsigned NumLanes = gct_pkg::NumLanes,
     // verilator lint_on VARHIDDEN
+    // fitted5_t in the displaced build
+    parameter type fit_out_t = fitted_t
 ) (
     input  logic                              clk_i,
     input  logic                              rst_ni,
@@ -20,7 +22,7 @@ module gct_format
     input  logic         [          EvtW-1:0] keep_event_i,
     input  logic         [ThreadsPerLane-1:0] keep_i           [NumLanes],
     output fit_rd_t                           ft_rd_o          [NumLanes],
-    input  fitted_t                           ft_rd_data_i     [NumLanes],
+    input  fit_out_t                          ft_rd_data_i     [NumLanes],
     output logic         [          EvtW-1:0] sum_event_o,
     input  trunc_flags_t                      sum_flags_i,
     output logic                              trk_tvalid_o,
@@ -291,7 +293,8 @@ module gct_format
   logic        [    TrackW-1:0]              ob_rdata;
 
   gct_format_load #(
-      .NumLanes(NumLanes)
+      .NumLanes (NumLanes),
+      .fit_out_t(fit_out_t)
   ) u_load (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),

@@ -7,6 +7,9 @@ module gct_format_load
     // the unit size is a parameter named like the package constant it defaults to
     parameter int unsigned NumLanes = gct_pkg::NumLanes,
     // verilator lint_on VARHIDDEN
+    // fitted5_t in the displaced build, as the struct or a vector of its width, whose tracks
+    // carry d0 into the track word
+    parameter type fit_out_t = fitted_t,
     localparam int unsigned NumTracks = NumLanes * ThreadsPerLane,
     localparam int unsigned KeyW = ParW + CidW,
     localparam int unsigned StageAddrW = 1 + ThreadW
@@ -20,10 +23,7 @@ module gct_format_load
     input  logic        [         Chi2W-1:0]           q_chi2_loose_i,
     input  logic        [               2:0]           q_hits_i,
     output fit_rd_t                                    ft_rd_o       [NumLanes],
-    // verilator lint_off UNUSEDSIGNAL
-    // the per-layer chi-square and the origins are not sent
-    input  fitted_t                                    ft_rd_data_i  [NumLanes],
-    // verilator lint_on UNUSEDSIGNAL
+    input  fit_out_t                                   ft_rd_data_i  [NumLanes],
     output logic                                       ready_o,
     output logic                                       stage_o,
     output logic        [     NumTracks-1:0]           kept_o,
@@ -39,6 +39,7 @@ module gct_format_load
   localparam int unsigned ReadyPhase = DataPhase + NumSlots;
   localparam int unsigned PhaseW = $clog2(ReadyPhase + 1);
   localparam int unsigned StageDepth = 2 ** StageAddrW;
+  localparam bit FitD0 = $bits(fit_out_t) == $bits(fitted5_t);
 
   // window sequence, with the staging page flipped per event because empty slots skip numbers
   logic              active_q;
@@ -115,6 +116,36 @@ module gct_format_load
     end
   end
 
+  // the tracks without d0, and d0 beside them
+  // verilator lint_off UNUSEDSIGNAL
+  // the per-layer chi-square and the origins are not sent
+  fitted_t               track   [NumLanes];
+  // verilator lint_on UNUSEDSIGNAL
+  logic signed [D0W-1:0] track_d0[NumLanes];
+
+  for (genvar r = 0; r < NumLanes; r++) begin : g_track
+    if (FitD0) begin : g_fitted
+      // verilator lint_off UNUSEDSIGNAL
+      fitted5_t wide;
+      // verilator lint_on UNUSEDSIGNAL
+
+      assign wide = ft_rd_data_i[r];
+      assign track[r] = '{
+          valid: wide.valid,
+          cid: wide.cid,
+          par: '{rinv: wide.par.rinv, phi0: wide.par.phi0, tanl: wide.par.tanl, z0: wide.par.z0},
+          chi2: wide.chi2,
+          chi2_layer: wide.chi2_layer,
+          hit: wide.hit,
+          origin: wide.origin
+      };
+      assign track_d0[r] = wide.par.d0;
+    end else begin : g_prompt
+      assign track[r]    = ft_rd_data_i[r];
+      assign track_d0[r] = '0;
+    end
+  end
+
   track_word_t            word     [NumLanes];
   logic        [KeyW-1:0] track_key[NumLanes];
 
@@ -122,23 +153,23 @@ module gct_format_load
     for (int r = 0; r < NumLanes; r++) begin
       logic signed [ParW-1:0] rinv;
       logic [ParW-1:0] magnitude;
-      rinv = ft_rd_data_i[r].par.rinv;
+      rinv = track[r].par.rinv;
       magnitude = rinv[ParW-1] ? ParW'(-rinv) : ParW'(rinv);
-      track_key[r] = {magnitude, ft_rd_data_i[r].cid};
+      track_key[r] = {magnitude, track[r].cid};
       word[r] = '{
-          rinv: ft_rd_data_i[r].par.rinv,
-          phi0: ft_rd_data_i[r].par.phi0,
-          tanl: ft_rd_data_i[r].par.tanl,
-          z0: ft_rd_data_i[r].par.z0,
-          chi2: ft_rd_data_i[r].chi2,
-          hit: ft_rd_data_i[r].hit,
+          rinv: track[r].par.rinv,
+          phi0: track[r].par.phi0,
+          tanl: track[r].par.tanl,
+          z0: track[r].par.z0,
+          chi2: track[r].chi2,
+          hit: track[r].hit,
           quality: {
-            ft_rd_data_i[r].chi2 <= q_chi2_tight_i,
-            ft_rd_data_i[r].chi2 <= q_chi2_loose_i,
-            3'($countones(ft_rd_data_i[r].hit)) >= q_hits_i
+            track[r].chi2 <= q_chi2_tight_i,
+            track[r].chi2 <= q_chi2_loose_i,
+            3'($countones(track[r].hit)) >= q_hits_i
           },
-          cid: ft_rd_data_i[r].cid,
-          d0: '0,
+          cid: track[r].cid,
+          d0: track_d0[r],
           spare: '0
       };
     end
@@ -190,6 +221,8 @@ module gct_format_load
 
   // verilator lint_off SYNCASYNCNET
   // the assertions sample the asynchronous reset through disable iff
+  `GCT_ASSERT_INIT(fitted_record_known,
+                   $bits(fit_out_t) == $bits(fitted_t) || $bits(fit_out_t) == $bits(fitted5_t))
   `GCT_ASSERT(start_while_idle, start_i |-> !active_q)
   `GCT_ASSERT(read_in_phase,
               ft_rd_q.valid == (active_q && 32'(phase_q) >= 1 && 32'(phase_q) <= NumSlots))

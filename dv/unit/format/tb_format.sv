@@ -1,6 +1,10 @@
-module tb_format;
+module tb_format
   import gct_pkg::*;
   import gct_const_pkg::*;
+#(
+    // the fitted tracks of the displaced build, whose words carry d0
+    parameter bit FitD0 = 1'b0
+);
 
   localparam int unsigned Lanes = 8;
   localparam int unsigned NumSlots = ThreadsPerLane;
@@ -25,7 +29,7 @@ module tb_format;
   // stimulus: one entry per slot, some slots empty
   bit                     ev_used    [NumSlotsRun];
   logic                   ev_bank    [NumSlotsRun];
-  fitted_t                ev_track   [NumSlotsRun] [NumTracks];
+  fitted5_t                ev_track   [NumSlotsRun] [NumTracks];
   bit                     ev_keep    [NumSlotsRun] [NumTracks];
   logic    [    TagW-1:0] ev_tag     [NumSlotsRun];
   logic    [NumLinks-1:0] ev_link_err[NumSlotsRun];
@@ -55,14 +59,15 @@ module tb_format;
   // chi-square values around the quality thresholds of both banks
   int chi2_choice[8] = '{100, 320, 1000, 1600, 0, 2000, 6000, 65534};
 
-  function automatic fitted_t make_track(input int lane, input int stype, input int index,
+  function automatic fitted5_t make_track(input int lane, input int stype, input int index,
                                          input int rinv);
-    fitted_t track;
+    fitted5_t track;
     track = '0;
     track.valid = 1'b1;
     track.par.phi0 = ParW'($urandom());
     track.par.tanl = ParW'($urandom());
     track.par.z0 = ParW'($urandom());
+    track.par.d0 = FitD0 ? D0W'($urandom()) : '0;
     for (int l = 0; l < NumLayers; l++) begin
       track.chi2_layer[l] = Chi2LayerW'($urandom());
       track.origin[l] = origin_t'($urandom());
@@ -78,7 +83,8 @@ module tb_format;
   endfunction
 
   task automatic set_track(input int k, input int lane, input int slot, input int rinv);
-    ev_track[k][at(lane, slot)] = make_track(lane, slot % 2, (slot * 3 + k) % 16, rinv);
+    ev_track[k][at(lane, slot)] =
+        make_track(lane, FitD0 ? (slot + k) % 11 : slot % 2, (slot * 3 + k) % 16, rinv);
     ev_keep[k][at(lane, slot)]  = 1'b1;
   endtask
 
@@ -87,7 +93,7 @@ module tb_format;
     return value[ParW-1] ? ParW'(-value) : ParW'(value);
   endfunction
 
-  function automatic bit ranks_before(input fitted_t a, input fitted_t b);
+  function automatic bit ranks_before(input fitted5_t a, input fitted5_t b);
     if (magnitude(a.par.rinv) != magnitude(b.par.rinv)) begin
       return magnitude(a.par.rinv) < magnitude(b.par.rinv);
     end
@@ -134,7 +140,7 @@ module tb_format;
     res.count = 0;
     res.overflow = 0;
     foreach (order[i]) begin
-      fitted_t     track;
+      fitted5_t     track;
       track_word_t word;
       int          lane;
       track = ev_track[k][order[i]];
@@ -159,6 +165,7 @@ module tb_format;
       word.quality[1] = int'(track.chi2) <= q_loose[bank];
       word.quality[0] = $countones(track.hit) >= q_hits[bank];
       word.cid = track.cid;
+      word.d0 = FitD0 ? track.par.d0 : '0;
       res.word[1+res.count] = word;
       res.count++;
     end
@@ -274,7 +281,7 @@ module tb_format;
   endtask
 
   // fitted-track buffer model
-  fitted_t                   ftbuf              [          4] [NumTracks];
+  fitted5_t                   ftbuf              [          4] [NumTracks];
 
   // expected stream
   logic         [     127:0] exp_word           [          $];
@@ -341,7 +348,7 @@ module tb_format;
       for (int r = 0; r < n_lanes; r++) begin
         fit_rd_t rd;
         rd = rd_pipe[1][r];
-        ft_rd_data[r] = rd.valid ? ftbuf[rd.page][at(r, int'(rd.slot))] : fitted_t'($urandom());
+        ft_rd_data[r] = rd.valid ? ftbuf[rd.page][at(r, int'(rd.slot))] : fitted5_t'($urandom());
         rd_pipe[1][r] = rd_pipe[0][r];
         rd_pipe[0][r] = ft_rd[r];
         if (ft_rd[r].valid && 32'(ft_rd[r].slot) >= NumSlots) begin
@@ -572,7 +579,8 @@ module tb_format;
       fail($sformatf("%0d words never sent", exp_word.size()));
     end
     if (errors == 0) begin
-      $display("PASS format: %0d events sent, %0d dropped", sent_events, dropped_events);
+      $display("PASS format: %0d events sent, %0d dropped, d0 %s", sent_events, dropped_events,
+               FitD0 ? "sent" : "zero");
     end
     $finish;
   end

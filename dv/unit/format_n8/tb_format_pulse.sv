@@ -16,6 +16,8 @@ module tb_format_pulse #(
 
   int n_lanes = Lanes;
 
+  localparam bit FitD0 = 1'b0;
+
   `include "unit/format/format_bench.svh"
 
   int n_events = NumEvents;
@@ -105,7 +107,7 @@ module tb_format_pulse #(
             ) && int'(rd.slot) == slot_of(
                 i
             ) && int'(rd.page) == i % 4) begin
-          ft_rd_data[r] = track_of(i);
+          ft_rd_data[r] = widen_track(track_of(i));
         end
         rd_pipe[1][r] = rd_pipe[0][r];
         rd_pipe[0][r] = ft_rd[r];
