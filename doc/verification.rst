@@ -553,7 +553,8 @@ RMS of each of the five parameters no more than 5 % above that of the
 double-precision fit on 500 events.
 
 ``make test`` adds the displaced build when ``rtl/gct_displaced.f`` exists and
-``make tb-displaced-elab`` elaborates ``gct_top`` with ``Build = BUILD_DISPLACED``.
+``make tb-displaced-elab`` elaborates ``gct_top`` with ``Build = BUILD_DISPLACED``
+in slang, which takes about a second.
 It then builds the second bench and runs the tests of
 ``dv/tb/tests_displaced.txt`` and the three quick measurements of the displaced
 build, named ``dtb-<test>`` and ``dmeas-<name>`` in the results. Otherwise it

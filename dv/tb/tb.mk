@@ -38,8 +38,8 @@ tb-build: $(TB_SIM)
 .PHONY: tb-displaced-elab
 tb-displaced-elab:
 	@test -f rtl/gct_displaced.f || { echo "rtl/gct_displaced.f does not exist"; exit 1; }
-	$(VERILATOR) --lint-only -Wno-fatal -Wno-lint -Wno-style -Irtl -f rtl/gct_displaced.f \
-	  --top-module gct_top -GBuild=1\'b1
+	$(SLANG) -Irtl -f rtl/gct_displaced.f --top gct_top -G Build=gct_pkg::BUILD_DISPLACED \
+	  --error-limit=20
 
 $(TB_SIM): $(TB_DEPS)
 	@test -f $(TB_RTL_F) || { echo "FAIL $(TB_RTL_F) does not exist"; exit 1; }
