@@ -155,7 +155,8 @@
     for (int unsigned region = 0; region < NumRegions; region++)
       bank.region_cap[region] = bank.region_cap[region] - 1;
     for (int unsigned index = 0; index < FitRecipEntries; index++)
-      bank.fit_recip[index] = bank.fit_recip[index] + 1;
+      bank.fit_recip[index] = &bank.fit_recip[index] ? bank.fit_recip[index] - 1 :
+          bank.fit_recip[index] + 1;
   endfunction
 
   // writes every entry of an idle bank that differs from the bench's copy of it
@@ -205,6 +206,7 @@
     if (const_check(bank) != 0)
       fail($sformatf("the variant bank fails the constants check with code %0d", const_check(bank)));
     swap_load_bank(1'b1, bank, disp);
+    wait_cycles(2);
     if (sb.state.banks[1] != bank || sb.state.disp_banks[1] != disp)
       fail("bank 1 holds other values than the variant after loading");
 
