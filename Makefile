@@ -62,7 +62,7 @@ ci:
 
 # both builds, the displaced one by the top-level parameter, which Verilator takes as a number and
 # slang as the enum name
-lint: lint-prompt
+lint: lint-prompt lint-displaced
 
 lint-prompt:
 	$(VERILATOR) $(LINT_FLAGS) -f $(PROMPT_F) --top-module gct_top
@@ -72,7 +72,7 @@ lint-displaced:
 	$(VERILATOR) $(LINT_FLAGS) -f $(DISPLACED_F) --top-module gct_top -GBuild=1
 	$(SLANG) -Irtl -f $(DISPLACED_F) --top gct_top -G Build=gct_pkg::BUILD_DISPLACED --error-limit=20
 
-elab: elab-prompt
+elab: elab-prompt elab-displaced
 
 elab-prompt:
 	$(MAKE) -j $(JOBS) -f syn/elab.mk BUILD=$(BUILD) elab-units elab-top

@@ -58,6 +58,8 @@ module gct_top
   typedef logic [FitInW-1:0] fit_in_t;
   typedef logic [FitOutW-1:0] fit_out_t;
 
+  localparam const_bank_t Defaults = gct_const_pkg::default_consts(NumTypes);
+
   // reset
   logic rst_n;
 
@@ -278,8 +280,12 @@ module gct_top
   );
 
   gct_dupr #(
-    .NumRegions(NumRegions),
-    .NumTypes  (NumTypes)
+    .NumRegions     (NumRegions),
+    .NumTypes       (NumTypes),
+    .cand_in_t      (cand_rec_t),
+    .fit_in_t       (fit_in_t),
+    .fit_out_t      (fit_out_t),
+    .DefaultFitQuota(Defaults.fit_quota)
   ) u_dupr (
     .clk_i            (clk_i),
     .rst_ni           (rst_n),
@@ -305,8 +311,10 @@ module gct_top
   );
 
   gct_kf #(
-    .NumLanes(NumLanes),
-    .NumPar  (NumPar)
+    .NumLanes (NumLanes),
+    .NumPar   (NumPar),
+    .fit_in_t (fit_in_t),
+    .fit_out_t(fit_out_t)
   ) u_kf (
     .clk_i       (clk_i),
     .rst_ni      (rst_n),
@@ -318,7 +326,8 @@ module gct_top
   );
 
   gct_format #(
-    .NumLanes(NumLanes)
+    .NumLanes (NumLanes),
+    .fit_out_t(fit_out_t)
   ) u_format (
     .clk_i            (clk_i),
     .rst_ni           (rst_n),
@@ -392,8 +401,6 @@ module gct_top
     .ro_tdata_o           (ro_tdata_o),
     .ro_tlast_o           (ro_tlast_o)
   );
-
-  `GCT_ASSERT_INIT(prompt_build_only, Build == BUILD_PROMPT)
 
   `GCT_ASSERT(trk_hold_while_stalled,
               trk_tvalid_o && !trk_tready_i |=> trk_tvalid_o && $stable(trk_tdata_o)
