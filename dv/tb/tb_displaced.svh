@@ -154,6 +154,9 @@
     end
     for (int unsigned region = 0; region < NumRegions; region++)
       bank.region_cap[region] = bank.region_cap[region] - 1;
+
+    // the prompt build has no tables of its own for d0
+    if (TbBuild != BUILD_DISPLACED) disp = base_disp;
     for (int unsigned index = 0; index < FitRecipEntries; index++)
       bank.fit_recip[index] = &bank.fit_recip[index] ? bank.fit_recip[index] - 1 :
           bank.fit_recip[index] + 1;
