@@ -561,6 +561,14 @@ build, named ``dtb-<test>`` and ``dmeas-<name>`` in the results. Otherwise it
 prints a ``SKIP`` line with the reason. ``DISPLACED=1`` or ``DISPLACED=0`` sets
 the choice without the check.
 
+At commit ``38ae52a`` the displaced bench builds, and every one of its tests stops
+at time 0 on an assertion of the monitor's fit truncation sum, before the test
+starts, so no test of the displaced build has run on the chip. They are listed in
+``dv/known_failures.txt``. The new tests ``d0_tracks`` and ``latency`` passed on
+the prompt build at commit ``f2545cf`` (``make tb-d0_tracks``, ``make
+tb-latency``), and the 52 tests of ``dv/tb/tests.txt`` and the three quick
+measurements passed there on the changed bench.
+
 Unit tests
 ==========
 
