@@ -355,7 +355,8 @@ module gct_cand_buf
     end
 
     cand5_row_t rd_word;
-    cand5_row_t rd_data_q;
+    cand_rec_t [SeedsPerPass-1:0] rd_rec;
+    cand_rec_t [SeedsPerPass-1:0] rd_data_q;
 
     // the row is built here and registered whole, because Verilator 5.052 with line coverage
     // drops the type field when the register takes its fields one by one (the test case
@@ -379,17 +380,20 @@ module gct_cand_buf
       if (!rst_ni) begin
         rd_data_q <= '0;
       end else begin
-        rd_data_q <= rd_word;
+        rd_data_q <= rd_rec;
       end
     end
 
-    for (genvar k = 0; k < SeedsPerPass; k++) begin : g_out
+    // registered in the record of the build
+    for (genvar k = 0; k < SeedsPerPass; k++) begin : g_rec
       if (Wide) begin : g_wide
-        assign rd_data_o[r][k] = rd_data_q[k];
+        assign rd_rec[k] = rd_word[k];
       end else begin : g_narrow
-        assign rd_data_o[r][k] = cand_of(rd_data_q[k]);
+        assign rd_rec[k] = cand_of(rd_word[k]);
       end
     end
+
+    assign rd_data_o[r] = rd_data_q;
 
     // a page is written by one event and read by admission of an earlier one, and its queued
     // rows are written before admission reads it

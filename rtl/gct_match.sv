@@ -170,10 +170,12 @@ module gct_match
       .table_o   (weight_table)
   );
 
-  // d0 slopes of the displaced build
-  logic [NumLayers-1:0][D0ProjW-1:0] d0_proj_table;
+  // d0 slopes of the displaced build, held for the window
+  logic [NumLayers-1:0][D0ProjW-1:0] d0_proj_q;
 
   if (Triplets) begin : g_d0_proj
+    logic [NumLayers-1:0][D0ProjW-1:0] d0_proj_table;
+
     gct_table_copy #(
         .Table  (TBL_D0_PROJ),
         .Rows   (NumLayers),
@@ -189,12 +191,17 @@ module gct_match
         .banks_o   (),
         .table_o   (d0_proj_table)
     );
+
+    always_ff @(posedge clk_i) begin
+      if (start) begin
+        d0_proj_q <= d0_proj_table;
+      end
+    end
   end else begin : g_no_d0_proj
-    assign d0_proj_table = '0;
+    assign d0_proj_q = '0;
   end
 
   // constants of the event, held for the window
-  logic [NumLayers-1:0][  D0ProjW-1:0]              d0_proj_q;
   logic [NumLayers-1:0][  RadiusW-1:0]              radius_q;
   logic [ NumTypes-1:0][NumLayers-1:0][WindowW-1:0] win_phi_q;
   logic [ NumTypes-1:0][NumLayers-1:0][WindowW-1:0] win_z_q;
@@ -211,7 +218,6 @@ module gct_match
   always_ff @(posedge clk_i) begin
     if (start) begin
       radius_q <= radius_table;
-      d0_proj_q <= d0_proj_table;
       for (int s = 0; s < NumTypes; s++) begin
         win_phi_q[s] <= win_phi_table[s];
         win_z_q[s]   <= win_z_table[s];

@@ -252,19 +252,20 @@ module gct_match_array
       end
     end
 
-    cand5_t [SeedsPerPass-1:0] cand_q;
-
-    always_ff @(posedge clk_i) begin
-      if (valid_d) begin
-        cand_q <= cand_d;
-      end
-    end
-
+    // registered in the record of the build
     for (genvar k = 0; k < SeedsPerPass; k++) begin : g_cand
+      cand_rec_t cand_rec;
+
       if (WideCand) begin : g_wide
-        assign wr_cand_o[p][k] = cand_q[k];
+        assign cand_rec = cand_d[k];
       end else begin : g_narrow
-        assign wr_cand_o[p][k] = cand_of(cand_q[k]);
+        assign cand_rec = cand_of(cand_d[k]);
+      end
+
+      always_ff @(posedge clk_i) begin
+        if (valid_d) begin
+          wr_cand_o[p][k] <= cand_rec;
+        end
       end
     end
   end

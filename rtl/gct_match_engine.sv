@@ -78,7 +78,7 @@ module gct_match_engine
   logic  [       TypeW-1:0]                        stype_q;
   logic  [       PassW-1:0]                        pass_q;
   logic  [SeedsPerPass-1:0]                        seeds_q;
-  seed3_t [SeedsPerPass-1:0]                       seed_q;
+  seed_t  [SeedsPerPass-1:0]                       seed_q;
   logic  [SeedsPerPass-1:0][NumProj-1:0][ParW-1:0] phi_q;
   logic  [SeedsPerPass-1:0][NumProj-1:0][ParW-1:0] z_q;
   logic  [     NumProj-1:0][WindowW-1:0]           win_phi_q;
@@ -105,7 +105,9 @@ module gct_match_engine
 
   always_ff @(posedge clk_i) begin
     if (load_i) begin
-      seed_q    <= ld_seed_i;
+      for (int k = 0; k < SeedsPerPass; k++) begin
+        seed_q[k] <= seed_of(ld_seed_i[k]);
+      end
       phi_q     <= ld_phi_i;
       z_q       <= ld_z_i;
       win_phi_q <= ld_win_phi_i;
@@ -145,6 +147,32 @@ module gct_match_engine
       y_last_q  <= x_last;
       done_q    <= y_valid_q && y_last_q;
     end
+  end
+
+  // d0 and the third stub address of a triplet seed, with no flops in the prompt build
+  logic [SeedsPerPass-1:0][AddrW-1:0] third_q;
+  logic signed [SeedsPerPass-1:0][D0W-1:0] done_d0;
+
+  if (Triplets) begin : g_triplet_seed
+    logic signed [SeedsPerPass-1:0][D0W-1:0] d0_q;
+    logic signed [SeedsPerPass-1:0][D0W-1:0] done_d0_q;
+
+    always_ff @(posedge clk_i) begin
+      if (load_i) begin
+        for (int k = 0; k < SeedsPerPass; k++) begin
+          third_q[k] <= ld_seed_i[k].third_addr;
+          d0_q[k]    <= ld_seed_i[k].par.d0;
+        end
+      end
+      if (x_last) begin
+        done_d0_q <= d0_q;
+      end
+    end
+
+    assign done_d0 = done_d0_q;
+  end else begin : g_pair_seed
+    assign third_q = '0;
+    assign done_d0 = '0;
   end
 
   // region rows, registered once for the compare stage and again for the select stage
@@ -232,7 +260,7 @@ module gct_match_engine
         seed_hit_d[k][1][b] = {seed_x_row_q[1].row, BankW'(b)} == seed_q[k].outer_addr;
         if (Triplets) begin
           seed_hit_d[k][SeedMems-1][b] =
-              {seed_x_row_q[SeedMems-1].row, BankW'(b)} == seed_q[k].third_addr;
+              {seed_x_row_q[SeedMems-1].row, BankW'(b)} == third_q[k];
         end
       end
     end
@@ -316,7 +344,10 @@ module gct_match_engine
   logic [NumLayers-1:0] type_proj;
   logic [NumLayers-1:0] type_inner;
   logic [NumLayers-1:0] type_outer;
+  // verilator lint_off UNUSEDSIGNAL
+  // the prompt build has no triplet type
   logic [NumLayers-1:0] type_third;
+  // verilator lint_on UNUSEDSIGNAL
 
   always_comb begin
     type_proj  = '0;
@@ -341,12 +372,11 @@ module gct_match_engine
   logic   [       TypeW-1:0] done_stype_q;
   logic   [       PassW-1:0] done_pass_q;
   logic   [SeedsPerPass-1:0] done_seeds_q;
-  helix5_t [SeedsPerPass-1:0] done_par_q;
+  helix_t [SeedsPerPass-1:0] done_par_q;
   logic   [             2:0] done_min_layers_q;
   logic   [   NumLayers-1:0] done_proj_q;
   logic   [   NumLayers-1:0] done_inner_q;
   logic   [   NumLayers-1:0] done_outer_q;
-  logic   [   NumLayers-1:0] done_third_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -359,7 +389,6 @@ module gct_match_engine
       done_proj_q       <= '0;
       done_inner_q      <= '0;
       done_outer_q      <= '0;
-      done_third_q      <= '0;
     end else if (x_last) begin
       done_page_q       <= page_q;
       done_region_q     <= region_q;
@@ -370,8 +399,21 @@ module gct_match_engine
       done_proj_q       <= type_proj;
       done_inner_q      <= type_inner;
       done_outer_q      <= type_outer;
-      done_third_q      <= type_third;
     end
+  end
+
+  logic [NumLayers-1:0] done_third_q;
+
+  if (Triplets) begin : g_third_layer
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        done_third_q <= '0;
+      end else if (x_last) begin
+        done_third_q <= type_third;
+      end
+    end
+  end else begin : g_no_third_layer
+    assign done_third_q = '0;
   end
 
   always_ff @(posedge clk_i) begin
@@ -414,7 +456,7 @@ module gct_match_engine
       done_cand_o[k].cid.region = done_region_q;
       done_cand_o[k].cid.stype = done_stype_q;
       done_cand_o[k].cid.index = {done_pass_q, PassBitW'(k)};
-      done_cand_o[k].par = done_par_q[k];
+      done_cand_o[k].par = {done_par_q[k], done_d0[k]};
       done_cand_o[k].hit = matched | done_inner_q | done_outer_q | done_third_q;
     end
   end

@@ -111,14 +111,17 @@ module gct_match_proj
   end
 
   // seeds, then one multiply per stage
-  seed3_t [SeedsPerPass-1:0]                        seed_q;
-  seed3_t [SeedsPerPass-1:0]                        seed_prod_q;
+  // d0 and the third address are kept apart, so that the prompt build has no flops for them
+  seed_t [SeedsPerPass-1:0]                         seed_q;
+  seed_t [SeedsPerPass-1:0]                         seed_prod_q;
   logic  [SeedsPerPass-1:0][NumProj-1:0][ProdW-1:0] rinv_prod_q;
   logic  [SeedsPerPass-1:0][NumProj-1:0][ProdW-1:0] tanl_prod_q;
 
   always_ff @(posedge clk_i) begin
     if (valid_q[ReadLatency-1]) begin
-      seed_q <= seed_i;
+      for (int k = 0; k < SeedsPerPass; k++) begin
+        seed_q[k] <= seed_of(seed_i[k]);
+      end
     end
     if (valid_q[ReadLatency]) begin
       seed_prod_q <= seed_q;
@@ -135,15 +138,35 @@ module gct_match_proj
   logic [SeedsPerPass-1:0][NumProj-1:0][SumW-1:0] d0_term;
 
   if (Triplets) begin : g_d0
+    logic signed [SeedsPerPass-1:0][D0W-1:0] d0_q;
+    logic signed [SeedsPerPass-1:0][D0W-1:0] d0_prod_seed_q;
+    logic [SeedsPerPass-1:0][AddrW-1:0] third_q;
+    logic [SeedsPerPass-1:0][AddrW-1:0] third_prod_q;
     logic [SeedsPerPass-1:0][NumProj-1:0][D0ProdW-1:0] d0_prod_q;
 
     always_ff @(posedge clk_i) begin
+      if (valid_q[ReadLatency-1]) begin
+        for (int k = 0; k < SeedsPerPass; k++) begin
+          d0_q[k]    <= seed_i[k].par.d0;
+          third_q[k] <= seed_i[k].third_addr;
+        end
+      end
       if (valid_q[ReadLatency]) begin
+        d0_prod_seed_q <= d0_q;
+        third_prod_q   <= third_q;
         for (int k = 0; k < SeedsPerPass; k++) begin
           for (int i = 0; i < NumProj; i++) begin
-            d0_prod_q[k][i] <= D0ProdW'(seed_q[k].par.d0) * $signed({1'b0, d0_proj_i[i]});
+            d0_prod_q[k][i] <= D0ProdW'($signed(d0_q[k])) * $signed({1'b0, d0_proj_i[i]});
           end
         end
+      end
+    end
+
+    always_comb begin
+      for (int k = 0; k < SeedsPerPass; k++) begin
+        load_seed_o[k] = seed3_of(seed_prod_q[k]);
+        load_seed_o[k].par.d0 = d0_prod_seed_q[k];
+        load_seed_o[k].third_addr = third_prod_q[k];
       end
     end
 
@@ -156,6 +179,12 @@ module gct_match_proj
     end
   end else begin : g_no_d0
     assign d0_term = '0;
+
+    always_comb begin
+      for (int k = 0; k < SeedsPerPass; k++) begin
+        load_seed_o[k] = seed3_of(seed_prod_q[k]);
+      end
+    end
   end
 
   // projections
@@ -180,7 +209,6 @@ module gct_match_proj
   assign load_stype_o      = stype_q[Last];
   assign load_pass_o       = pass_q[Last];
   assign load_seeds_o      = seeds_q[Last];
-  assign load_seed_o       = seed_prod_q;
   assign load_min_layers_o = min_layers_i;
 
   // windows of the loaded type, searched over the built types to keep the index in range

@@ -589,6 +589,20 @@ package gct_pkg;
     return wide;
   endfunction
 
+  // verilator lint_off UNUSEDSIGNAL
+  // d0 and the third address are dropped
+  function automatic seed_t seed_of(input seed3_t wide);
+    seed_t seed;
+    seed.par.rinv   = wide.par.rinv;
+    seed.par.phi0   = wide.par.phi0;
+    seed.par.tanl   = wide.par.tanl;
+    seed.par.z0     = wide.par.z0;
+    seed.inner_addr = wide.inner_addr;
+    seed.outer_addr = wide.outer_addr;
+    return seed;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
   // spy capture
   localparam logic [ApbAddrW-1:0] RegSpyCtrl = 16'h0030;
   localparam logic [ApbAddrW-1:0] RegSpyTag = 16'h0034;

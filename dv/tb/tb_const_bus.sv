@@ -106,7 +106,10 @@ endpackage
 module tb_const_bus
   import gct_pkg::*;
   import tb_const_pkg::*;
-(
+#(
+    // the tables the unit holds after reset
+    parameter const_bank_t Reset = gct_const_pkg::DefaultConsts
+) (
     input  logic        clk_i,
     input  logic        rst_ni,
     input  const_bank_t banks_i     [2],
@@ -156,8 +159,8 @@ module tb_const_bus
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sent[0] = gct_const_pkg::DefaultConsts;
-      sent[1] = gct_const_pkg::DefaultConsts;
+      sent[0] = Reset;
+      sent[1] = Reset;
       wr_q <= '0;
       settle_q <= '{0, 0};
     end else begin

@@ -8,8 +8,20 @@ module match_bench
     parameter int unsigned NumTypes = NumSeedTypes,
     parameter int unsigned NumMatchEngines = 16,
     parameter int unsigned NumEvents = 120,
-    parameter int unsigned Seed = 1
+    parameter int unsigned Seed = 1,
+    // records, d0 and third stubs of the displaced build
+    parameter bit Displaced = 0
 );
+
+  localparam int unsigned SeedVecW = Displaced ? $bits(seed3_t) : $bits(seed_t);
+  localparam int unsigned CandVecW = Displaced ? $bits(cand5_t) : $bits(cand_t);
+
+  typedef logic [SeedVecW-1:0] seed_vec_t;
+  typedef logic [CandVecW-1:0] cand_vec_t;
+
+  // d0 slopes of the unit, its defaults, because the bench writes no d0_proj
+  localparam logic [NumLayers-1:0][D0ProjW-1:0] D0Proj = Displaced ? DisplacedD0Proj : '0;
+  localparam int D0Max = 2560;
 
   localparam int unsigned NumReq = NumRegions * NumTypes;
   localparam int unsigned NumMems = NumRegions * MemsPerRegion;
@@ -34,7 +46,11 @@ module match_bench
   const_wr_t const_wr;
   logic      const_idle;
 
-  tb_const_bus u_const_bus (
+  localparam const_bank_t Defaults = default_consts(NumTypes);
+
+  tb_const_bus #(
+      .Reset(Defaults)
+  ) u_const_bus (
       .clk_i     (clk),
       .rst_ni    (rst_n),
       .banks_i   (cfg),
@@ -47,9 +63,9 @@ module match_bench
   mem_stream_t              stream    [       NumMems];
   logic        [SeedIdxW:0] sb_count  [     SeedPages] [  NumRegions] [NumTypes];
   seed_rd_t                 sb_rd     [GrantsPerCycle];
-  seed_t                    sb_rd_data[GrantsPerCycle] [SeedsPerPass];
+  seed_vec_t                sb_rd_data[GrantsPerCycle] [SeedsPerPass];
   cand_rd_t                 cb_rd     [    NumRegions];
-  cand_row_t                cb_rd_data[    NumRegions];
+  cand_vec_t [SeedsPerPass-1:0] cb_rd_data[NumRegions];
   logic                     rpt_valid;
   logic        [  EvtW-1:0] rpt_event;
   logic        [SeedIdxW:0] rpt_trunc [    NumRegions] [    NumTypes];
@@ -57,7 +73,9 @@ module match_bench
   gct_match #(
       .NumRegions     (NumRegions),
       .NumTypes       (NumTypes),
-      .NumMatchEngines(NumMatchEngines)
+      .NumMatchEngines(NumMatchEngines),
+      .seed_rec_t     (seed_vec_t),
+      .cand_rec_t     (cand_vec_t)
   ) u_dut (
       .clk_i       (clk),
       .rst_ni      (rst_n),
@@ -92,6 +110,9 @@ module match_bench
     int unsigned  start;
     bit           bank;
     seed_t        seed[NumRegions][NumTypes][SeedsPerEngine];
+    longint       d0[NumRegions][NumTypes][SeedsPerEngine];
+    int unsigned  third[NumRegions][NumTypes][SeedsPerEngine];
+    longint       cand_d0[NumRegions][Positions];
     int unsigned  count[NumRegions][NumTypes];
     region_mems_t mems[NumRegions];
     cand_t        cand[NumRegions][Positions];
@@ -123,6 +144,26 @@ module match_bench
 
   // seed buffer, read data two cycles after the request
   seed_t seed_page[SeedPages][NumRegions][NumTypes][SeedsPerEngine];
+  longint d0_page[SeedPages][NumRegions][NumTypes][SeedsPerEngine];
+  int unsigned third_page[SeedPages][NumRegions][NumTypes][SeedsPerEngine];
+
+  function automatic seed_vec_t seed_word(seed_t seed, longint d0, int unsigned third);
+    seed3_t wide;
+    if (!Displaced) return seed_vec_t'(seed);
+    wide = seed3_of(seed);
+    wide.par.d0 = D0W'(d0);
+    wide.third_addr = AddrW'(third);
+    return seed_vec_t'(wide);
+  endfunction
+
+  function automatic cand_t cand_word(cand_vec_t word, output longint d0);
+    cand5_t wide;
+    d0 = 0;
+    if (!Displaced) return cand_t'(word);
+    wide = cand5_t'(word);
+    d0 = longint'(wide.par.d0);
+    return cand_of(wide);
+  endfunction
   seed_rd_t sb_rd_q[GrantsPerCycle];
 
   always @(posedge clk) begin
@@ -132,9 +173,12 @@ module match_bench
         int unsigned index;
         index = 32'(sb_rd_q[p].index) + k;
         if (sb_rd_q[p].valid && index < SeedsPerEngine) begin
-          sb_rd_data[p][k] <= seed_page[sb_rd_q[p].page][sb_rd_q[p].region][sb_rd_q[p].tidx][index];
+          sb_rd_data[p][k] <= seed_word(
+              seed_page[sb_rd_q[p].page][sb_rd_q[p].region][sb_rd_q[p].tidx][index],
+              d0_page[sb_rd_q[p].page][sb_rd_q[p].region][sb_rd_q[p].tidx][index],
+              third_page[sb_rd_q[p].page][sb_rd_q[p].region][sb_rd_q[p].tidx][index]);
         end else begin
-          sb_rd_data[p][k] <= seed_t'({$urandom, $urandom, $urandom});
+          sb_rd_data[p][k] <= seed_vec_t'({$urandom, $urandom, $urandom, $urandom});
         end
       end
     end
@@ -271,11 +315,15 @@ module match_bench
         for (int k = 0; k < SeedsPerPass; k++) begin
           cand_t want;
           cand_t seen;
+          longint seen_d0;
           int unsigned position;
           position = read_row_q[1] * SeedsPerPass + k;
           want = events[read_event_q[1]].cand[r][position];
-          seen = cb_rd_data[r][k];
-          if (seen.valid != want.valid || (want.valid && seen != want)) begin
+          seen = cand_word(cb_rd_data[r][k], seen_d0);
+          if (seen.valid != want.valid || (want.valid && (seen != want
+              || seen_d0 != events[read_event_q[1]].cand_d0[r][position]))) begin
+            $display("d0 expected %0d seen %0d", events[read_event_q[1]].cand_d0[r][position],
+                     seen_d0);
             $display("expected %s", cand_text(want));
             $display("seen     %s", cand_text(seen));
             fail($sformatf(
@@ -397,7 +445,7 @@ module match_bench
   endtask
 
   task automatic make_cfg(input kind_e kind);
-    bank_cfg = DefaultConsts;
+    bank_cfg = Defaults;
     bank_cfg.min_layers = 3'($urandom_range(1, 3));
     if ($urandom_range(0, 5) == 0) begin
       bank_cfg.min_layers = 3'($urandom_range(0, 1) ? 0 : 4);
@@ -505,6 +553,12 @@ module match_bench
           if (address[t][inner] < 0 || address[t][outer] < 0) begin
             continue;
           end
+          if (SeedLayers[s].triplet) begin
+            if (address[t][third_mem(s)] < 0) begin
+              continue;
+            end
+            ev.third[r][s][ev.count[r][s]] = address[t][third_mem(s)];
+          end
           sd.par =
               model.tracklet(s, placed[inner][address[t][inner]], placed[outer][address[t][outer]]);
           sd.inner_addr = AddrW'(address[t][inner]);
@@ -518,6 +572,26 @@ module match_bench
   endtask
 
   task automatic make_event(inout event_t ev, input kind_e kind);
+    bit with_d0;
+    with_d0 = kind == KIND_RANDOM || kind == KIND_FULL || kind == KIND_ONE_REGION
+              || kind == KIND_SATURATED;
+    for (int r = 0; r < NumRegions; r++) begin
+      for (int s = 0; s < NumTypes; s++) begin
+        for (int i = 0; i < SeedsPerEngine; i++) begin
+          ev.d0[r][s][i] = 0;
+          ev.third[r][s][i] = 0;
+          if (SeedLayers[s].triplet) begin
+            ev.third[r][s][i] = $urandom_range(0, MemDepth - 1);
+            if (with_d0) begin
+              ev.d0[r][s][i] = signed_range(-D0Max, D0Max);
+              if (kind == KIND_SATURATED) begin
+                ev.d0[r][s][i] = i[2] ? 2 ** (D0W - 1) - 1 : -(2 ** (D0W - 1));
+              end
+            end
+          end
+        end
+      end
+    end
     for (int r = 0; r < NumRegions; r++) begin
       for (int m = 0; m < MemsPerRegion; m++) begin
         ev.mems[r].count[m] = $urandom_range(0, MemDepth);
@@ -564,7 +638,8 @@ module match_bench
             if (!SeedLayers[s].proj[l]) begin
               continue;
             end
-            phi_p = proj_phi(ev.seed[r][s][i].par, 32'(bank_cfg.radius[l]));
+            phi_p = proj_phi5(ev.seed[r][s][i].par, 32'(bank_cfg.radius[l]), ev.d0[r][s][i],
+                              32'(D0Proj[l]));
             z_p = proj_z(ev.seed[r][s][i].par, 32'(bank_cfg.radius[l]));
             m = mem_of(l, z_p);
             ev.mems[r].entry[m][$urandom_range(
@@ -727,6 +802,9 @@ module match_bench
           if (ev.mems[r].count[outer] <= 32'(ev.seed[r][s][i].outer_addr)) begin
             ev.mems[r].count[outer] = 32'(ev.seed[r][s][i].outer_addr) + 1;
           end
+          if (SeedLayers[s].triplet && ev.mems[r].count[third_mem(s)] <= ev.third[r][s][i]) begin
+            ev.mems[r].count[third_mem(s)] = ev.third[r][s][i] + 1;
+          end
         end
       end
     end
@@ -821,8 +899,13 @@ module match_bench
           cand_t by_bench;
           seed_t sd;
           sd = events[slot].seed[r][s][index];
-          by_model = model_cand(model, model_out, r, s, index, sd);
-          by_bench = expect_cand(r, s, index, sd, bank_cfg, events[slot].mems[r], stats);
+          by_bench = expect_cand(r, s, index, sd, bank_cfg, events[slot].mems[r], stats,
+                                 events[slot].d0[r][s][index], D0Proj,
+                                 events[slot].third[r][s][index]);
+          // the model's four-parameter match knows neither d0 nor the third stub
+          by_model = SeedLayers[s].triplet ? by_bench
+                                           : model_cand(model, model_out, r, s, index, sd);
+          events[slot].cand_d0[r][s*SeedsPerEngine+index] = events[slot].d0[r][s][index];
           if (by_model != by_bench) begin
             $display("model %s", cand_text(by_model));
             $display("bench %s", cand_text(by_bench));
@@ -847,6 +930,8 @@ module match_bench
         sb_count[page][r][s] = (SeedIdxW + 1)'(events[slot].count[r][s]);
         for (int i = 0; i < SeedsPerEngine; i++) begin
           seed_page[page][r][s][i] = events[slot].seed[r][s][i];
+          d0_page[page][r][s][i] = events[slot].d0[r][s][i];
+          third_page[page][r][s][i] = events[slot].third[r][s][i];
         end
       end
     end
@@ -879,8 +964,8 @@ module match_bench
       track_full[s] = 0;
     end
     win = '0;
-    cfg[0] = DefaultConsts;
-    cfg[1] = DefaultConsts;
+    cfg[0] = Defaults;
+    cfg[1] = Defaults;
     for (int p = 0; p < SeedPages; p++) begin
       for (int r = 0; r < NumRegions; r++) begin
         for (int s = 0; s < NumTypes; s++) begin

@@ -17,6 +17,13 @@ package match_ref_pkg;
     return sat(longint'(par.phi0) - ((longint'(par.rinv) * longint'(radius)) >>> 12), ParW);
   endfunction
 
+  // phi projection of the displaced build, with the d0 term
+  function automatic longint proj_phi5(helix_t par, int unsigned radius, longint d0,
+                                       int unsigned d0_proj);
+    return sat(longint'(par.phi0) - ((longint'(par.rinv) * longint'(radius)) >>> 12)
+               - ((d0 * longint'(d0_proj)) >>> 16), ParW);
+  endfunction
+
   function automatic longint proj_z(helix_t par, int unsigned radius);
     return sat(longint'(par.z0) + ((longint'(par.tanl) * longint'(radius)) >>> 9), ParW);
   endfunction
@@ -119,6 +126,10 @@ package match_ref_pkg;
   endfunction
 
   // corner cases met by the reference, so a test can show that it reached them
+  function automatic int unsigned third_mem(int unsigned stype);
+    return 32'(mem_of_layer(SeedLayers[stype].third, 1'b0));
+  endfunction
+
   typedef struct {
     int unsigned ties;
     int unsigned phi_edge_hits;
@@ -130,9 +141,12 @@ package match_ref_pkg;
   } ref_stats_t;
 
   // the candidate of one granted seed, valid clear when it misses min_layers
+  // d0, its slopes and the third stub address count for the triplet types of the displaced build
   function automatic cand_t expect_cand(int unsigned region, int unsigned stype, int unsigned index,
                                         seed_t seed, const_bank_t cfg, const ref region_mems_t mems,
-                                        ref ref_stats_t stats);
+                                        ref ref_stats_t stats, input longint d0 = 0,
+                                        input logic [NumLayers-1:0][D0ProjW-1:0] d0_proj = '0,
+                                        input int unsigned third_addr = 0);
     cand_t cand;
     seed_layers_t layers;
     int unsigned matched;
@@ -152,7 +166,7 @@ package match_ref_pkg;
       if (!layers.proj[l]) begin
         continue;
       end
-      phi_p = proj_phi(seed.par, 32'(cfg.radius[l]));
+      phi_p = proj_phi5(seed.par, 32'(cfg.radius[l]), d0, 32'(d0_proj[l]));
       z_p = proj_z(seed.par, 32'(cfg.radius[l]));
       mem = 32'(mem_of_layer(LayerW'(l), z_p >= 0));
       best = -1;
@@ -213,6 +227,10 @@ package match_ref_pkg;
     cand.hit[layers.outer] = 1'b1;
     cand.stub[layers.inner] = mems.entry[seed_mem(stype, 1'b0)][seed.inner_addr];
     cand.stub[layers.outer] = mems.entry[seed_mem(stype, 1'b1)][seed.outer_addr];
+    if (layers.triplet) begin
+      cand.hit[layers.third]  = 1'b1;
+      cand.stub[layers.third] = mems.entry[third_mem(stype)][third_addr];
+    end
     return cand;
   endfunction
 
