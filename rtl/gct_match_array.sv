@@ -287,7 +287,8 @@ module gct_match_array
     `GCT_ASSERT(one_done_per_parity, $onehot0(done_all & parity_mask))
   end
 
-  `GCT_ASSERT_INIT(records_of_build, WideSeed == (NumTypes > FirstTripletType) && WideCand == WideSeed)
+  `GCT_ASSERT_INIT(records_of_build,
+                   WideSeed == (NumTypes > FirstTripletType) && WideCand == WideSeed)
   `GCT_ASSERT_INIT(
       engines_power_of_two,
       NumMatchEngines >= 1 && NumMatchEngines <= gct_pkg::NumMatchEngines && (NumMatchEngines & (NumMatchEngines - 1)) == 0)

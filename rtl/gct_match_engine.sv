@@ -476,7 +476,8 @@ module gct_match_engine
       done_layers_apart,
       done_o |-> $onehot(done_inner_q) && $onehot(done_outer_q) && $onehot0(done_third_q)
       && ((done_inner_q | done_outer_q | done_third_q) & done_proj_q) == '0
-      && (done_inner_q & done_outer_q) == '0 && (done_third_q & (done_inner_q | done_outer_q)) == '0)
+      && (done_inner_q & done_outer_q) == '0
+      && (done_third_q & (done_inner_q | done_outer_q)) == '0)
   `GCT_ASSERT_INIT(proj_layers_in_range, NumProj >= 1 && NumProj <= NumLayers)
   `GCT_ASSERT(seed_rows_streamed, x_active_q |-> seed_x_row_q[0].valid && seed_x_row_q[1].valid
                                   && seed_x_row_q[SeedMems-1].valid)

@@ -191,9 +191,15 @@ module gct_match_proj
   always_comb begin
     for (int k = 0; k < SeedsPerPass; k++) begin
       for (int i = 0; i < NumProj; i++) begin
-        load_phi_o[k][i] = sat_par(
-            SumW'(seed_prod_q[k].par.phi0) - SumW'($signed(rinv_prod_q[k][i]) >>> PhiShift)
-            - d0_term[k][i]);
+        // without triplet types the two-term sum is kept, which maps smaller than a zero term
+        if (Triplets) begin
+          load_phi_o[k][i] = sat_par(
+              SumW'(seed_prod_q[k].par.phi0) - SumW'($signed(rinv_prod_q[k][i]) >>> PhiShift)
+              - d0_term[k][i]);
+        end else begin
+          load_phi_o[k][i] = sat_par(
+              SumW'(seed_prod_q[k].par.phi0) - SumW'($signed(rinv_prod_q[k][i]) >>> PhiShift));
+        end
         load_z_o[k][i] =
             sat_par(SumW'(seed_prod_q[k].par.z0) + SumW'($signed(tanl_prod_q[k][i]) >>> ZShift));
       end
