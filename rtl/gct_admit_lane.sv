@@ -3,7 +3,10 @@
 module gct_admit_lane
   import gct_pkg::*;
 #(
-    parameter int unsigned NumTypes = NumSeedTypes
+    parameter int unsigned NumTypes = NumSeedTypes,
+    // cand5_t and fit5_wr_t in the displaced build, as the struct or a vector of its width
+    parameter type cand_in_t = cand_t,
+    parameter type fit_in_t = fit_wr_t
 ) (
     input  logic                                       clk_i,
     input  logic                                       rst_ni,
@@ -12,10 +15,10 @@ module gct_admit_lane
     input  logic      [            1:0]                page_i,
     input  logic                                       row_valid_i,
     input  logic      [      TypeW-1:0]                row_type_i,
-    input  cand_row_t                                  row_i,
+    input  cand_in_t  [   SeedsPerPass-1:0]                row_i,
     input  logic                                       fill_valid_i,
     input  logic      [    ThreadW-1:0]                fill_slot_i,
-    output fit_wr_t                                    fit_wr_o,
+    output fit_in_t                                    fit_wr_o,
     output logic      [AdmitCountW-1:0]                guest_o,
     output logic      [AdmitCountW-1:0]                merge_o,
     output logic      [   NumTypes-1:0][   SeedIdxW:0] trunc_o
@@ -25,6 +28,7 @@ module gct_admit_lane
   localparam int unsigned Seeds = SeedsPerPass;
   localparam int unsigned SlotSumW = ThreadW + TypeW;
   localparam int unsigned TakenW = $clog2(Seeds + 1);
+  localparam bit FitD0 = $bits(cand_in_t) == $bits(cand5_t);
 
   typedef struct packed {
     logic [NumLayers-1:0] hit;
@@ -38,6 +42,19 @@ module gct_admit_lane
       key.origin[l] = hit[l] ? stub[l].origin : '0;
     end
     return key;
+  endfunction
+
+  function automatic cand_t without_d0(cand5_t wide);
+    cand_t cand;
+    cand.valid    = wide.valid;
+    cand.cid      = wide.cid;
+    cand.par.rinv = wide.par.rinv;
+    cand.par.phi0 = wide.par.phi0;
+    cand.par.tanl = wide.par.tanl;
+    cand.par.z0   = wide.par.z0;
+    cand.hit      = wide.hit;
+    cand.stub     = wide.stub;
+    return cand;
   endfunction
 
   // the innermost stub is a secondary copy
@@ -96,20 +113,49 @@ module gct_admit_lane
   end
 
   // admitted candidates by slot, which are also the merge table
-  cand_t      [NumSlots-1:0] slot_q;
+  cand_in_t   [NumSlots-1:0] slot_q;
   logic       [NumSlots-1:0] filled_q;
   merge_key_t [NumSlots-1:0] slot_key;
-
-  always_comb begin
-    for (int i = 0; i < NumSlots; i++) begin
-      slot_key[i] = key_of(slot_q[i].hit, slot_q[i].stub);
-    end
-  end
 
   // input register
   logic                  in_valid_q;
   logic      [TypeW-1:0] in_type_q;
-  cand_row_t             in_row_q;
+  cand_in_t  [Seeds-1:0]  in_row_q;
+
+  // the candidates as the rules read them, without d0
+  // verilator lint_off UNUSEDSIGNAL
+  // the rules read neither the helix nor the canonical id
+  cand_t [NumSlots-1:0] slot_view;
+  cand_t [   Seeds-1:0] in_view;
+  // verilator lint_on UNUSEDSIGNAL
+
+  if (FitD0) begin : g_view
+    // verilator lint_off UNUSEDSIGNAL
+    cand5_t [NumSlots-1:0] slot_wide;
+    cand5_t [   Seeds-1:0] in_wide;
+    // verilator lint_on UNUSEDSIGNAL
+
+    assign slot_wide = slot_q;
+    assign in_wide   = in_row_q;
+
+    always_comb begin
+      for (int i = 0; i < NumSlots; i++) begin
+        slot_view[i] = without_d0(slot_wide[i]);
+      end
+      for (int k = 0; k < Seeds; k++) begin
+        in_view[k] = without_d0(in_wide[k]);
+      end
+    end
+  end else begin : g_view
+    assign slot_view = slot_q;
+    assign in_view   = in_row_q;
+  end
+
+  always_comb begin
+    for (int i = 0; i < NumSlots; i++) begin
+      slot_key[i] = key_of(slot_view[i].hit, slot_view[i].stub);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -150,13 +196,13 @@ module gct_admit_lane
   logic       [FitQuotaW-1:0]            a_remain_q;
   logic       [  ThreadW-1:0]            a_slot_q;
   merge_key_t [    Seeds-1:0]            a_key_q;
-  cand_row_t                             a_row_q;
+  cand_in_t   [    Seeds-1:0]            a_row_q;
 
   always_comb begin
     for (int k = 0; k < Seeds; k++) begin
-      in_key[k]   = key_of(in_row_q[k].hit, in_row_q[k].stub);
-      in_guest[k] = in_valid_q && in_row_q[k].valid && guest_of(in_row_q[k].hit, in_row_q[k].stub);
-      in_live[k]  = in_valid_q && in_row_q[k].valid && !guest_of(in_row_q[k].hit, in_row_q[k].stub);
+      in_key[k]   = key_of(in_view[k].hit, in_view[k].stub);
+      in_guest[k] = in_valid_q && in_view[k].valid && guest_of(in_view[k].hit, in_view[k].stub);
+      in_live[k]  = in_valid_q && in_view[k].valid && !guest_of(in_view[k].hit, in_view[k].stub);
     end
     for (int k = 0; k < Seeds; k++) begin
       in_known[k] = 1'b0;
@@ -332,8 +378,8 @@ module gct_admit_lane
   logic                wr_en_q;
   logic  [        1:0] wr_page_q;
   logic  [ThreadW-1:0] wr_slot_q;
-  cand_t               wr_cand_q;
-  cand_t               fill_cand;
+  cand_in_t            wr_cand_q;
+  cand_in_t            fill_cand;
 
   always_comb begin
     fill_cand = '0;
@@ -360,7 +406,8 @@ module gct_admit_lane
     wr_cand_q <= fill_valid_i ? fill_cand : '0;
   end
 
-  assign fit_wr_o = '{en: wr_en_q, page: wr_page_q, slot: wr_slot_q, cand: wr_cand_q};
+  // the record is packed in field order, so a vector of its width is filled the same way
+  assign fit_wr_o = fit_in_t'({wr_en_q, wr_page_q, wr_slot_q, wr_cand_q});
   assign guest_o  = guest_q;
   assign merge_o  = merge_q;
   assign trunc_o  = trunc_q;
@@ -368,6 +415,10 @@ module gct_admit_lane
   // verilator lint_off SYNCASYNCNET
   // the assertions sample the asynchronous reset through disable iff
   `GCT_ASSERT_INIT(counts_fit_report, NumTypes * SeedsPerEngine < 2 ** AdmitCountW)
+  `GCT_ASSERT_INIT(candidate_record_known,
+                   $bits(cand_in_t) == $bits(cand_t) || $bits(cand_in_t) == $bits(cand5_t))
+  `GCT_ASSERT_INIT(fit_record_fits,
+                   $bits(fit_in_t) == $bits(fit_wr_t) - $bits(cand_t) + $bits(cand_in_t))
   `GCT_ASSERT(fill_after_decisions, !(a_valid_q && fill_valid_i))
   `GCT_ASSERT(slot_in_range, wr_en_q |-> 32'(wr_slot_q) < NumSlots)
   `GCT_ASSERT(clear_while_idle, clear_i |-> !in_valid_q && !a_valid_q && !fill_valid_i)
