@@ -10,12 +10,14 @@ module gct_monitor_sum #(
     output logic [OutW-1:0] sum_o
 );
 
-  // three stages of four-input adds, so every instance has the same latency
+  // three stages, four-input adds after the first, so every instance has the same latency.
+  // More than 64 inputs widen the adds of the first stage.
   localparam int unsigned Fanin = 4;
-  localparam int unsigned Leaves = Fanin * Fanin * Fanin;
-  localparam int unsigned Mid = Leaves / Fanin;
-  localparam int unsigned Top = Mid / Fanin;
-  localparam int unsigned SumW = InW + 6;
+  localparam int unsigned Mid = Fanin * Fanin;
+  localparam int unsigned Top = Fanin;
+  localparam int unsigned LeafFanin = NumInputs > Fanin * Mid ? (NumInputs + Mid - 1) / Mid : Fanin;
+  localparam int unsigned Leaves = LeafFanin * Mid;
+  localparam int unsigned SumW = InW + $clog2(Leaves);
 
   logic [SumW-1:0] leaf[Leaves];
   logic [SumW-1:0] mid_q[Mid];
@@ -30,7 +32,12 @@ module gct_monitor_sum #(
 
   always_ff @(posedge clk_i) begin
     for (int i = 0; i < Mid; i++) begin
-      mid_q[i] <= (leaf[Fanin*i] + leaf[Fanin*i+1]) + (leaf[Fanin*i+2] + leaf[Fanin*i+3]);
+      logic [SumW-1:0] group;
+      group = '0;
+      for (int j = 0; j < LeafFanin; j++) begin
+        group = group + leaf[LeafFanin*i+j];
+      end
+      mid_q[i] <= group;
     end
     for (int i = 0; i < Top; i++) begin
       top_q[i] <= (mid_q[Fanin*i] + mid_q[Fanin*i+1]) + (mid_q[Fanin*i+2] + mid_q[Fanin*i+3]);
