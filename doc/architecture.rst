@@ -170,7 +170,16 @@ unit one cycle after the drop.
      - Counter access, one request at a time, answered after one cycle
    * - Monitor
      - Control
-     - Counter response, interrupt of a dropped readout record
+     - Counter response, interrupts of a dropped readout record and a dropped spy selection, spy status
+   * - Control
+     - Monitor
+     - Spy registers and a restart strobe of the every-Nth count
+   * - Formatter
+     - Monitor
+     - Copy of every output buffer write
+   * - Link ports
+     - Monitor
+     - Registered copy of every link word, for spy capture
 
 Memories
 ========
@@ -345,6 +354,51 @@ that hold data.
      - Flops
      - 0
      - 
+   * - Spy stub store (``gct_spy_capture``)
+     - Stub words of one link, for one kept event and the next
+     - 24
+     - 128 x 64
+     - 1R1W
+     - 196,608
+     - ``fakeregfile_128x64``
+     - 24
+     - 100 %
+   * - Spy framing store (``gct_spy_capture``)
+     - Framing words and kinds of one link
+     - 24
+     - 128 x 33
+     - 1R1W
+     - 101,376
+     - ``fakeregfile_128x64``
+     - 24
+     - 52 %
+   * - Spy map store (``gct_spy_capture``)
+     - Arrival cycle and valid bits of each cycle with a word
+     - 1
+     - 128 x 55
+     - 1R1W
+     - 7,040
+     - ``fakeregfile_128x64``
+     - 1
+     - 86 %
+   * - Spy track store (``gct_spy``)
+     - Track words of the kept event
+     - 1
+     - 64 x 128
+     - 1R1W
+     - 8,192
+     - ``fakeregfile_64x64``, 1 x 2
+     - 2
+     - 100 %
+   * - Spy input delay (``gct_spy_capture``)
+     - Link words of the last four cycles
+     - 1
+     - 4 x 2,376
+     - All
+     - 9,504
+     - Flops
+     - 0
+     - 
    * - Table read-back copy (``gct_const_regs``)
      - Both banks of every constant table, for APB reads
      - 1
@@ -454,8 +508,8 @@ that hold data.
      - 0
      - 
 
-The prompt build has 1,466 register files, 1,024 ``fakeregfile_32x46`` and 442
-``fakeregfile_64x64`` (``make -C syn macros``).
+The prompt build has 1,517 register files, 1,024 ``fakeregfile_32x46``, 444
+``fakeregfile_64x64`` and 49 ``fakeregfile_128x64``.
 
 Every pass takes the same number of cycles, so the two rows that reach the
 candidate buffer in one cycle belong to grants ``2c`` and ``2c + 1``, and the rows
@@ -735,3 +789,58 @@ level for each doubling.
 The rank counts from the pointer. A visit at or above the pointer skips the
 passes of its round below the pointer, and a visit below the pointer follows all
 passes of its round from the pointer up.
+
+Spy capture
+===========
+
+Spy capture must take up to 49 words in one cycle (a map word, 24 stub words and
+24 framing words), and a full event brings 1,848 words in 72 cycles, about 26 words
+per cycle. A single-port macro takes one word per cycle, so the raw section cannot
+be written as it is sent. The spy keeps the raw words by link instead and puts the
+record in its sent order while reading it.
+
+The monitor registers every link word of an enabled link at the port and delays it
+by ``LinkDelay`` cycles, so that cycle 0 of an event leaves the delay line in the
+cycle of its unpack strobe. The spy registers pass through the same delay, so the
+strobe sees the values of cycle 0. Each link has a stub store and a framing store,
+and a map store holds the arrival cycle and the valid bits of every cycle with a
+word. Every store takes at most one write per cycle, at a pointer that runs on
+from event to event. An event records the pointers at its cycle 0, its raw word
+count and its map word count in one of two capture slots, chosen by the parity of
+its event number. The slot also holds whether the buffer was busy in any cycle
+from cycle 0 on. A busy cycle stops the writes of both slots, because neither
+event can then be kept with its raw words.
+
+An event occupies at most 72 entries of a store, and the next event writes at
+most 17 entries before the early decision frees or keeps the first, so 128
+entries hold both. An event kept early keeps its entries until its record has
+left, and no capture runs while the buffer is busy.
+
+The sender walks the map words of the kept event. A two-entry queue reads them
+ahead from the map store. For each map word the sender reads the stores of the
+set valid bits, lowest link first and stub words before framing words, one store
+per cycle at that store's own read pointer. The read data pass a 49-way select
+into a two-entry output queue, which is filled on credit like the readout FIFO
+queue, so a segment leaves without a gap while the stream is ready.
+
+The track section comes from a copy of every output buffer write of the
+formatter. From the format window start of an event, the spy writes the words of
+that event's page into a track store and the header into a register, when the
+buffer is free or holds that event. The formatter can write track words after
+the readout record, so a segment that reaches the track section waits until the
+header and every track word of the event have been written. The late decision needs the truncation flags of the
+header, which are known only after the formatter window starts. It is therefore
+taken with the buffer state of cycle 720 and resolved when the readout record of
+the event is written. No early decision falls between the two, so no other
+decision can see the difference.
+
+Selection state that later decisions need (the rules sampled at cycle 0 and the
+tag and every-Nth results) is kept per event in a table of 16 entries indexed by
+the event number, so the descriptor carries no spy bit.
+
+The readout unit chooses the source of each packet when its first word moves into
+the output register. A complete readout record in the FIFO goes first, and
+otherwise a spy segment whose segment word is at the head of the spy queue. The
+source keeps the stream until the last word of its packet has moved. The output
+register marks the last word of a spy record, and its acceptance at the port ends
+the busy state of the buffer.

@@ -118,8 +118,7 @@ a simulation of the top level with ``BUILD_DISPLACED`` stops with an assertion a
 time 0. Rules that hold for the displaced build alone are marked as such where
 they are given.
 
-Spy capture belongs to both builds from the third release on. It is not built
-yet, and until it is, its registers are unmapped.
+Spy capture belongs to both builds.
 
 Reset
 =====
@@ -989,10 +988,10 @@ word 3.
 Spy capture
 -----------
 
-Spy capture belongs to the third release and is not built yet. It keeps the raw
-link words, the output words and the counts of selected events in a spy buffer of
-2,048 words of 64 bits and sends them on the readout stream as spy records. The
-buffer keeps one record at a time.
+Spy capture keeps the raw link words, the output words and the counts of
+selected events in a spy buffer and sends them on the readout stream as spy
+records. The buffer keeps one record at a time, and a record has at most 2,048
+words.
 
 An event is selected by the rules enabled in ``SPY_CTRL``:
 
@@ -1020,9 +1019,13 @@ An event is selected by the rules enabled in ``SPY_CTRL``:
      - A truncation flag of its header word is set, or it is dropped by the output page rule
      - Cycle 720
 
-The spy registers are sampled at cycle 0 of every valid event and travel in its
-descriptor, so a write changes only the events that start after it. Rules 0 to 2
-select early and rule 3 selects late.
+The spy registers are sampled at cycle 0 of every valid event, so a write changes
+only the events that start after it. Rules 0 to 2 select early and rule 3 selects
+late. The count of rule 1 advances at every valid event whether or not bit 1 is
+set, and it stops at 65,535. While bit 1 is clear no event is selected by the
+rule, so the count is not restarted, and software writes ``SPY_EVERY`` when it
+sets bit 1. A link counts as enabled for a word when ``LINK_EN`` enables it in the
+cycle in which the word arrives.
 
 Capture follows these rules, with cycles counted from the event's cycle 0:
 
@@ -1038,6 +1041,11 @@ Capture follows these rules, with cycles counted from the event's cycle 0:
 4. The late decision is taken at cycle 720. An event selected late and not kept
    early is kept without raw words when the buffer is not busy. Otherwise the
    selection is dropped whole and counted as a busy drop.
+
+The outcome of a late decision is taken with the buffer state of cycle 720 but
+becomes visible when the monitor writes the event's readout record, before the
+next early decision. ``SPY_STATUS`` shows a late keep, and the counters and
+``IRQ_STATUS`` show a late drop, from that cycle on.
 
 The early decisions fall in cycle 16 of a slot and the late ones in cycle 0, so
 two decisions never meet in one cycle. An event that is not selected early leaves
@@ -1085,7 +1093,10 @@ A kept record contains, in this order:
 Bits not listed are 0. The record is ready in the cycle in which the monitor writes
 the event's readout record, or would write it if the FIFO were full. It is sent in
 segments of at most 63 of its words, each led by a segment word and ended with
-``ro_tlast_o``, so a segment is at most 64 words long.
+``ro_tlast_o``, so a segment is at most 64 words long. Every segment but the last
+holds 63 words. A segment that holds words of the track section is not started
+before the formatter has written the whole track section, which can be later than
+the readout record.
 
 .. list-table:: Segment word
    :header-rows: 1
@@ -1105,7 +1116,7 @@ segments of at most 63 of its words, each led by a segment word and ended with
    * - 32
      - Raw section present
    * - 31:28
-     - Rules that selected the event: 31 truncation, 30 link error, 29 every Nth event, 28 tag
+     - Rules that selected the event: 31 truncation, 30 link error, 29 every Nth event, 28 tag. A bit is set for every rule whose condition holds, also when that rule's selection was dropped or came after the record was kept
    * - 27:21
      - Tracks sent, 0 to 64
    * - 20:9
@@ -1179,7 +1190,7 @@ read-only register and a write to a constant bank in use complete with
      - ``IRQ_STATUS``
      - W1C
      - 0
-     - Bit 0 alignment lost (sticky), bit 1 swap done, bit 2 swap refused, bit 3 readout record dropped, bit 4 spy selection dropped (third release)
+     - Bit 0 alignment lost (sticky), bit 1 swap done, bit 2 swap refused, bit 3 readout record dropped, bit 4 spy selection dropped
    * - 0x0020
      - ``IRQ_ENABLE``
      - RW
@@ -1194,7 +1205,7 @@ read-only register and a write to a constant bank in use complete with
 The displaced build reads 0x00300B01 from ``BUILD`` (release 3.0, 11 seed types,
 bit 0 set).
 
-.. list-table:: Spy capture (third release, not built yet)
+.. list-table:: Spy capture
    :header-rows: 1
 
    * - Address
@@ -1221,7 +1232,7 @@ bit 0 set).
      - ``SPY_STATUS``
      - RO
      - 0
-     - Bit 0 buffer busy, bits 15:8 event number of the record kept while busy
+     - Bit 0 buffer busy, bits 15:8 event number of the record kept while busy, 0 while not busy
 
 .. list-table:: Counters (read only, 16-bit saturating, zero-extended)
    :header-rows: 1
@@ -1261,11 +1272,11 @@ bit 0 set).
    * - 0x0E90
      - Readout records written
    * - 0x0E94
-     - Spy records sent (third release)
+     - Spy records sent, counted when the last word of a record is accepted
    * - 0x0E98
-     - Spy selections dropped because the buffer was busy (third release)
+     - Spy selections dropped because the buffer was busy
    * - 0x0E9C
-     - Spy selections dropped because the record did not fit (third release)
+     - Spy selections dropped because the record did not fit
    * - 0x0F00
      - ``COUNTER_CLEAR`` (WO): writing 1 to bit 0 clears every counter
    * - 0x0F40 + 4 s
@@ -1481,9 +1492,9 @@ Requests that meet
      - The bit stays set
    * - Two units reporting in the same cycle
      - Both reports are counted
-   * - A write to a spy register completing in cycle 0 of an event (third release)
+   * - A write to a spy register completing in cycle 0 of an event
      - The event takes the values from before the write. A write to ``SPY_EVERY`` restarts the count after that event is counted
-   * - A readout record completed while a spy segment is being sent (third release)
+   * - A readout record completed while a spy segment is being sent
      - The record waits for the end of the segment
 
 Capacities
@@ -1525,10 +1536,10 @@ Capacities
    * - Confirming stubs per triplet pair (displaced build)
      - 1
      - Not counted, the best one is taken
-   * - Spy records kept (third release)
+   * - Spy records kept
      - 1
      - Spy busy drop
-   * - Raw words per spy record (third release)
+   * - Raw words per spy record
      - 1,914
      - Spy size drop
 

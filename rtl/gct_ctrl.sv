@@ -36,6 +36,15 @@ module gct_ctrl
     output reg_req_t mon_req_o,
     input  reg_rsp_t mon_rsp_i,
 
+    // spy capture
+    input  logic                       spy_irq_i,
+    input  logic                       spy_busy_i,
+    input  logic       [     EvtW-1:0] spy_event_i,
+    output spy_cause_t                 spy_select_o,
+    output logic       [     TagW-1:0] spy_tag_o,
+    output logic       [SpyEveryW-1:0] spy_every_o,
+    output logic                       spy_restart_o,
+
     output logic        [NumLinks-1:0] link_enable_o,
     output logic        [   LinkW-1:0] align_threshold_o,
     output win_t                       win_o            [NumSteps],
@@ -66,11 +75,12 @@ module gct_ctrl
   // field layout
   localparam int unsigned LossW = 4;
   localparam int unsigned LossLsb = 8;
-  localparam int unsigned NumIrqs = 4;
+  localparam int unsigned NumIrqs = 5;
   localparam int unsigned IrqAlignLost = 0;
   localparam int unsigned IrqSwapDone = 1;
   localparam int unsigned IrqSwapRefused = 2;
   localparam int unsigned IrqReadoutDrop = 3;
+  localparam int unsigned SpyStatusEventLsb = 8;
   localparam logic [LinkW-1:0] ThresholdReset = LinkW'(13);
   localparam logic [LossW-1:0] LossReset = LossW'(4);
 
@@ -92,6 +102,10 @@ module gct_ctrl
   logic     [ApbDataW-1:0] event_count_q;
   reg_req_t                mon_req_q;
   logic                    irq_q;
+  spy_ctrl_t               spy_ctrl_q;
+  logic     [    TagW-1:0] spy_tag_q;
+  logic     [SpyEveryW-1:0] spy_every_q;
+  logic                    spy_restart_q;
 
   logic                    access;
   logic                    reg_window;
@@ -186,6 +200,13 @@ module gct_ctrl
         reg_rdata = event_count_q;
         reg_err   = pwrite_i;
       end
+      RegSpyCtrl: reg_rdata = spy_ctrl_q;
+      RegSpyTag: reg_rdata = ApbDataW'(spy_tag_q);
+      RegSpyEvery: reg_rdata = ApbDataW'(spy_every_q);
+      RegSpyStatus: begin
+        reg_rdata = ApbDataW'({spy_event_i, {(SpyStatusEventLsb - 1) {1'b0}}, spy_busy_i});
+        reg_err   = pwrite_i;
+      end
       default: reg_err = 1'b1;
     endcase
   end
@@ -224,6 +245,7 @@ module gct_ctrl
     irq_set[IrqSwapDone]    = swap_done;
     irq_set[IrqSwapRefused] = swap_refused;
     irq_set[IrqReadoutDrop] = mon_irq_i;
+    irq_set[IrqSpyDrop]     = spy_irq_i;
   end
 
   // interrupt status and its output, registered from the next values
@@ -245,7 +267,12 @@ module gct_ctrl
       irq_enable_q  <= '0;
       irq_q         <= 1'b0;
       event_count_q <= '0;
+      spy_ctrl_q    <= '0;
+      spy_tag_q     <= '0;
+      spy_every_q   <= '0;
+      spy_restart_q <= 1'b0;
     end else begin
+      spy_restart_q <= reg_write && paddr_i == RegSpyEvery;
       if (reg_write) begin
         unique case (paddr_i)
           RegCtrl:   run_q <= pwdata_i[0];
@@ -254,6 +281,9 @@ module gct_ctrl
             threshold_q <= pwdata_i[LinkW-1:0];
             loss_q      <= pwdata_i[LossLsb+:LossW];
           end
+          RegSpyCtrl: spy_ctrl_q <= '{spare: '0, select: pwdata_i[$bits(spy_cause_t)-1:0]};
+          RegSpyTag: spy_tag_q <= pwdata_i[TagW-1:0];
+          RegSpyEvery: spy_every_q <= pwdata_i[SpyEveryW-1:0];
           default:   ;
         endcase
       end
@@ -270,6 +300,10 @@ module gct_ctrl
   end
 
   assign irq_o = irq_q;
+  assign spy_select_o = spy_ctrl_q.select;
+  assign spy_tag_o = spy_tag_q;
+  assign spy_every_o = spy_every_q;
+  assign spy_restart_o = spy_restart_q;
   assign link_enable_o = link_en_q;
   assign align_threshold_o = threshold_q;
 

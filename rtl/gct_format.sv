@@ -5,8 +5,10 @@ module gct_format
 #(
     // verilator lint_off VARHIDDEN
     // the unit size is a parameter named like the package constant it defaults to
-    parameter int unsigned NumLanes = gct_pkg::NumLanes
+    parameter  int unsigned NumLanes = gct_pkg::NumLanes,
     // verilator lint_on VARHIDDEN
+    localparam int unsigned OutPageW = $clog2(OutPages),
+    localparam int unsigned OutAddrW = $clog2(OutPages * OutWords)
 ) (
     input  logic                              clk_i,
     input  logic                              rst_ni,
@@ -32,7 +34,11 @@ module gct_format
     output logic         [               6:0] rpt_region_drop_o[NumLanes],
     output logic         [               6:0] rpt_overflow_o,
     output logic         [               6:0] rpt_count_o,
-    output logic                              rpt_page_drop_o
+    output logic                              rpt_page_drop_o,
+    output logic                              ob_we_o,
+    output logic         [      OutAddrW-1:0] ob_waddr_o,
+    output logic         [        TrackW-1:0] ob_wdata_o,
+    output logic         [      OutPageW-1:0] ob_wpage_o
 );
 
   localparam int unsigned NumSlots = ThreadsPerLane;
@@ -41,9 +47,7 @@ module gct_format
   localparam int unsigned KeyW = ParW + CidW;
   localparam int unsigned RankW = $clog2(NumTracks + 1);
   localparam int unsigned StageAddrW = 1 + ThreadW;
-  localparam int unsigned OutPageW = $clog2(OutPages);
   localparam int unsigned OutWordW = $clog2(OutWords);
-  localparam int unsigned OutAddrW = $clog2(OutPages * OutWords);
   localparam int unsigned LaneCountW = $clog2(NumSlots + 1);
   localparam int unsigned TotalW = 7;
   localparam int unsigned ReportPhase = 4;
@@ -365,6 +369,12 @@ module gct_format
       .raddr_i(ob_raddr),
       .rdata_o(ob_rdata)
   );
+
+  // output buffer writes, already registered, for spy capture
+  assign ob_we_o    = ob_we;
+  assign ob_waddr_o = ob_waddr;
+  assign ob_wdata_o = ob_wdata;
+  assign ob_wpage_o = ob_wpage;
 
   gct_format_emit u_emit (
       .clk_i        (clk_i),

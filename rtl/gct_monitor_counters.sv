@@ -42,7 +42,10 @@ module gct_monitor_counters
     input logic      [            6:0] fmt_overflow_i,
     input logic                        fmt_page_drop_i,
     input logic                        rec_written_i,
-    input logic                        rec_dropped_i
+    input logic                        rec_dropped_i,
+    input logic                        spy_sent_i,
+    input logic                        spy_busy_drop_i,
+    input logic                        spy_size_drop_i
 );
 
   localparam int unsigned NumCauses = 3;
@@ -128,23 +131,26 @@ module gct_monitor_counters
     return result;
   endfunction
 
-  logic  [     CntW-1:0] link_q        [  NumLinks] [NumCauses];
-  logic  [     CntW-1:0] port_q        [   NumMems];
-  logic  [     CntW-1:0] budget_q      [   NumMems];
-  logic  [     CntW-1:0] pair_q        [NumRegions] [ NumTypes];
-  logic  [     CntW-1:0] sbuf_q        [NumRegions] [ NumTypes];
-  logic  [     CntW-1:0] match_q       [NumRegions] [ NumTypes];
-  logic  [     CntW-1:0] fit_q         [NumRegions] [ NumTypes];
-  logic  [     CntW-1:0] guest_q       [NumRegions];
-  logic  [     CntW-1:0] merge_q       [NumRegions];
-  logic  [     CntW-1:0] dup_q         [NumRegions];
-  logic  [     CntW-1:0] cap_q         [NumRegions];
-  logic  [GrantCntW-1:0] grant_q       [  NumTypes];
+  logic  [     CntW-1:0] link_q          [  NumLinks] [NumCauses];
+  logic  [     CntW-1:0] port_q          [   NumMems];
+  logic  [     CntW-1:0] budget_q        [   NumMems];
+  logic  [     CntW-1:0] pair_q          [NumRegions] [ NumTypes];
+  logic  [     CntW-1:0] sbuf_q          [NumRegions] [ NumTypes];
+  logic  [     CntW-1:0] match_q         [NumRegions] [ NumTypes];
+  logic  [     CntW-1:0] fit_q           [NumRegions] [ NumTypes];
+  logic  [     CntW-1:0] guest_q         [NumRegions];
+  logic  [     CntW-1:0] merge_q         [NumRegions];
+  logic  [     CntW-1:0] dup_q           [NumRegions];
+  logic  [     CntW-1:0] cap_q           [NumRegions];
+  logic  [GrantCntW-1:0] grant_q         [  NumTypes];
   logic  [     CntW-1:0] overflow_q;
   logic  [     CntW-1:0] page_drop_q;
   logic  [     CntW-1:0] rec_drop_q;
   logic  [     CntW-1:0] unrouted_q;
   logic  [     CntW-1:0] rec_written_q;
+  logic  [     CntW-1:0] spy_sent_q;
+  logic  [     CntW-1:0] spy_busy_drop_q;
+  logic  [     CntW-1:0] spy_size_drop_q;
 
   logic                  ready_q;
   logic                  err_q;
@@ -156,7 +162,7 @@ module gct_monitor_counters
   logic                  is_clear;
   logic                  is_grant;
   logic  [     CntW-1:0] value;
-  logic  [NumCauses-1:0] cause         [  NumLinks];
+  logic  [NumCauses-1:0] cause           [  NumLinks];
   slot_t                 link_slot;
   // verilator lint_off UNUSEDSIGNAL
   // single-column groups use the row only
@@ -206,11 +212,14 @@ module gct_monitor_counters
       for (int s = 0; s < NumTypes; s++) begin
         grant_q[s] <= '0;
       end
-      overflow_q    <= '0;
-      page_drop_q   <= '0;
-      rec_drop_q    <= '0;
-      unrouted_q    <= '0;
-      rec_written_q <= '0;
+      overflow_q      <= '0;
+      page_drop_q     <= '0;
+      rec_drop_q      <= '0;
+      unrouted_q      <= '0;
+      rec_written_q   <= '0;
+      spy_sent_q      <= '0;
+      spy_busy_drop_q <= '0;
+      spy_size_drop_q <= '0;
     end else begin
       for (int l = 0; l < NumLinks; l++) begin
         for (int c = 0; c < NumCauses; c++) begin
@@ -242,11 +251,14 @@ module gct_monitor_counters
       for (int s = 0; s < NumTypes; s++) begin
         grant_q[s] <= bump_grant(grant_q[s], clear_q, match_rpt_valid_i, match_grants_i[s]);
       end
-      overflow_q    <= bump(overflow_q, clear_q, fmt_rpt_valid_i, CntW'(fmt_overflow_i));
-      page_drop_q   <= bump(page_drop_q, clear_q, fmt_rpt_valid_i, CntW'(fmt_page_drop_i));
-      unrouted_q    <= bump(unrouted_q, clear_q, rtr_rpt_valid_i, CntW'(rtr_unrouted_i));
-      rec_drop_q    <= bump(rec_drop_q, clear_q, rec_dropped_i, CntW'(1));
-      rec_written_q <= bump(rec_written_q, clear_q, rec_written_i, CntW'(1));
+      overflow_q      <= bump(overflow_q, clear_q, fmt_rpt_valid_i, CntW'(fmt_overflow_i));
+      page_drop_q     <= bump(page_drop_q, clear_q, fmt_rpt_valid_i, CntW'(fmt_page_drop_i));
+      unrouted_q      <= bump(unrouted_q, clear_q, rtr_rpt_valid_i, CntW'(rtr_unrouted_i));
+      rec_drop_q      <= bump(rec_drop_q, clear_q, rec_dropped_i, CntW'(1));
+      rec_written_q   <= bump(rec_written_q, clear_q, rec_written_i, CntW'(1));
+      spy_sent_q      <= bump(spy_sent_q, clear_q, spy_sent_i, CntW'(1));
+      spy_busy_drop_q <= bump(spy_busy_drop_q, clear_q, spy_busy_drop_i, CntW'(1));
+      spy_size_drop_q <= bump(spy_size_drop_q, clear_q, spy_size_drop_i, CntW'(1));
     end
   end
 
@@ -303,6 +315,12 @@ module gct_monitor_counters
       value = unrouted_q;
     end else if (32'(reg_req_i.addr) == AddrRecWritten) begin
       value = rec_written_q;
+    end else if (reg_req_i.addr == AddrSpySent) begin
+      value = spy_sent_q;
+    end else if (reg_req_i.addr == AddrSpyBusyDrop) begin
+      value = spy_busy_drop_q;
+    end else if (reg_req_i.addr == AddrSpySizeDrop) begin
+      value = spy_size_drop_q;
     end else if (grant_slot.hit) begin
       is_grant = 1'b1;
     end else if (32'(reg_req_i.addr) == AddrClear) begin

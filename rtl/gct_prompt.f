@@ -39,6 +39,9 @@ rtl/gct_monitor_totals.sv
 rtl/gct_ram_1r1w.sv
 rtl/gct_ram_1rw.sv
 rtl/gct_readout.sv
+rtl/gct_spy_capture.sv
+rtl/gct_spy_send.sv
+rtl/gct_spy.sv
 rtl/gct_router.sv
 rtl/gct_router_mem.sv
 rtl/gct_rst_sync.sv

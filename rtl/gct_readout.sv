@@ -13,6 +13,14 @@ module gct_readout
     output logic                written_o,
     output logic                dropped_o,
 
+    // spy segments
+    input  logic                spy_valid_i,
+    output logic                spy_pop_o,
+    input  logic [ReadoutW-1:0] spy_data_i,
+    input  logic                spy_last_i,
+    input  logic                spy_end_i,
+    output logic                spy_done_o,
+
     output logic                ro_tvalid_o,
     input  logic                ro_tready_i,
     output logic [ReadoutW-1:0] ro_tdata_o,
@@ -51,10 +59,15 @@ module gct_readout
   // packed, so that synthesis keeps the output register apart from the queue
   logic [QueueDepth-1:0][ReadoutW-1:0] queue_data_q;
 
-  // stream outputs, loaded with the queue head of the next cycle
+  // records fully written and not yet started on the stream
+  logic [     UsedW-1:0]               complete_q;
+
+  // stream outputs
   logic                                out_valid_q;
   logic [  ReadoutW-1:0]               out_data_q;
   logic                                out_last_q;
+  logic                                out_fifo_q;
+  logic                                out_end_q;
 
   logic                                accept;
   logic                                drop;
@@ -65,11 +78,15 @@ module gct_readout
   logic                                queue_tail;
   logic                                head_d;
   logic [    QueueW-1:0]               count_d;
-  logic                                head_from_ram;
+  logic                                fifo_valid;
+  logic [  ReadoutW-1:0]               fifo_data;
+  logic                                fifo_last;
+  logic                                accepted;
+  logic                                out_ready;
 
   assign accept = rec_valid_i & !busy_q & (used_q <= AcceptLimit);
   assign drop = rec_valid_i & !accept;
-  assign pop = ro_tvalid_o & ro_tready_i;
+  assign accepted = ro_tvalid_o & ro_tready_i;
 
   // reservation and record writes
   assign ram_we = busy_q;
@@ -81,7 +98,7 @@ module gct_readout
       word_q <= '0;
       wptr_q <= '0;
     end else begin
-      used_q <= used_q + (accept ? RecordWords : '0) - UsedW'(pop);
+      used_q <= used_q + (accept ? RecordWords : '0) - UsedW'(accepted && out_fifo_q);
       if (accept) begin
         busy_q <= 1'b1;
         word_q <= '0;
@@ -124,7 +141,6 @@ module gct_readout
   assign queue_tail = queue_head_q ^ (queue_count_q != '0);
   assign head_d = queue_head_q ^ pop;
   assign count_d = queue_count_q + QueueW'(read_pending_q) - QueueW'(pop);
-  assign head_from_ram = read_pending_q && queue_tail == head_d;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -134,8 +150,6 @@ module gct_readout
       queue_head_q   <= 1'b0;
       queue_count_q  <= '0;
       queue_last_q   <= '0;
-      out_valid_q    <= 1'b0;
-      out_last_q     <= 1'b0;
     end else begin
       read_pending_q <= ram_re;
       if (ram_re) begin
@@ -147,8 +161,6 @@ module gct_readout
       end
       queue_head_q  <= head_d;
       queue_count_q <= count_d;
-      out_valid_q   <= count_d != '0;
-      out_last_q    <= head_from_ram ? read_last_q : queue_last_q[head_d];
     end
   end
 
@@ -156,7 +168,79 @@ module gct_readout
     if (read_pending_q) begin
       queue_data_q[queue_tail] <= ram_rdata;
     end
-    out_data_q <= head_from_ram ? ram_rdata : queue_data_q[head_d];
+  end
+
+  assign fifo_valid = queue_count_q != '0;
+  assign fifo_data  = queue_data_q[queue_head_q];
+  assign fifo_last  = queue_last_q[queue_head_q];
+
+  // source of the packet, chosen between packets with a complete record first
+  typedef enum logic [1:0] {
+    SRC_NONE,
+    SRC_FIFO,
+    SRC_SPY
+  } source_e;
+
+  source_e                owner_q;
+  source_e                source;
+  logic                   src_valid;
+  logic    [ReadoutW-1:0] src_data;
+  logic                   src_last;
+  logic                   move;
+
+  always_comb begin
+    source = owner_q;
+    if (owner_q == SRC_NONE) begin
+      if (complete_q != '0) begin
+        source = SRC_FIFO;
+      end else if (spy_valid_i) begin
+        source = SRC_SPY;
+      end
+    end
+    src_valid = 1'b0;
+    src_data  = fifo_data;
+    src_last  = fifo_last;
+    if (source == SRC_FIFO) begin
+      src_valid = fifo_valid;
+    end else if (source == SRC_SPY) begin
+      src_valid = spy_valid_i;
+      src_data  = spy_data_i;
+      src_last  = spy_last_i;
+    end
+  end
+
+  assign out_ready = !out_valid_q || ro_tready_i;
+  assign move = src_valid && out_ready;
+  assign pop = move && source == SRC_FIFO;
+  assign spy_pop_o = move && source == SRC_SPY;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owner_q     <= SRC_NONE;
+      complete_q  <= '0;
+      out_valid_q <= 1'b0;
+      out_last_q  <= 1'b0;
+      out_fifo_q  <= 1'b0;
+      out_end_q   <= 1'b0;
+    end else begin
+      // the source is chosen again every cycle until the first word of its packet moves
+      if (move) begin
+        owner_q <= src_last ? SRC_NONE : source;
+      end
+      complete_q <= complete_q + UsedW'(busy_q && word_q == LastWord) - UsedW'(pop && fifo_last);
+      if (out_ready) begin
+        out_valid_q <= src_valid;
+        out_last_q  <= src_last;
+        out_fifo_q  <= source == SRC_FIFO;
+        out_end_q   <= source == SRC_SPY && spy_end_i;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (move) begin
+      out_data_q <= src_data;
+    end
   end
 
   assign ro_tvalid_o = out_valid_q;
@@ -164,16 +248,18 @@ module gct_readout
   assign ro_tlast_o  = out_last_q;
   assign written_o   = accept;
   assign dropped_o   = drop;
+  assign spy_done_o  = accepted && out_end_q;
 
   `GCT_ASSERT(used_bounded, used_q <= UsedW'(Depth))
   `GCT_ASSERT(ram_never_overflows, (wptr_q - rptr_q) <= (PtrW + 1)'(Depth))
   `GCT_ASSERT(queue_bounded, queue_count_q <= QueueW'(QueueDepth))
-  `GCT_ASSERT(output_valid, ro_tvalid_o == (queue_count_q != '0))
-  `GCT_ASSERT(output_data, ro_tvalid_o |-> ro_tdata_o == queue_data_q[queue_head_q])
-  `GCT_ASSERT(output_last, ro_tvalid_o |-> ro_tlast_o == queue_last_q[queue_head_q])
+  `GCT_ASSERT(complete_bounded, complete_q <= UsedW'(Depth / ReadoutRecordWords))
+  `GCT_ASSERT(fifo_source_complete, owner_q == SRC_NONE && source == SRC_FIFO |-> complete_q != '0)
+  `GCT_ASSERT(spy_pop_has_word, spy_pop_o |-> spy_valid_i)
+  `GCT_ASSERT(fifo_pop_has_word, pop |-> fifo_valid)
   `GCT_ASSERT(no_record_while_writing, rec_valid_i |-> !busy_q)
   `GCT_ASSERT(stream_hold, ro_tvalid_o && !ro_tready_i |=> ro_tvalid_o && $stable(ro_tdata_o)
                            && $stable(ro_tlast_o))
-  `GCT_ASSERT(pop_has_word, pop |-> used_q != '0)
+  `GCT_ASSERT(accept_has_word, accepted && out_fifo_q |-> used_q != '0)
 
 endmodule

@@ -43,6 +43,8 @@ module gct_top
 );
 
   localparam int unsigned NumTypes = NumSeedTypes;
+  localparam int unsigned OutPageW = $clog2(OutPages);
+  localparam int unsigned OutAddrW = $clog2(OutPages * OutWords);
 
   // reset
   logic rst_n;
@@ -131,6 +133,19 @@ module gct_top
   logic          [6:0] fmt_count;
   logic          fmt_page_drop;
 
+  // spy capture
+  logic          ob_we;
+  logic          [OutAddrW-1:0] ob_waddr;
+  logic          [TrackW-1:0] ob_wdata;
+  logic          [OutPageW-1:0] ob_wpage;
+  spy_cause_t    spy_select;
+  logic          [TagW-1:0] spy_tag;
+  logic          [SpyEveryW-1:0] spy_every;
+  logic          spy_restart;
+  logic          spy_busy;
+  logic          [EvtW-1:0] spy_event;
+  logic          spy_irq;
+
   gct_ctrl #(
     .NumTypes(NumTypes),
     .Build   (Build)
@@ -155,6 +170,13 @@ module gct_top
     .mon_irq_i        (mon_irq),
     .mon_req_o        (mon_req),
     .mon_rsp_i        (mon_rsp),
+    .spy_irq_i        (spy_irq),
+    .spy_busy_i       (spy_busy),
+    .spy_event_i      (spy_event),
+    .spy_select_o     (spy_select),
+    .spy_tag_o        (spy_tag),
+    .spy_every_o      (spy_every),
+    .spy_restart_o    (spy_restart),
     .link_enable_o    (link_enable),
     .align_threshold_o(align_threshold),
     .win_o            (win),
@@ -323,7 +345,11 @@ module gct_top
     .rpt_region_drop_o(fmt_region_drop),
     .rpt_overflow_o   (fmt_overflow),
     .rpt_count_o      (fmt_count),
-    .rpt_page_drop_o  (fmt_page_drop)
+    .rpt_page_drop_o  (fmt_page_drop),
+    .ob_we_o          (ob_we),
+    .ob_waddr_o       (ob_waddr),
+    .ob_wdata_o       (ob_wdata),
+    .ob_wpage_o       (ob_wpage)
   );
 
   gct_monitor #(
@@ -334,9 +360,28 @@ module gct_top
     .clk_i                (clk_i),
     .rst_ni               (rst_n),
     .win_unpack_i         (win[STEP_UNPACK]),
+    .win_route_i          (win[STEP_ROUTE]),
+    .win_format_i         (win[STEP_FORMAT]),
     .reg_req_i            (mon_req),
     .reg_rsp_o            (mon_rsp),
     .irq_o                (mon_irq),
+    .spy_irq_o            (spy_irq),
+    .link_stub_i          (link_stub_i),
+    .link_stub_valid_i    (link_stub_valid_i),
+    .link_frame_i         (link_frame_i),
+    .link_frame_valid_i   (link_frame_valid_i),
+    .link_frame_kind_i    (link_frame_kind_i),
+    .link_enable_i        (link_enable),
+    .spy_select_i         (spy_select),
+    .spy_tag_i            (spy_tag),
+    .spy_every_i          (spy_every),
+    .spy_restart_i        (spy_restart),
+    .spy_busy_o           (spy_busy),
+    .spy_event_o          (spy_event),
+    .ob_we_i              (ob_we),
+    .ob_waddr_i           (ob_waddr),
+    .ob_wdata_i           (ob_wdata),
+    .ob_wpage_i           (ob_wpage),
     .lnk_rpt_valid_i      (lnk_rpt_valid),
     .lnk_rpt_event_i      (lnk_rpt_event),
     .lnk_err_i            (lnk_err),

@@ -12,6 +12,10 @@
 #define GCT_IRQ_STATUS              0x001Cu
 #define GCT_IRQ_ENABLE              0x0020u
 #define GCT_EVENT_COUNT             0x0024u
+#define GCT_SPY_CTRL                0x0030u
+#define GCT_SPY_TAG                 0x0034u
+#define GCT_SPY_EVERY               0x0038u
+#define GCT_SPY_STATUS              0x003Cu
 
 #define GCT_ID_VALUE                0x47435446u
 #define GCT_LINK_EN_RESET           0x00FFFFFFu
@@ -59,6 +63,18 @@
 #define GCT_IRQ_SWAP_DONE           (1u << 1)
 #define GCT_IRQ_SWAP_REFUSED        (1u << 2)
 #define GCT_IRQ_READOUT_DROP        (1u << 3)
+#define GCT_IRQ_SPY_DROP            (1u << 4)
+
+/* SPY_CTRL, SPY_TAG, SPY_EVERY and SPY_STATUS */
+#define GCT_SPY_SELECT_TAG          (1u << 0)
+#define GCT_SPY_SELECT_EVERY        (1u << 1)
+#define GCT_SPY_SELECT_LINK_ERROR   (1u << 2)
+#define GCT_SPY_SELECT_TRUNCATION   (1u << 3)
+#define GCT_SPY_TAG_MASK            0xFFFu
+#define GCT_SPY_EVERY_MASK          0xFFFFu
+#define GCT_SPY_STATUS_BUSY         (1u << 0)
+#define GCT_SPY_STATUS_EVENT_SHIFT  8
+#define GCT_SPY_STATUS_EVENT_MASK   (0xFFu << GCT_SPY_STATUS_EVENT_SHIFT)
 
 /* counters, 16 bits saturating */
 #define GCT_CAUSE_HEADER            0u
@@ -81,6 +97,9 @@
 #define GCT_CNT_READOUT_DROP        0x0E88u
 #define GCT_CNT_UNROUTED            0x0E8Cu
 #define GCT_CNT_READOUT_WRITTEN     0x0E90u
+#define GCT_CNT_SPY_SENT            0x0E94u
+#define GCT_CNT_SPY_BUSY_DROP       0x0E98u
+#define GCT_CNT_SPY_SIZE_DROP       0x0E9Cu
 #define GCT_COUNTER_CLEAR           0x0F00u
 #define GCT_COUNTER_CLEAR_ALL       (1u << 0)
 

@@ -52,6 +52,9 @@ flow is OpenROAD on ASAP7.
 - Double-banked constant tables, copied at the units that read them, with swaps at
   event boundaries, saturating counters, and readout records on a second
   AXI4-Stream with a FIFO of its own.
+- Spy capture of selected events (by tag, every Nth event, link error or
+  truncation), with raw link words kept per link as they arrive and sent in
+  segments of at most 64 words between readout records.
 
 The control unit sends every table write on one 44-bit table write bus, and each
 unit keeps both banks of the tables that it reads in instances of one table copy
@@ -59,9 +62,8 @@ module. The gap reciprocal of each seeding engine and the fit reciprocal of each
 Kalman lane sit in register files, and APB read-back comes from the control
 unit's own single-port RAM. The default constant set gives match and fit quotas to
 seed types 0 to 3 only, so seed types 4 to 7 find tracks once software gives them
-quotas. The displaced build and spy capture are specified (interface
-specification) but not built yet. The event generator makes displaced tracks with
-`--d0-max`.
+quotas. The displaced build is specified (interface specification) but not built
+yet. The event generator makes displaced tracks with `--d0-max`.
 
 ## Release
 
@@ -101,7 +103,7 @@ These items are open in this release:
   uses, a queued candidate row can still wait when admission reads its page.
 - Mutant M38 survives without a proof (verification report, section "Mutants").
 
-The displaced build and spy capture belong to release 3.0. The readout isolation
+The displaced build belongs to release 3.0. The readout isolation
 test of that release already runs on the prompt build (`tb-readout_isolation`,
 `make readout-long`). The verification report (section
 "Known issues") lists every open item with its reason.
