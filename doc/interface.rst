@@ -1045,7 +1045,7 @@ Capture follows these rules, with cycles counted from the event's cycle 0:
 The outcome of a late decision is taken with the buffer state of cycle 720 but
 becomes visible when the monitor writes the event's readout record, before the
 next early decision. ``SPY_STATUS`` shows a late keep, and the counters and
-``IRQ_STATUS`` show a late drop, from that cycle on.
+``IRQ_STATUS`` show a late drop, from the cycles after it.
 
 The early decisions fall in cycle 16 of a slot and the late ones in cycle 0, so
 two decisions never meet in one cycle. An event that is not selected early leaves
