@@ -17,6 +17,8 @@ module tb_spy;
   localparam int unsigned StatusSlack = 16;
   localparam longint FirstSlotCycle = 40;
   localparam int unsigned NumRandomSlots = 160;
+  localparam int unsigned ResetCycles = 3;
+  localparam int unsigned ResetSettle = 8;
 
   typedef enum int {
     MODE_QUIET,
@@ -843,6 +845,46 @@ module tb_spy;
     spy_every  = drive_every;
   endtask
 
+  // a reset in mid-traffic loses the events in flight and every kept record, and the
+  // registers return to 0 with the control block
+  longint reset_at = -1;
+
+  task automatic reset_model();
+    longint first_after = reset_at + ResetCycles + ResetSettle;
+    longint gone[$];
+    foreach (slot_event[s]) begin
+      if (slot_event[s].t0 + RecordCycle >= reset_at && slot_event[s].t0 < first_after) begin
+        gone.push_back(s);
+      end
+    end
+    foreach (gone[i]) slot_event.delete(gone[i]);
+    foreach (writes[i]) begin
+      if (writes[i].cycle >= reset_at && writes[i].cycle < first_after) writes[i].cycle = -10;
+    end
+    reg_select = '0;
+    reg_tag = '0;
+    reg_every = '0;
+    drive_select = '0;
+    drive_tag = '0;
+    drive_every = '0;
+    restart_pending = 1'b0;
+    every_count = 0;
+    model_busy = 1'b0;
+    expected.delete();
+    rec_expected.delete();
+    rec_pending.delete();
+    late_drop_due.delete();
+    in_packet = 1'b0;
+    presented = 1'b0;
+    stalled = 1'b0;
+    seg_offset = 0;
+    seg_number = 0;
+    status_slack_until = 0;
+    add_write(first_after, RegSpyTag, 32'($urandom_range(3)));
+    add_write(first_after, RegSpyCtrl, 32'hF);
+    if (verbose) $display("%0d reset, %0d events lost", cycle, gone.size());
+  endtask
+
   initial begin
     longint end_cycle;
     bit busy_before;
@@ -870,6 +912,7 @@ module tb_spy;
     plan_directed();
     directed_end = slot_cycle(last_slot + 40);
     plan_random(last_slot + 40);
+    reset_at  = directed_end + SlotCycles * 60 + $urandom_range(SlotCycles * 20);
     end_cycle = slot_cycle(last_slot) + LatencyCycles;
 
     repeat (3) @(negedge clk);
@@ -877,6 +920,12 @@ module tb_spy;
 
     forever begin
       @(negedge clk);
+      if (cycle == reset_at) begin
+        rst_n = 1'b0;
+        reset_model();
+      end else if (cycle == reset_at + ResetCycles) begin
+        rst_n = 1'b1;
+      end
       busy_before = model_busy;
       drive_registers();
       drive();
