@@ -508,8 +508,10 @@ that hold data.
      - 0
      - 
 
-The prompt build has 1,517 register files, 1,024 ``fakeregfile_32x46``, 444
-``fakeregfile_64x64`` and 49 ``fakeregfile_128x64``.
+At commit 150ca5e, ``make -C syn macros`` counts 1,613 register files in the prompt
+build (1,024 ``fakeregfile_32x46``, 508 ``fakeregfile_64x64`` and 81
+``fakeregfile_128x64``) and 2 ``fakeram7_2048x39``. Spy capture accounts for 2 of
+the ``fakeregfile_64x64`` and 49 of the ``fakeregfile_128x64``.
 
 Every pass takes the same number of cycles, so the two rows that reach the
 candidate buffer in one cycle belong to grants ``2c`` and ``2c + 1``, and the rows

@@ -1113,6 +1113,7 @@ A kept record contains, in this order:
 1. The raw section, when raw words were taken. For every cycle from 0 to 71 in which
    an enabled link has a valid word, there is a map word, followed by that cycle's
    stub words in link order, unchanged, and then its framing words in link order.
+   Words of disabled links are not taken, and their map bits are 0.
 2. The track section, unless the event was dropped by the output page rule. This is
    the header word and every track word of the event, as the formatter writes them,
    each 128-bit word sent as two words (bits 127:64 first).
@@ -1170,7 +1171,7 @@ the readout record.
    * - 27:21
      - Tracks sent, 0 to 64
    * - 20:9
-     - Raw words in the record
+     - Raw words in the record, map words included, 0 without a raw section
    * - 8
      - Track section present
    * - 7:0
