@@ -101,7 +101,7 @@ that none exists yet.
    * - A spy selection by a truncation found at admission or at the output cap comes after the link buffers have been overwritten with the raw words of a later event.
      - High
      - Raw words are taken into the spy buffer as they arrive and kept only when the event is selected by the end of its frames. A later verdict selects the output words and counts only.
-     - None yet. Spy capture is not built.
+     - Unit test ``spy`` (raw words of events selected early against the stimulus, truncation and page-drop selections kept late with the track section and counts only, early and late busy drops, a size drop and a reset in mid-traffic).
    * - A candidate of seed type 0 refused by its fit quota merges its twin of seed type 2, although type 2 has quota left.
      - Low. Admission already merges only into admitted candidates.
      - None beyond stating it in the plan and the specification.
