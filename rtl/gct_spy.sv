@@ -404,6 +404,19 @@ module gct_spy
   assign track_ready = header_done_q && track_done_q == WordIdxW'(count_q);
   assign track_take = !busy_q || kept_open;
 
+  // The formatter writes the last word of an event in the cycle of the next window start,
+  // and the copy of that write arrives one cycle later, so the page is followed one cycle
+  // past the start.
+  logic track_end_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      track_end_q <= 1'b0;
+    end else begin
+      track_end_q <= win_format_i.start && !track_take;
+    end
+  end
+
   // the buffer takes the output words of every event that could still be kept at its late
   // decision, because that decision is resolved after the formatter starts writing
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -417,9 +430,10 @@ module gct_spy
       track_page_q  <= win_format_i.desc.number[OutPageW-1:0];
       header_done_q <= 1'b0;
       track_done_q  <= '0;
-    end else if (win_format_i.start) begin
-      track_on_q <= 1'b0;
     end else begin
+      if (track_end_q) begin
+        track_on_q <= 1'b0;
+      end
       if (header_we) begin
         header_done_q <= 1'b1;
       end

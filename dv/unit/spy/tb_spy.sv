@@ -8,7 +8,7 @@ module tb_spy;
   localparam int unsigned OutAddrW = $clog2(OutPages * OutWords);
   localparam int unsigned RecordCycle = 729;
   localparam int unsigned FormatFirst = 721;
-  localparam int unsigned FormatLast = 790;
+  localparam int unsigned FormatLast = 792;
   localparam int unsigned EarlyCycle = 88;
   localparam int unsigned LateCycle = 720;
   localparam int unsigned SegBody = SpySegmentWords - 1;
@@ -259,6 +259,11 @@ module tb_spy;
     cycles.shuffle();
     cycles = cycles[0:ev.write_order.size()-1];
     cycles.sort();
+
+    // the formatter writes its last word as late as the next event's window start
+    if (cycles.size() != 0 && $urandom_range(2) == 0) begin
+      cycles[cycles.size()-1] = FormatLast - FormatFirst;
+    end
     foreach (cycles[i]) ev.write_at[cycles[i]] = ev.write_order[i];
   endfunction
 
@@ -386,7 +391,8 @@ module tb_spy;
         continue;
       end
       mode = pick < 55 ? MODE_QUIET : pick < 85 ? MODE_SPARSE : pick < 93 ? MODE_FULL : MODE_EXACT;
-      enable = ($urandom_range(9) == 0) ? NumLinks'({$urandom}) : '1;
+      // an exact size needs the framing slots of every link
+      enable = (mode != MODE_EXACT && $urandom_range(9) == 0) ? NumLinks'({$urandom}) : '1;
       ev = new_event(slot, mode, TagW'($urandom_range(3)), enable,
                      SpyRawMax - 8 + $urandom_range(16));
       if ($urandom_range(99) < 10) ev.link_err = NumLinks'(1) << $urandom_range(NumLinks - 1);
@@ -799,7 +805,8 @@ module tb_spy;
       if (cycle >= ev.t0 + FormatFirst && cycle <= ev.t0 + FormatLast) begin
         int unsigned page = ev.number % OutPages;
         int k = int'(cycle - ev.t0 - FormatFirst);
-        // the words of the event, with writes to other pages in between
+        // the words of the event, with writes to other pages in between but none to the page
+        // of the next event, whose window starts with the last of these cycles
         if (ev.write_at[k] >= 0) begin
           int w = ev.write_at[k];
           ob_we    = 1'b1;
@@ -807,7 +814,7 @@ module tb_spy;
           ob_waddr = OutAddrW'(page * OutWords + w);
           ob_wdata = ev.out_word[w];
         end else if ($urandom_range(3) == 0) begin
-          int unsigned other = (page + 1 + $urandom_range(OutPages - 2)) % OutPages;
+          int unsigned other = (page + 2 + $urandom_range(OutPages - 3)) % OutPages;
           int w = $urandom_range(MaxTracks);
           ob_we    = 1'b1;
           ob_wpage = OutPageW'(other);
