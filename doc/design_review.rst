@@ -110,3 +110,22 @@ that none exists yet.
      - Low. The candidate buffer already queues the second row of a cycle.
      - The queue holds 16 rows with eight seed types, and every queued row is written before admission reads the page. With eleven seed types a region's 44 rows can straddle two events, and rows of the first can still wait when admission reads it.
      - Unit test ``cand_buf`` (the queue filled to 16 of 16 at eight seed types). ``cand_buf_t11`` fails at eleven seed types and is listed as a known issue.
+
+Spy capture RTL
+===============
+
+The faults below were found in the spy capture RTL after it was written, and the
+RTL was fixed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - An event is kept by the spy, and the formatter writes its last track word in the cycle in which the next event's format window starts. The spy stops following the page at that start and misses the copy of the write, so the record waits for that word forever and the spy buffer stays busy.
+     - High
+     - The spy follows the page of the kept event until one cycle after the next window start, and the spy bench writes the last word of an event in that cycle, as the formatter does.
+     - Unit test ``spy`` (last output word of an event in the cycle of the next window start).
