@@ -983,13 +983,16 @@ queue, so a segment leaves without a gap while the stream is ready.
 The track section comes from a copy of every output buffer write of the
 formatter. From the format window start of an event, the spy writes the words of
 that event's page into a track store and the header into a register, when the
-buffer is free or holds that event. The formatter can write track words after
-the readout record, so a segment that reaches the track section waits until the
-header and every track word of the event have been written. The late decision needs the truncation flags of the
-header, which are known only after the formatter window starts. It is therefore
-taken with the buffer state of cycle 720 and resolved when the readout record of
-the event is written. No early decision falls between the two, so no other
-decision can see the difference.
+buffer is free or holds that event. The formatter writes the last word of an
+event as late as the cycle of the next window start, so the spy follows the page
+until one cycle after that start. The formatter can write track words after the
+readout record, so a segment that reaches the track section waits until the
+header and every track word of the event have been written.
+
+The late decision needs the truncation flags of the header, which are known only
+after the formatter window starts. It is therefore taken with the buffer state of
+cycle 720 and resolved when the readout record of the event is written. No early
+decision falls between the two, so no other decision can see the difference.
 
 Selection state that later decisions need (the rules sampled at cycle 0 and the
 tag and every-Nth results) is kept per event in a table of 16 entries indexed by
