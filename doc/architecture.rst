@@ -996,7 +996,7 @@ decision falls between the two, so no other decision can see the difference.
 
 Selection state that later decisions need (the rules sampled at cycle 0 and the
 tag and every-Nth results) is kept per event in a table of 16 entries indexed by
-the event number, so the descriptor carries no spy bit.
+the event number, and the spy bit of the descriptor is not used.
 
 The readout unit chooses the source of each packet when its first word moves into
 the output register. A complete readout record in the FIFO goes first, and
