@@ -1074,7 +1074,8 @@ only the events that start after it. Rules 0 to 2 select early and rule 3 select
 late. The count of rule 1 advances at every valid event whether or not bit 1 is
 set, and it stops at 65,535. While bit 1 is clear no event is selected by the
 rule, so the count is not restarted, and software writes ``SPY_EVERY`` when it
-sets bit 1. A link counts as enabled for a word when ``LINK_EN`` enables it in the
+sets bit 1. An event after the 65,535th is never the Nth, so a count that has
+stopped selects no event until the next write to ``SPY_EVERY``. A link counts as enabled for a word when ``LINK_EN`` enables it in the
 cycle in which the word arrives.
 
 Capture follows these rules, with cycles counted from the event's cycle 0:
@@ -1167,7 +1168,7 @@ the readout record.
    * - 32
      - Raw section present
    * - 31:28
-     - Rules that selected the event: 31 truncation, 30 link error, 29 every Nth event, 28 tag. A bit is set for every rule whose condition holds, also when that rule's selection was dropped or came after the record was kept
+     - Rules that selected the event: 31 truncation, 30 link error, 29 every Nth event, 28 tag. A bit is set for every rule enabled in ``SPY_CTRL`` at the event's cycle 0 whose condition holds, also when that rule's selection was dropped or came after the record was kept
    * - 27:21
      - Tracks sent, 0 to 64
    * - 20:9
@@ -1231,7 +1232,7 @@ read-only register and a write to a constant bank in use complete with
      - ``LINK_EN``
      - RW
      - 0x00FFFFFF
-     - Link enables
+     - Link enables, bit ``l`` for link ``l``. The checks and the stubs of a link follow its enable at the event's cycle 0, and spy capture follows the enable of each cycle
    * - 0x0018
      - ``ALIGN_CFG``
      - RW
