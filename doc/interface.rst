@@ -1075,8 +1075,9 @@ late. The count of rule 1 advances at every valid event whether or not bit 1 is
 set, and it stops at 65,535. While bit 1 is clear no event is selected by the
 rule, so the count is not restarted, and software writes ``SPY_EVERY`` when it
 sets bit 1. An event after the 65,535th is never the Nth, so a count that has
-stopped selects no event until the next write to ``SPY_EVERY``. A link counts as enabled for a word when ``LINK_EN`` enables it in the
-cycle in which the word arrives.
+stopped selects no event until the next write to ``SPY_EVERY``. A link counts as
+enabled for a word when ``LINK_EN`` enables it in the cycle in which the word
+arrives.
 
 Capture follows these rules, with cycles counted from the event's cycle 0:
 
