@@ -101,7 +101,7 @@ that none exists yet.
    * - A spy selection by a truncation found at admission or at the output cap comes after the link buffers have been overwritten with the raw words of a later event.
      - High
      - Raw words are taken into the spy buffer as they arrive and kept only when the event is selected by the end of its frames. A later verdict selects the output words and counts only.
-     - None yet. Spy capture is not built.
+     - Unit test ``spy`` (raw words of events selected early against the stimulus, truncation and page-drop selections kept late with the track section and counts only, early and late busy drops, a size drop and a reset in mid-traffic).
    * - A candidate of seed type 0 refused by its fit quota merges its twin of seed type 2, although type 2 has quota left.
      - Low. Admission already merges only into admitted candidates.
      - None beyond stating it in the plan and the specification.
@@ -110,3 +110,22 @@ that none exists yet.
      - Low. The candidate buffer already queues the second row of a cycle.
      - The queue holds 16 rows with eight seed types, and every queued row is written before admission reads the page. With eleven seed types a region's 44 rows can straddle two events, and rows of the first can still wait when admission reads it.
      - Unit test ``cand_buf`` (the queue filled to 16 of 16 at eight seed types). ``cand_buf_t11`` fails at eleven seed types and is listed as a known issue.
+
+Spy capture RTL
+===============
+
+The faults below were found in the spy capture RTL after it was written, and the
+RTL was fixed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - An event is kept by the spy, and the formatter writes its last track word in the cycle in which the next event's format window starts. The spy stops following the page at that start and misses the copy of the write, so the record waits for that word forever and the spy buffer stays busy.
+     - High
+     - The spy follows the page of the kept event until one cycle after the next window start, and the spy bench writes the last word of an event in that cycle, as the formatter does.
+     - Unit test ``spy`` (last output word of an event in the cycle of the next window start).
