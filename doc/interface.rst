@@ -1022,7 +1022,9 @@ An event is selected by the rules enabled in ``SPY_CTRL``:
 
 The spy registers are sampled at cycle 0 of every valid event and travel in its
 descriptor, so a write changes only the events that start after it. Rules 0 to 2
-select early and rule 3 selects late.
+select early and rule 3 selects late. The count of rule 1 advances at every valid
+event and restarts only after an event that rule 1 selects or at a write to
+``SPY_EVERY``, so software writes ``SPY_EVERY`` after it enables the rule.
 
 Capture follows these rules, with cycles counted from the event's cycle 0:
 
@@ -1055,6 +1057,7 @@ A kept record contains, in this order:
 1. The raw section, when raw words were taken. For every cycle from 0 to 71 in which
    an enabled link has a valid word, there is a map word, followed by that cycle's
    stub words in link order, unchanged, and then its framing words in link order.
+   Words of disabled links are not taken, and their map bits are 0.
 2. The track section, unless the event was dropped by the output page rule. This is
    the header word and every track word of the event, as the formatter writes them,
    each 128-bit word sent as two words (bits 127:64 first).
@@ -1084,8 +1087,13 @@ A kept record contains, in this order:
 
 Bits not listed are 0. The record is ready in the cycle in which the monitor writes
 the event's readout record, or would write it if the FIFO were full. It is sent in
-segments of at most 63 of its words, each led by a segment word and ended with
-``ro_tlast_o``, so a segment is at most 64 words long.
+segments of 63 of its words, the last segment holding the rest, each led by a
+segment word and ended with ``ro_tlast_o``, so a segment is at most 64 words long.
+Bits 31:28 of the segment word hold every rule that selected the event, early or
+late, whichever decision kept it. The raw word count covers the whole raw section
+with its map words and is 0 when there is none. The count of spy records sent
+advances in the cycle in which the last word of a record is accepted, and a drop
+is counted in the cycle of its decision.
 
 .. list-table:: Segment word
    :header-rows: 1

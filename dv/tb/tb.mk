@@ -65,6 +65,14 @@ readout-long: | $(TB_SIM)
 	  > $(READOUT_LONG_DIR)/long.seed$(SEED).log 2>&1; rc=$$?; \
 	  tail -3 $(READOUT_LONG_DIR)/long.seed$(SEED).log; $(call run_result,$(READOUT_LONG_DIR)/long.seed$(SEED).log)
 
+# spy isolation on 200 events on SEED, outside make test
+.PHONY: spy-long
+spy-long: | $(TB_SIM)
+	@mkdir -p $(READOUT_LONG_DIR)
+	timeout -k 10 $(READOUT_LONG_TIMEOUT) $(TB_SIM) $(TB_RUN_FLAGS) +TEST=spy_isolation +EVENTS=200 \
+	  > $(READOUT_LONG_DIR)/spy.seed$(SEED).log 2>&1; rc=$$?; \
+	  tail -3 $(READOUT_LONG_DIR)/spy.seed$(SEED).log; $(call run_result,$(READOUT_LONG_DIR)/spy.seed$(SEED).log)
+
 # grant shares of the arbiter over saturated events, one run per weight set given as eight digits,
 # outside make test. 44111111 is the most unequal set that the constants check accepts, because a
 # weight above 2 passes it only when one round of the weights takes exactly the 112 passes.

@@ -1,3 +1,4 @@
+dv/model/gct_spy_model_pkg.sv
 dv/tb/tb_pkg.sv
 dv/tb/tb_rules_pkg.sv
 dv/tb/tb_link_driver.sv

@@ -16,6 +16,10 @@ package tb_pkg;
   localparam logic [ApbAddrW-1:0] RegIrqEnable = 16'h0020;
   localparam logic [ApbAddrW-1:0] RegEventCount = 16'h0024;
   localparam logic [ApbAddrW-1:0] RegCounterClear = 16'h0F00;
+  localparam logic [ApbAddrW-1:0] RegSpyCtrl = 16'h0030;
+  localparam logic [ApbAddrW-1:0] RegSpyTag = 16'h0034;
+  localparam logic [ApbAddrW-1:0] RegSpyEvery = 16'h0038;
+  localparam logic [ApbAddrW-1:0] RegSpyStatus = 16'h003C;
 
   localparam logic [ApbDataW-1:0] IdValue = 32'h4743_5446;
   localparam logic [ApbDataW-1:0] BuildValue = 32'h0020_0800;
@@ -38,6 +42,9 @@ package tb_pkg;
   localparam logic [ApbAddrW-1:0] CntReadoutDrop = 16'h0E88;
   localparam logic [ApbAddrW-1:0] CntUnrouted = 16'h0E8C;
   localparam logic [ApbAddrW-1:0] CntReadoutWritten = 16'h0E90;
+  localparam logic [ApbAddrW-1:0] CntSpySent = 16'h0E94;
+  localparam logic [ApbAddrW-1:0] CntSpyBusy = 16'h0E98;
+  localparam logic [ApbAddrW-1:0] CntSpySize = 16'h0E9C;
   localparam logic [ApbAddrW-1:0] CntGrantBase = 16'h0F40;
   localparam logic [ApbAddrW-1:0] CntGrantLast = CntGrantBase + 4 * (NumSeedTypes - 1);
   localparam longint unsigned GrantCntMax = (longint'(1) << GrantCntW) - 1;
@@ -54,6 +61,7 @@ package tb_pkg;
   localparam int unsigned IrqSwapRefused = 2;
   localparam int unsigned IrqReadoutDrop = 3;
   localparam int unsigned IrqBits = 4;
+  localparam int unsigned IrqSpyDrop = 4;
 
   localparam logic [31:0] CrcPolynomial = 32'h04C1_1DB7;
   localparam logic [31:0] CrcInitial = 32'hFFFF_FFFF;
@@ -103,6 +111,12 @@ package tb_pkg;
     int unsigned cycle;
     stub_word_t  word;
   } timed_stub_t;
+
+  typedef struct {
+    int unsigned cycle;
+    logic        kind;
+    logic [31:0] word;
+  } timed_frame_t;
 
   function automatic void fail(string what);
     $display("FAIL %s", what);
@@ -741,6 +755,7 @@ package tb_pkg;
     timed_stub_t stubs[$];
     int late_stub_cycle = -1;
     stub_word_t late_stub;
+    timed_frame_t extra_frames[$];
 
     function new(int unsigned span = SlotCycles);
       this.span = span;
@@ -799,6 +814,11 @@ package tb_pkg;
         line[first+late_stub_cycle].stub_valid = 1'b1;
         line[first+late_stub_cycle].stub = late_stub;
       end
+      foreach (extra_frames[index]) begin
+        line[first+extra_frames[index].cycle].frame_valid = 1'b1;
+        line[first+extra_frames[index].cycle].frame_kind = extra_frames[index].kind;
+        line[first+extra_frames[index].cycle].frame = extra_frames[index].word;
+      end
     endfunction
   endclass
 
@@ -827,6 +847,7 @@ package tb_pkg;
     logic [TagW-1:0] link_tag[NumLinks];
     bit [NumLinks-1:0] tag_override;
     bit [NumLinks-1:0] silent;
+    timed_frame_t extra_frames[NumLinks][$];
     int place_cycle = -1;
     string name;
 
@@ -899,6 +920,7 @@ package tb_pkg;
 
       frame = new(SlotCycles);
       if (empty || silent[link]) return frame;
+      frame.extra_frames = extra_frames[link];
 
       for (int unsigned cycle = 0; cycle < SlotCycles; cycle++) begin
         foreach (stubs[index]) begin

@@ -4,6 +4,7 @@ module tb_scoreboard
   import gct_pkg::*;
   import gct_const_pkg::*;
   import gct_model_pkg::*;
+  import gct_spy_model_pkg::*;
   import tb_pkg::*;
 (
     input logic                            clk_i,
@@ -57,8 +58,22 @@ module tb_scoreboard
   longint unsigned last_readout;
   logic [TrackW-1:0] track_mask;
 
+  // spy capture
+  localparam int unsigned SpyIdleLimit = 16;
+  gct_spy_model spy;
+  spy_event spy_waiting[$];
+  slot_in spy_inputs[$];
+  tb_expect spy_items[$];
+  bit spy_packet;
+  longint unsigned spy_starts[$];
+  int unsigned spy_idle;
+  logic spy_irq;
+  logic spy_irq_enable;
+  bit spy_drop_now;
+
   initial begin
     state = new();
+    spy = new();
     state.verbose = $test$plusargs("VERBOSE");
     track_mask = '1;
     if ($test$plusargs("NO_FIT_CHECK")) track_mask = FitFreeMask;
@@ -73,6 +88,15 @@ module tb_scoreboard
     record_words.delete();
     readout_accepts.delete();
     records_written = 0;
+    spy.reset();
+    spy_waiting.delete();
+    spy_inputs.delete();
+    spy_items.delete();
+    spy_packet = 1'b0;
+    spy_starts.delete();
+    spy_idle = 0;
+    spy_irq = 1'b0;
+    spy_irq_enable = 1'b0;
   endfunction
 
   function automatic int unsigned expected_counter(int unsigned address);
@@ -85,6 +109,14 @@ module tb_scoreboard
 
   function automatic logic [31:0] expected_status();
     return state.status();
+  endfunction
+
+  function automatic logic [31:0] expected_irq_status();
+    return 32'(state.irq_status) | (32'(spy_irq) << IrqSpyDrop);
+  endfunction
+
+  function automatic logic expected_irq();
+    return |(state.irq_status & state.irq_enable) || (spy_irq && spy_irq_enable);
   endfunction
 
   // track stream and the drop rule
@@ -184,6 +216,7 @@ module tb_scoreboard
       fail($sformatf("readout record of event %0d not expected: %016h", head.number, record_words[0]
            ));
     item = record_queue.pop_front();
+    spy_order(item);
     if (!item.decided)
       fail($sformatf("readout record of event %0d before its page decision", head.number));
     if (occupancy(item.start + LatencyCycles) > int'(ReadoutFifoWords - ReadoutRecordWords))
@@ -215,6 +248,7 @@ module tb_scoreboard
   endfunction
 
   function automatic void check_readout_stream();
+    if (spy_stream()) return;
     if (!ro_tvalid_i || !ro_tready_i) return;
     last_readout = now;
     readout_accepts.push_back(now);
@@ -240,14 +274,132 @@ module tb_scoreboard
            ));
   endfunction
 
+  // spy capture
+
+  // registers at cycle 0, decisions at cycles 88 and 720, drops counted in their cycle
+  function automatic void spy_decide(tb_expect item);
+    int unsigned busy;
+    int unsigned size;
+    if (state.capturing && state.slot_start == now && state.slot_valid) begin
+      spy_waiting.push_back(spy.start(state.model.next_number, state.slot_tag, now));
+      spy_inputs.push_back(null);
+      spy_items.push_back(null);
+    end
+    if (item != null) begin
+      spy_inputs[spy_inputs.size()-1] = state.capture;
+      spy_items[spy_items.size()-1] = item;
+    end
+
+    busy = spy.busy_drops;
+    size = spy.size_drops;
+    foreach (spy_waiting[index]) begin
+      spy_event event_item;
+      event_item = spy_waiting[index];
+      if (now == event_item.start + SpyEarlyCycle)
+        spy.early(event_item, spy_inputs[index], spy_items[index].out, now);
+      if (now == event_item.start + SpyLateCycle) begin
+        if (!spy_items[index].decided)
+          fail($sformatf("event %0d has no page decision at its spy decision", event_item.number));
+        spy.late(event_item, spy_items[index].dropped, now);
+      end
+    end
+    while (spy_waiting.size() > 0 && spy_waiting[0].late_done) begin
+      void'(spy_waiting.pop_front());
+      void'(spy_inputs.pop_front());
+      void'(spy_items.pop_front());
+    end
+    state.add(CntSpyBusy, spy.busy_drops - busy);
+    state.add(CntSpySize, spy.size_drops - size);
+    spy_drop_now = spy.busy_drops != busy || spy.size_drops != size;
+    if (spy_drop_now && state.verbose)
+      $display("%0d: spy selection dropped, %0d busy and %0d size drops", now, spy.busy_drops,
+               spy.size_drops);
+  endfunction
+
+  // The specification gives no cycle for the readout record write, so a held record is taken to
+  // be ready by cycle 1024 of its event, and the stream may then idle for SpyIdleLimit cycles.
+  function automatic bit spy_stream();
+    logic [ReadoutW-1:0] word;
+    bit last;
+    if (record_words.size() != 0) return 1'b0;
+    if (!ro_tvalid_i) begin
+      if (spy.ready() && now > spy.held.start + LatencyCycles) begin
+        spy_idle++;
+        if (spy_idle > SpyIdleLimit)
+          fail($sformatf(
+               "readout stream idle for %0d cycles at cycle %0d while the spy record of event %0d waits",
+               spy_idle,
+               now,
+               spy.held.number
+               ));
+      end else begin
+        spy_idle = 0;
+      end
+      return 1'b0;
+    end
+    spy_idle = 0;
+    if (!spy_packet && ro_tdata_i[ReadoutW-1-:4] != ReadoutKindSpy) return 1'b0;
+
+    if (!spy.next_word(word, last))
+      fail($sformatf("spy segment word %016h at cycle %0d with no spy record ready", ro_tdata_i, now
+           ));
+    if (!spy_packet) spy_starts.push_back(now);
+    spy_packet = 1'b1;
+    if (ro_tdata_i !== word || ro_tlast_i !== last)
+      fail($sformatf(
+           "spy record of event %0d word %0d: expected %016h last %0d, seen %016h last %0d",
+           spy.held.number,
+           spy.position,
+           word,
+           last,
+           ro_tdata_i,
+           ro_tlast_i
+           ));
+    if (!ro_tready_i) return 1'b1;
+
+    last_readout = now;
+    if (last) spy_packet = 1'b0;
+    if (spy.accept(now)) begin
+      state.add(CntSpySent, 1);
+      if (state.verbose) $display("%0d: spy record sent", now);
+    end
+    return 1'b1;
+  endfunction
+
+  // a record complete in the fifo by cycle 1024 of its event goes ahead of every later segment
+  function automatic void spy_order(tb_expect item);
+    foreach (spy_starts[index]) begin
+      if (spy_starts[index] > item.start + LatencyCycles)
+        fail($sformatf(
+             "spy segment started at cycle %0d ahead of the readout record of event %0d",
+             spy_starts[index],
+             item.out.number
+             ));
+    end
+    spy_starts.delete();
+  endfunction
+
+  function automatic void spy_write(logic [ApbAddrW-1:0] address, logic [ApbDataW-1:0] wdata);
+    case (address)
+      RegSpyCtrl: spy.set_ctrl(wdata);
+      RegSpyTag: spy.set_tag(wdata);
+      RegSpyEvery: spy.set_every(wdata);
+      RegIrqStatus: if (wdata[IrqSpyDrop]) spy_irq = 1'b0;
+      RegIrqEnable: spy_irq_enable = wdata[IrqSpyDrop];
+      default: ;
+    endcase
+  endfunction
+
   // records never seen by the end of a test were dropped
   function automatic void close_records();
     if (record_words.size() != 0) fail("readout stream stopped inside a record");
+    if (spy_packet) fail("readout stream stopped inside a spy segment");
+    if (spy.held != null) fail($sformatf("spy record of event %0d never sent", spy.held.number));
     while (record_queue.size() > 0) drop_record(record_queue.pop_front());
   endfunction
 
   function automatic bit outputs_pending();
-    return state.capturing || track_queue.size() > 0;
+    return state.capturing || track_queue.size() > 0 || spy.held != null;
   endfunction
 
   // one cycle
@@ -285,8 +437,15 @@ module tb_scoreboard
       state.decide_pages(track_queue);
       check_track_stream();
       check_readout_stream();
+      spy_decide(item);
 
-      if (psel_i && penable_i && pready_i && pwrite_i && !pslverr_i) state.write(paddr_i, pwdata_i);
+      if (psel_i && penable_i && pready_i && pwrite_i && !pslverr_i) begin
+        state.write(paddr_i, pwdata_i);
+        spy_write(paddr_i, pwdata_i);
+      end
+
+      // a drop in the cycle of an IRQ_STATUS write keeps its bit set
+      if (spy_drop_now) spy_irq = 1'b1;
     end
   end
 

@@ -5,7 +5,7 @@ module tb_top;
   import gct_pkg::*;
   import gct_const_pkg::*;
   import tb_pkg::*;
-
+  import gct_spy_model_pkg::*;
 
   localparam realtime HalfPeriod = 1.111;
   localparam longint unsigned DefaultWatchdog = 400_000;
@@ -354,9 +354,9 @@ module tb_top;
 
   task automatic check_status();
     reg_check(RegStatus, sb.expected_status(), "STATUS");
-    reg_check(RegIrqStatus, 32'(sb.state.irq_status), "IRQ_STATUS");
+    reg_check(RegIrqStatus, sb.expected_irq_status(), "IRQ_STATUS");
     reg_check(RegEventCount, sb.state.event_count, "EVENT_COUNT");
-    if (irq !== |(sb.state.irq_status & sb.state.irq_enable)) fail($sformatf("irq_o is %0d", irq));
+    if (irq !== sb.expected_irq()) fail($sformatf("irq_o is %0d", irq));
   endtask
 
   task automatic drain();
@@ -1175,6 +1175,7 @@ module tb_top;
   `include "tb/tb_types.svh"
   `include "tb/tb_readback.svh"
   `include "tb/tb_readout.svh"
+  `include "tb/tb_spy.svh"
 
   // test selector
 
@@ -1243,6 +1244,15 @@ module tb_top;
       "fairness_quick": test_fairness_quick();
       "apb_readback_saturated": test_apb_readback_saturated();
       "counter_saturation": test_counter_saturation();
+      "spy_tag": test_spy_tag();
+      "spy_every": test_spy_every();
+      "spy_link_error": test_spy_link_error();
+      "spy_truncation": test_spy_truncation();
+      "spy_busy_drops": test_spy_busy_drops();
+      "spy_size_drop": test_spy_size_drop();
+      "spy_backpressure": test_spy_backpressure();
+      "spy_compare": test_spy_compare();
+      "spy_isolation": test_spy_isolation();
       "case": test_case();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
