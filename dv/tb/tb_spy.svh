@@ -175,10 +175,23 @@
     return event_item;
   endfunction
 
+  // Stubs of layers 6 and 7 select no memory, so the event has no truncation. A track would, because
+  // it also seeds the types that the default constants give no match quota.
+  function automatic tb_event spy_clean_event(logic [TagW-1:0] tag);
+    tb_event event_item;
+    event_item = new(tag);
+    for (int unsigned index = 0; index < 10; index++) begin
+      void'(event_item.place(gen.stub_word(
+          NumLayers + index % 2, int'(urange(0, 4095)), longint'(urange(0, 8 * RegionSpan - 1)), 0
+      )));
+    end
+    return event_item;
+  endfunction
+
   // one memory takes 40 copies in one event, so its budget truncates
   function automatic tb_event spy_flood_event(logic [TagW-1:0] tag);
     tb_event event_item;
-    event_item = spy_small_event(tag);
+    event_item = spy_clean_event(tag);
     for (int unsigned index = 0; index < 40; index++) begin
       void'(event_item.place(gen.stub_word(
           2, DefaultConsts.radius[2], 2 * RegionSpan + RegionSpan / 2 + 5 * index, 40 * index
@@ -191,7 +204,7 @@
   function automatic tb_event spy_port_event(logic [TagW-1:0] tag);
     tb_event event_item;
     int unsigned at_cycle;
-    event_item = spy_small_event(tag);
+    event_item = spy_clean_event(tag);
     for (at_cycle = 40; at_cycle < LastCycle; at_cycle++) begin
       bit free;
       free = 1'b1;
@@ -622,7 +635,7 @@
       end else if (index == 6) begin
         events.push_back(spy_port_event(random_tag()));
       end else begin
-        events.push_back(spy_small_event(random_tag()));
+        events.push_back(spy_clean_event(random_tag()));
       end
     end
     spy_gap(events, 2);
@@ -650,7 +663,8 @@
     spy_expect(flooded >= 1, "budget truncation kept");
     spy_expect(log[6].out.flags.router_port && log[6].rules[SpyRuleTruncation],
                "port truncation selected");
-    spy_expect(clean >= 2, "events without truncation left alone");
+    spy_expect(log[8].out.flags == '0 && log[9].rules == 0, "page drop alone selects event 8");
+    spy_expect(clean >= 6, "events without truncation left alone");
   endtask
 
   // every event selected while the first record is held, and the interrupt on the drops
@@ -766,7 +780,6 @@
     spy_wait_started(1);
     spy_wait_cycle(spy_slot_start(0) + 300);
     spy_check_status("while event 0 is held");
-    wait_events(30);
     spy_finish(counts);
     spy_history(1, log);
 
