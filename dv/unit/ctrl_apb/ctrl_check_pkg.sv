@@ -13,6 +13,10 @@ package ctrl_check_pkg;
   localparam logic [15:0] AddrIrqStatus = 16'h001C;
   localparam logic [15:0] AddrIrqEnable = 16'h0020;
   localparam logic [15:0] AddrEventCount = 16'h0024;
+  localparam logic [15:0] AddrSpyCtrl = 16'h0030;
+  localparam logic [15:0] AddrSpyTag = 16'h0034;
+  localparam logic [15:0] AddrSpyEvery = 16'h0038;
+  localparam logic [15:0] AddrSpyStatus = 16'h003C;
   localparam logic [15:0] AddrCounterClear = 16'h0F00;
   localparam logic [15:0] TableBase = 16'h4000;
   localparam logic [15:0] BankStride = 16'h2000;
@@ -34,6 +38,8 @@ package ctrl_check_pkg;
   localparam int unsigned IrqSwapDone = 1;
   localparam int unsigned IrqSwapRefused = 2;
   localparam int unsigned IrqReadoutDrop = 3;
+  localparam int unsigned IrqSpyDrop = 4;
+  localparam logic [31:0] IrqMask = 32'h1F;
 
   typedef enum int {
     K_RADIUS,

@@ -27,6 +27,13 @@ module tb_ctrl_apb;
   reg_req_t                       mon_req;
   reg_rsp_t                       mon_rsp;
   logic                           mon_irq;
+  logic                           spy_irq;
+  logic                           spy_busy;
+  logic         [       EvtW-1:0] spy_event;
+  spy_cause_t                     spy_select;
+  logic         [       TagW-1:0] spy_tag;
+  logic         [  SpyEveryW-1:0] spy_every;
+  logic                           spy_restart;
   logic         [   NumLinks-1:0] link_enable;
   logic         [      LinkW-1:0] align_threshold;
   win_t                           win              [  NumSteps];
@@ -92,6 +99,13 @@ module tb_ctrl_apb;
       .mon_irq_i        (mon_irq),
       .mon_req_o        (mon_req),
       .mon_rsp_i        (mon_rsp),
+      .spy_irq_i        (spy_irq),
+      .spy_busy_i       (spy_busy),
+      .spy_event_i      (spy_event),
+      .spy_select_o     (spy_select),
+      .spy_tag_o        (spy_tag),
+      .spy_every_o      (spy_every),
+      .spy_restart_o    (spy_restart),
       .link_enable_o    (link_enable),
       .align_threshold_o(align_threshold),
       .win_o            (win),
@@ -106,9 +120,28 @@ module tb_ctrl_apb;
       .clk_i             (clk),
       .rst_ni            (rst_n),
       .win_unpack_i      (win[STEP_UNPACK]),
+      .win_route_i       (win[STEP_ROUTE]),
+      .win_format_i      (win[STEP_FORMAT]),
       .reg_req_i         (mon_req),
       .reg_rsp_o         (mon_rsp),
       .irq_o             (mon_irq),
+      .spy_irq_o         (spy_irq),
+      .link_stub_i       ('0),
+      .link_stub_valid_i ('0),
+      .link_frame_i      ('0),
+      .link_frame_valid_i('0),
+      .link_frame_kind_i ('0),
+      .link_enable_i     (link_enable),
+      .spy_select_i      (spy_select),
+      .spy_tag_i         (spy_tag),
+      .spy_every_i       (spy_every),
+      .spy_restart_i     (spy_restart),
+      .spy_busy_o        (spy_busy),
+      .spy_event_o       (spy_event),
+      .ob_we_i           (1'b0),
+      .ob_waddr_i        ('0),
+      .ob_wdata_i        ('0),
+      .ob_wpage_i        ('0),
       .lnk_rpt_valid_i   (1'b0),
       .lnk_rpt_event_i   ('0),
       .lnk_err_i         (lnk_err),
@@ -169,9 +202,13 @@ module tb_ctrl_apb;
   endtask
 
   // watchdog and reset behaviour
+  int unsigned restarts = 0;
+
   always @(posedge clk) begin
     if (u_apb.cycle > WatchdogCycles) fail("watchdog");
     if (u_apb.cycle > 0 && !rst_n && (pready || irq || ro_tvalid)) fail("output active in reset");
+    if (rst_n && spy_restart) restarts++;
+    if (rst_n && (spy_busy || spy_irq)) fail("spy capture active without events");
   end
 
   task automatic read_check(input logic [15:0] addr, input logic [31:0] expected,
@@ -365,6 +402,11 @@ module tb_ctrl_apb;
     read_check(AddrIrqStatus, '0, 1'b0);
     read_check(AddrIrqEnable, '0, 1'b0);
     read_check(AddrEventCount, '0, 1'b0);
+    read_check(AddrSpyCtrl, '0, 1'b0);
+    read_check(AddrSpyTag, '0, 1'b0);
+    read_check(AddrSpyEvery, '0, 1'b0);
+    read_check(AddrSpyStatus, '0, 1'b0);
+    if (spy_select !== '0 || spy_tag !== '0 || spy_every !== '0) fail("spy register outputs after reset");
     if (link_enable !== '1 || align_threshold !== 5'd13) fail("link enable or threshold outputs");
     check_cfg("after reset");
 
@@ -382,7 +424,22 @@ module tb_ctrl_apb;
       if (align_threshold !== value[4:0]) fail("align_threshold_o");
       value = $urandom;
       write_check(AddrIrqEnable, value, 1'b0);
-      read_check(AddrIrqEnable, value & 32'hF, 1'b0);
+      read_check(AddrIrqEnable, value & IrqMask, 1'b0);
+      value = $urandom;
+      write_check(AddrSpyCtrl, value, 1'b0);
+      read_check(AddrSpyCtrl, value & 32'hF, 1'b0);
+      if (spy_select !== value[3:0]) fail("spy_select_o");
+      value = $urandom;
+      write_check(AddrSpyTag, value, 1'b0);
+      read_check(AddrSpyTag, value & 32'hFFF, 1'b0);
+      if (spy_tag !== value[TagW-1:0]) fail("spy_tag_o");
+      value = $urandom;
+      restarts = 0;
+      write_check(AddrSpyEvery, value, 1'b0);
+      read_check(AddrSpyEvery, value & 32'hFFFF, 1'b0);
+      if (spy_every !== value[SpyEveryW-1:0]) fail("spy_every_o");
+      if (restarts != 1) fail($sformatf("%0d count restarts for one write to SPY_EVERY", restarts));
+      read_check(AddrSpyStatus, '0, 1'b0);
       value = $urandom;
       write_check(AddrCtrl, value & 32'hFFFF_FFFE, 1'b0);
       read_check(AddrCtrl, '0, 1'b0);
@@ -392,6 +449,11 @@ module tb_ctrl_apb;
     write_check(AddrCtrl, 32'h0, 1'b0);
     write_check(AddrIrqEnable, 32'h0, 1'b0);
     write_check(AddrSwap, 32'h0, 1'b0);
+    restarts = 0;
+    write_check(AddrSpyCtrl, 32'h0, 1'b0);
+    write_check(AddrSpyTag, 32'h0, 1'b0);
+    read_check(AddrSpyEvery, spy_every, 1'b0);
+    if (restarts != 0) fail("count restart without a write to SPY_EVERY");
     read_check(AddrSwap, 32'h0, 1'b0);
 
     // read-only registers refuse writes and keep their values
@@ -399,6 +461,8 @@ module tb_ctrl_apb;
     write_check(AddrBuild, 32'h0, 1'b1);
     write_check(AddrStatus, 32'hFFFF_FFFF, 1'b1);
     write_check(AddrEventCount, 32'h1234, 1'b1);
+    write_check(AddrSpyStatus, 32'hFFFF_FFFF, 1'b1);
+    read_check(AddrSpyStatus, '0, 1'b0);
     read_check(AddrId, IdValue, 1'b0);
     read_check(AddrBuild, BuildValue, 1'b0);
     read_check(AddrStatus, status_value(1'b0, 1'b0, 1'b1, 0), 1'b0);
@@ -406,6 +470,7 @@ module tb_ctrl_apb;
 
     // unmapped addresses
     for (int a = 'h28; a < 'h100; a += 4) begin
+      if (a >= int'(AddrSpyCtrl) && a <= int'(AddrSpyStatus)) continue;
       read_check(16'(a), '0, 1'b1);
       write_check(16'(a), $urandom, 1'b1);
     end
@@ -430,7 +495,12 @@ module tb_ctrl_apb;
     read_check(16'h010C, '0, 1'b1);
     read_check(16'h0280, '0, 1'b1);
     read_check(16'(16'h0600 + 4 * NumTypes), '0, 1'b1);
-    read_check(16'h0E94, '0, 1'b1);
+    for (int a = 'h0E94; a <= 'h0E9C; a += 4) begin
+      read_check(16'(a), '0, 1'b0);
+      if (u_apb.waits != 2) fail($sformatf("spy counter read took %0d wait states", u_apb.waits));
+      write_check(16'(a), 32'h1, 1'b1);
+    end
+    read_check(16'h0EA0, '0, 1'b1);
     read_check(16'h0F04, '0, 1'b1);
     read_check(16'h0F40, '0, 1'b0);
     read_check(16'(16'h0F40 + 4 * (NumTypes - 1)), '0, 1'b0);

@@ -98,6 +98,9 @@ module tb_monitor;
   // dut outputs
   reg_rsp_t                       reg_rsp;
   logic                           irq;
+  logic                           spy_irq;
+  logic                           spy_busy;
+  logic         [       EvtW-1:0] spy_event;
   trunc_flags_t                   sum_flags;
   logic                           ro_tvalid;
   logic         [   ReadoutW-1:0] ro_tdata;
@@ -111,9 +114,28 @@ module tb_monitor;
       .clk_i             (clk),
       .rst_ni            (rst_n),
       .win_unpack_i      (win_unpack),
+      .win_route_i       ('0),
+      .win_format_i      ('0),
       .reg_req_i         (reg_req),
       .reg_rsp_o         (reg_rsp),
       .irq_o             (irq),
+      .spy_irq_o         (spy_irq),
+      .link_stub_i       ('0),
+      .link_stub_valid_i ('0),
+      .link_frame_i      ('0),
+      .link_frame_valid_i('0),
+      .link_frame_kind_i ('0),
+      .link_enable_i     ('1),
+      .spy_select_i      ('0),
+      .spy_tag_i         ('0),
+      .spy_every_i       ('0),
+      .spy_restart_i     (1'b0),
+      .spy_busy_o        (spy_busy),
+      .spy_event_o       (spy_event),
+      .ob_we_i           (1'b0),
+      .ob_waddr_i        ('0),
+      .ob_wdata_i        ('0),
+      .ob_wpage_i        ('0),
       .lnk_rpt_valid_i   (lnk_valid),
       .lnk_rpt_event_i   (lnk_event),
       .lnk_err_i         (lnk_err),
@@ -619,6 +641,9 @@ module tb_monitor;
           && reg_req.wdata[0]) begin
         clear_counters();
       end
+      if (spy_irq !== 1'b0 || spy_busy !== 1'b0 || spy_event !== '0) begin
+        fail("spy capture active with no rule enabled");
+      end
       if (irq) begin
         irq_pulses++;
         if (irq_pulses > drops) fail("interrupt without a dropped record");
@@ -723,6 +748,7 @@ module tb_monitor;
     logic [31:0] rdata;
     logic err;
     longint clear_cycle;
+    int unsigned spy_counters[3] = '{AddrSpySent, AddrSpyBusyDrop, AddrSpySizeDrop};
 
     reg_req   = '0;
     ro_tready = 1'b1;
@@ -745,7 +771,13 @@ module tb_monitor;
     if (!err || rdata !== '0) fail("read of link cause 3");
     reg_access(1'b0, 'h0600 + 4 * NumTypes, '0, rdata, err);
     if (!err) fail("read of a seed type that is not built");
-    reg_access(1'b0, 'h0E94, '0, rdata, err);
+    foreach (spy_counters[k]) begin
+      reg_access(1'b0, spy_counters[k], '0, rdata, err);
+      if (err || rdata !== '0) fail($sformatf("read of spy counter %04h while spy capture is off", spy_counters[k]));
+      reg_access(1'b1, spy_counters[k], 32'h0, rdata, err);
+      if (!err) fail($sformatf("write to spy counter %04h", spy_counters[k]));
+    end
+    reg_access(1'b0, 'h0EA0, '0, rdata, err);
     if (!err) fail("read above the last counter");
     reg_access(1'b1, addr_port(3), 32'h0, rdata, err);
     if (!err) fail("write to a counter");
