@@ -45,6 +45,7 @@
     int unsigned offset;
     int unsigned stype;
     if (address <= RegEventCount) return ADDR_REGISTER;
+    if (address >= RegSpyCtrl && address <= RegSpyStatus) return ADDR_REGISTER;
     if (address >= CntLinkBase && address < CntLinkBase + 16 * NumLinks)
       return address[3:2] < LinkCauses ? ADDR_COUNTER : ADDR_UNMAPPED;
     if (address >= CntPortBase && address < CntPairBase) return ADDR_COUNTER;
@@ -57,7 +58,7 @@
       if (stype < NumSeedTypesMax) return ADDR_UNBUILT;
       return ADDR_UNMAPPED;
     end
-    if (address >= CntGuestBase && address <= CntReadoutWritten) return ADDR_COUNTER;
+    if (address >= CntGuestBase && address <= CntSpySize) return ADDR_COUNTER;
     if (address == RegCounterClear) return ADDR_WRITE_ONLY;
 
     // grant counters of seed types 0 to 10
@@ -170,9 +171,13 @@
       RegStatus: return sb.expected_status();
       RegLinkEn: return 32'(sb.state.enable);
       RegAlignCfg: return {20'h0, 4'(sb.state.loss), 3'h0, 5'(sb.state.threshold)};
-      RegIrqStatus: return 32'(sb.state.irq_status);
-      RegIrqEnable: return 32'(sb.state.irq_enable);
+      RegIrqStatus: return sb.expected_irq_status();
+      RegIrqEnable: return 32'(sb.state.irq_enable) | 32'(sb.spy_irq_enable) << IrqSpyDrop;
       RegEventCount: return sb.state.event_count;
+      RegSpyCtrl: return 32'(sb.spy.ctrl);
+      RegSpyTag: return 32'(sb.spy.spy_tag);
+      RegSpyEvery: return 32'(sb.spy.every);
+      RegSpyStatus: return sb.spy.status(cycle);
       default: return '0;
     endcase
   endfunction
@@ -188,7 +193,8 @@
       if (kind == ADDR_WRITE_ONLY) continue;
       expected = kind == ADDR_REGISTER ? probe_register_value(ApbAddrW'(address)) : '0;
       check_value = !moving;
-      if (kind == ADDR_REGISTER && !(address inside {RegSwap, RegStatus, RegIrqStatus, RegEventCount}))
+      if (kind == ADDR_REGISTER && !(address inside {RegSwap, RegStatus, RegIrqStatus, RegEventCount,
+                                                     RegSpyStatus}))
         check_value = 1'b1;
       probe_read(ApbAddrW'(address), kind, expected, kind.name(), check_value);
     end
@@ -224,7 +230,8 @@
       addr_kind_e kind;
       kind = probe_kind(ApbAddrW'(address));
       if (kind == ADDR_WRITE_ONLY) continue;
-      if (kind == ADDR_REGISTER && !(address inside {RegId, RegBuild, RegStatus, RegEventCount}))
+      if (kind == ADDR_REGISTER && !(address inside {RegId, RegBuild, RegStatus, RegEventCount,
+                                                     RegSpyStatus}))
         continue;
       probe_write_refused(ApbAddrW'(address), $urandom | 32'h1, kind.name());
     end
@@ -234,6 +241,25 @@
       probe_write_refused(ApbAddrW'(address), $urandom | 32'h1, "unmapped");
     probe_access(1'b1, RegCounterClear, 32'h0, value, error, waits);
     if (error) probe_mismatch("COUNTER_CLEAR write of 0 completes with pslverr");
+
+    // read-write spy registers keep their own bits
+    for (int unsigned round = 0; round < 8; round++) begin
+      logic [ApbAddrW-1:0] spy_registers[3] = '{RegSpyCtrl, RegSpyTag, RegSpyEvery};
+      foreach (spy_registers[index]) begin
+        probe_access(1'b1, spy_registers[index], $urandom, value, error, waits);
+        if (error) probe_mismatch($sformatf("write of %04h completes with pslverr", spy_registers[index]));
+        @(posedge clk_i);
+        probe_read(spy_registers[index], ADDR_REGISTER, probe_register_value(spy_registers[index]),
+                   "spy register");
+      end
+      probe_access(1'b1, RegIrqEnable, $urandom, value, error, waits);
+      @(posedge clk_i);
+      probe_read(RegIrqEnable, ADDR_REGISTER, probe_register_value(RegIrqEnable), "IRQ_ENABLE");
+    end
+    reg_write(RegSpyCtrl, 32'h0);
+    reg_write(RegSpyTag, 32'h0);
+    reg_write(RegSpyEvery, 32'h0);
+    reg_write(RegIrqEnable, 32'h0);
     for (int unsigned address = 0; address < ProbeCounterSpaceEnd; address += 4) begin
       addr_kind_e kind;
       kind = probe_kind(ApbAddrW'(address));
@@ -946,7 +972,10 @@
     probe_mismatches = 0;
     apply_reset();
     reg_write(RegAlignCfg, 32'h0000_030C);
-    reg_write(RegIrqEnable, 32'hF);
+    reg_write(RegIrqEnable, 32'h1F);
+    reg_write(RegSpyTag, 32'h0000_0ABC);
+    reg_write(RegSpyEvery, 32'h1);
+    reg_write(RegSpyCtrl, 32'hF);
     reg_write(RegLinkEn, 32'h00FF_FFFE);
     reg_write(bank_address(1'b1, 'h2C), 32'h6);
     reg_write(bank_address(1'b1, 'h1400), 32'h1_2345);

@@ -416,8 +416,9 @@ module tb_top;
     reg_check(RegStatus, sb.expected_status(), "STATUS");
     reg_write(RegId, 32'h1234_5678, 1'b1);
     reg_check(RegId, IdValue, "ID");
-    reg_read(16'h0030, value, 1'b1);
+    reg_read(16'h0028, value, 1'b1);
     if (value !== '0) fail("unmapped read returns data");
+    reg_check(RegSpyCtrl, '0, "SPY_CTRL");
     reg_check(bank_address(1'b0, 'h2C), 32'(DefaultConsts.q_hits), "q_hits");
     start_run();
     for (int unsigned index = 0; index < 4; index++) begin
@@ -1253,6 +1254,9 @@ module tb_top;
       "spy_backpressure": test_spy_backpressure();
       "spy_compare": test_spy_compare();
       "spy_isolation": test_spy_isolation();
+      "spy_every_hold": test_spy_every_hold();
+      "spy_link_enable": test_spy_link_enable();
+      "spy_reset": test_spy_reset();
       "case": test_case();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
