@@ -23,6 +23,16 @@ and keeps the registers, the counters and the readout FIFO. Page drops under
 backpressure are applied by the scoreboard, which removes the words of a dropped
 event and sets the page drop bit of its readout record.
 
+Spy capture has a model of its own (``dv/model/gct_spy_model_pkg.sv``). It takes
+the spy registers at cycle 0 of every valid event, the link error mask at the early
+decision and the truncation flags and page decision at the late one, and keeps each
+kept record with the cycle in which it was kept and the cycle in which its last
+word was accepted. Whether the buffer is busy depends on when the readout stream
+accepts words, which is stimulus, so that cycle is given to the model by the
+scoreboard. The raw section is built from the captured link ports with the link
+enables of each cycle, and the track section and readout record from the slot's
+results with the page drop applied.
+
 Testbench
 =========
 
@@ -62,6 +72,8 @@ cycle in which the block sees or presents it. Every test runs with
      - Tests of the register map, the constants check, the limits, stream patterns, interrupts, link enables, the run bit, reset values, swap positions and the counter clear, included in ``tb_top``
    * - ``dv/tb/tb_types.svh``
      - Boundary flood, grant counter and fairness tests, included in ``tb_top``
+   * - ``dv/tb/tb_spy.svh``
+     - Spy capture tests, their packet capture of both streams and the comparison of every spy record with the link words sent, the track stream and the readout records, included in ``tb_top``
 
 Link drivers
 ------------
@@ -245,6 +257,19 @@ readout records dropped and written are compared with the scoreboard's own count
 ``STATUS``, ``IRQ_STATUS``, ``EVENT_COUNT`` and ``irq_o`` are checked last.
 ``EVENT_COUNT`` is expected to count the non-empty slots since reset.
 
+The scoreboard also keeps ``SPY_CTRL``, ``SPY_TAG``, ``SPY_EVERY`` and the spy
+bits of ``IRQ_ENABLE`` and ``IRQ_STATUS``, and calls the spy model at cycles 0, 88
+and 720 of every valid event. A readout packet whose first word has kind 2 must be
+the next segment of the held spy record, compared word by word with its segment
+word and ``TLAST``. The readout record of an event is written before the early
+decision that follows its cycle 720, so a spy segment may not start after cycle
+738 of an event whose readout record is still waiting. The two cycles allow for
+the FIFO write and the choice of the next packet. Once a held record's event has
+passed the end of its formatter window (cycle 792), the stream may not stay idle
+for more than 16 cycles. Spy drops are counted in the cycle of their decision. A
+read of ``SPY_STATUS`` is not judged at a change of the buffer state, nor within 17
+cycles of a late keep, which shows only after the readout record write.
+
 Corner tests
 ------------
 
@@ -397,7 +422,12 @@ Test plan
 
 The tests are listed in ``dv/tb/tests.txt``. ``make test`` runs each of them on
 seed 1, and ``make seeds`` on seeds 1 to 10. Every test ends with the counter, status and interrupt checks of
-the scoreboard. Tests that need a seed type other than 0 and 1 to match and fit
+the scoreboard. Every spy test also reads the three spy counters and ``SPY_STATUS``
+after the drain, and compares every spy record received with the link words sent
+to its event (raw section, with the link enables of each cycle), with the packet
+of the same event on the track stream (track section) and with the readout record
+of the event on the readout stream. The number of records received must equal the
+number the model kept. Tests that need a seed type other than 0 and 1 to match and fit
 load constants with match quotas of 8 and fit quotas of 2, 2, 2, 2, 1, 1, 1 and 1
 for seed types 0 to 7 and weights of 2, 2, 2, 2, 2, 2, 1 and 1, which pass the
 constants check. The outcome of ``make test`` is given in the section "Measured
@@ -469,7 +499,7 @@ results".
    * - ``bad_link_frame_l1l3``, ``_l2l4``, ``_l5l6``
      - The same with the link failing on its framing, by a missing trailer, a spurious header, a spurious trailer or a stub after the trailer, and the frame counter rising for every event
    * - ``apb_map``
-     - Every address from 0x0000 to 0x0FFC after reset, after writes to every read-only and unmapped address of that range, and while events run, against the register tables: reset values, wait states, ``PSLVERR`` and a zero read at unmapped addresses (cause 3 of each link, seed types 11 to 15, 0x0E94 to 0x0EFC and one address in 128 above), counters of the seed types that are not built reading 0, the grant counters of seed types 8 to 10 among them, and a write of 0 to ``COUNTER_CLEAR``
+     - Every address from 0x0000 to 0x0FFC after reset, after writes to every read-only and unmapped address of that range, and while events run, against the register tables: reset values, wait states, ``PSLVERR`` and a zero read at unmapped addresses (cause 3 of each link, seed types 11 to 15, 0x0EA0 to 0x0EFC and one address in 128 above), counters of the seed types that are not built reading 0, the grant counters of seed types 8 to 10 among them, and a write of 0 to ``COUNTER_CLEAR``. The spy registers and ``IRQ_ENABLE`` are written eight times with random values and read back at their widths
    * - ``apb_tables``
      - Every offset of bank 0 after reset, with ``PSLVERR`` at the offsets that hold no entry, every entry of bank 1 written with ones and read back at its width after all writes, bank 0 refusing writes while active, and both banks read while events run
    * - ``const_check``
@@ -485,7 +515,7 @@ results".
    * - ``run_restart``
      - The run bit cleared in cycle 31 of a slot while events run, set again while events are in flight, so that the new alignment waits for the emission strobe of the last event (interface specification, section "Alignment and slots"), then a swap with the run bit clear and the run bit set again
    * - ``reset_state``
-     - Reset with a swap pending, both banks changed and bank 1 active, then every register, every entry of bank 0 and a sample of bank 1 at its reset value, and events after it
+     - Reset with a swap pending, both banks changed, bank 1 active and spy capture of every event on, then every register, every entry of bank 0 and a sample of bank 1 at its reset value, and events after it
    * - ``swap_positions``
      - Twenty swap requests completing at distinct random cycles of the slot while events run, between banks that differ in every quality bit, each taken at the first slot start at least three cycles after it
    * - ``counter_clear``
@@ -500,6 +530,30 @@ results".
      - 46 events in which every link sends an L3 stub of region 3 in every cycle, so the port limit refuses 20 of the 24 copies of each cycle, then 38 events of stubs on layer codes 6 and 7 only. The port truncation counter of that memory and the unrouted stub counter must read 65,535, and the model must take both past it
    * - ``fairness_quick``
      - Three saturated events on weights of 4, 3, 2 and five 1 with match quotas of 31, the form of ``make fairness`` (section "Measured results") with three events. Every engine must fill its seed buffer and every event take 112 grants, the counters must equal the model's grants, and each seed type's share must lie within 5 % of its weight share
+   * - ``spy_tag``
+     - Spy register reset values and read-back and a refused write to ``SPY_STATUS``, then the tag rule on events 1, 3 and 5, the second match dropped as busy, and ``SPY_TAG`` changed between two events
+   * - ``spy_every``
+     - Every third event kept or dropped as busy, ``N = 0`` selecting none, and a write of ``SPY_EVERY`` completing in cycle 0 of event 10, which still counts under the old value
+   * - ``spy_every_hold``
+     - ``SPY_EVERY`` of 3 written with bit 1 clear, bit 1 set before the third event (kept), cleared and set again once the count has passed 3 (no selection), and a write of 2 that restarts the count
+   * - ``spy_link_error``
+     - A bad CRC, a corrupted last stub, a spurious header, a wrong tag and two faults in one event select, one selection is dropped as busy, and a disabled link stays out of the raw section and the error mask
+   * - ``spy_link_enable``
+     - A link enabled in cycle 30 of a tagged event, whose words enter the raw section from the cycle after the write, and the next event with the link enabled throughout
+   * - ``spy_truncation``
+     - Budget and port truncation and a page drop under a stalled track stream select late and are kept without raw words, and events without truncation are left alone
+   * - ``spy_busy_drops``
+     - Tag and every-event rules on every event while the first record is held, ``SPY_STATUS`` while it is held, and the spy drop interrupt set, cleared between two early decisions and set again
+   * - ``spy_size_drop``
+     - A full event with 1,915 raw words (size drop, then kept late without raw words), one with 1,914 (kept in 31 segments or more) and a busy drop behind it
+   * - ``spy_backpressure``
+     - Every rule on 30 events with floods and bad CRCs under readout stalls of 1,500 to 4,000 cycles, readout records and spy selections dropped, and the spy counters against the model
+   * - ``spy_compare``
+     - 24 events with random framing, link faults and floods under random backpressure on both streams and a disabled link, every kept record compared word for word
+   * - ``spy_isolation``
+     - 64 events of one to eight chains with random framing, floods and bad CRCs, run twice from reset with the track stream's TREADY high. The first run has spy capture off and the readout TREADY high. The second selects every event by every rule, holds the readout TREADY low until 2,000 to 2,500 cycles after cycle 1024 of the first event, and then low for 1 to 3,000 cycles at a time. The accepted track words, their last flags and their cycles from alignment must be equal, and one stall must reach 2,000 cycles. ``make spy-long`` runs it with 200 events outside ``make test``
+   * - ``spy_reset``
+     - Reset while a spy segment is on the stream and the spy drop interrupt is set, a read of ``SPY_STATUS`` set up in the first cycle after reset, the spy registers, spy counters and interrupt bits at 0, then new events captured and compared
 
 Unit tests
 ==========
@@ -2324,8 +2378,8 @@ it.
 
    * - Issue
      - Reason or status
-   * - The displaced build and spy capture are not built
-     - They belong to the third release. The top level rejects ``BUILD_DISPLACED`` at elaboration
+   * - The displaced build is not built
+     - It belongs to the third release. The top level rejects ``BUILD_DISPLACED`` at elaboration
    * - ``unit-cand_buf_t11`` fails (listed)
      - At eleven seed types, which only the displaced build instantiates, a region's 44 candidate rows can straddle the grants of two events, and a row of the first event can still wait in the queue when admission reads its page (architecture manual, section "Memories"). Writing the rows of the older page first removes the failure, but its page compare on the write inputs misses 450 MHz at the slow corner, so it is not in the design. At eight seed types the queue holds at most 16 rows and every queued row is written before admission reads the page
    * - ``make seeds`` not run at eight seed types
@@ -2371,7 +2425,7 @@ it.
    * - Unit benches whose stimulus does not follow the seed
      - The router, stub memory and unpacker benches use their own generator, so their seeds change only the random initial values
    * - Register timings that the specification leaves open
-     - The specification does not say what a change of ``LINK_EN`` or ``ALIGN_CFG`` means in the middle of a slot with traffic, nor the cycle in which alignment lost is set or a refused swap shows its code. The top-level tests change those registers only between events and read the status far from slot edges, so a fault at those edges would not be caught
+     - The specification does not say what a change of ``LINK_EN`` or ``ALIGN_CFG`` means to the link checks in the middle of a slot with traffic, nor the cycle in which alignment lost is set or a refused swap shows its code. Only the raw section of a spy record takes ``LINK_EN`` cycle by cycle, which ``spy_link_enable`` checks by enabling a link in mid-event. The other top-level tests change those registers only between events and read the status far from slot edges, so a fault at those edges would not be caught
    * - Mutant draws may pick lines that only an assertion reads
      - ``dv/mutants/draw.py`` drew M58, which changes ``held`` in ``gct_format_emit``, a signal that only the ``output_valid`` assertion reads. It is equivalent in the product and killed by that assertion alone
    * - Readout record write cycle not specified

@@ -10,6 +10,8 @@ package gct_spy_model_pkg;
   localparam int unsigned SpyEarlyCycle = 88;
   localparam int unsigned SpyLateCycle = 720;
   localparam int unsigned SpyEveryW = 16;
+  localparam int unsigned SpyEveryMax = (1 << SpyEveryW) - 1;
+  localparam int unsigned SpyEarlySlotCycle = SpyEarlyCycle - SlotCycles;
   localparam int unsigned SpyRawCountW = 12;
   localparam logic [3:0] ReadoutKindSpy = 4'h2;
 
@@ -41,15 +43,19 @@ package gct_spy_model_pkg;
     logic [NumLinks-1:0] stub_valid;
   } spy_map_word_t;
 
-  // raw section of one slot, in closed form from what the enabled links carried
-  function automatic void spy_raw_section(slot_in in, output bit [ReadoutW-1:0] words[$]);
+  typedef logic [NumLinks-1:0] spy_enables_t[SlotCycles];
+
+  // raw section of one slot, in closed form from what the links carried in the cycles that
+  // LINK_EN enabled them
+  function automatic void spy_raw_section(slot_in in, spy_enables_t enables,
+                                          output bit [ReadoutW-1:0] words[$]);
     words = {};
     for (int unsigned cycle = 0; cycle < SlotCycles; cycle++) begin
       spy_map_word_t map;
       map = '0;
       map.cycle = CycleW'(cycle);
       for (int unsigned link = 0; link < NumLinks; link++) begin
-        if (!in.enable[link]) continue;
+        if (!enables[cycle][link]) continue;
         map.stub_valid[link]  = in.stub_valid[link][cycle];
         map.frame_valid[link] = in.frame_valid[link][cycle];
       end
@@ -212,14 +218,31 @@ package gct_spy_model_pkg;
       return 1'b0;
     endfunction
 
+    // SPY_STATUS in one cycle, from the history of kept records
     function bit [31:0] status(longint unsigned at);
       bit [31:0] value;
       value = '0;
-      if (held != null && held.kept_at <= at) begin
-        value[0] = 1'b1;
-        value[15:8] = held.number;
+      foreach (kept_list[index]) begin
+        spy_event item;
+        item = kept_list[index];
+        if (item.kept_at <= at && (!item.sent || item.sent_at >= at)) begin
+          value[0] = 1'b1;
+          value[15:8] = item.number;
+        end
       end
       return value;
+    endfunction
+
+    // A late keep shows from the cycle after the readout record write, which falls before the
+    // next early decision, so status reads in that span are not judged.
+    function bit status_settled(longint unsigned at);
+      foreach (kept_list[index]) begin
+        spy_event item;
+        item = kept_list[index];
+        if (!item.raw && at >= item.kept_at && at <= item.kept_at + SpyEarlySlotCycle + 1)
+          return 1'b0;
+      end
+      return 1'b1;
     endfunction
 
     function void keep(spy_event item, longint unsigned at, bit raw);
@@ -242,7 +265,7 @@ package gct_spy_model_pkg;
       item.enabled = ctrl;
       item.every = every;
       item.rules[SpyRuleTag] = ctrl[SpyRuleTag] && tag == spy_tag;
-      every_seen++;
+      if (every_seen < SpyEveryMax) every_seen++;
       if (ctrl[SpyRuleEvery] && every != 0 && every_seen == every) begin
         item.rules[SpyRuleEvery] = 1'b1;
         every_seen = 0;
@@ -252,13 +275,14 @@ package gct_spy_model_pkg;
     endfunction
 
     // cycle 88
-    function void early(spy_event item, slot_in in, slot_out out, longint unsigned at);
+    function void early(spy_event item, slot_in in, spy_enables_t enables, slot_out out,
+                        longint unsigned at);
       bit free;
       item.out = out;
       item.early_done = 1'b1;
       item.rules[SpyRuleLinkError] = item.enabled[SpyRuleLinkError] && out.link_err != '0;
       if (!item.selected_early()) return;
-      spy_raw_section(in, item.raw_words);
+      spy_raw_section(in, enables, item.raw_words);
       item.raw_count = item.raw_words.size();
       free = !busy_between(item.start, at);
       if (free && item.raw_count <= SpyRawLimit) begin

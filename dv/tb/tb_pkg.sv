@@ -448,6 +448,7 @@ package tb_pkg;
     longint unsigned slot_start;
     bit capturing;
     slot_in capture;
+    logic [NumLinks-1:0] line_enable[SlotCycles];
     logic slot_valid;
     logic [TagW-1:0] slot_tag;
     int unsigned empty_run;
@@ -589,6 +590,7 @@ package tb_pkg;
     endfunction
 
     function void capture_cycle(link_cycle_t line[NumLinks]);
+      line_enable[slot_pos] = enable;
       for (int unsigned link = 0; link < NumLinks; link++) begin
         capture.stub_valid[link][slot_pos] = line[link].stub_valid;
         capture.stub[link][slot_pos] = line[link].stub;

@@ -63,6 +63,7 @@ module tb_scoreboard
   gct_spy_model spy;
   spy_event spy_waiting[$];
   slot_in spy_inputs[$];
+  spy_enables_t spy_enables[$];
   tb_expect spy_items[$];
   bit spy_packet;
   longint unsigned spy_starts[$];
@@ -91,6 +92,7 @@ module tb_scoreboard
     spy.reset();
     spy_waiting.delete();
     spy_inputs.delete();
+    spy_enables.delete();
     spy_items.delete();
     spy_packet = 1'b0;
     spy_starts.delete();
@@ -283,10 +285,12 @@ module tb_scoreboard
     if (state.capturing && state.slot_start == now && state.slot_valid) begin
       spy_waiting.push_back(spy.start(state.model.next_number, state.slot_tag, now));
       spy_inputs.push_back(null);
+      spy_enables.push_back(state.line_enable);
       spy_items.push_back(null);
     end
     if (item != null) begin
       spy_inputs[spy_inputs.size()-1] = state.capture;
+      spy_enables[spy_enables.size()-1] = state.line_enable;
       spy_items[spy_items.size()-1] = item;
     end
 
@@ -296,7 +300,7 @@ module tb_scoreboard
       spy_event event_item;
       event_item = spy_waiting[index];
       if (now == event_item.start + SpyEarlyCycle)
-        spy.early(event_item, spy_inputs[index], spy_items[index].out, now);
+        spy.early(event_item, spy_inputs[index], spy_enables[index], spy_items[index].out, now);
       if (now == event_item.start + SpyLateCycle) begin
         if (!spy_items[index].decided)
           fail($sformatf("event %0d has no page decision at its spy decision", event_item.number));
@@ -306,6 +310,7 @@ module tb_scoreboard
     while (spy_waiting.size() > 0 && spy_waiting[0].late_done) begin
       void'(spy_waiting.pop_front());
       void'(spy_inputs.pop_front());
+      void'(spy_enables.pop_front());
       void'(spy_items.pop_front());
     end
     state.add(CntSpyBusy, spy.busy_drops - busy);
@@ -316,14 +321,14 @@ module tb_scoreboard
                spy.size_drops);
   endfunction
 
-  // The specification gives no cycle for the readout record write, so a held record is taken to
-  // be ready by cycle 1024 of its event, and the stream may then idle for SpyIdleLimit cycles.
+  // A held record is ready once the formatter window of its event has ended, and the stream may
+  // then idle for SpyIdleLimit cycles.
   function automatic bit spy_stream();
     logic [ReadoutW-1:0] word;
     bit last;
     if (record_words.size() != 0) return 1'b0;
     if (!ro_tvalid_i) begin
-      if (spy.ready() && now > spy.held.start + LatencyCycles) begin
+      if (spy.ready() && now > spy.held.start + WinFormat + SlotCycles) begin
         spy_idle++;
         if (spy_idle > SpyIdleLimit)
           fail($sformatf(
@@ -366,10 +371,12 @@ module tb_scoreboard
     return 1'b1;
   endfunction
 
-  // a record complete in the fifo by cycle 1024 of its event goes ahead of every later segment
+  // The readout record is written before the early decision that follows cycle 720 of its
+  // event, and from then on it goes ahead of every segment that starts. Two cycles are allowed
+  // for the fifo write and the choice of the next packet.
   function automatic void spy_order(tb_expect item);
     foreach (spy_starts[index]) begin
-      if (spy_starts[index] > item.start + LatencyCycles)
+      if (spy_starts[index] > item.start + WinFormat + SpyEarlySlotCycle + 2)
         fail($sformatf(
              "spy segment started at cycle %0d ahead of the readout record of event %0d",
              spy_starts[index],

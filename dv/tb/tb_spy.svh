@@ -3,7 +3,7 @@
   // A small record kept early leaves the buffer by about cycle 1,150 of its event even when the
   // readout record is written as late as cycle 1024, so selections this many slots apart find it free.
   localparam int unsigned SpyGapSlots = 17;
-  localparam int unsigned SpyEvents = 20;
+  localparam int unsigned SpyEvents = 64;
 
   class tb_spy_sent;
     tb_event item;
@@ -16,11 +16,17 @@
 
   tb_spy_sent spy_sent[$];
   logic [NumLinks-1:0] spy_link_enable;
+  longint unsigned spy_enable_from[$];
+  logic [NumLinks-1:0] spy_enable_value[$];
+  int unsigned spy_low_run;
+  int unsigned spy_low_longest;
   bit spy_capture_on;
   tb_spy_packet ro_packets[$];
   tb_spy_packet trk_packets[$];
   tb_spy_packet ro_open;
   tb_spy_packet trk_open;
+  int unsigned spy_records_seen;
+  int unsigned spy_seen_base;
 
   // both sinks, packet by packet, apart from the scoreboard
   always @(posedge clk_i) begin
@@ -28,6 +34,8 @@
       ro_open  = null;
       trk_open = null;
     end else if (spy_capture_on) begin
+      spy_low_run = ro_tready ? 0 : spy_low_run + 1;
+      if (spy_low_run > spy_low_longest) spy_low_longest = spy_low_run;
       if (ro_tvalid && ro_tready) begin
         if (ro_open == null) ro_open = new();
         ro_open.words.push_back(TrackW'(ro_tdata));
@@ -89,17 +97,39 @@
     spy_write(RegSpyCtrl, 32'(ctrl));
   endtask
 
-  // the event number is given only while the buffer is busy
-  task automatic spy_check_status(string what);
+  // The read may return the state of its own cycle or of the cycle before, so a read at a
+  // change of state is not judged.
+  task automatic spy_check_status(string what, bit must_judge = 1'b0);
     logic [ApbDataW-1:0] value;
     logic [ApbDataW-1:0] expected;
-    logic [ApbDataW-1:0] care;
+    longint unsigned done;
     spy_read(RegSpyStatus, value);
-    expected = sb.spy.status(apb.last_done);
-    care = expected[0] ? '1 : ~32'h0000_FF00;
-    if (((value ^ expected) & care) != 0)
-      fail($sformatf("SPY_STATUS %s reads %08h, expected %08h", what, value, expected));
+    done = apb.last_done;
+    expected = sb.spy.status(done);
+    if (expected != sb.spy.status(done - 1) || !sb.spy.status_settled(done)
+        || !sb.spy.status_settled(done - 1)) begin
+      if (must_judge) fail($sformatf("SPY_STATUS %s read at a change of state", what));
+      return;
+    end
+    if (value !== expected)
+      fail($sformatf("SPY_STATUS %s reads %08h at cycle %0d, expected %08h", what, value, done,
+                     expected));
   endtask
+
+  // LINK_EN from the cycle after the write, as the raw section takes it
+  task automatic spy_set_link_enable(logic [NumLinks-1:0] value);
+    reg_write(RegLinkEn, 32'(value));
+    spy_link_enable = value;
+    spy_enable_from.push_back(apb.last_done + 1);
+    spy_enable_value.push_back(value);
+  endtask
+
+  function automatic logic [NumLinks-1:0] spy_enable_at(longint unsigned at_cycle);
+    logic [NumLinks-1:0] value;
+    value = LinkEnReset[NumLinks-1:0];
+    foreach (spy_enable_from[index]) if (spy_enable_from[index] <= at_cycle) value = spy_enable_value[index];
+    return value;
+  endfunction
 
   // reset values, read-back and the read-only status
   task automatic spy_register_checks();
@@ -133,6 +163,11 @@
     ro_packets.delete();
     trk_packets.delete();
     spy_link_enable = LinkEnReset[NumLinks-1:0];
+    spy_enable_from.delete();
+    spy_enable_value.delete();
+    spy_low_run = 0;
+    spy_low_longest = 0;
+    spy_seen_base = sb.state.events_seen;
     spy_capture_on = 1'b1;
   endtask
 
@@ -235,6 +270,11 @@
     return event_item;
   endfunction
 
+  // valid events whose slot has ended since spy_begin
+  task automatic spy_wait_events(int unsigned count);
+    while (sb.state.events_seen < spy_seen_base + count) @(posedge clk_i);
+  endtask
+
   task automatic spy_wait_started(int unsigned count);
     do @(posedge clk_i); while (sb.spy.log.size() < count);
   endtask
@@ -248,8 +288,10 @@
     return sb.state.align_cycle + longint'(slot) * SlotCycles;
   endfunction
 
-  // expected raw section from the frames the drivers were given
-  function automatic void spy_stimulus_raw(tb_spy_sent sent, output logic [ReadoutW-1:0] words[$]);
+  // expected raw section from the frames the drivers were given, with the link enables of an
+  // event that started at the given cycle, or those of now before it is sent
+  function automatic void spy_stimulus_raw(tb_spy_sent sent, output logic [ReadoutW-1:0] words[$],
+                                           input longint start = -1);
     link_cycle_t grid[NumLinks][SlotCycles];
     for (int unsigned link = 0; link < NumLinks; link++) begin
       link_cycle_t line[$];
@@ -260,9 +302,11 @@
     for (int unsigned cycle = 0; cycle < SlotCycles; cycle++) begin
       logic [NumLinks-1:0] stubs;
       logic [NumLinks-1:0] frames;
+      logic [NumLinks-1:0] enable;
+      enable = start < 0 ? spy_link_enable : spy_enable_at(longint'(start) + cycle);
       for (int unsigned link = 0; link < NumLinks; link++) begin
-        stubs[link]  = spy_link_enable[link] && grid[link][cycle].stub_valid;
-        frames[link] = spy_link_enable[link] && grid[link][cycle].frame_valid;
+        stubs[link]  = enable[link] && grid[link][cycle].stub_valid;
+        frames[link] = enable[link] && grid[link][cycle].frame_valid;
       end
       if (stubs == '0 && frames == '0) continue;
       words.push_back({7'(cycle), 9'b0, frames, stubs});
@@ -324,7 +368,7 @@
 
     position = 0;
     if (head.raw) begin
-      spy_stimulus_raw(spy_sent[found], raw);
+      spy_stimulus_raw(spy_sent[found], raw, longint'(sb.spy.log[found].start));
       if (head.raw_words != raw.size())
         fail($sformatf(
              "spy record of event %0d counts %0d raw words, the links carried %0d",
@@ -414,6 +458,7 @@
     int next_segment;
 
     counts = '{0, 0, 0};
+    spy_records_seen = 0;
     foreach (trk_packets[index]) begin
       header_word_t header;
       header = trk_packets[index].words[0];
@@ -449,7 +494,10 @@
       for (int unsigned word = 1; word < ro_packets[index].words.size(); word++)
         body.push_back(ro_packets[index].words[word][ReadoutW-1:0]);
       next_segment = head.last ? 0 : next_segment + 1;
-      if (head.last) spy_check_record(first, body, by_record, by_tracks, counts);
+      if (head.last) begin
+        spy_check_record(first, body, by_record, by_tracks, counts);
+        spy_records_seen++;
+      end
     end
     if (next_segment != 0) fail("readout stream ended inside a spy record");
   endfunction
@@ -471,8 +519,11 @@
              )
              ));
     end
-    spy_check_status("after the drain");
+    spy_check_status("after the drain", 1'b1);
     spy_compare_records(counts);
+    if (spy_records_seen != sb.spy.sent || spy_records_seen != spy_kept(1'b1) + spy_kept(1'b0))
+      fail($sformatf("%0d spy records received, the model sent %0d and kept %0d", spy_records_seen,
+                     sb.spy.sent, spy_kept(1'b1) + spy_kept(1'b0)));
     $display("spy: %0d events, %0d kept with raw words, %0d without, %0d busy and %0d size drops",
              sb.spy.log.size(), spy_kept(1'b1), spy_kept(1'b0), sb.spy.busy_drops,
              sb.spy.size_drops);
@@ -578,8 +629,7 @@
     int unsigned counts[3];
     spy_event log[$];
     spy_begin();
-    spy_link_enable = LinkEnReset[NumLinks-1:0] & ~24'h001000;
-    reg_write(RegLinkEn, 32'(spy_link_enable));
+    spy_set_link_enable(LinkEnReset[NumLinks-1:0] & ~24'h001000);
     spy_configure(4'b0100, '0, 0);
     start_run();
 
@@ -794,8 +844,7 @@
     tb_event event_item;
     int unsigned counts[3];
     spy_begin();
-    spy_link_enable = LinkEnReset[NumLinks-1:0] & ~24'h000200;
-    reg_write(RegLinkEn, 32'(spy_link_enable));
+    spy_set_link_enable(LinkEnReset[NumLinks-1:0] & ~24'h000200);
     spy_configure(4'b1110, '0, 1);
     sb.on_time_check = 1'b0;
     trk_sink.percent = 70;
@@ -841,7 +890,15 @@
     start_run();
     isolation_capture = 1'b1;
     spy_send(events);
-    wait_events(events.size());
+
+    // one stall of thousands of cycles early on, with the fifo and the spy buffer full behind it
+    if (spy_on) begin
+      ro_sink.set_mode(SINK_LOW);
+      spy_wait_started(1);
+      wait_cycles(LatencyCycles + urange(2000, 2500));
+      ro_sink.set_mode(SINK_STRETCH);
+    end
+    spy_wait_events(events.size());
     spy_finish(counts);
     isolation_capture = 1'b0;
     beats = isolation_beats;
@@ -875,6 +932,7 @@
 
     if (free_kept != 0 || free_drops != 0) fail("spy capture active without its rules");
     spy_expect(kept >= 2 && drops >= 1, "records kept and dropped under stalls");
+    spy_expect(spy_low_longest >= 2000, "readout stall of thousands of cycles");
     if (free.size() != spied.size())
       fail($sformatf("%0d track words without spy, %0d with spy and stalls", free.size(),
                      spied.size()));
@@ -891,6 +949,152 @@
              spied[index].offset
              ));
     end
-    $display("spy isolation: %0d events, %0d track words equal, %0d spy records, %0d drops",
-             count, free.size(), kept, drops);
+    $display("spy isolation: %0d events, %0d track words equal, %0d spy records, %0d drops, %s %0d",
+             count, free.size(), kept, drops, "longest readout stall", spy_low_longest);
+  endtask
+
+  // the count of rule 1 runs on while bit 1 is clear and restarts only on a selection or a write
+  task automatic test_spy_every_hold();
+    tb_event events[$];
+    int unsigned counts[3];
+    spy_event log[$];
+    spy_begin();
+    spy_configure(4'b0000, '0, 3);
+    start_run();
+
+    for (int unsigned index = 0; index < 11; index++) begin
+      events.push_back(spy_small_event(random_tag()));
+      spy_gap(events, 2);
+    end
+    spy_gap(events, SpyGapSlots);
+    events.push_back(spy_small_event(random_tag()));
+    spy_gap(events, 2);
+    spy_send(events);
+
+    spy_wait_started(2);
+    spy_write(RegSpyCtrl, 32'h2);
+    spy_wait_started(5);
+    spy_write(RegSpyCtrl, 32'h0);
+    spy_wait_started(8);
+    spy_write(RegSpyCtrl, 32'h2);
+    spy_wait_started(10);
+    spy_write(RegSpyEvery, 32'h2);
+    spy_wait_events(12);
+    spy_finish(counts);
+    spy_history(12, log);
+
+    spy_expect(log[2].kept && log[2].rules == 4'b0010, "third event kept once bit 1 is set");
+    foreach (log[index]) begin
+      if (index == 2 || index == 11) continue;
+      spy_expect(log[index].rules == 0, $sformatf("event %0d not selected", index));
+    end
+    spy_expect(log[11].kept && log[11].rules == 4'b0010, "second event after the write kept");
+    spy_expect(counts[0] == 2, "two records compared with the links");
+  endtask
+
+  // a link enabled in mid-event gives raw words from the cycle after the write only
+  task automatic test_spy_link_enable();
+    tb_event events[$];
+    tb_event event_item;
+    logic [TagW-1:0] tag;
+    int unsigned counts[3];
+    spy_event log[$];
+    longint unsigned from;
+    spy_begin();
+    tag = 12'h2D4;
+    spy_set_link_enable(LinkEnReset[NumLinks-1:0] & ~24'h001008);
+    spy_configure(4'b0001, tag, 0);
+    start_run();
+
+    event_item = spy_small_event(tag);
+    for (int unsigned cycle = 10; cycle < 66; cycle += 2) void'(event_item.add_stub(12, cycle, gen.noise_word()));
+    events.push_back(event_item);
+    spy_gap(events, SpyGapSlots);
+    event_item = spy_small_event(tag);
+    for (int unsigned cycle = 10; cycle < 66; cycle += 2) void'(event_item.add_stub(12, cycle, gen.noise_word()));
+    events.push_back(event_item);
+    spy_gap(events, 2);
+    spy_send(events);
+
+    spy_wait_started(1);
+    spy_wait_cycle(spy_slot_start(0) + 30);
+    spy_set_link_enable(LinkEnReset[NumLinks-1:0] & ~24'h000008);
+    from = spy_enable_from[spy_enable_from.size()-1] - spy_slot_start(0);
+    spy_wait_events(2);
+    spy_finish(counts);
+    spy_history(2, log);
+
+    spy_expect(from > 10 && from < 60, "link 12 enabled between its stubs");
+    spy_expect(log[0].kept && log[0].raw && log[1].kept && log[1].raw, "both events kept");
+    spy_expect(counts[0] == 2, "two records compared with the links");
+  endtask
+
+  // reset while a spy segment is sent, an access in the first cycle after it, and capture again
+  task automatic test_spy_reset();
+    tb_event events[$];
+    tb_event none[$];
+    tb_apb_request item;
+    longint unsigned first_live;
+    logic [ApbDataW-1:0] value;
+    logic [ApbAddrW-1:0] cleared[7] = '{RegSpyCtrl, RegSpyTag, RegSpyEvery, RegSpyStatus, CntSpySent,
+                                        CntSpyBusy, CntSpySize};
+    int unsigned counts[3];
+    int unsigned waited;
+    spy_begin();
+    reg_write(RegIrqEnable, 32'(1 << IrqSpyDrop));
+    spy_configure(4'b1111, 12'h123, 1);
+    ro_sink.percent = 40;
+    ro_sink.set_mode(SINK_RANDOM);
+    start_run();
+    repeat (16) events.push_back(spy_small_event(random_tag()));
+    spy_send(events);
+
+    waited = 0;
+    do begin
+      @(posedge clk_i);
+      waited++;
+    end while (!(sb.spy_packet && sb.spy.position > 3 && irq) && waited < 20000);
+    if (waited >= 20000) fail("no spy segment on the stream with the drop interrupt to reset in");
+
+    rst_ni <= 1'b0;
+    wait_cycles(3);
+    release_reset(none, first_live);
+    spy_sent.delete();
+    ro_packets.delete();
+    trk_packets.delete();
+    spy_enable_from.delete();
+    spy_enable_value.delete();
+    spy_link_enable = LinkEnReset[NumLinks-1:0];
+    @(posedge clk_i);
+    item = new();
+    item.write = 1'b0;
+    item.address = RegSpyStatus;
+    apb.transfer(item);
+    if (item.done_cycle != first_live + 1)
+      fail($sformatf("SPY_STATUS read set up after reset completes at %0d, reset ends at %0d",
+                     item.done_cycle, first_live));
+    if (item.error || item.rdata !== '0)
+      fail($sformatf("SPY_STATUS reads %08h err %0d in the first cycle after reset", item.rdata,
+                     item.error));
+    foreach (cleared[index]) begin
+      spy_read(cleared[index], value);
+      if (value !== '0) fail($sformatf("%04h reads %08h after reset", cleared[index], value));
+    end
+    reg_check(RegIrqStatus, '0, "IRQ_STATUS after reset");
+    reg_check(RegIrqEnable, '0, "IRQ_ENABLE after reset");
+    if (irq !== 1'b0) fail("irq_o high after reset");
+
+    // capture resumes
+    ro_sink.set_mode(SINK_HIGH);
+    spy_configure(4'b0111, 12'h123, 2);
+    start_run();
+    events.delete();
+    repeat (4) events.push_back(spy_small_event(random_tag()));
+    spy_gap(events, SpyGapSlots);
+    repeat (2) events.push_back(spy_small_event(random_tag()));
+    spy_gap(events, 2);
+    spy_send(events);
+    wait_events(6);
+    spy_finish(counts);
+    spy_expect(counts[0] >= 2 && sb.spy.busy_drops >= 1, "records and drops after reset");
   endtask
