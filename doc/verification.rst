@@ -2425,7 +2425,7 @@ it.
    * - Unit benches whose stimulus does not follow the seed
      - The router, stub memory and unpacker benches use their own generator, so their seeds change only the random initial values
    * - Register timings that the specification leaves open
-     - The specification does not say what a change of ``LINK_EN`` or ``ALIGN_CFG`` means to the link checks in the middle of a slot with traffic, nor the cycle in which alignment lost is set or a refused swap shows its code. Only the raw section of a spy record takes ``LINK_EN`` cycle by cycle, which ``spy_link_enable`` checks by enabling a link in mid-event. The other top-level tests change those registers only between events and read the status far from slot edges, so a fault at those edges would not be caught
+     - The specification does not say what a change of ``ALIGN_CFG`` means in the middle of a slot with traffic, nor the cycle in which alignment lost is set or a refused swap shows its code. The link checks follow ``LINK_EN`` at the event's cycle 0 and spy capture follows it cycle by cycle, which ``spy_link_enable`` checks by enabling a link in mid-event. The other top-level tests change those registers only between events and read the status far from slot edges, so a fault at those edges would not be caught
    * - Mutant draws may pick lines that only an assertion reads
      - ``dv/mutants/draw.py`` drew M58, which changes ``held`` in ``gct_format_emit``, a signal that only the ``output_valid`` assertion reads. It is equivalent in the product and killed by that assertion alone
    * - Readout record write cycle not specified

@@ -258,6 +258,7 @@ package gct_spy_model_pkg;
     // cycle 0, the registers go into the descriptor
     function spy_event start(bit [EvtW-1:0] number, bit [TagW-1:0] tag, longint unsigned at);
       spy_event item;
+      bit stopped;
       item = new();
       item.number = number;
       item.tag = tag;
@@ -265,8 +266,10 @@ package gct_spy_model_pkg;
       item.enabled = ctrl;
       item.every = every;
       item.rules[SpyRuleTag] = ctrl[SpyRuleTag] && tag == spy_tag;
-      if (every_seen < SpyEveryMax) every_seen++;
-      if (ctrl[SpyRuleEvery] && every != 0 && every_seen == every) begin
+      // an event after the 65,535th is never the Nth
+      stopped = every_seen == SpyEveryMax;
+      if (!stopped) every_seen++;
+      if (ctrl[SpyRuleEvery] && every != 0 && !stopped && every_seen == every) begin
         item.rules[SpyRuleEvery] = 1'b1;
         every_seen = 0;
       end

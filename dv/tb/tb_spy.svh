@@ -835,6 +835,7 @@
 
     spy_expect(sb.expected_counter(CntReadoutDrop) >= 1, "readout records dropped");
     spy_expect(sb.spy.sent >= 2 && sb.spy.busy_drops >= 10, "records kept and selections dropped");
+    spy_expect(spy_low_longest >= 1500, "readout stall of 1,500 cycles or more");
     spy_expect(log[0].kept && log[0].raw, "event 0 kept");
   endtask
 
