@@ -762,6 +762,10 @@ that have no eight-type counterpart are given in a table of their own.
      - Every accepted track word equal, with its last flag and cycle, with and without stalls (1,077 words on seed 1, 1,071 on seed 2). 150 and 146 of the 200 records dropped in the stalled runs, none in the free runs
      - 200 events of one to eight chains, readout TREADY low for 3,000 to 6,000 cycles at a time (longest 5,792 and 5,601), seeds 1 and 2, about 237 s of CPU each
      - ``make readout-long SEED=1`` and ``SEED=2``, commit ``d3794d7``
+   * - Isolation of the track stream from spy capture under readout stalls
+     - Every accepted track word equal, with its last flag and cycle, with spy capture off and the readout stream free, and with every rule on every event and readout stalls (1,029 words). 15 spy records sent and 384 selections dropped in the spied run, 91 of the 200 readout records dropped
+     - 200 events of one to eight chains with floods and bad CRCs, readout TREADY low for up to 3,000 cycles at a time after a first stall (longest 3,301 cycles), seed 1, about 35 s of CPU
+     - ``make spy-long SEED=1``, commit ``403c108``
    * - Grant shares, weights 4, 4, 1, 1, 1, 1, 1, 1
      - 0.2857 for seed types 0 and 1 and 0.0714 for the others, equal to the weight shares (worst deviation 0.00 %). Target within 5 % of each weight share, met
      - 1,000 saturated events, match quotas of 31, every grant counter read over APB equal to the model's grants. One round of these weights takes the 112 passes, so every event gives each requester its weight
