@@ -5,7 +5,7 @@ module tb_top;
   import gct_pkg::*;
   import gct_const_pkg::*;
   import tb_pkg::*;
-
+  import gct_spy_model_pkg::*;
 
   localparam realtime HalfPeriod = 1.111;
   localparam longint unsigned DefaultWatchdog = 400_000;
@@ -354,9 +354,9 @@ module tb_top;
 
   task automatic check_status();
     reg_check(RegStatus, sb.expected_status(), "STATUS");
-    reg_check(RegIrqStatus, 32'(sb.state.irq_status), "IRQ_STATUS");
+    reg_check(RegIrqStatus, sb.expected_irq_status(), "IRQ_STATUS");
     reg_check(RegEventCount, sb.state.event_count, "EVENT_COUNT");
-    if (irq !== |(sb.state.irq_status & sb.state.irq_enable)) fail($sformatf("irq_o is %0d", irq));
+    if (irq !== sb.expected_irq()) fail($sformatf("irq_o is %0d", irq));
   endtask
 
   task automatic drain();
@@ -416,8 +416,9 @@ module tb_top;
     reg_check(RegStatus, sb.expected_status(), "STATUS");
     reg_write(RegId, 32'h1234_5678, 1'b1);
     reg_check(RegId, IdValue, "ID");
-    reg_read(16'h0030, value, 1'b1);
+    reg_read(16'h0028, value, 1'b1);
     if (value !== '0) fail("unmapped read returns data");
+    reg_check(RegSpyCtrl, '0, "SPY_CTRL");
     reg_check(bank_address(1'b0, 'h2C), 32'(DefaultConsts.q_hits), "q_hits");
     start_run();
     for (int unsigned index = 0; index < 4; index++) begin
@@ -1176,6 +1177,7 @@ module tb_top;
   `include "tb/tb_readback.svh"
   `include "tb/tb_readout.svh"
   `include "tb/tb_displaced.svh"
+  `include "tb/tb_spy.svh"
 
   // test selector
 
@@ -1247,6 +1249,18 @@ module tb_top;
       "d0_tracks": test_d0_tracks();
       "latency": test_latency();
       "swap_tables": test_swap_tables();
+      "spy_tag": test_spy_tag();
+      "spy_every": test_spy_every();
+      "spy_link_error": test_spy_link_error();
+      "spy_truncation": test_spy_truncation();
+      "spy_busy_drops": test_spy_busy_drops();
+      "spy_size_drop": test_spy_size_drop();
+      "spy_backpressure": test_spy_backpressure();
+      "spy_compare": test_spy_compare();
+      "spy_isolation": test_spy_isolation();
+      "spy_every_hold": test_spy_every_hold();
+      "spy_link_enable": test_spy_link_enable();
+      "spy_reset": test_spy_reset();
       "case": test_case();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
