@@ -651,83 +651,91 @@ that have no eight-type counterpart are given in a table of their own.
    * - Latency of the first word
      - 1,024 cycles for every event of every passing run
      - TREADY held high, events with and without tracks, empty events, full links, link errors, the top-level runs below
-     - ``make test``, commit ``09cf4cc``
+     - ``make test``, commit ``a16f740``
    * - Agreement of the top-level tests with the reference model
      - 52 of 52 tests passed, ``readout_isolation`` among them
      - Every test of ``dv/tb/tests.txt``, seed 1, in the CI run on a fresh clone
-     - ``make test``, commit ``09cf4cc``
+     - ``make test``, commit ``a16f740``
    * - Unit tests
-     - 90 of 92 runs passed. ``cand_buf_t11`` fails on both seeds, a listed known failure
-     - The 46 unit tests on seeds 1 and 2
-     - ``make test``, commit ``09cf4cc``
+     - 112 of 112 runs passed, ``cand_buf_t11`` among them
+     - The 56 unit tests on seeds 1 and 2
+     - ``make test``, commit ``a16f740``
    * - Efficiency
-     - 98.58 % ± 0.24 % (2,358 of 2,392 tracks in acceptance, 15,158 tracks sent). Target at least 98 %, met
-     - The first 300 of the 1,000 events of ``make measure``, 8 prompt tracks each, pile-up filling every memory to 20 of its 32 entries, seed 21, default constants. The chip did not run all 1,000 events, for lack of time on the shared machine
-     - ``make meas-efficiency MEAS_SIZE=full MEAS_EFF_EVENTS=300``, commit ``c502602``
+     - 98.52 % ± 0.14 % (7,848 of 7,966 tracks in acceptance, 50,470 tracks sent). Target at least 98 %, met
+     - 1,000 events of 8 prompt tracks each, pile-up filling every memory to 20 of its 32 entries, seed 21, default constants
+     - ``make meas-efficiency MEAS_SIZE=full``, commit ``a16f740``
    * - Efficiency, reference model alone
-     - 98.52 % ± 0.14 % (7,848 of 7,966 tracks in acceptance)
-     - All 1,000 events. On the 300 events run on both, the chip's track log equals the model's byte for byte
-     - ``make meas-efficiency MEAS_ON=model MEAS_SIZE=full``, commit ``c502602``
+     - 98.52 % ± 0.14 % (7,848 of 7,966 tracks in acceptance). The chip's track log of the same 1,000 events equals the model's byte for byte
+     - The same events
+     - ``make meas-efficiency MEAS_ON=model MEAS_SIZE=full``, commit ``a16f740``
    * - Boundary tracks sent by two regions
-     - 0 of 2,392 tracks in acceptance. No target
-     - The 300 efficiency events on the chip
-     - ``make meas-efficiency MEAS_SIZE=full MEAS_EFF_EVENTS=300``, commit ``c502602``
+     - 0 of 7,966 tracks in acceptance. No target
+     - The 1,000 efficiency events
+     - ``make meas-efficiency MEAS_SIZE=full``, commit ``a16f740``
    * - Boundary tracks sent by two regions, edge tracks
      - 0 of 3,147 tracks in acceptance. No target
-     - The 200 isolation events without a flood, with a track across every region edge, on the chip
-     - ``make meas-iso-base MEAS_SIZE=full``, then ``dv/gen/measure.py duplicates``, commit ``c502602``
-   * - Fit accuracy, RMS of ``rinv``, ``phi0``, ``tanl`` and ``z0`` against truth over that of a double-precision fit
-     - Not measured at eight seed types. Target at most 1.05 for each
-     - 500 events of 8 prompt tracks each without pile-up, seed 22
-     - ``make measure`` (``meas-fit``)
+     - The 200 isolation events without a flood, with a track across every region edge
+     - ``make meas-iso-base MEAS_SIZE=full``, then ``dv/gen/measure.py duplicates``, commit ``a16f740``
+   * - Fit accuracy of ``rinv``
+     - RMS 0.1788 against 0.1768 for the double-precision fit (10\ :sup:`-3` m\ :sup:`-1`), ratio 1.012. Target at most 1.05, met
+     - 500 events of 8 prompt tracks each without pile-up, 3,983 matched tracks, seed 22
+     - ``make meas-fit MEAS_SIZE=full``, commit ``a16f740``
+   * - Fit accuracy of ``phi0``
+     - RMS 0.0688 against 0.0678 mrad, ratio 1.015. Target at most 1.05, met
+     - The same 3,983 tracks
+     - ``make meas-fit MEAS_SIZE=full``, commit ``a16f740``
+   * - Fit accuracy of ``tanl``
+     - RMS 2.223 against 2.222 (10\ :sup:`-3`), ratio 1.000. Target at most 1.05, met
+     - The same 3,983 tracks
+     - ``make meas-fit MEAS_SIZE=full``, commit ``a16f740``
+   * - Fit accuracy of ``z0``
+     - RMS 0.846 against 0.846 mm, ratio 1.000. Target at most 1.05, met
+     - The same 3,983 tracks
+     - ``make meas-fit MEAS_SIZE=full``, commit ``a16f740``
    * - Isolation from a flooded region
-     - Region 5 flooded: no track word of another region changed in any of the 200 events (5,737 tracks compared). Target no change, met. The other regions were not flooded on the chip
-     - 200 events of 8 prompt tracks each and one track across every region edge, pile-up filling every memory to 10 of its 32 entries, seed 23. The flood puts at least 128 copies in each of the eight memories of region 5, sets all six truncation flags and changes the tracks of region 5 in every event
-     - ``make meas-iso-base meas-iso-region5 MEAS_SIZE=full``, then ``dv/gen/measure.py isolation``, commit ``c502602``
+     - No track word of another region changed in any of the 200 events, for each of regions 0 to 7 flooded in turn (5,737 to 5,800 tracks of the other regions compared per flood). Target no change, met
+     - 200 events of 8 prompt tracks each and one track across every region edge, pile-up filling every memory to 10 of its 32 entries, seed 23. Each flood puts at least 128 copies in each of the eight memories of its region, sets all six truncation flags and changes the tracks of the flooded region in every event
+     - ``make meas-isolation MEAS_SIZE=full``, commit ``a16f740``
    * - Isolation from a flooded seed type
-     - Seed type 0 of region 5 flooded: no track word of another region changed in any of the 200 events (5,737 tracks compared). Target no change, met. Seed types 1 and 3 to 7 were not flooded on the chip
-     - The same events, with 128 copies in each of the minus-half L1 and L2 memories of region 5 and at least 25 stored flood pairs of type 0 in every event (16 needed for four times its quota of 12, capped by the seed buffer). All six truncation flags are set, and the tracks of region 5 change in 182 events
-     - ``make meas-iso-type0 MEAS_SIZE=full``, then ``dv/gen/measure.py isolation``, commit ``c502602``
-   * - Isolation from a flooded seed type, seed type 2
-     - Seed type 2 of region 5 flooded: no track word of another region changed in any of the 200 events (5,737 tracks compared). Met
-     - The same events, with 128 copies in each of the minus-half L2 and the L3 memories of region 5 and at least 25 stored flood pairs of type 2 in every event. The tracks of region 5 change in 198 events
-     - ``make meas-iso-type2 MEAS_SIZE=full``, then ``dv/gen/measure.py isolation``, commit ``c502602``
-   * - Isolation, reference model alone
-     - No track word of another region changed in any event, for each of regions 0 to 7 and each of seed types 0 to 7 of region 5 flooded in turn. The chip's track logs of the base, region 5 and seed type 0 runs equal the model's byte for byte
-     - The same events, 16 runs of 200 events against one run without a flood
-     - ``make meas-isolation MEAS_ON=model MEAS_SIZE=full``, commit ``c502602``
+     - No track word of another region changed in any of the 200 events, for each of seed types 0 to 7 of region 5 flooded in turn (5,737 tracks compared per flood). Target no change, met
+     - The same events, with at least 128 copies in each memory of the seed type's pair in region 5 and at least 25 stored flood pairs of that type in every event (16 needed for four times the quotas of 12 and 16, capped by the seed buffer). All six truncation flags are set, and the tracks of region 5 change in 182 to 199 events. Seed types 4 to 7 have no match quota, so their floods fill the memories but ask the arbiter for no seed
+     - ``make meas-isolation MEAS_SIZE=full``, commit ``a16f740``
    * - Boundary flood
      - Region A's track words equal bit for bit with and without the flood. Passed
      - Four chains across a region edge, every memory of the neighbour region flooded to four times its budget, test ``flood_boundary``, seed 1
-     - ``make tb-flood_boundary``, commit ``09cf4cc``
+     - ``make test`` (``tb-flood_boundary``), commit ``a16f740``
    * - Isolation from a failing link
      - 9 of 9 tests passed
      - 20 events of 8 prompt tracks each, pile-up filling every memory to 10 of its 32 entries, a link of each layer group failing on its tag, CRC or framing in every event, seed 1
-     - ``make tb-bad_link_<cause>_<layers> SEED=1``, commit ``09cf4cc``
+     - ``make test`` (``tb-bad_link_<cause>_<layers>``), commit ``a16f740``
+   * - Isolation from a failing link, 200 events
+     - Every word and counter equal to those of a run with the link sending empty frames, the link's error bit masked. The bit is set and the counter of the cause rises by one in every event. 9 of 9 tests passed, and between 196 and 200 of the 200 events change with the link's stubs
+     - 200 events of 8 prompt tracks each, pile-up filling every memory to 10 of its 32 entries, links 0, 1 and 2 failing on their tag, CRC or framing in every event, seed 1
+     - ``make bad-link-long``, commit ``a16f740``
    * - Isolation of the track stream from readout stalls
      - Every accepted track word equal, with its last flag and cycle, with and without stalls (1,077 words on seed 1, 1,071 on seed 2). 150 and 146 of the 200 records dropped in the stalled runs, none in the free runs
-     - 200 events of one to eight chains, readout TREADY low for 3,000 to 6,000 cycles at a time (longest 5,792 and 5,601), seeds 1 and 2, about 237 s of CPU each
-     - ``make readout-long SEED=1`` and ``SEED=2``, commit ``d3794d7``
+     - 200 events of one to eight chains, readout TREADY low for 3,000 to 6,000 cycles at a time (longest 5,792 and 5,601), seeds 1 and 2
+     - ``make readout-long SEED=1`` and ``SEED=2``, commit ``a16f740``
    * - Grant shares, weights 4, 4, 1, 1, 1, 1, 1, 1
      - 0.2857 for seed types 0 and 1 and 0.0714 for the others, equal to the weight shares (worst deviation 0.00 %). Target within 5 % of each weight share, met
      - 1,000 saturated events, match quotas of 31, every grant counter read over APB equal to the model's grants. One round of these weights takes the 112 passes, so every event gives each requester its weight
-     - ``make fair-44111111``, commit ``c502602``
+     - ``make fairness``, commit ``a16f740``
    * - Grant shares, weights 4, 3, 2, 1, 1, 1, 1, 1
      - 0.2857, 0.2143, 0.1429 and 0.0714 for the others, worst deviation 0.00 %. Met
-     - 200 saturated events instead of 1,000, otherwise as above. One round of these weights also takes the 112 passes
-     - ``make fair-43211111 FAIR_EVENTS=200``, commit ``c502602``
+     - 1,000 saturated events, otherwise as above. One round of these weights also takes the 112 passes
+     - ``make fairness``, commit ``a16f740``
    * - Grant shares, weights 2, 2, 2, 2, 1, 1, 1, 1
      - 0.1667 for seed types 0 to 3 and 0.0833 for the others, worst deviation 0.01 %. Met
      - 1,000 saturated events, otherwise as above
-     - ``make fair-22221111``, commit ``c502602``
+     - ``make fairness``, commit ``a16f740``
    * - Grant shares, all weights 1
      - 0.1250 for every seed type, worst deviation 0.00 %. Met
-     - 200 saturated events instead of 1,000
-     - ``make fair-11111111 FAIR_EVENTS=200``, commit ``c502602``
+     - 1,000 saturated events, otherwise as above
+     - ``make fairness``, commit ``a16f740``
    * - Grant shares at the arbiter alone
      - Every share within 5 % of its weight share in each set. Passed on seeds 1 and 2
      - The four weight sets of ``make fairness``, 1,000 saturated events each, 64 requesters
-     - ``make unit-arb_sat``, commit ``09cf4cc``
+     - ``make test`` (``unit-arb_sat``), commit ``a16f740``
 
 .. list-table:: Two-type build, not measured at eight seed types
    :header-rows: 1
@@ -744,62 +752,42 @@ that have no eight-type counterpart are given in a table of their own.
      - 28 of 60 records dropped and counted, track stream equal to the model
      - Readout TREADY held low for long periods
      - ``81b755c``, ``make tb-readout_backpressure``
-   * - Fit accuracy of ``rinv``
-     - RMS 0.179 against 0.177 for the double-precision fit (10\ :sup:`-3` m\ :sup:`-1`), ratio 1.010. Target at most 1.05, met
-     - 500 events of 8 prompt tracks each without pile-up, 3,957 matched tracks, seed 22
-     - ``eca321a``, ``make measure`` (``meas-fit``)
-   * - Fit accuracy of ``phi0``
-     - RMS 0.0688 against 0.0679 mrad, ratio 1.014. Target at most 1.05, met
-     - The same 3,957 tracks
-     - ``eca321a``, ``make measure`` (``meas-fit``)
-   * - Fit accuracy of ``tanl``
-     - RMS 2.223 against 2.223 (10\ :sup:`-3`), ratio 1.000. Target at most 1.05, met
-     - The same 3,957 tracks
-     - ``eca321a``, ``make measure`` (``meas-fit``)
-   * - Fit accuracy of ``z0``
-     - RMS 0.846 against 0.846 mm, ratio 1.000. Target at most 1.05, met
-     - The same 3,957 tracks
-     - ``eca321a``, ``make measure`` (``meas-fit``)
-   * - Isolation from a failing link
-     - Every word and counter equal to those of a run with the link sending empty frames, the link's error bit masked. The bit is set and the counter of the cause rises by one in every event. 9 of 9 tests pass, and between 195 and 200 of the 200 events change with the link's stubs
-     - 200 events of 8 prompt tracks each, pile-up filling every memory to 10 of its 32 entries, links 0, 1 and 2 failing on their tag, CRC or framing in every event, seed 1, two tests at a time, 2,524 s
-     - ``5dd4b54``, ``make bad-link-long``
 
-In the fit accuracy run of the two-type build, the RMS of the chip's parameters
-against the double-precision fit itself was 0.027 (10\ :sup:`-3` m\ :sup:`-1`),
-0.0119 mrad, 0.050 (10\ :sup:`-3`) and 0.019 mm, and the ratios below and above 5
-GeV were 0.995 and 1.012 for ``rinv`` and 1.000 and 1.015 for ``phi0``. The
-default measurement variances follow the strip resolution of each layer, and the
-initial covariance is eight times the seed resolution.
+In the fit accuracy run, the RMS of the chip's parameters against the
+double-precision fit itself was 0.027 (10\ :sup:`-3` m\ :sup:`-1`), 0.0119 mrad,
+0.053 (10\ :sup:`-3`) and 0.020 mm, and the ratios below and above 5 GeV were
+0.997 and 1.013 for ``rinv`` and 1.002 and 1.016 for ``phi0``. The default
+measurement variances follow the strip resolution of each layer, and the initial
+covariance is eight times the seed resolution.
 
 Run of ``make ci``
 ------------------
 
 The target for ``make ci`` is 45 minutes on two cores, or 5,400 s of CPU time. The
-run below was made by ``.ci/run`` on a fresh clone with an empty HOME, at
-``nice -n 10`` and bound to four cores of the eight-core machine (``taskset -c
-4-7``), while other jobs shared the machine. It passed and used 3,876 s of CPU, so
-on two cores it needs at least 1,938 s (33 minutes). No run bound to two cores has
-been made. The CPU time of a build grows by up to a factor of three when the
-machine is short of memory, so the figures are those of one run.
+run below was made by ``.ci/run`` on a fresh clone of commit ``a16f740`` with an
+empty HOME, on two cores of the eight-core machine while other jobs shared it. It
+took 4,295 s (72 minutes) and 5,262 s of CPU, so it misses the target, and it
+ended with ``259 passed, 8 failed``, all eight failures in the mutant step
+(section "Mutants"). Lint, elaboration and the proofs run beside the tests, so the
+step times do not add up to the total.
 
-.. csv-table:: Run of ``.ci/run`` (``make ci``) at eight seed types, commit ``2482848``, four cores
+.. csv-table:: Run of ``.ci/run`` (``make ci``), commit ``a16f740``, two cores
    :header-rows: 1
    :delim: |
 
    Step | Time (s) | CPU (s) | Result
-   Lint | 90 | 41 | Passed
-   Elaboration | 115 | 143 | Passed
-   Formal proofs | 59 | 86 | 6 passed
-   Tests, unit tests on seeds 1 and 2, top-level tests and quick measurements on seed 1 | 672 | 1,784 | 145 passed, ``cand_buf_t11`` failed on both seeds as listed
-   Mutants | 484 | 1,822 | 84 passed, 0 failed: 60 killed, 24 proved equivalent, M38 a known survivor
-   Total | 1,156 | 3,876 | 237 passed, 0 failed
+   Lint | 48 | 36 | Passed
+   Elaboration | 142 | 154 | Passed
+   Formal proofs | 138 | 107 | 6 passed
+   Tests, unit tests on seeds 1 and 2, top-level tests and quick measurements on seed 1 | 1,712 | 2,581 | 167 passed, 0 failed, no known failure listed
+   Mutants | 2,583 | 2,384 | 84 passed, 8 failed: 63 killed, 21 proved equivalent, M38 a known survivor, M91 and M92 survived, six rows no longer found on their lines
+   Total | 4,295 | 5,262 | 259 passed, 8 failed
 
-Of the CPU time of the tests, the 46 unit bench builds took 776 s, the 92 unit
-runs 153 s, the top-level bench 479 s, and the 52 top-level runs and the three
-quick measurements 274 s. Of the mutant step, the builds of the 85 mutants took
-914 s, their runs 188 s and the 24 eqy proofs 715 s, and the base runs were those
-of the test step.
+Of the CPU time of the tests, the 56 unit bench builds took 1,282 s, the 112 unit
+runs 208 s, the top-level bench 603 s, and the 52 top-level runs and the three
+quick measurements 363 s. Of the mutant step, the mutant builds took 1,178 s,
+their runs 221 s and the 21 eqy proofs 976 s, and the base runs were those of the
+test step.
 
 The fast code of the top-level bench is compiled at ``-Og``, and the file with the
 initial blocks of ``tb_top``, which holds every test as one coroutine, at ``-O0``.
@@ -811,8 +799,8 @@ takes about 100 s at ``-O0``. ``unit-match`` and ``unit-arb_sat`` compile their
 fast code at ``-Og`` as well, and a run of ``unit-arb_sat`` then takes 13 s of CPU
 instead of 68 s.
 
-The largest sample of the build folder in the run was 1,591 MB. At the end it held
-614 MB, 416 MB of them the ccache cache. A run at commit ``908f07e``, which kept
+The largest sample of the build folder in the run was 1,286 MB, and at the end it
+held 712 MB, 462 MB of them the ccache cache. A run at commit ``908f07e``, which kept
 every object and every mutant copy, had reached 11.6 GB with a third of the mutant
 rows done when it was stopped.
 
@@ -820,9 +808,9 @@ Fit accuracy split
 ------------------
 
 ``make fit-split`` (``dv/gen/fit_split.py``) splits the fit accuracy into its
-causes without the chip, in about two minutes. The figures below are of the
-two-type build, the tables at commit ``93bb37a`` and the comparison with the chip
-at commit ``eca321a``. They were not measured at eight seed types. The split
+causes without the chip, in about two minutes. The tables below were measured on
+the two-type build at commit ``93bb37a``, and ``make fit-split`` gives the same
+figures to the last digit at commit ``a16f740``. The split
 takes the events of ``meas-fit`` at full size (500 events, seed 22), seeds every
 track in acceptance from its own L1 and L2 stubs with the tracklet arithmetic, and fits the same seed
 and the same stored stubs in several ways. The stubs are those of the track's own
@@ -965,8 +953,10 @@ truncation of ``a`` in step 2 adds a further 0.04 to ``phi0``.
 
 ``make fit-split CHIP=build/meas/full/fit.trk`` also compares the bit-true fit
 with the chip's track words of a ``meas-fit`` run at full size, for the tracks
-whose hit mask and region equal those of the rebuilt candidate. The bit-true fit
-equals the chip for all 3,957 tracks of the run above.
+whose hit mask and region equal those of the rebuilt candidate. On the two-type
+build at commit ``eca321a`` the bit-true fit equalled the chip for all 3,957
+tracks. At commit ``a16f740`` it equals the chip for 3,880 of the 3,957 tracks,
+so the check fails (section "Known issues").
 
 Displaced reference fit
 -----------------------
@@ -1011,7 +1001,7 @@ model only. The displaced build itself has not been run.
 The conditions are seed 1, pT from 2 to 50 GeV, ``|eta| <= 1.2``, ``z0`` with a
 spread of 50 mm, ``d0`` drawn evenly within 20 mm and a stub on every layer that
 the track crosses inside the barrel. All 2,000 tracks were fitted. Measured by
-``make fit5-check``, commit ``7f4329b``.
+``make fit5-check``, commit ``a16f740``.
 
 Parameter ranges
 ================
@@ -1138,7 +1128,7 @@ the read-back RAM to ``prdata_o`` 1,108.0 ps. The candidate buffer at eight type
 has 64 rows a page and 224 ``fakeregfile_64x64``.
 
 ``make -C syn macros`` elaborates the prompt build with every hierarchy kept and
-counts the register file macros by shape. On commit ``d6760c4`` it gives 1,564
+counts the register file macros by shape. On commit ``a16f740`` it gives 1,564
 macros.
 
 .. list-table:: Register file macros of the prompt build
@@ -1196,15 +1186,12 @@ instances differ. ``syn/distinct.py`` merges the modules whose bodies are the sa
 once the automatic names are numbered in order of use and every submodule is named
 by its class, and ``build/synth/modules.tsv`` lists each class with its instance
 count and first instance. Elements of a generate array stay apart only where a
-parameter changes the body. At commit ``727fc3f`` the design reads as 3,160
-module instances in 97 classes. Four of them are the register file and RAM
-macros, which leaves 93 classes to map.
-The seeding engines and their tracklet pipelines form eight classes each by
-``SeedType``, ``gct_ram_1r1w`` has eleven classes (one a shape), ``gct_kf_delay``
-ten, ``gct_recip_table`` nine and ``gct_monitor_sum`` four. The 64 router
-memories, 64 stub memory cells, 512 stub memory banks, 384 match lanes, 16 match
-engines, 8 admission lanes and 8 Kalman lanes are one class each. Every seeding
-engine has its own seed buffer array, which Yosys infers and maps.
+parameter changes the body, so the seeding engines and their tracklet pipelines
+form one class for each ``SeedType``, while the router memories, stub memory
+cells and banks, match lanes, match engines, admission lanes and Kalman lanes are
+one class each. The register file and RAM macros are classes that are not
+mapped. Every seeding engine has its own seed buffer array, which Yosys infers and
+maps. The class count of the eight-type build was not measured at this release.
 
 Each class is mapped alone by the steps of the unit runs, with its submodules as
 black boxes. Multiplying each class by its instances gives the whole design and
@@ -1253,28 +1240,10 @@ run therefore also reports its slack between registers, with both port delays ma
 harmless, and the slack of a unit is the lower of its own worst slack and the slack
 between registers of every class below it.
 
-At eight seed types ``make synth`` has not finished (section "Known issues"). The
-run on commit ``727fc3f`` (93 classes, ``PARALLEL=2``) was stopped after 45
-classes, and the run on commit ``4392b7d`` (74 classes) after 23, when the
-seeding class alone had taken 45 min 14 s and 3,985 MB to map. No class was
-timed, so neither run gives a slack, a total for the whole design or a check of
-the unit outputs. The table gives the units whose classes were all mapped, as the
-sum of each class times its instances.
-
-.. csv-table:: Units before buffering, eight seed types (``make synth``, stopped)
-   :header-rows: 1
-   :delim: |
-
-   Unit | Cells | Flops | Register files and RAMs | Area (µm²) | Commit
-   Link unpacker (``gct_unpack``) | 117,852 | 19,846 | 72 | 35,153 | ``727fc3f``
-   Stub router (``gct_router``) | 905,327 | 40,750 | 0 | 90,922 | ``727fc3f``
-   Stub memories (``gct_stubmem``) | 15,083 | 2,332 | 1,024 | 86,337 | ``727fc3f``
-   Control and constants (``gct_ctrl``) | 26,372 | 4,286 | 2 | 10,423 | ``727fc3f``
-   Seeding (``gct_seed``), before the table copies | 4,425,785 | 489,465 | 0 | 565,575 | ``4392b7d``
-
-The area includes the Liberty area of the register files. The match, admission
-and duplicate removal, fitter, formatter and monitor units and the top level were
-not mapped in either run.
+``make synth`` was not run at this release, and no run at eight seed types has
+mapped every class, so there is no synthesis figure of the whole eight-type design
+(section "Known issues"). Every unit is timed on its own instead (section
+"Synthesis and timing").
 
 The only complete run of ``make synth`` is of the two-type build, on the RTL of
 commit ``0dd9ec6`` with ``PARALLEL=2``: 71 classes, mapping 1,231 s summed over
@@ -1507,7 +1476,7 @@ pipeline has no test of its own.
 Mutants
 =======
 
-The mutant table ``dv/mutants/mutants.tsv`` holds 85 one-line faults. Each row
+The mutant table ``dv/mutants/mutants.tsv`` holds 93 one-line faults. Each row
 gives the unit, the kind (control or data), the file and line, the old line, the
 new line and the unit test that is expected to catch it. The rows are drawn by
 ``dv/mutants/draw.py`` with ``shuf`` from a fixed random source, split between
@@ -1522,7 +1491,9 @@ control logic and data paths. With ``--since`` a draw takes only the lines that
 Rows M60 to M78 were drawn over the lines that the eight-type change touched in
 seeding, match, the candidate buffer, the arbiter, duplicate removal, the constant
 bank and the stub memory, and rows M79 to M85 over the changed lines of admission
-and the monitor. A row follows its line when edits above it move it, and no row is
+and the monitor. Rows M86 to M93 were drawn over the triplet seeding engine and the
+five-parameter update of the displaced build, and run on ``seed_triplet`` and
+``kf5``. A row follows its line when edits above it move it, and no row is
 redrawn or rewritten. The rows of the register file branch (M77 in
 ``gct_ram_1r1w`` and M78 in ``gct_stubmem_cell``) run on ``stubmem_macro``, the
 only bench that builds that branch, and M75 runs on ``ctrl_apb``, whose weight edges reach a weight share of
@@ -1592,8 +1563,8 @@ Some lines changed since a unit's last draw have no row. Those of
 ``gct_match.sv`` only connect the candidate buffer and those of ``gct_router.sv``
 declare a parameter. The registered drop interrupt of ``gct_monitor.sv`` has no
 row either, because both monitor rows of its draw fell in ``gct_readout.sv``. The
-table copy module has no row of its own, and its registers are proved equal to
-the registers that they replace (section "Table copy proofs").
+table copy module has no row of its own. Its registers are meant to be proved
+equal to the registers that they replace (section "Table copy proofs").
 
 Equivalence proofs
 ------------------
@@ -1636,37 +1607,38 @@ read row register resets to 1 before the bank was read from reset in its wrapper
 Each proof was therefore run by hand against a gate with a real change in its cone
 (the negative control in the table), and eqy rejected every one. A proof that
 passes such a change checks nothing and is not used. The times are those of eqy in
-the ``make ci`` run of section "Run of ``make ci``".
+the ``make ci`` run of section "Run of ``make ci``", where the rows of M22, M23 and
+M49 no longer found their lines and ran no proof.
 
 .. csv-table::
    :header-rows: 1
    :delim: |
 
    Row | Module and cone | Engine | Negative control rejected | Time (s)
-   M01 | ``gct_link_lane``, stage 2 flags from reset, stage 1 cut | abc pdr | stage 2 valid and last also set at reset | 6
-   M05 | ``gct_router_mem`` through ``gct_router_mem_stored``, write words | abc pdr | enable reset to ones; a pick bit flipped every cycle | 24
-   M10 | ``gct_seed``, seed counts of both pages, engines black boxes | abc pdr | page 0 counts not reset | 130
-   M12 | ``gct_seq``, alignment loss output, slot timing amended | abc pdr | a real change in the same cone | 9
-   M15 | ``gct_monitor_totals``, outputs of the ten sum trees | k-induction | a real change in the same cone | 3
-   M16 | ``gct_monitor_totals``, the twelve totals rings | abc pdr | a real change in the same cone | 39
-   M18 | ``gct_match``, registers of the event constants, table copy outputs cut | k-induction | ``win_phi_q`` loaded with the table value inverted | 29
-   M21 | ``gct_kf_recip``, registers of the Newton step | k-induction | a real change in the same cone | 5
-   M22 | ``gct_kf_lane``, registers loaded from the ring entry, table copy outputs cut | k-induction | ``var_phi_q`` loaded with the table value inverted | 16
-   M23 | ``gct_kf_gain``, gain and w registers | k-induction | a real change in the same cone | 6
-   M26 | ``gct_dup_row`` at full size, compare results | k-induction | loop one slot short; removal loop widened | 5
-   M27 | ``gct_dup`` at one region, from reset | abc pdr | a second register of the row set at reset | 93
-   M31 | ``gct_match_arb``, truncation outputs, granted passes cut | k-induction | cast one bit narrower | 20
-   M35 | ``gct_match_array`` through ``gct_match_array_written`` | abc pdr | write valid set at reset | 6
-   M39 | ``gct_cand_buf`` through ``gct_cand_buf_taken``, one region a partition | k-induction, depth 2 | read word kept at its reset value (found at depth 4) | 75
-   M49 | ``gct_kf_commit``, quadratic form register | k-induction | shift by one bit less | 1
-   M61 | ``gct_seed``, read registers of the grant ports | k-induction | port 0 never loaded | 16
-   M63 | ``gct_match_engine`` through ``gct_match_engine_built``, projection layers | abc pdr | type 7 left to the default; an unbuilt type after reset | 23
-   M64 | ``gct_match_engine`` through ``gct_match_engine_built``, done layers from reset | abc pdr | done set at reset (abc pdr reported the failure and sby then ended with an error) | 33
-   M65 | ``gct_match_engine`` through ``gct_match_engine_built``, outer layer | abc pdr | type 7 left to the default | 30
-   M69 | ``gct_match_arb``, grant count outputs, granted pass registers cut | k-induction | the tree leaves out the last region | 19
-   M71 | ``gct_dup_row``, removed flags from reset | k-induction | pair load or removed flag set at reset | 6
-   M76 | ``gct_const_regs``, shares and weight check in one partition | k-induction | one added to a share | 7
-   M77 | one stub memory bank copy through ``gct_stubmem_bank``, from reset | k-induction | read row register reset to 1 | 9
+   M01 | ``gct_link_lane``, stage 2 flags from reset, stage 1 cut | abc pdr | stage 2 valid and last also set at reset | 14
+   M05 | ``gct_router_mem`` through ``gct_router_mem_stored``, write words | abc pdr | enable reset to ones; a pick bit flipped every cycle | 49
+   M10 | ``gct_seed``, seed counts of both pages, engines black boxes | abc pdr | page 0 counts not reset | 378
+   M12 | ``gct_seq``, alignment loss output, slot timing amended | abc pdr | a real change in the same cone | 24
+   M15 | ``gct_monitor_totals``, outputs of the ten sum trees | k-induction | a real change in the same cone | 11
+   M16 | ``gct_monitor_totals``, the twelve totals rings | abc pdr | a real change in the same cone | 95
+   M18 | ``gct_match``, registers of the event constants, table copy outputs cut | k-induction | ``win_phi_q`` loaded with the table value inverted | 78
+   M21 | ``gct_kf_recip``, registers of the Newton step | k-induction | a real change in the same cone | 8
+   M22 | ``gct_kf_lane``, registers loaded from the ring entry, table copy outputs cut | k-induction | ``var_phi_q`` loaded with the table value inverted | Not run, line gone
+   M23 | ``gct_kf_gain``, gain and w registers | k-induction | a real change in the same cone | Not run, line gone
+   M26 | ``gct_dup_row`` at full size, compare results | k-induction | loop one slot short; removal loop widened | 26
+   M27 | ``gct_dup`` at one region, from reset | abc pdr | a second register of the row set at reset | 392
+   M31 | ``gct_match_arb``, truncation outputs, granted passes cut | k-induction | cast one bit narrower | 41
+   M35 | ``gct_match_array`` through ``gct_match_array_written`` | abc pdr | write valid set at reset | 14
+   M39 | ``gct_cand_buf`` through ``gct_cand_buf_taken``, one region a partition | k-induction, depth 2 | read word kept at its reset value (found at depth 4) | 240
+   M49 | ``gct_kf_commit``, quadratic form register | k-induction | shift by one bit less | Not run, line gone
+   M61 | ``gct_seed``, read registers of the grant ports | k-induction | port 0 never loaded | 30
+   M63 | ``gct_match_engine`` through ``gct_match_engine_built``, projection layers | abc pdr | type 7 left to the default; an unbuilt type after reset | 66
+   M64 | ``gct_match_engine`` through ``gct_match_engine_built``, done layers from reset | abc pdr | done set at reset (abc pdr reported the failure and sby then ended with an error) | 83
+   M65 | ``gct_match_engine`` through ``gct_match_engine_built``, outer layer | abc pdr | type 7 left to the default | 65
+   M69 | ``gct_match_arb``, grant count outputs, granted pass registers cut | k-induction | the tree leaves out the last region | 40
+   M71 | ``gct_dup_row``, removed flags from reset | k-induction | pair load or removed flag set at reset | 23
+   M76 | ``gct_const_regs``, shares and weight check in one partition | k-induction | one added to a share | 19
+   M77 | one stub memory bank copy through ``gct_stubmem_bank``, from reset | k-induction | read row register reset to 1 | 26
 
 M49 turns the arithmetic shift of the quadratic form into a logical one. The sum
 is taken one bit wider than its products and cut to the width of the register
@@ -1682,11 +1654,26 @@ failed proof. A copy of the file at depth 4 rejects it with a counterexample.
 Results
 -------
 
-The whole table ran in the ``make ci`` run at commit ``2482848`` (section "Run of
-``make ci``"): ``84 passed, 0 failed``, with 60 rows killed, 24 proved equivalent
-by eqy and M38 a known survivor. No row is waived. The mutant step took 484 s on
-four cores and 1,822 s of CPU, with the base runs taken from the test step. Every
-killed row was killed on seed 1. The
+The whole table ran in the ``make ci`` run at commit ``a16f740`` (section "Run of
+``make ci``"): ``84 passed, 8 failed``, with 63 rows killed, 21 proved equivalent
+by eqy and M38 a known survivor. No row is waived. The mutant step took 2,583 s on
+two cores and 2,384 s of CPU, with the base runs taken from the test step. Every
+killed row was killed on seed 1.
+
+.. list-table:: Failed rows, commit ``a16f740``
+   :header-rows: 1
+
+   * - Rows
+     - Result
+   * - M20 and M22 (``gct_kf_lane.sv``), M23 (``gct_kf_gain.sv``), M47, M48 and M49 (``gct_kf_commit.sv``)
+     - The old line is no longer at the line number of the row, so no mutant was built. The three files changed with the five-parameter Kalman lane, and the rows were not moved with their lines
+   * - M91 (``gct_kf_cols5.sv``, column loop one past the last)
+     - Survived ``unit-kf5``, with no proof file and no entry in ``dv/mutants/known_survivors.txt``
+   * - M92 (``gct_kf_slope.sv``, ``valid1_q`` set at reset)
+     - Survived ``unit-kf5``, with no proof file and no entry in ``dv/mutants/known_survivors.txt``
+
+The rows M86 to M90 and M93 of the displaced build were killed by their benches,
+M86 to M89 by ``unit-seed_triplet`` and M90 and M93 by ``unit-kf5``. The
 rows that their benches killed are listed below with the rows of the eight-type
 change and of the candidate buffer rebuild. The killed rows M01 to M37 that are
 not listed are killed by the bench that the table names.
@@ -1828,13 +1815,13 @@ unit outputs.
      - Killed by ``unit-format``
    * - M47
      - ``gct_kf_commit``, low half of a covariance column taken as negative
-     - Killed by ``unit-kf``
+     - Not run, line gone (section "Results")
    * - M48
      - ``gct_kf_commit``, rounding constant of the state correction subtracted
-     - Killed by ``unit-kf``
+     - Not run, line gone
    * - M49
      - ``gct_kf_commit``, logical shift of the quadratic form
-     - Equivalent, proved by eqy
+     - Not run, line gone
    * - M50
      - ``gct_link_lane``, page 1 of the link buffer read below the buffer instead of above page 0
      - Killed by ``unit-unpack`` (assertion ``read_in_range`` of ``gct_ram_1r1w``)
@@ -1881,10 +1868,10 @@ repro-verilator_packed_index`` shows for writes.
 Table copy proofs
 =================
 
-Every unit that holds table copies was proved equivalent to its RTL at commit
-``727fc3f``, where each unit decoded the table write bus into registers of its
-own, with ``make eqy-tables GOLD=727fc3f``. The RTL of that commit is read as gold
-and the current RTL as gate. In the gate, the register of every ``gct_table_copy``
+``make eqy-tables GOLD=<commit>`` proves every unit that holds table copies
+equivalent to its RTL at a commit where each unit decoded the table write bus
+into registers of its own. The RTL of that commit is read as gold and the current
+RTL as gate. In the gate, the register of every ``gct_table_copy``
 instance is renamed to the register that it replaces and the other wires of the
 instance are hidden, so the registers match one to one and each proof covers their
 reset values, the write decode and the bank read. Every proof uses the sby strategy
@@ -1900,20 +1887,21 @@ at about 8.5 GB of memory.
    :header-rows: 1
    :delim: |
 
-   Unit | Cone proved | Black boxes | Time (s) | Commit
-   ``gct_router`` | band tables, event setup registers | ``gct_router_mem`` | 7 | ``623235d``
-   ``gct_admit`` | whole unit | ``gct_admit_lane`` | 66 | ``623235d``
-   ``gct_format`` | cap and quality tables, caps as read, quality inputs of the load stage | none | 15 | ``623235d``
-   ``gct_match`` | tables, event constants, quotas and weights to the arbiter | arbiter, match array, candidate buffer | 813 | ``623235d``
-   ``gct_kf_lane`` | tables, ``cov_init`` as read, measurement variances | ``gct_kf_update``, RAMs | 561 | ``623235d``
-   ``gct_const_regs`` | check tables, shadow bank as read, table write bus register | read-back RAM | 109 | ``623235d``
-   ``gct_seed`` | seeding cuts of both banks, registered table writes | ``gct_seed_engine`` | 239 | ``623235d``
+   Unit | Cone proved | Black boxes
+   ``gct_router`` | band tables, event setup registers | ``gct_router_mem``
+   ``gct_admit`` | whole unit | ``gct_admit_lane``
+   ``gct_format`` | cap and quality tables, caps as read, quality inputs of the load stage | none
+   ``gct_match`` | tables, event constants, quotas and weights to the arbiter | arbiter, match array, candidate buffer
+   ``gct_kf_lane`` | tables, ``cov_init`` as read, measurement variances | ``gct_kf_update``, RAMs
+   ``gct_const_regs`` | check tables, shadow bank as read, table write bus register | read-back RAM
+   ``gct_seed`` | seeding cuts of both banks, registered table writes | ``gct_seed_engine``
 
 The control unit's masked write data are left out of the match points, so that its
-check tables see them derived from the APB data as before. The proofs were also run
-against a gate whose copies read the bank that is not selected, where the router
-and formatter proofs failed, and against one whose copies reset their two banks to
-different values, where the router proof failed.
+check tables see them derived from the APB data as before.
+
+The proofs were not run at this release. In this repository's history the table
+write bus and the table copies arrive in the same commit, so no commit holds the
+gold RTL that the proofs need (section "Known issues").
 
 Formal proofs
 =============
@@ -1962,16 +1950,15 @@ credit at least 2 above the new weight.
    :delim: |
 
    Proof | Size | Depth | Result | Make target
-   Router properties | 2 links, 1 region, memories L1 minus and L1 plus | Unbounded (induction length 8) | Pass (298 s) | ``make formal`` (``router_prove``)
-   Router covers | As above | 86 cycles | Stopped by the 600 s timeout under load | ``make formal`` (``router_cover``)
-   Arbiter properties | 1 region, seed types 0 and 1 (2 requesters), 16 match engines | Unbounded (induction length 6) | Pass (86 s) | ``make formal`` (``arb_prove``)
-   Arbiter covers | As above | 76 cycles | Pass (59 s) | ``make formal`` (``arb_cover``)
-   Arbiter properties with carried credit | 1 region, seed types 0 and 1, 1 match engine | Unbounded (induction length 6) | Pass (97 s) | ``make formal`` (``arb_provecarry``)
-   Arbiter covers with carried credit | As above | 100 cycles | Pass (334 s) | ``make formal`` (``arb_covercarry``)
+   Router properties | 2 links, 1 region, memories L1 minus and L1 plus | Unbounded (induction length 8) | Pass (26 s) | ``make formal`` (``router_prove``)
+   Router covers | As above | 86 cycles | Pass (70 s) | ``make formal`` (``router_cover``)
+   Arbiter properties | 1 region, seed types 0 and 1 (2 requesters), 16 match engines | Unbounded (induction length 6) | Pass (13 s) | ``make formal`` (``arb_prove``)
+   Arbiter covers | As above | 76 cycles | Pass (12 s) | ``make formal`` (``arb_cover``)
+   Arbiter properties with carried credit | 1 region, seed types 0 and 1, 1 match engine | Unbounded (induction length 6) | Pass (17 s) | ``make formal`` (``arb_provecarry``)
+   Arbiter covers with carried credit | As above | 100 cycles | Pass (70 s) | ``make formal`` (``arb_covercarry``)
 
-The results and times above are those of the CI run at commit ``147acb7`` on a
-heavily loaded machine. In the ``make ci`` run at commit ``09cf4cc`` all six jobs
-passed (section "Run of ``make ci``"). ``make formal`` runs the six jobs two at a
+The results and times above are those of the ``make ci`` run at commit
+``a16f740`` on two cores (section "Run of ``make ci``"). ``make formal`` runs the six jobs two at a
 time and ends with the line ``N passed, M failed``. A job that fails, stays undecided, times out or does not
 build counts as failed. The rules are in ``dv/formal/formal.mk``. The covers of
 the formal tops are built only by the proofs, and the cover jobs must reach them.
@@ -2326,14 +2313,14 @@ it.
      - Reason or status
    * - The displaced build and spy capture are not built
      - They belong to the third release. The top level rejects ``BUILD_DISPLACED`` at elaboration
-   * - ``unit-cand_buf_t11`` fails (listed)
-     - At eleven seed types, which only the displaced build instantiates, a region's 44 candidate rows can straddle the grants of two events, and a row of the first event can still wait in the queue when admission reads its page (architecture manual, section "Memories"). Writing the rows of the older page first removes the failure, but its page compare on the write inputs misses 450 MHz at the slow corner, so it is not in the design. At eight seed types the queue holds at most 16 rows and every queued row is written before admission reads the page
    * - ``make seeds`` not run at eight seed types
      - The top-level tests run on seed 1 in ``make test`` and on seeds 1 to 10 in ``make seeds``, which was not run at eight seed types
-   * - ``make ci`` not timed on two cores
-     - The run at commit ``2482848`` used 3,876 s of CPU on four cores, so on two cores it needs at least 33 of the 45 minutes (section "Run of ``make ci``"). No run bound to two cores has been made
-   * - Targets measured on shorter runs than the full measurements
-     - For lack of time on the shared machine, the chip ran the first 300 of the 1,000 efficiency events (98.58 %), three of the sixteen floods (region 5 and seed types 0 and 2 of region 5), and two of the four weight sets of ``make fairness`` for 200 of their 1,000 events (section "Measured results"). Every run met its target. The reference model alone ran all 1,000 efficiency events and all sixteen floods, and the chip's track logs equal the model's wherever both ran. Seed types 4 to 7 have no match quota by default, so their floods fill the memories but ask for no seeds. The fit accuracy and ``make bad-link-long`` were not run at eight seed types
+   * - ``make ci`` misses its time target on two cores
+     - The run on two cores at commit ``a16f740`` took 4,295 s against the 2,700 s of the target, with 5,262 s of CPU, on a machine shared with other jobs (section "Run of ``make ci``")
+   * - ``make ci`` fails on eight mutant rows
+     - Rows M20, M22, M23, M47, M48 and M49 no longer find their old lines in ``gct_kf_lane.sv``, ``gct_kf_gain.sv`` and ``gct_kf_commit.sv``, which changed with the five-parameter Kalman lane, so they build no mutant. M91 and M92, drawn over the five-parameter update, survive ``unit-kf5`` and have neither a proof nor an entry in ``dv/mutants/known_survivors.txt`` (section "Mutants"). None of the eight has been examined further
+   * - Bit-true fit of the split differs from the chip on some tracks
+     - ``make fit-split CHIP=build/meas/full/fit.trk`` at commit ``a16f740`` finds the bit-true fit equal to the chip for 3,880 of the 3,957 tracks that it compares, and fails (section "Fit accuracy split"). The 77 other tracks have not been examined. The fit accuracy of ``meas-fit`` on the same events meets its target
    * - Seed types 4 to 7 have no quota in the default constant set
      - The default set gives the match and fit quotas to seed types 0 to 3, so the efficiency and isolation figures at the default constants come from those four types. Seed types 4 to 7 are matched and fitted only in tests that load quotas for them (``boundary``, ``single_tracks``, ``flood_boundary``, ``grant_counters``, ``fairness_quick``) and in ``make fairness``. No efficiency figure with quotas for all eight seed types has been measured
    * - Arbiter proved at two requesters only
@@ -2344,8 +2331,10 @@ it.
      - The build needs 1,564 macros (section "Synthesis and timing"). A stub memory bank takes two ``fakeregfile_32x46``, because the 61-bit entry is not packed to the 46 bits of one macro (architecture manual, section "Memories"). Only one stub memory with its 16 macros is laid out, and no floorplan of the whole block has been tried
    * - Layout at eight seed types
      - One stub memory, duplicate removal at one region and the link unpacker at two links are laid out at eight seed types without violations (section "Layout results"). The formatter (one lane) failed twice: at commit ``695e744`` it was killed by the out-of-memory killer in detailed routing at 10.1 GB, and at ``727fc3f`` detailed placement could not place one cell (DPL-0036). Its best figure is that of the first attempt after global routing: 9,613 µm² at 46 % utilization with 511.9 ps of clock slack and no setup violation. Duplicate removal was laid out at one region, not at the two regions of ``PNR_PARAMS_gct_dup``. The match engine's own logic, three stages of the Kalman lane and the units with table copies have no layout (section "Units without a figure")
-   * - ``make synth`` did not finish at eight seed types
-     - Both runs at eight seed types were stopped before every class was mapped, and no class was timed (section "Full design"). At commit ``727fc3f`` the seeding unit's own class was still in ABC after an hour, two hours into the run. Every unit is timed on its own, at a reduced size where needed (section "Synthesis and timing")
+   * - ``make synth`` has not finished at eight seed types
+     - No run at eight seed types has mapped every class. ``make synth`` was not run at this release for lack of machine time, so there is no synthesis or timing figure of the whole eight-type design (section "Full design"). Every unit is timed on its own, at a reduced size where needed (section "Synthesis and timing")
+   * - Table copy proofs not run at this release
+     - ``make eqy-tables`` needs as gold a commit whose units decode the table write bus into registers of their own. In this repository's history the bus and the table copies arrive in the same commit, so there is no such commit and the proofs were not run (section "Table copy proofs")
    * - Full-design timing rests on two workarounds of OpenSTA
      - ``make synth`` delays only the inputs that reach a timing arc and spreads them over virtual clocks, because the arrival search of OpenSTA with thousands of delayed inputs does not end (section "Full design"). Both are exact for ideal clocks, and the checks of the two-type build gave the same slacks with and without them
    * - Negative slack of two Kalman stages in their own runs

@@ -176,22 +176,20 @@ keeps them marked as figures of the two-type build.
 | Top-level tests equal to the reference model word for word, seed 1, commit `09cf4cc` | 52 of 52, among them `readout_isolation` and the mended `corner_swap_last_cycle` and `apb_readback_saturated` | `make test` |
 | Unit tests passing, seeds 1 and 2, commit `09cf4cc` | 90 of 92. `cand_buf_t11` fails on both seeds, a listed known failure of the eleven-type candidate buffer | `make test` |
 | Boundary flood, a region's words with and without a four-fold flood of its neighbour, commit `09cf4cc` | Equal bit for bit, passed | `make tb-flood_boundary` |
-| Bad-link isolation, a link of each layer group failing its tag, CRC or framing in every event, 20 events, commit `09cf4cc` | 9 of 9 passed on seed 1 | `make test` (`tb-bad_link_*`) |
-| Bad-link isolation, 200 events | Not measured at eight seed types | `make bad-link-long` |
-| Efficiency, 60 % pile-up (target 98 %), first 300 of the 1,000 events, commit `c502602` | 98.58 % ± 0.24 % (2,358 of 2,392 tracks in acceptance), met | `make meas-efficiency MEAS_SIZE=full MEAS_EFF_EVENTS=300` |
-| Boundary tracks sent by two regions, commit `c502602` | 0 of 2,392 in the efficiency events, 0 of 3,147 in 200 events with a track across every region edge | `meas-efficiency`, `meas-iso-base` with `measure.py duplicates` |
-| Fit accuracy, RMS against truth of the chip over that of a double-precision fit (target 1.05) | Not measured at eight seed types | `make measure` (`meas-fit`) |
-| Isolation, region 5 flooded at four times its budget, 200 events, commit `c502602` | No track word of another region changed (5,737 tracks compared), met | `make meas-iso-base meas-iso-region5 MEAS_SIZE=full` |
-| Isolation, seed types 0 and 2 of region 5 flooded at four times their quota, 200 events each, commit `c502602` | No track word of another region changed, met | `make meas-iso-type0 meas-iso-type2 MEAS_SIZE=full` |
-| Isolation, the other 13 floods | Not run on the chip. The reference model alone changes no track word of another region in any of the 16 floods (every region, every seed type of region 5) | `make measure MEAS_ON=model` |
-| Fairness, 1,000 saturated events, weights 4, 4, 1, 1, 1, 1, 1, 1 (the most unequal set the constants check accepts) and 2, 2, 2, 2, 1, 1, 1, 1, commit `c502602` | Worst deviation of a share from its weight share 0.00 % and 0.01 % (target 5 %), met | `make fair-44111111 fair-22221111` |
-| Fairness, 200 saturated events, weights 4, 3, 2, 1, 1, 1, 1, 1 and all weights 1, commit `c502602` | Worst deviation 0.00 % for each, met. The 1,000-event runs of these two sets were not made | `make fair-<weights> FAIR_EVENTS=200` |
-| Readout isolation, the same stimulus with TREADY of the readout stream always high and with random stalls of up to 5,792 cycles, 200 events, commit `d3794d7` | Track stream bit-identical on seeds 1 and 2 (1,077 and 1,071 track words, 150 and 146 records dropped) | `make readout-long` |
+| Bad-link isolation, a link of each layer group failing its tag, CRC or framing in every event, 20 events, commit `a16f740` | 9 of 9 passed on seed 1 | `make test` (`tb-bad_link_*`) |
+| Bad-link isolation, the same nine tests with 200 events, commit `a16f740` | 9 of 9 passed on seed 1, every word and counter equal with the link's error bit masked | `make bad-link-long` |
+| Efficiency, 60 % pile-up (target 98 %), 1,000 events, commit `a16f740` | 98.52 % ± 0.14 % (7,848 of 7,966 tracks in acceptance), met | `make meas-efficiency MEAS_SIZE=full` |
+| Boundary tracks sent by two regions, commit `a16f740` | 0 of 7,966 in the efficiency events, 0 of 3,147 in 200 events with a track across every region edge | `meas-efficiency`, `meas-iso-base` with `measure.py duplicates` |
+| Fit accuracy, RMS against truth of the chip over that of a double-precision fit (target 1.05), 500 events, commit `a16f740` | 1.012 for `rinv`, 1.015 for `phi0`, 1.000 for `tanl` and `z0` (3,983 tracks), met | `make meas-fit MEAS_SIZE=full` |
+| Isolation, each region flooded in turn at four times its budget, 200 events each, commit `a16f740` | No track word of another region changed in any of the eight floods, met | `make meas-isolation MEAS_SIZE=full` |
+| Isolation, each seed type of region 5 flooded in turn at four times its quota, 200 events each, commit `a16f740` | No track word of another region changed in any of the eight floods, met | `make meas-isolation MEAS_SIZE=full` |
+| Fairness, 1,000 saturated events for each of the weight sets 4, 4, 1, 1, 1, 1, 1, 1 (the most unequal set the constants check accepts), 4, 3, 2, 1, 1, 1, 1, 1, then 2, 2, 2, 2, 1, 1, 1, 1 and all weights 1, commit `a16f740` | Worst deviation of a share from its weight share 0.00 %, 0.00 %, 0.01 % and 0.00 % (target 5 %), met | `make fairness` |
+| Readout isolation, the same stimulus with TREADY of the readout stream always high and with random stalls of up to 5,792 cycles, 200 events, commit `a16f740` | Track stream bit-identical on seeds 1 and 2 (1,077 and 1,071 track words, 150 and 146 records dropped) | `make readout-long SEED=1` and `SEED=2` |
 | Formal proofs (router at 2 links, arbiter at 2 requesters with 16 and with 1 match engine, unbounded), commit `09cf4cc` | 6 of 6 passed | `make formal` |
 | Mutants (85 rows), commit `09cf4cc` | 60 killed, 24 proved equivalent by eqy, none waived, M38 a known survivor whose proof did not end in 900 s | `make mutants` |
 | Timing at 450 MHz, ASAP7 slow corner, before placement, commits `727fc3f` and `4392b7d` | Every unit meets it. Worst slack 33.9 ps for control (its APB address into the read-back RAM), 382.2 ps for the Kalman lane, 445.7 ps for the match unit with one engine, 458.0 ps for the candidate buffer, 546.1 ps for seeding (one region, eight seed types), 579.5 ps and 630.5 ps for the arbiter at 64 and 88 requesters, 787.5 ps for the monitor, 880.2 ps for the formatter, 889.4 ps for one admission lane, 1,029.3 ps for the router and 1,287.4 ps for one stub memory | `make -C syn timing-<unit>` |
-| Whole design at full size | Not measured at eight seed types. The second run, at `727fc3f`, was stopped after mapping 45 of 93 classes | `make synth` |
-| Register files and RAM macros of the ASAP7 build, commit `d6760c4` | 1,564: 1,024 32x46 in the stub memory banks, 506 64x64 (the candidate buffers and one gap reciprocal table per seeding engine), 32 128x64 (four fit reciprocal tables per Kalman lane) and two 2048x39 RAMs for table read-back | `make -C syn macros` |
+| Whole design at full size | Not measured at this release. No run at eight seed types has mapped every class in the machine time available | `make synth` |
+| Register files and RAM macros of the ASAP7 build, commit `a16f740` | 1,564: 1,024 32x46 in the stub memory banks, 506 64x64 (the candidate buffers and one gap reciprocal table per seeding engine), 32 128x64 (four fit reciprocal tables per Kalman lane) and two 2048x39 RAMs for table read-back | `make -C syn macros` |
 | Layout of one stub memory with its 16 register files at 450 MHz, both corners, commit `695e744` | 2,321 cells, 1,838 µm² at 22 % utilization, worst setup slack 1,007.6 ps at WC, worst hold slack 21.2 ps at BC, no DRC or antenna violations | `make -C syn pnr UNIT=gct_stubmem` |
 | Layout of duplicate removal at one region, both corners, commit `8944d75` | 6,487 cells, 1,059 µm² at 47 % utilization, worst setup slack 1,225.9 ps at WC, worst hold slack 9.7 ps at BC, no DRC or antenna violations | `make -C syn pnr UNIT=gct_dup UNIT_PARAMS="NumRegions 1"` |
 | Layout of the link unpacker at two links, both corners, commit `09cf4cc` | 11,632 cells, 3,081 µm² at 49 % utilization, worst setup slack 660.6 ps at WC, worst hold slack 7.2 ps at BC, no DRC or antenna violations | `make -C syn pnr UNIT=gct_unpack` |
