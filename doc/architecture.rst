@@ -776,14 +776,14 @@ value in the default constant set. The constants check reads the weights, fit
 quotas and region caps of the shadow bank from the flop copies above.
 
 The input bits of the two most replicated engines were measured with
-``make -C syn ports-<module>`` at commit d84af6f and, with the same target, on the
-sources of commit 695e744, where every unit received both banks whole.
+``make -C syn ports-<module>`` at commit a16f740 and, with the same target, on the
+sources of commit 9adfc0f, where every unit received both banks whole.
 
 .. list-table:: Input bits per engine
    :header-rows: 1
 
    * - Module
-     - Both banks whole (695e744)
+     - Both banks whole (9adfc0f)
      - Table write bus
    * - ``gct_seed_engine``
      - 33,108

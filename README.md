@@ -86,19 +86,19 @@ These items are open in this release:
   link unpacker at two links are laid out without violations. The formatter
   layout failed twice, once out of memory in detailed routing and once in detailed
   placement.
-- The efficiency, isolation and fairness targets are met in the runs that were
-  made, which are shorter than the full runs of `make measure` and `make fairness`.
-  The chip ran 300 of the 1,000 efficiency events and three of the sixteen floods,
-  and two of the four weight sets for 200 rather than 1,000 events. The default
-  constants give match and fit quotas to seed types 0 to 3 only, so the floods of
-  seed types 4 to 7 ask the arbiter for nothing.
-- `make ci` has not been timed on two cores. A run on four cores used 3,876 s of
-  CPU, so two cores need at least 33 of the 45 minutes.
-- `make synth` did not run to its end at eight seed types after two attempts. The
-  second mapped 45 of 93 classes in two hours.
-- `unit-cand_buf_t11` fails. At eleven seed types, which only the displaced build
-  uses, a queued candidate row can still wait when admission reads its page.
-- Mutant M38 survives without a proof (verification report, section "Mutants").
+- The default constants give match and fit quotas to seed types 0 to 3 only, so
+  the efficiency and isolation figures come from those four types, and the floods
+  of seed types 4 to 7 ask the arbiter for nothing.
+- `make ci` fails and misses its 45 minutes on two cores. The run at `a16f740`
+  took 72 minutes. Six mutant rows of the Kalman lane no longer find their lines
+  since the five-parameter lane changed its files, and M91 and M92 survive
+  without a proof. M38 survives as a listed known survivor (verification report,
+  section "Mutants").
+- `make synth` has not run to its end at eight seed types.
+- The table copy proofs (`make eqy-tables`) were not run at this release, because
+  no commit of this history holds the gold RTL that they compare against.
+- `make fit-split` finds its bit-true fit equal to the chip for 3,880 of 3,957
+  tracks, so its chip check fails. The fit accuracy target is met.
 
 The displaced build and spy capture belong to release 3.0. The readout isolation
 test of that release already runs on the prompt build (`tb-readout_isolation`,
@@ -172,10 +172,10 @@ keeps them marked as figures of the two-type build.
 
 | Result | Value | Measured by |
 |---|---|---|
-| Latency of the first word of every event, TREADY high, commit `09cf4cc` | 1,024 cycles in every passing top-level run | `make test` |
-| Top-level tests equal to the reference model word for word, seed 1, commit `09cf4cc` | 52 of 52, among them `readout_isolation` and the mended `corner_swap_last_cycle` and `apb_readback_saturated` | `make test` |
-| Unit tests passing, seeds 1 and 2, commit `09cf4cc` | 90 of 92. `cand_buf_t11` fails on both seeds, a listed known failure of the eleven-type candidate buffer | `make test` |
-| Boundary flood, a region's words with and without a four-fold flood of its neighbour, commit `09cf4cc` | Equal bit for bit, passed | `make tb-flood_boundary` |
+| Latency of the first word of every event, TREADY high, commit `a16f740` | 1,024 cycles in every passing top-level run | `make test` |
+| Top-level tests equal to the reference model word for word, seed 1, commit `a16f740` | 52 of 52, among them `readout_isolation`, `corner_swap_last_cycle` and `apb_readback_saturated` | `make test` |
+| Unit tests passing, seeds 1 and 2, commit `a16f740` | 112 of 112, `cand_buf_t11` among them | `make test` |
+| Boundary flood, a region's words with and without a four-fold flood of its neighbour, commit `a16f740` | Equal bit for bit, passed | `make test` (`tb-flood_boundary`) |
 | Bad-link isolation, a link of each layer group failing its tag, CRC or framing in every event, 20 events, commit `a16f740` | 9 of 9 passed on seed 1 | `make test` (`tb-bad_link_*`) |
 | Bad-link isolation, the same nine tests with 200 events, commit `a16f740` | 9 of 9 passed on seed 1, every word and counter equal with the link's error bit masked | `make bad-link-long` |
 | Efficiency, 60 % pile-up (target 98 %), 1,000 events, commit `a16f740` | 98.52 % ± 0.14 % (7,848 of 7,966 tracks in acceptance), met | `make meas-efficiency MEAS_SIZE=full` |
@@ -185,8 +185,8 @@ keeps them marked as figures of the two-type build.
 | Isolation, each seed type of region 5 flooded in turn at four times its quota, 200 events each, commit `a16f740` | No track word of another region changed in any of the eight floods, met | `make meas-isolation MEAS_SIZE=full` |
 | Fairness, 1,000 saturated events for each of the weight sets 4, 4, 1, 1, 1, 1, 1, 1 (the most unequal set the constants check accepts), 4, 3, 2, 1, 1, 1, 1, 1, then 2, 2, 2, 2, 1, 1, 1, 1 and all weights 1, commit `a16f740` | Worst deviation of a share from its weight share 0.00 %, 0.00 %, 0.01 % and 0.00 % (target 5 %), met | `make fairness` |
 | Readout isolation, the same stimulus with TREADY of the readout stream always high and with random stalls of up to 5,792 cycles, 200 events, commit `a16f740` | Track stream bit-identical on seeds 1 and 2 (1,077 and 1,071 track words, 150 and 146 records dropped) | `make readout-long SEED=1` and `SEED=2` |
-| Formal proofs (router at 2 links, arbiter at 2 requesters with 16 and with 1 match engine, unbounded), commit `09cf4cc` | 6 of 6 passed | `make formal` |
-| Mutants (85 rows), commit `09cf4cc` | 60 killed, 24 proved equivalent by eqy, none waived, M38 a known survivor whose proof did not end in 900 s | `make mutants` |
+| Formal proofs (router at 2 links, arbiter at 2 requesters with 16 and with 1 match engine, unbounded), commit `a16f740` | 6 of 6 passed | `make formal` |
+| Mutants (93 rows), commit `a16f740` | 84 passed, 8 failed. 63 killed, 21 proved equivalent by eqy, none waived, M38 a known survivor whose proof did not end in 900 s. M91 and M92 survive without a proof, and six rows of the Kalman lane no longer find their lines | `make mutants` |
 | Timing at 450 MHz, ASAP7 slow corner, before placement, commits `727fc3f` and `4392b7d` | Every unit meets it. Worst slack 33.9 ps for control (its APB address into the read-back RAM), 382.2 ps for the Kalman lane, 445.7 ps for the match unit with one engine, 458.0 ps for the candidate buffer, 546.1 ps for seeding (one region, eight seed types), 579.5 ps and 630.5 ps for the arbiter at 64 and 88 requesters, 787.5 ps for the monitor, 880.2 ps for the formatter, 889.4 ps for one admission lane, 1,029.3 ps for the router and 1,287.4 ps for one stub memory | `make -C syn timing-<unit>` |
 | Whole design at full size | Not measured at this release. No run at eight seed types has mapped every class in the machine time available | `make synth` |
 | Register files and RAM macros of the ASAP7 build, commit `a16f740` | 1,564: 1,024 32x46 in the stub memory banks, 506 64x64 (the candidate buffers and one gap reciprocal table per seeding engine), 32 128x64 (four fit reciprocal tables per Kalman lane) and two 2048x39 RAMs for table read-back | `make -C syn macros` |
@@ -196,7 +196,7 @@ keeps them marked as figures of the two-type build.
 | Layout of the formatter (one lane) | Failed twice, out of memory in detailed routing and in detailed placement (DPL-0036) at `727fc3f` | `make -C syn pnr UNIT=gct_format` |
 | Layout of the other units | Not measured at eight seed types | `make -C syn pnr UNIT=<module>` |
 | Line and branch coverage of `rtl/` (target 90 % per file) | Not measured at eight seed types | `make coverage-run` |
-| CI on a fresh clone (target 45 minutes on two cores), commit `2482848` | 1,156 s on four cores (`taskset -c 4-7`), 237 passed, 0 failed, 3,876 s of CPU, so two cores need at least 1,938 s. The build folder reached 1,591 MB | `.ci/run` |
+| CI on a fresh clone (target 45 minutes on two cores), commit `a16f740` | 4,295 s on two cores of a shared machine, 5,262 s of CPU, 259 passed, 8 failed (the mutant rows above). The target is missed. The build folder reached 1,286 MB | `.ci/run` |
 
 The verification report gives every figure with its conditions, and its
 known-issues list says what is missing or failing.
