@@ -700,6 +700,10 @@ that have no eight-type counterpart are given in a table of their own.
      - No track word of another region changed in any of the 200 events, for each of seed types 0 to 7 of region 5 flooded in turn (5,737 tracks compared per flood). Target no change, met
      - The same events, with at least 128 copies in each memory of the seed type's pair in region 5 and at least 25 stored flood pairs of that type in every event (16 needed for four times the quotas of 12 and 16, capped by the seed buffer). All six truncation flags are set, and the tracks of region 5 change in 182 to 199 events. Seed types 4 to 7 have no match quota, so their floods fill the memories but ask the arbiter for no seed
      - ``make meas-isolation MEAS_SIZE=full``, commit ``a16f740``
+   * - Isolation, reference model alone
+     - No track word of another region changed in any event of the 16 floods. The chip's track logs of the run without a flood and of all 16 floods equal the model's byte for byte
+     - The same events, 16 runs of 200 events against one run without a flood
+     - ``make meas-isolation MEAS_ON=model MEAS_SIZE=full``, commit ``a16f740``
    * - Boundary flood
      - Region A's track words equal bit for bit with and without the flood. Passed
      - Four chains across a region edge, every memory of the neighbour region flooded to four times its budget, test ``flood_boundary``, seed 1
@@ -1063,16 +1067,11 @@ figures cannot be read. ``make -C syn timing UNIT=<module> PARAMS="-G
 <name>=<value>"`` times any other module or size. Cells and area are those of the
 mapped netlist before buffering.
 
-The rows of commit ``727fc3f`` have the constant tables as copies at their units.
-Those of commit ``4392b7d`` predate the copies, in units whose tables did not
-change. The later table copy module holds the same registers with the same logic,
-proved equal by eqy (section "Table copy proofs"). At commit ``d322366`` the
-formatter gave 869.0 ps and one region of admission (``make -C syn timing
-UNIT=gct_admit PARAMS="-G NumRegions=1"``) 1,066.3 ps, with no failing endpoint.
-The rows of commit ``b2f4540`` are of the two-type build and were not run on the
-eight-type RTL. The link unpacker is unchanged since that commit, but the package
-constants that it imports have changed. The arbiter at two seed types was left out
-for lack of machine time.
+The rows of commit ``a16f740`` were measured at this release, one run at a time
+on a machine shared with other jobs. The rows of commit ``b2f4540`` are of the
+two-type build and were not run on the eight-type RTL. The link unpacker is
+unchanged since that commit, but the package constants that it imports have
+changed. The arbiter at two seed types was left out for lack of machine time.
 
 .. csv-table:: Units alone at the slow corner
    :header-rows: 1
@@ -1080,52 +1079,74 @@ for lack of machine time.
 
    Unit | Parameters | Cells | Flops | Macros | Area (µm²) | Worst slack (ps) | Measured by | Commit
    Link unpacker (``gct_unpack``) | Full size | 106,869 | 19,326 | 72 | 33,851 | 352 | ``make -C syn timing-gct_unpack`` | ``b2f4540``
-   Stub router (``gct_router``) | Full size | 751,613 | 40,750 | 0 | 77,379 | 1,029.3 | ``make -C syn timing-gct_router`` | ``727fc3f``
-   Stub memories (``gct_stubmem``) | ``NumMems`` = 1 | 329 | 64 | 16 | 1,365 | 1,287.4 | ``make -C syn timing-gct_stubmem`` | ``4392b7d``
-   Seeding (``gct_seed``) | ``NumRegions`` = 1, ``NumTypes`` = 8 | 523,125 | 63,564 | 8 | 69,094 | 546.1 | ``make -C syn timing-gct_seed`` | ``727fc3f``
-   Projection and match (``gct_match``) | ``NumMatchEngines`` = 1 | 431,012 | 44,615 | 224 | 107,362 | 445.7 | ``make -C syn timing-gct_match`` | ``727fc3f``
-   Candidate buffer (``gct_cand_buf``) | Full size | 638,620 | 45,136 | 224 | 120,685 | 458.0 | ``make -C syn timing-gct_cand_buf`` | ``4392b7d``
+   Stub memories (``gct_stubmem``) | ``NumMems`` = 1 | 329 | 64 | 16 | 1,365 | 1,287.4 | ``make -C syn timing-gct_stubmem`` | ``a16f740``
    Match arbiter (``gct_match_arb``) | ``NumTypes`` = 2 (16 requesters) | 22,505 | 1,895 | 0 | 2,793 | 656 | ``make -C syn timing-gct_match_arb`` | ``b2f4540``
-   Match arbiter (``gct_match_arb``) | ``NumTypes`` = 8 (64 requesters) | 104,146 | 7,888 | 0 | 12,751 | 579.5 | ``make -C syn timing-gct_match_arb_t8`` | ``4392b7d``
-   Match arbiter (``gct_match_arb``) | ``NumTypes`` = 11 (88 requesters) | 143,338 | 10,809 | 0 | 17,560 | 630.5 | ``make -C syn timing-gct_match_arb_t11`` | ``4392b7d``
-   Admission and duplicate removal (``gct_dupr``) | Full size | 709,126 | 91,078 | 0 | 92,516 | 1,002.2 | ``make -C syn timing-gct_dupr`` | ``4392b7d``
-   Admission lane (``gct_admit_lane``) | Full size | 83,365 | 10,110 | 0 | 10,611 | 889.4 | ``make -C syn timing-gct_admit_lane`` | ``4392b7d``
-   Control and constants (``gct_ctrl``) | Full size | 26,318 | 4,286 | 2 | 10,421 | 33.9 | ``make -C syn timing-gct_ctrl`` | ``727fc3f``
-   Monitor and readout (``gct_monitor``) | Full size | 144,327 | 17,959 | 0 | 19,066 | 787.5 | ``make -C syn timing-gct_monitor`` | ``4392b7d``
-   Kalman fitter (``gct_kf``) | ``NumLanes`` = 1 | 251,346 | 24,190 | 20 | 38,651 | 382.2 | ``make -C syn timing-gct_kf`` | ``727fc3f``
-   Output formatter (``gct_format``) | Full size | 207,477 | 35,506 | 18 | 33,196 | 880.2 | ``make -C syn timing-gct_format`` | ``727fc3f``
+   Match arbiter (``gct_match_arb``) | ``NumTypes`` = 8 (64 requesters) | 104,146 | 7,888 | 0 | 12,751 | 579.5 | ``make -C syn timing-gct_match_arb_t8`` | ``a16f740``
+   Match arbiter (``gct_match_arb``) | ``NumTypes`` = 11 (88 requesters) | 143,338 | 10,809 | 0 | 17,560 | 630.5 | ``make -C syn timing-gct_match_arb_t11`` | ``a16f740``
+   Admission lane (``gct_admit_lane``) | Full size | 83,365 | 10,110 | 0 | 10,611 | 889.4 | ``make -C syn timing-gct_admit_lane`` | ``a16f740``
+   Control and constants (``gct_ctrl``) | Full size | 26,017 | 4,286 | 2 | 10,406 | -3.1 (1 failing endpoint) | ``make -C syn timing-gct_ctrl`` | ``a16f740``
+   Monitor and readout (``gct_monitor``) | Full size | 144,327 | 17,959 | 0 | 19,066 | 787.5 | ``make -C syn timing-gct_monitor`` | ``a16f740``
+   Kalman fitter (``gct_kf``) | ``NumLanes`` = 1 | 252,530 | 24,190 | 20 | 38,793 | 439.0 | ``make -C syn timing-gct_kf`` | ``a16f740``
+   Output formatter (``gct_format``) | Full size | 207,681 | 35,506 | 18 | 33,210 | 869.0 | ``make -C syn timing-gct_format`` | ``a16f740``
 
-.. csv-table:: Worst path of each eight-type run
+.. list-table:: Units not timed at this release
+   :header-rows: 1
+
+   * - Unit
+     - Parameters
+     - Reason
+     - Make target
+   * - Stub router (``gct_router``)
+     - Full size
+     - Not measured at this release, for lack of machine time
+     - ``make -C syn timing-gct_router``
+   * - Seeding (``gct_seed``)
+     - ``NumRegions`` = 1, ``NumTypes`` = 8
+     - Not measured at this release, for lack of machine time
+     - ``make -C syn timing-gct_seed``
+   * - Projection and match (``gct_match``)
+     - ``NumMatchEngines`` = 1
+     - Not measured at this release, for lack of machine time
+     - ``make -C syn timing-gct_match``
+   * - Candidate buffer (``gct_cand_buf``)
+     - Full size
+     - Not measured at this release, for lack of machine time
+     - ``make -C syn timing-gct_cand_buf``
+   * - Admission and duplicate removal (``gct_dupr``)
+     - Full size
+     - Not measured at this release, for lack of machine time
+     - ``make -C syn timing-gct_dupr``
+
+.. csv-table:: Worst path of each run at commit ``a16f740``
    :header-rows: 1
    :delim: |
 
-   Run | Worst slack (ps) | Start | End | Commit
-   ``timing-gct_ctrl`` | 33.9 | Input ``paddr_i[2]`` | ``u_const_regs.loaded_q[1095]_reg`` | ``727fc3f``
-   ``timing-gct_kf`` | 382.2 | ``u_predict.ratio_q[11]_reg`` | ``u_predict.turn_q[19]_reg`` | ``727fc3f``
-   ``timing-gct_match`` | 445.7 | ``radius_q[4]_reg`` | ``u_proj.rinv_prod_q[402]_reg`` | ``727fc3f``
-   ``timing-gct_seed`` | 546.1 | Gap reciprocal register file of seed type 5 | ``u_calc.prod_phi_q[32]_reg`` | ``727fc3f``
-   ``timing-gct_format`` | 880.2 | Input ``win_emit_i[38]`` | ``u_emit.q_count_q[1]_reg`` | ``727fc3f``
-   ``timing-gct_router`` | 1,029.3 | Input ``replay_stub_i[792]`` | ``region_mask_q[89]_reg`` | ``727fc3f``
-   ``timing-gct_cand_buf`` | 458.0 | Input ``wr_region_i[2]`` | ``slot_row_q[9][1000]_reg`` | ``4392b7d``
-   ``timing-gct_match_arb_t8`` | 579.5 | ``credit_q[1]_reg`` | ``upto_q[69]_reg`` | ``4392b7d``
-   ``timing-gct_match_arb_t11`` | 630.5 | ``weight_q[42]_reg`` | ``upto_q[106]_reg`` | ``4392b7d``
-   ``timing-gct_monitor`` | 787.5 | Input ``lnk_err_i[5]`` | ``u_counters.link_q[87]_reg`` | ``4392b7d``
-   ``timing-gct_admit_lane`` | 889.4 | Input ``fill_slot_i[3]`` | ``fit_wr_o[11]_reg`` | ``4392b7d``
-   ``timing-gct_dupr`` | 1,002.2 | ``u_admit.g_region[0].u_lane.a_first_q_reg`` | ``u_admit.g_region[2].u_lane.slot_q[2283]_reg`` | ``4392b7d``
-   ``timing-gct_stubmem`` | 1,287.4 | Register file of the match copy of bank 0 | Output ``match_stream_o[0]`` | ``4392b7d``
+   Run | Worst slack (ps) | Start | End
+   ``timing-gct_ctrl`` | -3.1 | Input ``paddr_i[7]`` | Output ``pslverr_o``
+   ``timing-gct_kf`` | 439.0 | ``u_update.u_gain.g_q[27]_reg`` | ``u_update.u_gain.pk_hi_q[299]_reg``
+   ``timing-gct_match_arb_t8`` | 579.5 | ``credit_q[1]_reg`` | ``upto_q[69]_reg``
+   ``timing-gct_match_arb_t11`` | 630.5 | ``weight_q[42]_reg`` | ``upto_q[106]_reg``
+   ``timing-gct_monitor`` | 787.5 | Input ``lnk_err_i[5]`` | ``u_counters.link_q[87]_reg``
+   ``timing-gct_format`` | 869.0 | Input ``win_emit_i[38]`` | ``u_emit.q_count_q[1]_reg``
+   ``timing-gct_admit_lane`` | 889.4 | Input ``fill_slot_i[3]`` | ``fit_wr_o[11]_reg``
+   ``timing-gct_stubmem`` | 1,287.4 | Register file of the match copy of bank 0 | Output ``match_stream_o[0]``
 
-Every eight-type run meets 450 MHz at the slow corner before placement, with no
-failing endpoint. The input paths are charged with an input delay of 30 % of the
-cycle (666.6 ps), and the table write bus and the candidate writes come from
-registers of the neighbouring unit. The control unit has the least margin, 33.9 ps
-on the APB address into the loaded bits of its read-back RAM, and the APB address
-reaches the RAM's address pins with 208.4 ps. From commit ``8944d75`` the paths
-from a register file read are also written to ``macro_paths.txt`` of each run. The
-gap reciprocal read of the seeding engine into its multiplier has 546.1 ps
-(635.3 ps with ``gct_seed_calc`` alone), the read multiplexer after the fit
-reciprocal register file of the Kalman lane and the Newton product 396.8 ps, and
-the read-back RAM to ``prdata_o`` 1,108.0 ps. The candidate buffer at eight types
-has 64 rows a page and 224 ``fakeregfile_64x64``.
+Every run at commit ``a16f740`` except that of the control unit meets 450 MHz at
+the slow corner before placement, with no failing endpoint. The input paths are
+charged with an input delay of 30 % of the cycle (666.6 ps), and the table write
+bus and the candidate writes come from registers of the neighbouring unit. The
+control unit misses by 3.1 ps at one endpoint, on its APB response from
+``paddr_i`` to ``pslverr_o``. That path is
+combinational by design and is charged with both port delays, 666.6 ps at the
+input and 666.6 ps at the output (section "Known issues"). The worst input path
+of the control unit into a register has 146.2 ps, and the APB address reaches the
+address pins of the read-back RAM with 316.9 ps.
+
+The paths from a register file read are written to ``macro_paths.txt`` of each
+run. The read of the fit reciprocal register file of the Kalman lane reaches its
+first register, through the read multiplexer and the Newton product, with
+600.1 ps, and the read-back RAM of the control unit reaches
+``prdata_o`` with 1,079.1 ps.
 
 ``make -C syn macros`` elaborates the prompt build with every hierarchy kept and
 counts the register file macros by shape. On commit ``a16f740`` it gives 1,564
@@ -1155,23 +1176,23 @@ in four banks and is read by both grants of a cycle, four seeds each, so as 1R1W
 register files it would need eight read ports of 82 bits. Every port would be two
 ``fakeregfile_32x46`` side by side, of which 8 of the 32 words are used, because
 the engines of a region write in the same cycles and cannot share a write port.
-The flops are those of engine 0 (``g_region[0].g_type[0].buffer_q``) in the
-netlist of ``make -C syn timing-gct_seed`` on commit ``4392b7d``, and the areas are
-Liberty areas.
+The flops are to be counted for engine 0 (``g_region[0].g_type[0].buffer_q``) in
+the netlist of ``make -C syn timing-gct_seed``, which was not run at this release,
+so the flop rows are not measured. The areas are Liberty areas.
 
 .. csv-table:: One seed buffer, flops against register files
    :header-rows: 1
    :delim: |
 
    Build | Instances | Area (µm²)
-   Flops as synthesized (``DFFHQx4``) | 2,624 | 956.4
+   Flops as synthesized | Not measured at this release |
    Flops at the smallest size (``DFFHQNx1``) | 2,624 | 765.2
    ``fakeregfile_32x46``, two a port | 16 | 1,318.6
    ``fakeregfile_64x64``, two a port | 16 | 3,669.2
    ``fakeregfile_32x46`` with the placement halo of 2 µm on each side | 16 | 3,354.6
 
-The flops take 956.4 µm² against 1,318.6 µm² for the smallest register files.
-The comparison leaves out the write select in front of every flop and the read
+At the smallest flop size the buffer takes 765.2 µm² against 1,318.6 µm² for the
+smallest register files. The comparison leaves out the write select in front of every flop and the read
 multiplexers of the banks, which the register files would replace, and the engine
 selection and address logic, which both need. For the 64 engines the register
 files would add 1,024 macros, as many as the stub memories have.
@@ -2326,7 +2347,11 @@ it.
    * - Arbiter proved at two requesters only
      - The arbiter proofs of ``make formal`` build one region with seed types 0 and 1, and the induction step did not finish at four or at eight requesters (section "Formal proofs"). At the 64 requesters of the build, the grant bound, the truncation counts and the grant counts are checked by the concurrent twins of the properties in simulation only. A run on a copy without the credit cut, which should fail, did not finish within 600 s. Router port truncation is covered by ``unit-router`` only
    * - Table copies at the units not laid out
-     - Each unit keeps both banks of the tables that it reads in ``gct_table_copy`` instances, filled over the table write bus, with the gap and fit reciprocals in register files and APB read-back from the control unit's own RAM (architecture manual, section "Constant tables"). Every unit that holds copies meets 450 MHz before placement (section "Synthesis and timing"), but the control unit by 33.9 ps only, on the APB address path into the loaded bits of its read-back RAM. No unit with table copies has been laid out
+     - Each unit keeps both banks of the tables that it reads in ``gct_table_copy`` instances, filled over the table write bus, with the gap and fit reciprocals in register files and APB read-back from the control unit's own RAM (architecture manual, section "Constant tables"). No unit with table copies has been laid out
+   * - Control unit misses 450 MHz before placement by 3.1 ps
+     - In ``make -C syn timing-gct_ctrl`` at commit ``a16f740`` one endpoint fails, the APB response from ``paddr_i`` to ``pslverr_o``, with -3.1 ps (section "Synthesis and timing"). The path is combinational by design and the constraints charge it with the input and the output delay of 666.6 ps each.
+   * - Unit timing not repeated for every unit
+     - The router, seeding, match, candidate buffer and admission with duplicate removal runs of ``make -C syn timing-<unit>`` were not repeated at this release for lack of machine time, so their timing at commit ``a16f740`` is not known (section "Synthesis and timing")
    * - Register-file count of the ASAP7 build
      - The build needs 1,564 macros (section "Synthesis and timing"). A stub memory bank takes two ``fakeregfile_32x46``, because the 61-bit entry is not packed to the 46 bits of one macro (architecture manual, section "Memories"). Only one stub memory with its 16 macros is laid out, and no floorplan of the whole block has been tried
    * - Layout at eight seed types
