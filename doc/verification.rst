@@ -1080,6 +1080,7 @@ changed. The arbiter at two seed types was left out for lack of machine time.
    Unit | Parameters | Cells | Flops | Macros | Area (µm²) | Worst slack (ps) | Measured by | Commit
    Link unpacker (``gct_unpack``) | Full size | 106,869 | 19,326 | 72 | 33,851 | 352 | ``make -C syn timing-gct_unpack`` | ``b2f4540``
    Stub memories (``gct_stubmem``) | ``NumMems`` = 1 | 329 | 64 | 16 | 1,365 | 1,287.4 | ``make -C syn timing-gct_stubmem`` | ``a16f740``
+   Seeding (``gct_seed``) | ``NumRegions`` = 1, ``NumTypes`` = 8 | 524,312 | 63,564 | 8 | 69,199 | 568.1 | ``make -C syn timing-gct_seed`` | ``a16f740``
    Match arbiter (``gct_match_arb``) | ``NumTypes`` = 2 (16 requesters) | 22,505 | 1,895 | 0 | 2,793 | 656 | ``make -C syn timing-gct_match_arb`` | ``b2f4540``
    Match arbiter (``gct_match_arb``) | ``NumTypes`` = 8 (64 requesters) | 104,146 | 7,888 | 0 | 12,751 | 579.5 | ``make -C syn timing-gct_match_arb_t8`` | ``a16f740``
    Match arbiter (``gct_match_arb``) | ``NumTypes`` = 11 (88 requesters) | 143,338 | 10,809 | 0 | 17,560 | 630.5 | ``make -C syn timing-gct_match_arb_t11`` | ``a16f740``
@@ -1100,10 +1101,6 @@ changed. The arbiter at two seed types was left out for lack of machine time.
      - Full size
      - Not measured at this release, for lack of machine time
      - ``make -C syn timing-gct_router``
-   * - Seeding (``gct_seed``)
-     - ``NumRegions`` = 1, ``NumTypes`` = 8
-     - Not measured at this release, for lack of machine time
-     - ``make -C syn timing-gct_seed``
    * - Projection and match (``gct_match``)
      - ``NumMatchEngines`` = 1
      - Not measured at this release, for lack of machine time
@@ -1124,6 +1121,7 @@ changed. The arbiter at two seed types was left out for lack of machine time.
    Run | Worst slack (ps) | Start | End
    ``timing-gct_ctrl`` | -3.1 | Input ``paddr_i[7]`` | Output ``pslverr_o``
    ``timing-gct_kf`` | 439.0 | ``u_update.u_gain.g_q[27]_reg`` | ``u_update.u_gain.pk_hi_q[299]_reg``
+   ``timing-gct_seed`` | 568.1 | Gap reciprocal register file of seed type 4 | ``u_calc.prod_phi_q[35]_reg``
    ``timing-gct_match_arb_t8`` | 579.5 | ``credit_q[1]_reg`` | ``upto_q[69]_reg``
    ``timing-gct_match_arb_t11`` | 630.5 | ``weight_q[42]_reg`` | ``upto_q[106]_reg``
    ``timing-gct_monitor`` | 787.5 | Input ``lnk_err_i[5]`` | ``u_counters.link_q[87]_reg``
@@ -1146,7 +1144,8 @@ The paths from a register file read are written to ``macro_paths.txt`` of each
 run. The read of the fit reciprocal register file of the Kalman lane reaches its
 first register, through the read multiplexer and the Newton product, with
 600.1 ps, and the read-back RAM of the control unit reaches
-``prdata_o`` with 1,079.1 ps.
+``prdata_o`` with 1,079.1 ps. The worst path of the seeding unit is the gap
+reciprocal read of an engine into its multiplier.
 
 ``make -C syn macros`` elaborates the prompt build with every hierarchy kept and
 counts the register file macros by shape. On commit ``a16f740`` it gives 1,564
@@ -1176,23 +1175,23 @@ in four banks and is read by both grants of a cycle, four seeds each, so as 1R1W
 register files it would need eight read ports of 82 bits. Every port would be two
 ``fakeregfile_32x46`` side by side, of which 8 of the 32 words are used, because
 the engines of a region write in the same cycles and cannot share a write port.
-The flops are to be counted for engine 0 (``g_region[0].g_type[0].buffer_q``) in
-the netlist of ``make -C syn timing-gct_seed``, which was not run at this release,
-so the flop rows are not measured. The areas are Liberty areas.
+The flops are those of engine 0 (``g_region[0].g_type[0].buffer_q``) in the
+netlist of ``make -C syn timing-gct_seed`` on commit ``a16f740``, and the areas are
+Liberty areas.
 
 .. csv-table:: One seed buffer, flops against register files
    :header-rows: 1
    :delim: |
 
    Build | Instances | Area (µm²)
-   Flops as synthesized | Not measured at this release |
+   Flops as synthesized (``DFFHQx4``) | 2,624 | 956.4
    Flops at the smallest size (``DFFHQNx1``) | 2,624 | 765.2
    ``fakeregfile_32x46``, two a port | 16 | 1,318.6
    ``fakeregfile_64x64``, two a port | 16 | 3,669.2
    ``fakeregfile_32x46`` with the placement halo of 2 µm on each side | 16 | 3,354.6
 
-At the smallest flop size the buffer takes 765.2 µm² against 1,318.6 µm² for the
-smallest register files. The comparison leaves out the write select in front of every flop and the read
+The flops take 956.4 µm² against 1,318.6 µm² for the smallest register files.
+The comparison leaves out the write select in front of every flop and the read
 multiplexers of the banks, which the register files would replace, and the engine
 selection and address logic, which both need. For the 64 engines the register
 files would add 1,024 macros, as many as the stub memories have.
@@ -2351,7 +2350,7 @@ it.
    * - Control unit misses 450 MHz before placement by 3.1 ps
      - In ``make -C syn timing-gct_ctrl`` at commit ``a16f740`` one endpoint fails, the APB response from ``paddr_i`` to ``pslverr_o``, with -3.1 ps (section "Synthesis and timing"). The path is combinational by design and the constraints charge it with the input and the output delay of 666.6 ps each.
    * - Unit timing not repeated for every unit
-     - The router, seeding, match, candidate buffer and admission with duplicate removal runs of ``make -C syn timing-<unit>`` were not repeated at this release for lack of machine time, so their timing at commit ``a16f740`` is not known (section "Synthesis and timing")
+     - The router, match, candidate buffer and admission with duplicate removal runs of ``make -C syn timing-<unit>`` were not repeated at this release for lack of machine time, so their timing at commit ``a16f740`` is not known (section "Synthesis and timing")
    * - Register-file count of the ASAP7 build
      - The build needs 1,564 macros (section "Synthesis and timing"). A stub memory bank takes two ``fakeregfile_32x46``, because the 61-bit entry is not packed to the 46 bits of one macro (architecture manual, section "Memories"). Only one stub memory with its 16 macros is laid out, and no floorplan of the whole block has been tried
    * - Layout at eight seed types
