@@ -74,7 +74,8 @@ Release 2.0 contains every seed type of the prompt build, the weighted arbiter w
 its quotas and weight check, duplicate removal within a region with boundary
 duplicates removed by ownership, and the bad-link tests. The efficiency, isolation
 and fairness targets of this release are measured by `make measure` and
-`make fairness`, and the table below gives the figures.
+`make fairness`. At commit `a16f740` all of them are met at full size, and the
+table below gives the figures.
 
 These items are open in this release:
 
