@@ -1082,6 +1082,7 @@ changed. The arbiter at two seed types was left out for lack of machine time.
    Stub memories (``gct_stubmem``) | ``NumMems`` = 1 | 329 | 64 | 16 | 1,365 | 1,287.4 | ``make -C syn timing-gct_stubmem`` | ``a16f740``
    Seeding (``gct_seed``) | ``NumRegions`` = 1, ``NumTypes`` = 8 | 524,312 | 63,564 | 8 | 69,199 | 568.1 | ``make -C syn timing-gct_seed`` | ``a16f740``
    Projection and match (``gct_match``) | ``NumMatchEngines`` = 1 | 431,288 | 44,615 | 224 | 107,395 | 419.5 | ``make -C syn timing-gct_match`` | ``a16f740``
+   Candidate buffer (``gct_cand_buf``) | Full size | 638,240 | 45,136 | 224 | 120,830 | 401.6 | ``make -C syn timing-gct_cand_buf`` | ``a16f740``
    Match arbiter (``gct_match_arb``) | ``NumTypes`` = 2 (16 requesters) | 22,505 | 1,895 | 0 | 2,793 | 656 | ``make -C syn timing-gct_match_arb`` | ``b2f4540``
    Match arbiter (``gct_match_arb``) | ``NumTypes`` = 8 (64 requesters) | 104,146 | 7,888 | 0 | 12,751 | 579.5 | ``make -C syn timing-gct_match_arb_t8`` | ``a16f740``
    Match arbiter (``gct_match_arb``) | ``NumTypes`` = 11 (88 requesters) | 143,338 | 10,809 | 0 | 17,560 | 630.5 | ``make -C syn timing-gct_match_arb_t11`` | ``a16f740``
@@ -1102,10 +1103,6 @@ changed. The arbiter at two seed types was left out for lack of machine time.
      - Full size
      - Not measured at this release, for lack of machine time
      - ``make -C syn timing-gct_router``
-   * - Candidate buffer (``gct_cand_buf``)
-     - Full size
-     - Not measured at this release, for lack of machine time
-     - ``make -C syn timing-gct_cand_buf``
    * - Admission and duplicate removal (``gct_dupr``)
      - Full size
      - Not measured at this release, for lack of machine time
@@ -1117,6 +1114,7 @@ changed. The arbiter at two seed types was left out for lack of machine time.
 
    Run | Worst slack (ps) | Start | End
    ``timing-gct_ctrl`` | -3.1 | Input ``paddr_i[7]`` | Output ``pslverr_o``
+   ``timing-gct_cand_buf`` | 401.6 | Input ``wr_region_i[5]`` | ``slot_row_q[7][1000]_reg``
    ``timing-gct_match`` | 419.5 | Input ``stream_i[16000]`` | ``u_array.g_engine[0].u_engine.seed_x_row_q[0][252]_reg``
    ``timing-gct_kf`` | 439.0 | ``u_update.u_gain.g_q[27]_reg`` | ``u_update.u_gain.pk_hi_q[299]_reg``
    ``timing-gct_seed`` | 568.1 | Gap reciprocal register file of seed type 4 | ``u_calc.prod_phi_q[35]_reg``
@@ -2348,7 +2346,7 @@ it.
    * - Control unit misses 450 MHz before placement by 3.1 ps
      - In ``make -C syn timing-gct_ctrl`` at commit ``a16f740`` one endpoint fails, the APB response from ``paddr_i`` to ``pslverr_o``, with -3.1 ps (section "Synthesis and timing"). The path is combinational by design and the constraints charge it with the input and the output delay of 666.6 ps each.
    * - Unit timing not repeated for every unit
-     - The router, candidate buffer and admission with duplicate removal runs of ``make -C syn timing-<unit>`` were not repeated at this release for lack of machine time, so their timing at commit ``a16f740`` is not known (section "Synthesis and timing")
+     - The router and admission with duplicate removal runs of ``make -C syn timing-<unit>`` were not repeated at this release for lack of machine time, so their timing at commit ``a16f740`` is not known (section "Synthesis and timing")
    * - Register-file count of the ASAP7 build
      - The build needs 1,564 macros (section "Synthesis and timing"). A stub memory bank takes two ``fakeregfile_32x46``, because the 61-bit entry is not packed to the 46 bits of one macro (architecture manual, section "Memories"). Only one stub memory with its 16 macros is laid out, and no floorplan of the whole block has been tried
    * - Layout at eight seed types
