@@ -1086,6 +1086,7 @@ changed. The arbiter at two seed types was left out for lack of machine time.
    Match arbiter (``gct_match_arb``) | ``NumTypes`` = 2 (16 requesters) | 22,505 | 1,895 | 0 | 2,793 | 656 | ``make -C syn timing-gct_match_arb`` | ``b2f4540``
    Match arbiter (``gct_match_arb``) | ``NumTypes`` = 8 (64 requesters) | 104,146 | 7,888 | 0 | 12,751 | 579.5 | ``make -C syn timing-gct_match_arb_t8`` | ``a16f740``
    Match arbiter (``gct_match_arb``) | ``NumTypes`` = 11 (88 requesters) | 143,338 | 10,809 | 0 | 17,560 | 630.5 | ``make -C syn timing-gct_match_arb_t11`` | ``a16f740``
+   Admission and duplicate removal (``gct_dupr``) | Full size | 689,616 | 91,590 | 0 | 92,292 | 1,053.7 | ``make -C syn timing-gct_dupr`` | ``a16f740``
    Admission lane (``gct_admit_lane``) | Full size | 83,365 | 10,110 | 0 | 10,611 | 889.4 | ``make -C syn timing-gct_admit_lane`` | ``a16f740``
    Control and constants (``gct_ctrl``) | Full size | 26,017 | 4,286 | 2 | 10,406 | -3.1 (1 failing endpoint) | ``make -C syn timing-gct_ctrl`` | ``a16f740``
    Monitor and readout (``gct_monitor``) | Full size | 144,327 | 17,959 | 0 | 19,066 | 787.5 | ``make -C syn timing-gct_monitor`` | ``a16f740``
@@ -1103,10 +1104,6 @@ changed. The arbiter at two seed types was left out for lack of machine time.
      - Full size
      - Not measured at this release, for lack of machine time
      - ``make -C syn timing-gct_router``
-   * - Admission and duplicate removal (``gct_dupr``)
-     - Full size
-     - Not measured at this release, for lack of machine time
-     - ``make -C syn timing-gct_dupr``
 
 .. csv-table:: Worst path of each run at commit ``a16f740``
    :header-rows: 1
@@ -1123,6 +1120,7 @@ changed. The arbiter at two seed types was left out for lack of machine time.
    ``timing-gct_monitor`` | 787.5 | Input ``lnk_err_i[5]`` | ``u_counters.link_q[87]_reg``
    ``timing-gct_format`` | 869.0 | Input ``win_emit_i[38]`` | ``u_emit.q_count_q[1]_reg``
    ``timing-gct_admit_lane`` | 889.4 | Input ``fill_slot_i[3]`` | ``fit_wr_o[11]_reg``
+   ``timing-gct_dupr`` | 1,053.7 | ``u_admit.g_region[0].u_lane.a_first_q_reg`` | ``u_admit.g_region[5].u_lane.slot_q[2739]_reg``
    ``timing-gct_stubmem`` | 1,287.4 | Register file of the match copy of bank 0 | Output ``match_stream_o[0]``
 
 Every run at commit ``a16f740`` except that of the control unit meets 450 MHz at
@@ -2345,8 +2343,8 @@ it.
      - Each unit keeps both banks of the tables that it reads in ``gct_table_copy`` instances, filled over the table write bus, with the gap and fit reciprocals in register files and APB read-back from the control unit's own RAM (architecture manual, section "Constant tables"). No unit with table copies has been laid out
    * - Control unit misses 450 MHz before placement by 3.1 ps
      - In ``make -C syn timing-gct_ctrl`` at commit ``a16f740`` one endpoint fails, the APB response from ``paddr_i`` to ``pslverr_o``, with -3.1 ps (section "Synthesis and timing"). The path is combinational by design and the constraints charge it with the input and the output delay of 666.6 ps each.
-   * - Unit timing not repeated for every unit
-     - The router and admission with duplicate removal runs of ``make -C syn timing-<unit>`` were not repeated at this release for lack of machine time, so their timing at commit ``a16f740`` is not known (section "Synthesis and timing")
+   * - Router timing not repeated at this release
+     - The router run of ``make -C syn timing-<unit>`` was not repeated at this release for lack of machine time, so the router's timing at commit ``a16f740`` is not known (section "Synthesis and timing")
    * - Register-file count of the ASAP7 build
      - The build needs 1,564 macros (section "Synthesis and timing"). A stub memory bank takes two ``fakeregfile_32x46``, because the 61-bit entry is not packed to the 46 bits of one macro (architecture manual, section "Memories"). Only one stub memory with its 16 macros is laid out, and no floorplan of the whole block has been tried
    * - Layout at eight seed types
