@@ -191,7 +191,7 @@ keeps them marked as figures of the two-type build.
 | Formal proofs (router at 2 links, arbiter at 2 requesters with 16 and with 1 match engine, unbounded), commit `a16f740` | 6 of 6 passed | `make formal` |
 | Mutants (93 rows), commit `a16f740` | 84 passed, 8 failed. 63 killed, 21 proved equivalent by eqy, none waived, M38 a known survivor whose proof did not end in 900 s. M91 and M92 survive without a proof, and six rows of the Kalman lane no longer find their lines | `make mutants` |
 | Timing at 450 MHz, ASAP7 slow corner, before placement, commit `a16f740` | Control misses it by 3.1 ps at one endpoint, its combinational APB response from `paddr_i` to `pslverr_o`. The others meet it, with worst slack 401.6 ps for the candidate buffer, 419.5 ps for the match unit with one engine, 439.0 ps for the Kalman lane, 568.1 ps for seeding (one region, eight seed types), 579.5 ps and 630.5 ps for the arbiter at 64 and 88 requesters, 787.5 ps for the monitor, 869.0 ps for the formatter, 889.4 ps for one admission lane, 1,053.7 ps for admission with duplicate removal and 1,287.4 ps for one stub memory | `make -C syn timing-<unit>` |
-| Timing of the router | Not measured at this release, for lack of machine time | `make -C syn timing-<unit>` |
+| Timing of the router at full size | Not measured at this release, for lack of machine time | `make -C syn timing-gct_router` |
 | Whole design at full size | Not measured at this release. No run at eight seed types has mapped every class in the machine time available | `make synth` |
 | Register files and RAM macros of the ASAP7 build, commit `a16f740` | 1,564: 1,024 32x46 in the stub memory banks, 506 64x64 (the candidate buffers and one gap reciprocal table per seeding engine), 32 128x64 (four fit reciprocal tables per Kalman lane) and two 2048x39 RAMs for table read-back | `make -C syn macros` |
 | Layout of one stub memory with its 16 register files at 450 MHz, both corners, commit `695e744` | 2,321 cells, 1,838 µm² at 22 % utilization, worst setup slack 1,007.6 ps at WC, worst hold slack 21.2 ps at BC, no DRC or antenna violations | `make -C syn pnr UNIT=gct_stubmem` |
