@@ -314,6 +314,8 @@ module gct_const_regs
 
   logic        [        OffsetW-1:0]                                     offset;
   logic                                                                  bank_sel;
+  logic                                                                  bank_sel_q;
+  logic                                                                  unmapped_q;
   entry_t                                                                entry;
   logic        [                1:0]                                     in_use;
   logic                                                                  table_we;
@@ -408,7 +410,13 @@ module gct_const_regs
     end
   end
 
-  assign err_o = (entry.table_id == TBL_NONE) | (write_i & in_use[bank_sel]);
+  // the error takes the decode of the cycle before, as the response of the control unit does
+  always_ff @(posedge clk_i) begin
+    unmapped_q <= entry.table_id == TBL_NONE;
+    bank_sel_q <= bank_sel;
+  end
+
+  assign err_o = unmapped_q | (write_i & in_use[bank_sel_q]);
   assign table_we = access_i & write_i & !err_o;
   assign wdata = ConstDataW'(wdata_i) & ((ConstDataW'(1) << entry_width(entry)) - 1'b1);
 

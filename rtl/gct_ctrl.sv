@@ -115,6 +115,10 @@ module gct_ctrl
   logic                    complete;
   logic                    reg_write;
   logic                    reg_err;
+  logic                    reg_window_q;
+  logic                    counter_window_q;
+  logic                    table_window_q;
+  logic                    reg_err_q;
   logic     [ApbDataW-1:0] reg_rdata;
   logic                    table_err;
   logic     [ApbDataW-1:0] table_rdata;
@@ -212,17 +216,28 @@ module gct_ctrl
     endcase
   end
 
+  // The response takes the address decode of the cycle before, which is that of the
+  // same access, because the address is stable from the setup phase. It keeps the
+  // decode off the path from paddr_i to pslverr_o. The registers have no reset, so an
+  // access that waits in reset is decoded when it completes.
+  always_ff @(posedge clk_i) begin
+    reg_window_q     <= reg_window;
+    counter_window_q <= counter_window;
+    table_window_q   <= table_window;
+    reg_err_q        <= reg_err;
+  end
+
   // response
   always_comb begin
     prdata_o  = '0;
     pslverr_o = 1'b0;
-    if (reg_window) begin
+    if (reg_window_q) begin
       prdata_o  = reg_rdata;
-      pslverr_o = reg_err;
-    end else if (counter_window) begin
+      pslverr_o = reg_err_q;
+    end else if (counter_window_q) begin
       prdata_o  = mon_rsp_i.rdata;
       pslverr_o = mon_rsp_i.err;
-    end else if (table_window) begin
+    end else if (table_window_q) begin
       prdata_o  = table_rdata;
       pslverr_o = table_err;
     end else begin
@@ -363,6 +378,10 @@ module gct_ctrl
                               (mon_req_o.addr) && $stable(mon_req_o.write))
   `GCT_ASSERT(mon_ready_only_on_request, mon_rsp_i.ready |-> mon_req_o.valid)
   `GCT_ASSERT(mon_request_in_access, mon_req_o.valid |-> access && counter_window)
+  `GCT_ASSERT(response_decode_current, access |-> reg_window_q == reg_window
+                                                  && counter_window_q == counter_window
+                                                  && table_window_q == table_window
+                                                  && reg_err_q == reg_err)
   `GCT_ASSERT(irq_follows_status, irq_o == |(irq_status_q & irq_enable_q))
   `GCT_ASSERT(apb_stable_in_access, psel_i && !penable_i |=> !psel_i || $stable(paddr_i))
 
