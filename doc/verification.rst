@@ -2201,7 +2201,9 @@ input maximum delay is 10 % of the period (222 ps) instead of the 30 % of a unit
 port (``PNR_SUBMODULES`` in ``syn/Makefile``). The match lane has 937.6 ps of
 setup slack in its layout of the two-type build, more than the 444 ps between the
 two budgets. The sequencer keeps the unit budget, because some of its inputs come
-from the link unpacker.
+from the link unpacker. The five-parameter Kalman stages of the displaced build
+are not in ``PNR_SUBMODULES``, so they are given the sub-module budget with
+``INPUT_MAX_SHARE=0.10`` on the command line.
 
 Units are laid out one at a time, each from a clean checkout of the commit in the
 table, so a figure belongs to that commit. The stock final report gives the worst
@@ -2219,29 +2221,32 @@ Layout results
 
 Cells are the standard cells of the routed unit without fill and tap cells, and
 the area is that of every cell and macro except the fill cells. Slack is in
-picoseconds. The run time is the sum of the flow steps on four cores of a machine
-shared with other builds.
+picoseconds. The run time is the sum of the flow steps on a machine shared with
+other builds, on two cores for the layouts of commit ``a16f740`` and on four
+cores for the others.
 
-At eight seed types one stub memory is laid out with its banks on its 16 register
-files, at 20 % core utilization, because the macros and their halos do not fit
-the die of the default utilization. It ran on one core of a loaded machine.
-Duplicate removal is laid out at one region, with its registered outputs, on two
-cores. At one region it has 6,595 cells after synthesis, far fewer than the
-51,594 of the two regions that ``PNR_PARAMS_gct_dup`` names, which were not tried.
-The link unpacker at two links was laid out again on two cores, on the RTL of the
-eight-type build. Its RTL has not changed since the layout of commit ``e1db70e``,
-and the flow gave the same figures to the last digit. The formatter (one lane)
-failed (section "Known issues"), and no other unit has been laid out at eight seed
-types.
+The layouts at eight seed types were made at commit ``a16f740``, one unit after
+the other on two cores (``NUM_CORES=2``). One stub memory is laid out with its
+banks on its 16 register files at 20 % core utilization, because the macros and
+their halos do not fit the die of the default utilization. Duplicate removal is
+laid out at one region, with its registered outputs. At one region it has 6,595
+cells after synthesis, and the two regions that ``PNR_PARAMS_gct_dup`` names were
+not tried. The link unpacker is laid out at two links. Its first detailed routing
+was stopped at 3.7 GB when the machine had less than 1 GB of memory left, and the
+flow was resumed from global routing, so its run time counts the second routing
+only. The figures of the three units equal those of their earlier layouts to the
+last digit. The formatter (one lane)
+failed (section "Known issues"), and no other unit of the prompt build has been
+laid out at eight seed types.
 
 .. csv-table:: Layout at eight seed types
    :header-rows: 1
    :delim: |
 
    Unit | Parameters | Cells | Macros | Area (µm²) | Utilization | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Antenna | Run time | Commit | Make target
-   Stub memory (``gct_stubmem``) | ``NumMems`` 1 | 2,321 | 16 | 1,838 | 22 % | 1,007.6 | 78.0 | 1,236.1 | 21.2 | 0 | 0 | 2:56 | ``695e744b35ca`` | ``make -C syn pnr UNIT=gct_stubmem``
-   Duplicate removal (``gct_dup``) | ``NumRegions`` 1 | 6,487 | 0 | 1,059 | 47 % | 1,225.9 | 46.9 | 1,378.0 | 9.7 | 0 | 0 | 1:17 | ``8944d758b649`` | ``make -C syn pnr UNIT=gct_dup UNIT_PARAMS="NumRegions 1"``
-   Link unpacker (``gct_unpack``) | ``NumLinks`` 2 | 11,632 | 6 | 3,081 | 49 % | 660.6 | 42.6 | 1,119.5 | 7.2 | 0 | 0 | 1:12 | ``09cf4cce0899`` | ``make -C syn pnr UNIT=gct_unpack``
+   Stub memory (``gct_stubmem``) | ``NumMems`` 1 | 2,321 | 16 | 1,838 | 22 % | 1,007.6 | 78.0 | 1,236.1 | 21.2 | 0 | 0 | 0:11 | ``a16f7404d584`` | ``make -C syn pnr UNIT=gct_stubmem NUM_CORES=2``
+   Duplicate removal (``gct_dup``) | ``NumRegions`` 1 | 6,487 | 0 | 1,059 | 47 % | 1,225.9 | 46.9 | 1,378.0 | 9.7 | 0 | 0 | 0:22 | ``a16f7404d584`` | ``make -C syn pnr UNIT=gct_dup UNIT_PARAMS="NumRegions 1" NUM_CORES=2``
+   Link unpacker (``gct_unpack``) | ``NumLinks`` 2 | 11,632 | 6 | 3,081 | 49 % | 660.6 | 42.6 | 1,119.5 | 7.2 | 0 | 0 | 0:36 | ``a16f7404d584`` | ``make -C syn pnr UNIT=gct_unpack NUM_CORES=2``
 
 Every row of the next table is of the two-type build, at the commit in its row.
 
