@@ -2348,7 +2348,7 @@ it.
    * - Register-file count of the ASAP7 build
      - The build needs 1,564 macros (section "Synthesis and timing"). A stub memory bank takes two ``fakeregfile_32x46``, because the 61-bit entry is not packed to the 46 bits of one macro (architecture manual, section "Memories"). Only one stub memory with its 16 macros is laid out, and no floorplan of the whole block has been tried
    * - Layout at eight seed types
-     - One stub memory, duplicate removal at one region and the link unpacker at two links are laid out at eight seed types without violations (section "Layout results"). The formatter (one lane) failed twice: at commit ``695e744`` it was killed by the out-of-memory killer in detailed routing at 10.1 GB, and at ``727fc3f`` detailed placement could not place one cell (DPL-0036). Its best figure is that of the first attempt after global routing: 9,613 µm² at 46 % utilization with 511.9 ps of clock slack and no setup violation. Duplicate removal was laid out at one region, not at the two regions of ``PNR_PARAMS_gct_dup``. The match engine's own logic, three stages of the Kalman lane and the units with table copies have no layout (section "Units without a figure")
+     - One stub memory, duplicate removal at one region and the link unpacker at two links are laid out at eight seed types without violations (section "Layout results"). The formatter (one lane) has no layout at eight seed types. Its two attempts, on RTL that has no commit in this repository, failed, the first killed by the out-of-memory killer in detailed routing at 10.1 GB and the second in detailed placement, which could not place one cell (DPL-0036). Duplicate removal was laid out at one region, not at the two regions of ``PNR_PARAMS_gct_dup``. The match engine's own logic, three stages of the Kalman lane and the units with table copies have no layout (section "Units without a figure")
    * - ``make synth`` did not finish at eight seed types
      - Both runs at eight seed types were stopped before every class was mapped, and no class was timed (section "Full design"). At commit ``727fc3f`` the seeding unit's own class was still in ABC after an hour, two hours into the run. Every unit is timed on its own, at a reduced size where needed (section "Synthesis and timing")
    * - Full-design timing rests on two workarounds of OpenSTA
