@@ -2248,6 +2248,24 @@ laid out at eight seed types.
    Duplicate removal (``gct_dup``) | ``NumRegions`` 1 | 6,487 | 0 | 1,059 | 47 % | 1,225.9 | 46.9 | 1,378.0 | 9.7 | 0 | 0 | 0:22 | ``a16f7404d584`` | ``make -C syn pnr UNIT=gct_dup UNIT_PARAMS="NumRegions 1" NUM_CORES=2``
    Link unpacker (``gct_unpack``) | ``NumLinks`` 2 | 11,632 | 6 | 3,081 | 49 % | 660.6 | 42.6 | 1,119.5 | 7.2 | 0 | 0 | 0:36 | ``a16f7404d584`` | ``make -C syn pnr UNIT=gct_unpack NUM_CORES=2``
 
+The displaced build is laid out by the modules that it adds, at commit ``a16f740``
+on two cores after the units above. The slope stage ``gct_kf_slope`` keeps its
+copy of ``fit_recip`` in four register files (``fakeregfile_128x64``). The defaults
+of that table, 256 constants of 18 bits, are read by Yosys as a ROM of 4,608 bits,
+and the stock flow stops on any inferred memory above ``SYNTH_MEMORY_MAX_BITS``
+(4,096 bits). The stage is therefore laid out with the limit at 8,192 bits, which
+builds the ROM from cells. Its first run, with the default limit, stopped in
+synthesis.
+
+.. csv-table:: Layout of the displaced build
+   :header-rows: 1
+   :delim: |
+
+   Unit | Parameters | Cells | Macros | Area (µm²) | Utilization | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Antenna | Run time | Commit | Make target
+   Slope stage (``gct_kf_slope``) | None | 9,209 | 4 | 2,294 | 46 % | 474.7 | 45.5 | 1,290.2 | 6.2 | 0 | 0 | 0:21 | ``a16f7404d584`` | ``make -C syn pnr UNIT=gct_kf_slope INPUT_MAX_SHARE=0.10 SYNTH_MEMORY_MAX_BITS=8192 NUM_CORES=2``
+
+The other modules of the displaced build have no layout (section "Known issues").
+
 Every row of the next table is of the two-type build, at the commit in its row.
 
 .. csv-table::
@@ -2294,8 +2312,8 @@ no registered outputs, and the one-region layout of the eight-type table has the
 Units without a figure
 ----------------------
 
-The units below have no layout of their own. Their cell counts are of the
-two-type build.
+The units below have no layout of their own. The cell counts of the prompt units
+are of the two-type build.
 
 .. list-table::
    :header-rows: 1
@@ -2316,6 +2334,14 @@ two-type build.
      - Full size
      - About 214,700 cells, of which ``gct_const_regs`` with both constant banks holds 205,506 and is too large to route. The sequencer is laid out as ``gct_seq``, and the rest of the unit is 529 cells
      - ``make -C syn pnr UNIT=gct_seq``
+   * - Five-parameter update (``gct_kf_update5``)
+     - Its stages ``gct_kf_residual5`` and ``gct_kf_cols5``
+     - It holds ``gct_kf_recip`` and the five-parameter versions of ``gct_kf_gain`` and ``gct_kf_commit``, whose four-parameter versions are each too large to route alone on this machine, so it was not tried. Its residual and column stages have no finished layout (section "Known issues")
+     - ``make -C syn pnr UNIT=gct_kf_residual5 INPUT_MAX_SHARE=0.10``
+   * - Triplet engine (``gct_seed_triplet``)
+     - One engine of type 8
+     - 81,933 cells in its timing run (architecture manual, section "Triplet engines"), more than a layout of one module can take on this machine. Its layout has not been tried
+     - ``make -C syn pnr UNIT=gct_seed_triplet``
 
 Known issues
 ============
@@ -2349,6 +2375,8 @@ it.
      - The build needs 1,564 macros (section "Synthesis and timing"). A stub memory bank takes two ``fakeregfile_32x46``, because the 61-bit entry is not packed to the 46 bits of one macro (architecture manual, section "Memories"). Only one stub memory with its 16 macros is laid out, and no floorplan of the whole block has been tried
    * - Layout at eight seed types
      - One stub memory, duplicate removal at one region and the link unpacker at two links are laid out at eight seed types without violations (section "Layout results"). The formatter (one lane) has no layout at eight seed types. Its two attempts, on RTL that has no commit in this repository, failed, the first killed by the out-of-memory killer in detailed routing at 10.1 GB and the second in detailed placement, which could not place one cell (DPL-0036). Duplicate removal was laid out at one region, not at the two regions of ``PNR_PARAMS_gct_dup``. The match engine's own logic, three stages of the Kalman lane and the units with table copies have no layout (section "Units without a figure")
+   * - Displaced build laid out in part
+     - Of the modules that the displaced build adds, only the slope stage of the five-parameter Kalman lane is laid out (section "Layout results"). The residual stage ``gct_kf_residual5`` and the column stage ``gct_kf_cols5`` (45,827 cells after synthesis) have no finished layout, the five-parameter update ``gct_kf_update5`` was not tried, and the triplet engine has not been laid out (section "Units without a figure")
    * - ``make synth`` did not finish at eight seed types
      - Both runs at eight seed types were stopped before every class was mapped, and no class was timed (section "Full design"). At commit ``727fc3f`` the seeding unit's own class was still in ABC after an hour, two hours into the run. Every unit is timed on its own, at a reduced size where needed (section "Synthesis and timing")
    * - Full-design timing rests on two workarounds of OpenSTA
