@@ -2376,7 +2376,7 @@ it.
    * - Layout at eight seed types
      - One stub memory, duplicate removal at one region and the link unpacker at two links are laid out at eight seed types without violations (section "Layout results"). The formatter (one lane) has no layout at eight seed types. Its two attempts, on RTL that has no commit in this repository, failed, the first killed by the out-of-memory killer in detailed routing at 10.1 GB and the second in detailed placement, which could not place one cell (DPL-0036). Duplicate removal was laid out at one region, not at the two regions of ``PNR_PARAMS_gct_dup``. The match engine's own logic, three stages of the Kalman lane and the units with table copies have no layout (section "Units without a figure")
    * - Displaced build laid out in part
-     - Of the modules that the displaced build adds, only the slope stage of the five-parameter Kalman lane is laid out (section "Layout results"). The residual stage ``gct_kf_residual5`` and the column stage ``gct_kf_cols5`` (45,827 cells after synthesis) have no finished layout, the five-parameter update ``gct_kf_update5`` was not tried, and the triplet engine has not been laid out (section "Units without a figure")
+     - Of the modules that the displaced build adds, only the slope stage of the five-parameter Kalman lane is laid out (section "Layout results"). The residual stage ``gct_kf_residual5`` (58,763 cells after synthesis) and the column stage ``gct_kf_cols5`` (45,827) have no finished layout, the five-parameter update ``gct_kf_update5`` was not tried, and the triplet engine has not been laid out (section "Units without a figure")
    * - ``make synth`` did not finish at eight seed types
      - Both runs at eight seed types were stopped before every class was mapped, and no class was timed (section "Full design"). At commit ``727fc3f`` the seeding unit's own class was still in ABC after an hour, two hours into the run. Every unit is timed on its own, at a reduced size where needed (section "Synthesis and timing")
    * - Full-design timing rests on two workarounds of OpenSTA
