@@ -2395,7 +2395,9 @@ input maximum delay is 10 % of the period (222 ps) instead of the 30 % of a unit
 port (``PNR_SUBMODULES`` in ``syn/Makefile``). The match lane has 937.6 ps of
 setup slack in its layout of the two-type build, more than the 444 ps between the
 two budgets. The sequencer keeps the unit budget, because some of its inputs come
-from the link unpacker.
+from the link unpacker. The five-parameter Kalman stages of the displaced build
+are not in ``PNR_SUBMODULES``, so they are given the sub-module budget with
+``INPUT_MAX_SHARE=0.10`` on the command line.
 
 Units are laid out one at a time, each from a clean checkout of the commit in the
 table, so a figure belongs to that commit. The stock final report gives the worst
@@ -2413,29 +2415,50 @@ Layout results
 
 Cells are the standard cells of the routed unit without fill and tap cells, and
 the area is that of every cell and macro except the fill cells. Slack is in
-picoseconds. The run time is the sum of the flow steps on four cores of a machine
-shared with other builds.
+picoseconds. The run time is the sum of the flow steps on a machine shared with
+other builds, on two cores for the layouts of commit ``a16f740`` and on four
+cores for the others.
 
-At eight seed types one stub memory is laid out with its banks on its 16 register
-files, at 20 % core utilization, because the macros and their halos do not fit
-the die of the default utilization. It ran on one core of a loaded machine.
-Duplicate removal is laid out at one region, with its registered outputs, on two
-cores. At one region it has 6,595 cells after synthesis, far fewer than the
-51,594 of the two regions that ``PNR_PARAMS_gct_dup`` names, which were not tried.
-The link unpacker at two links was laid out again on two cores, on the RTL of the
-eight-type build. Its RTL has not changed since the layout of commit ``e1db70e``,
-and the flow gave the same figures to the last digit. The formatter (one lane)
-failed (section "Known issues"), and no other unit has been laid out at eight seed
-types.
+The layouts at eight seed types were made at commit ``a16f740``, one unit after
+the other on two cores (``NUM_CORES=2``). One stub memory is laid out with its
+banks on its 16 register files at 20 % core utilization, because the macros and
+their halos do not fit the die of the default utilization. Duplicate removal is
+laid out at one region, with its registered outputs. At one region it has 6,595
+cells after synthesis, and the two regions that ``PNR_PARAMS_gct_dup`` names were
+not tried. The link unpacker is laid out at two links. Its first detailed routing
+was stopped at 3.7 GB when the machine had less than 1 GB of memory left, and the
+flow was resumed from global routing, so its run time counts the second routing
+only. The figures of the three units equal those of their earlier layouts to the
+last digit. The formatter (one lane)
+failed (section "Known issues"), and no other unit of the prompt build has been
+laid out at eight seed types.
 
 .. csv-table:: Layout at eight seed types
    :header-rows: 1
    :delim: |
 
    Unit | Parameters | Cells | Macros | Area (µm²) | Utilization | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Antenna | Run time | Commit | Make target
-   Stub memory (``gct_stubmem``) | ``NumMems`` 1 | 2,321 | 16 | 1,838 | 22 % | 1,007.6 | 78.0 | 1,236.1 | 21.2 | 0 | 0 | 2:56 | ``695e744b35ca`` | ``make -C syn pnr UNIT=gct_stubmem``
-   Duplicate removal (``gct_dup``) | ``NumRegions`` 1 | 6,487 | 0 | 1,059 | 47 % | 1,225.9 | 46.9 | 1,378.0 | 9.7 | 0 | 0 | 1:17 | ``8944d758b649`` | ``make -C syn pnr UNIT=gct_dup UNIT_PARAMS="NumRegions 1"``
-   Link unpacker (``gct_unpack``) | ``NumLinks`` 2 | 11,632 | 6 | 3,081 | 49 % | 660.6 | 42.6 | 1,119.5 | 7.2 | 0 | 0 | 1:12 | ``09cf4cce0899`` | ``make -C syn pnr UNIT=gct_unpack``
+   Stub memory (``gct_stubmem``) | ``NumMems`` 1 | 2,321 | 16 | 1,838 | 22 % | 1,007.6 | 78.0 | 1,236.1 | 21.2 | 0 | 0 | 0:11 | ``a16f7404d584`` | ``make -C syn pnr UNIT=gct_stubmem NUM_CORES=2``
+   Duplicate removal (``gct_dup``) | ``NumRegions`` 1 | 6,487 | 0 | 1,059 | 47 % | 1,225.9 | 46.9 | 1,378.0 | 9.7 | 0 | 0 | 0:22 | ``a16f7404d584`` | ``make -C syn pnr UNIT=gct_dup UNIT_PARAMS="NumRegions 1" NUM_CORES=2``
+   Link unpacker (``gct_unpack``) | ``NumLinks`` 2 | 11,632 | 6 | 3,081 | 49 % | 660.6 | 42.6 | 1,119.5 | 7.2 | 0 | 0 | 0:36 | ``a16f7404d584`` | ``make -C syn pnr UNIT=gct_unpack NUM_CORES=2``
+
+The displaced build is laid out by the modules that it adds, at commit ``a16f740``
+on two cores after the units above. The slope stage ``gct_kf_slope`` keeps its
+copy of ``fit_recip`` in four register files (``fakeregfile_128x64``). The defaults
+of that table, 256 constants of 18 bits, are read by Yosys as a ROM of 4,608 bits,
+and the stock flow stops on any inferred memory above ``SYNTH_MEMORY_MAX_BITS``
+(4,096 bits). The stage is therefore laid out with the limit at 8,192 bits, which
+builds the ROM from cells. Its first run, with the default limit, stopped in
+synthesis.
+
+.. csv-table:: Layout of the displaced build
+   :header-rows: 1
+   :delim: |
+
+   Unit | Parameters | Cells | Macros | Area (µm²) | Utilization | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Antenna | Run time | Commit | Make target
+   Slope stage (``gct_kf_slope``) | None | 9,209 | 4 | 2,294 | 46 % | 474.7 | 45.5 | 1,290.2 | 6.2 | 0 | 0 | 0:21 | ``a16f7404d584`` | ``make -C syn pnr UNIT=gct_kf_slope INPUT_MAX_SHARE=0.10 SYNTH_MEMORY_MAX_BITS=8192 NUM_CORES=2``
+
+The other modules of the displaced build have no layout (section "Known issues").
 
 Every row of the next table is of the two-type build, at the commit in its row.
 
@@ -2483,8 +2506,8 @@ no registered outputs, and the one-region layout of the eight-type table has the
 Units without a figure
 ----------------------
 
-The units below have no layout of their own. Their cell counts are of the
-two-type build.
+The units below have no layout of their own. The cell counts of the prompt units
+are of the two-type build.
 
 .. list-table::
    :header-rows: 1
@@ -2505,6 +2528,14 @@ two-type build.
      - Full size
      - About 214,700 cells, of which ``gct_const_regs`` with both constant banks holds 205,506 and is too large to route. The sequencer is laid out as ``gct_seq``, and the rest of the unit is 529 cells
      - ``make -C syn pnr UNIT=gct_seq``
+   * - Five-parameter update (``gct_kf_update5``)
+     - Its stages ``gct_kf_residual5`` and ``gct_kf_cols5``
+     - It holds ``gct_kf_recip`` and the five-parameter versions of ``gct_kf_gain`` and ``gct_kf_commit``, whose four-parameter versions are each too large to route alone on this machine, so it was not tried. Its residual and column stages have no finished layout (section "Known issues")
+     - ``make -C syn pnr UNIT=gct_kf_residual5 INPUT_MAX_SHARE=0.10``
+   * - Triplet engine (``gct_seed_triplet``)
+     - One engine of type 8
+     - 81,933 cells in its timing run (architecture manual, section "Triplet engines"), more than a layout of one module can take on this machine. Its layout has not been tried
+     - ``make -C syn pnr UNIT=gct_seed_triplet``
 
 Known issues
 ============
@@ -2537,7 +2568,9 @@ it.
    * - Register-file count of the ASAP7 build
      - The build needs 1,564 macros (section "Synthesis and timing"). A stub memory bank takes two ``fakeregfile_32x46``, because the 61-bit entry is not packed to the 46 bits of one macro (architecture manual, section "Memories"). Only one stub memory with its 16 macros is laid out, and no floorplan of the whole block has been tried
    * - Layout at eight seed types
-     - One stub memory, duplicate removal at one region and the link unpacker at two links are laid out at eight seed types without violations (section "Layout results"). The formatter (one lane) failed twice: at commit ``695e744`` it was killed by the out-of-memory killer in detailed routing at 10.1 GB, and at ``727fc3f`` detailed placement could not place one cell (DPL-0036). Its best figure is that of the first attempt after global routing: 9,613 µm² at 46 % utilization with 511.9 ps of clock slack and no setup violation. Duplicate removal was laid out at one region, not at the two regions of ``PNR_PARAMS_gct_dup``. The match engine's own logic, three stages of the Kalman lane and the units with table copies have no layout (section "Units without a figure")
+     - One stub memory, duplicate removal at one region and the link unpacker at two links are laid out at eight seed types without violations (section "Layout results"). The formatter (one lane) has no layout at eight seed types. Its two attempts, on RTL that has no commit in this repository, failed, the first killed by the out-of-memory killer in detailed routing at 10.1 GB and the second in detailed placement, which could not place one cell (DPL-0036). Duplicate removal was laid out at one region, not at the two regions of ``PNR_PARAMS_gct_dup``. The match engine's own logic, three stages of the Kalman lane and the units with table copies have no layout (section "Units without a figure")
+   * - Displaced build laid out in part
+     - Of the modules that the displaced build adds, only the slope stage of the five-parameter Kalman lane is laid out (section "Layout results"). The residual stage ``gct_kf_residual5`` (58,763 cells after synthesis) and the column stage ``gct_kf_cols5`` (45,827) have no finished layout, the five-parameter update ``gct_kf_update5`` was not tried, and the triplet engine has not been laid out (section "Units without a figure")
    * - ``make synth`` has not finished at eight seed types
      - No run at eight seed types has mapped every class. ``make synth`` was not run at this release for lack of machine time, so there is no synthesis or timing figure of the whole eight-type design (section "Full design"). Every unit is timed on its own, at a reduced size where needed (section "Synthesis and timing")
    * - Table copy proofs not run at this release
