@@ -123,9 +123,11 @@ stream is loaded into its output register from the next head of its queue.
 
 The control unit registers its request to the monitor, and a counter access
 therefore takes two wait states. The APB response (``prdata_o``, ``pready_o`` and
-``pslverr_o``) is the one exception to the rule. It is decoded from the access in
-the same cycle, as APB expects of a slave, and it leaves the block without reaching
-another unit. The interrupt, the track stream and the readout stream leave the
+``pslverr_o``) is the one exception to the rule, because APB expects it in the
+first cycle of the access phase. Its window and error decode is registered from
+the address of the cycle before, which is that of the same access, so only the
+data select and ``pready_o`` are combinational from the ports, and the response
+leaves the block without reaching another unit. The interrupt, the track stream and the readout stream leave the
 block from registers. The interrupt of a dropped readout record reaches the control
 unit one cycle after the drop.
 

@@ -1214,7 +1214,7 @@ changed. The arbiter at two seed types was left out for lack of machine time.
    Match arbiter (``gct_match_arb``) | ``NumTypes`` = 11 (88 requesters) | 143,338 | 10,809 | 0 | 17,560 | 630.5 | ``make -C syn timing-gct_match_arb_t11`` | ``a16f740``
    Admission and duplicate removal (``gct_dupr``) | Full size | 689,616 | 91,590 | 0 | 92,292 | 1,053.7 | ``make -C syn timing-gct_dupr`` | ``a16f740``
    Admission lane (``gct_admit_lane``) | Full size | 83,365 | 10,110 | 0 | 10,611 | 889.4 | ``make -C syn timing-gct_admit_lane`` | ``a16f740``
-   Control and constants (``gct_ctrl``) | Full size | 26,017 | 4,286 | 2 | 10,406 | -3.1 (1 failing endpoint) | ``make -C syn timing-gct_ctrl`` | ``a16f740``
+   Control and constants (``gct_ctrl``) | Full size | 26,325 | 4,327 | 2 | 10,448 | 111.3 | ``make -C syn timing-gct_ctrl`` | ``8c698bd``
    Monitor and readout (``gct_monitor``) | Full size | 144,327 | 17,959 | 0 | 19,066 | 787.5 | ``make -C syn timing-gct_monitor`` | ``a16f740``
    Kalman fitter (``gct_kf``) | ``NumLanes`` = 1 | 252,530 | 24,190 | 20 | 38,793 | 439.0 | ``make -C syn timing-gct_kf`` | ``a16f740``
    Output formatter (``gct_format``) | Full size | 207,681 | 35,506 | 18 | 33,210 | 869.0 | ``make -C syn timing-gct_format`` | ``a16f740``
@@ -1236,7 +1236,7 @@ changed. The arbiter at two seed types was left out for lack of machine time.
    :delim: |
 
    Run | Worst slack (ps) | Start | End
-   ``timing-gct_ctrl`` | -3.1 | Input ``paddr_i[7]`` | Output ``pslverr_o``
+   ``timing-gct_ctrl`` (commit ``8c698bd``) | 111.3 | Input ``paddr_i[3]`` | ``u_const_regs.loaded_q[1177]_reg``
    ``timing-gct_cand_buf`` | 401.6 | Input ``wr_region_i[5]`` | ``slot_row_q[7][1000]_reg``
    ``timing-gct_match`` | 419.5 | Input ``stream_i[16000]`` | ``u_array.g_engine[0].u_engine.seed_x_row_q[0][252]_reg``
    ``timing-gct_kf`` | 439.0 | ``u_update.u_gain.g_q[27]_reg`` | ``u_update.u_gain.pk_hi_q[299]_reg``
@@ -1249,16 +1249,16 @@ changed. The arbiter at two seed types was left out for lack of machine time.
    ``timing-gct_dupr`` | 1,053.7 | ``u_admit.g_region[0].u_lane.a_first_q_reg`` | ``u_admit.g_region[5].u_lane.slot_q[2739]_reg``
    ``timing-gct_stubmem`` | 1,287.4 | Register file of the match copy of bank 0 | Output ``match_stream_o[0]``
 
-Every run at commit ``a16f740`` except that of the control unit meets 450 MHz at
-the slow corner before placement, with no failing endpoint. The input paths are
-charged with an input delay of 30 % of the cycle (666.6 ps), and the table write
-bus and the candidate writes come from registers of the neighbouring unit. The
-control unit misses by 3.1 ps at one endpoint, on its APB response from
-``paddr_i`` to ``pslverr_o``. That path is
-combinational by design and is charged with both port delays, 666.6 ps at the
-input and 666.6 ps at the output (section "Known issues"). The worst input path
-of the control unit into a register has 146.2 ps, and the APB address reaches the
-address pins of the read-back RAM with 316.9 ps.
+Every run meets 450 MHz at the slow corner before placement, with no failing
+endpoint. The input paths are charged with an input delay of 30 % of the cycle
+(666.6 ps), and the table write bus and the candidate writes come from registers
+of the neighbouring unit. At commit ``a16f740`` the control unit missed by 3.1 ps
+on its APB response from ``paddr_i`` to ``pslverr_o``, which was combinational and
+charged with both port delays. Since commit ``8c698bd`` the response takes the
+address decode registered in the cycle before, which is that of the same access
+because the address is stable from the setup phase, and no path runs from an
+input to ``pslverr_o``. The control unit's row and worst path are those of
+commit ``8c698bd``.
 
 The paths from a register file read are written to ``macro_paths.txt`` of each
 run. The read of the fit reciprocal register file of the Kalman lane reaches its
@@ -2561,8 +2561,6 @@ it.
      - The arbiter proofs of ``make formal`` build one region with seed types 0 and 1, and the induction step did not finish at four or at eight requesters (section "Formal proofs"). At the 64 requesters of the build, the grant bound, the truncation counts and the grant counts are checked by the concurrent twins of the properties in simulation only. A run on a copy without the credit cut, which should fail, did not finish within 600 s. Router port truncation is covered by ``unit-router`` only
    * - Table copies at the units not laid out
      - Each unit keeps both banks of the tables that it reads in ``gct_table_copy`` instances, filled over the table write bus, with the gap and fit reciprocals in register files and APB read-back from the control unit's own RAM (architecture manual, section "Constant tables"). No unit with table copies has been laid out
-   * - Control unit misses 450 MHz before placement by 3.1 ps
-     - In ``make -C syn timing-gct_ctrl`` at commit ``a16f740`` one endpoint fails, the APB response from ``paddr_i`` to ``pslverr_o``, with -3.1 ps (section "Synthesis and timing"). The path is combinational by design and the constraints charge it with the input and the output delay of 666.6 ps each.
    * - Router timing not repeated at this release
      - The router run of ``make -C syn timing-<unit>`` was not repeated at this release for lack of machine time, so the router's timing at commit ``a16f740`` is not known (section "Synthesis and timing")
    * - Register-file count of the ASAP7 build
