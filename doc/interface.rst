@@ -113,9 +113,7 @@ The top level has one parameter, ``Build``. The prompt build (``BUILD_PROMPT``)
 instantiates seed types 0 to 7 in every region (``NumSeedTypes = 8``) and fits
 four helix parameters. The displaced build (``BUILD_DISPLACED``) adds the triplet
 seed types 8 to 10 (``NumSeedTypes = 11``) and fits a fifth parameter, the
-transverse impact parameter ``d0``. Only the prompt build is built at present, and
-a simulation of the top level with ``BUILD_DISPLACED`` stops with an assertion at
-time 0. Rules that hold for the displaced build alone are marked as such where
+transverse impact parameter ``d0``. Rules that hold for the displaced build alone are marked as such where
 they are given.
 
 Spy capture belongs to both builds.

@@ -615,13 +615,14 @@ build, named ``dtb-<test>`` and ``dmeas-<name>`` in the results. Otherwise it
 prints a ``SKIP`` line with the reason. ``DISPLACED=1`` or ``DISPLACED=0`` sets
 the choice without the check.
 
-At commit ``38ae52a`` the displaced bench builds, and every one of its tests stops
-at time 0 on an assertion of the monitor's fit truncation sum, before the test
-starts, so no test of the displaced build has run on the chip. They are listed in
-``dv/known_failures.txt``. The new tests ``d0_tracks`` and ``latency`` passed on
-the prompt build at commit ``f2545cf`` (``make tb-d0_tracks``, ``make
-tb-latency``), and the 52 tests of ``dv/tb/tests.txt`` and the three quick
-measurements passed there on the changed bench.
+At commit ``e59504f`` the ten tests of the displaced build pass against the
+reference model on seed 1 (``make tb-<test> TB_BUILD=displaced``), and so does the
+quick isolation measurement, with region 2 and triplet type 8 of region 5 flooded.
+The quick efficiency and fit measurements fail their targets, as the reference
+model does on the same events: 27 of 32 tracks found (84.38 %, target 90 %) and
+RMS ratios of 1.239, 1.206 and 1.174 for ``rinv``, ``phi0`` and ``d0`` (target
+1.05). Both are listed in ``dv/known_failures.txt`` and in section "Known
+issues". The full-size runs of ``make measure MEAS_BUILD=displaced`` were not made.
 
 Unit tests
 ==========
@@ -2549,6 +2550,8 @@ it.
 
    * - Issue
      - Reason or status
+   * - The displaced build misses its efficiency and fit accuracy targets
+     - On the four quick events of seed 1 at commit ``e59504f`` the chip, equal to the reference model, finds 84.38 % of the tracks in acceptance against the 90 % target and gives RMS ratios of 1.239, 1.206 and 1.174 for ``rinv``, ``phi0`` and ``d0`` against 1.05, mostly on tracks of pair seeds (section "Displaced build"). ``dmeas-efficiency`` and ``dmeas-fit`` are listed in ``dv/known_failures.txt``. The full-size runs were not made
    * - ``make seeds`` not run at eight seed types
      - The top-level tests run on seed 1 in ``make test`` and on seeds 1 to 10 in ``make seeds``, which was not run at eight seed types
    * - ``make ci`` misses its time target on two cores

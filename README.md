@@ -69,8 +69,8 @@ The top-level parameter `Build` selects the displaced build (`rtl/gct_displaced.
 their triplet engines, 88 requesters at the arbiter, candidates and fits with `d0`
 through admission, a five-parameter Kalman fit, duplicate removal and the
 formatter, the displaced tables and their defaults, and reads 0x00300B01 from
-`BUILD`. It passes lint and elaboration and the unit tests of its units, but its
-top-level tests do not pass yet (section "Release"). The event generator makes
+`BUILD`. It passes its unit and top-level tests against the reference model but
+misses its efficiency and fit accuracy targets (section "Release"). The event generator makes
 displaced tracks with `--d0-max`.
 
 ## Release
@@ -88,15 +88,19 @@ and fairness targets of this release are measured by `make measure` and
 table below gives the figures.
 
 Of release 3.0, spy capture and readout isolation are built and pass their unit
-and top-level tests in the prompt build, and the displaced build is built to
-elaboration with its units tested. These parts of release 3.0 are open:
+and top-level tests in the prompt build, and the displaced build passes its
+top-level tests. These parts of release 3.0 are open:
 
-- DISPLACED_STATUS
-- The displaced targets (efficiency of 90 % over the `d0` range, fit accuracy of
-  the five parameters) are not measured on the chip. On four quick events the
-  reference model of the displaced build finds 84.38 % of the tracks and gives RMS
-  ratios of 1.24, 1.21 and 1.17 for `rinv`, `phi0` and `d0`, so its constants or
-  arithmetic must change before the targets can be met.
+- The displaced build passes its ten top-level tests against the reference model
+  on seed 1 (`make tb-<test> TB_BUILD=displaced`, commit `e59504f`), but
+  misses its targets on the four quick events of `make test`: the chip, equal to
+  the model, finds 84.38 % of the tracks in acceptance (target 90 %) and gives RMS
+  ratios of 1.239, 1.206 and 1.174 for `rinv`, `phi0` and `d0` against the
+  double-precision fit (target 1.05). The constants or the arithmetic of the
+  displaced build must change before the targets can be met, and the full-size
+  runs of `make measure MEAS_BUILD=displaced` were not made.
+- Flooding isolation and fairness at eleven seed types run only in their quick
+  forms.
 - The triplet engine and four of the five stages of the five-parameter Kalman lane
   are not laid out. Coverage of both builds has not been measured.
 
