@@ -95,11 +95,12 @@ module tb_ctrl_disp;
       .pslverr_i(pslverr)
   );
 
-  // table writes seen on the bus
+  // table writes seen on the bus, out of reset, because the bus register takes its
+  // reset value only at the first clock edge of a reset that starts at time 0
   const_wr_t bus_log[$];
 
   always @(posedge clk) begin
-    if (const_wr.en) bus_log.push_back(const_wr);
+    if (rst_n && const_wr.en) bus_log.push_back(const_wr);
   end
 
   int unsigned errors = 0;
