@@ -894,46 +894,33 @@ covariance is eight times the seed resolution.
 Run of ``make ci``
 ------------------
 
-The target for ``make ci`` is 45 minutes on two cores, or 5,400 s of CPU time. The
-run below was made by ``.ci/run`` on a fresh clone of commit ``a16f740`` with an
-empty HOME, on two cores of the eight-core machine while other jobs shared it. It
-took 4,295 s (72 minutes) and 5,262 s of CPU, so it misses the target, and it
-ended with ``259 passed, 8 failed``, all eight failures in the mutant step
-(section "Mutants"). Lint, elaboration and the proofs run beside the tests, so the
-step times do not add up to the total.
+The target for ``make ci`` is 45 minutes on two cores, or 2,700 s. Each run below
+was made by ``.ci/run`` on a fresh clone with an empty HOME. The two-core run, on
+cores 0 and 1 of the eight-core machine (``taskset -c 0,1``), took 3,971 s and
+7,893 s of CPU at commit ``e59504f``, so the target is missed. That run ended with
+``301 passed, 2 failed``: ``unit-ctrl_disp`` failed on seed 2 because its bench
+logged the table bus before the reset had taken effect, and the proof of M18 could
+not read its sources because slang cannot black-box a module with a type
+parameter. Both were mended in the bench and the proof file, with no change to the
+RTL, and the run on six cores at commit ``95a49e3`` had only the M18 failure.
+Lint, elaboration and the proofs run beside the tests, so the step times do not
+add up to the total.
 
-.. csv-table:: Run of ``.ci/run`` (``make ci``), commit ``a16f740``, two cores
+.. csv-table:: Runs of ``.ci/run`` (``make ci``)
    :header-rows: 1
    :delim: |
 
-   Step | Time (s) | CPU (s) | Result
-   Lint | 48 | 36 | Passed
-   Elaboration | 142 | 154 | Passed
-   Formal proofs | 138 | 107 | 6 passed
-   Tests, unit tests on seeds 1 and 2, top-level tests and quick measurements on seed 1 | 1,712 | 2,581 | 167 passed, 0 failed, no known failure listed
-   Mutants | 2,583 | 2,384 | 84 passed, 8 failed: 63 killed, 21 proved equivalent, M38 a known survivor, M91 and M92 survived, six rows no longer found on their lines
-   Total | 4,295 | 5,262 | 259 passed, 8 failed
+   Step | Two cores, ``e59504f``, time (s) | CPU (s) | Six cores, ``95a49e3``, time (s) | CPU (s) | Result at ``95a49e3``
+   Lint, both builds | 146 | 98 | 169 | 96 | Passed
+   Elaboration, both builds | 343 | 259 | 185 | 252 | Passed
+   Formal proofs | 181 | 135 | 55 | 102 | 6 passed
+   Tests, unit tests on seeds 1 and 2, top-level tests and quick measurements of both builds on seed 1 | 2,554 | 4,595 | 847 | 4,211 | 202 passed, 0 failed, ``dmeas-efficiency`` and ``dmeas-fit`` failed as listed
+   Mutants | 1,417 | 2,806 | 490 | 2,808 | 92 passed, 1 failed (M18, mended since)
+   Total | 3,971 | 7,893 | 1,337 | 7,469 | 302 passed, 1 failed
 
-Of the CPU time of the tests, the 56 unit bench builds took 1,282 s, the 112 unit
-runs 208 s, the top-level bench 603 s, and the 52 top-level runs and the three
-quick measurements 363 s. Of the mutant step, the mutant builds took 1,178 s,
-their runs 221 s and the 21 eqy proofs 976 s, and the base runs were those of the
-test step.
-
-The fast code of the top-level bench is compiled at ``-Og``, and the file with the
-initial blocks of ``tb_top``, which holds every test as one coroutine, at ``-O0``.
-On the same generated code the four other fast files took 175 s of CPU to compile
-at ``-Og`` and 103 s at ``-O0``, and ``tb-smoke`` ran in 4.1 s of CPU instead of
-27.9 s. At ``-O1`` a fast file took about twice its time at ``-Og``. The test
-selector file had not finished after 155 s of CPU at ``-Og`` or ``-O1``, and it
-takes about 100 s at ``-O0``. ``unit-match`` and ``unit-arb_sat`` compile their
-fast code at ``-Og`` as well, and a run of ``unit-arb_sat`` then takes 13 s of CPU
-instead of 68 s.
-
-The largest sample of the build folder in the run was 1,286 MB, and at the end it
-held 712 MB, 462 MB of them the ccache cache. A run at commit ``908f07e``, which kept
-every object and every mutant copy, had reached 11.6 GB with a third of the mutant
-rows done when it was stopped.
+The two top-level benches take about 1,200 s of wall time each on two cores when
+they are built side by side, which is where most of the time above the target
+goes. The largest sample of the build folder was 2,289 MB in the six-core run.
 
 Fit accuracy split
 ------------------
@@ -1777,7 +1764,7 @@ of eqy in the ``make mutants`` runs of section "Results", on a loaded machine.
    M12 | ``gct_seq``, alignment loss output, slot timing amended | abc pdr | a real change in the same cone | 34
    M15 | ``gct_monitor_totals``, outputs of the ten sum trees | k-induction | a real change in the same cone | 17
    M16 | ``gct_monitor_totals``, the twelve totals rings | abc pdr | a real change in the same cone | 191
-   M18 | ``gct_match``, registers of the event constants, table copy outputs cut | k-induction | ``win_phi_q`` loaded with the table value inverted | 212
+   M18 | ``gct_match`` at one region and one engine, registers of the event constants, table copy outputs cut | k-induction | ``win_phi_q`` loaded with the table value inverted | 44
    M21 | ``gct_kf_recip``, registers of the Newton step | k-induction | a real change in the same cone | 24
    M22 | ``gct_kf_lane``, registers loaded from the ring entry, table copy outputs cut | k-induction | ``var_phi_q`` loaded with the table value inverted | 117
    M23 | ``gct_kf_gain``, gain and w registers | k-induction | a real change in the same cone | 40
@@ -1823,7 +1810,15 @@ failed proof. A copy of the file at depth 4 rejects it with a counterexample.
 Results
 -------
 
-The table ran with ``make mutants`` in three parts on the shared eight-core
+The whole table runs in every run of ``make ci``. At commit ``f98b53c`` it ended
+with 66 rows killed and 27 proved equivalent by eqy, none waived and no survivor
+(``.ci/run`` on eight cores, 617 s). At commits ``e59504f`` and ``95a49e3`` the
+proof of M18 could not read its sources, because the match array and the
+candidate buffer had taken type parameters, which slang cannot black-box. Its
+proof file now builds them with one region and one engine, and proves M18 in 44 s
+(``MUTANT_IDS=M18 make mutants``), rejecting its negative control.
+
+Before that run the table ran with ``make mutants`` in three parts on the shared eight-core
 machine under a load of about 24, each part four rows at a time (``PARALLEL=4``)
 in a build folder of its own and with its own base runs. The first part was started
 on the whole table at commit ``dac1193``. It reported the six Kalman rows M20, M22, M23,
@@ -2555,7 +2550,7 @@ it.
    * - ``make seeds`` not run at eight seed types
      - The top-level tests run on seed 1 in ``make test`` and on seeds 1 to 10 in ``make seeds``, which was not run at eight seed types
    * - ``make ci`` misses its time target on two cores
-     - The run on two cores at commit ``a16f740`` took 4,295 s against the 2,700 s of the target, with 5,262 s of CPU, on a machine shared with other jobs (section "Run of ``make ci``")
+     - The run on two cores at commit ``e59504f`` took 3,971 s against the 2,700 s of the target, with 7,893 s of CPU, and an earlier run at commit ``a16f740`` took 4,295 s (section "Run of ``make ci``"). The builds of the two top-level benches take most of the difference
    * - Bit-true fit of the split differs from the chip on some tracks
      - ``make fit-split CHIP=build/meas/full/fit.trk`` at commit ``a16f740`` finds the bit-true fit equal to the chip for 3,880 of the 3,957 tracks that it compares, and fails (section "Fit accuracy split"). The 77 other tracks have not been examined. The fit accuracy of ``meas-fit`` on the same events meets its target
    * - Seed types 4 to 7 have no quota in the default constant set
@@ -2589,7 +2584,7 @@ it.
    * - Coverage is not part of CI and was not measured at eight seed types
      - The instrumented run of the two-type build took 947 s with two parallel jobs at commit ``695f61b`` (section "Coverage"), more than CI can hold beside its other steps
    * - Two mutant proofs at a reduced size
-     - In ``make mutants`` the proof of M27 takes duplicate removal at one region and that of M38 the candidate buffer at two regions, because every region is built by the same loop (section "Equivalence proofs"). The other regions are covered by that argument. M38 was also proved at eight regions by hand (section "Results"), and M27 was not
+     - In ``make mutants`` the proof of M27 takes duplicate removal at one region, that of M38 the candidate buffer at two regions and that of M18 the match unit at one region and one engine, because every region and engine is built by the same loop and the loop of M18 runs over the seed types alone (section "Equivalence proofs"). The other regions and engines are covered by that argument. M38 was also proved at eight regions by hand (section "Results"), and M27 was not
    * - Registered unit outputs not checked at eight seed types
      - ``make -C syn boundary`` synthesizes ten units, duplicate removal at full size among them, and was not run at eight seed types for lack of machine time and memory
    * - Readout isolation with both streams stalled

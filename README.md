@@ -117,7 +117,9 @@ These items of release 2.0 are open:
 - The default constants give match and fit quotas to seed types 0 to 3 only, so
   the efficiency and isolation figures come from those four types, and the floods
   of seed types 4 to 7 ask the arbiter for nothing.
-- CI_STATUS
+- `make ci` misses its 45 minutes on two cores. The run on two cores at commit
+  `e59504f` took 3,971 s (66 minutes) with 7,893 s of CPU, most of the excess in
+  the builds of the two top-level benches.
 - `make synth` has not run to its end at eight seed types after two attempts, so
   the whole design has no cell, flop or area figure.
 - The table copy proofs (`make eqy-tables`) were not run at this release, because
@@ -226,7 +228,7 @@ keeps them marked as figures of the two-type build.
 | Layout of the formatter (one lane) | Failed twice, out of memory in detailed routing and in detailed placement (DPL-0036), on RTL of an earlier state of the formatter | `make -C syn pnr UNIT=gct_format` |
 | Layout of the other units | Not measured at eight seed types | `make -C syn pnr UNIT=<module>` |
 | Line and branch coverage of `rtl/` (target 90 % per file) | Not measured at eight seed types | `make coverage-run` |
-| CI on a fresh clone (target 45 minutes on two cores), commit `a16f740` | 4,295 s on two cores of a shared machine, 5,262 s of CPU, 259 passed, 8 failed (the mutant rows above). The target is missed. The build folder reached 1,286 MB | `.ci/run` |
+| CI on a fresh clone (target 45 minutes on two cores), commit `e59504f` | 3,971 s on two cores (`taskset -c 0,1`), 7,893 s of CPU, 301 passed, 2 failed. The target is missed. The two failures, a bench fault of `ctrl_disp` and a proof file of M18 that could not be read, were mended without an RTL change | `.ci/run` |
 
 The verification report gives every figure with its conditions, and its
 known-issues list says what is missing or failing.
