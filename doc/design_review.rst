@@ -97,7 +97,7 @@ that none exists yet.
    * - With back-to-back saturated events every Kalman lane reads its copy of the fit reciprocal table in every cycle, so an APB read of that table must either wait as long as traffic runs or take the port and change a fit.
      - High
      - The control unit keeps its own copy of every table in a single-port RAM written by the same APB access, and APB reads are served from it. The copies at the consumers are written only.
-     - Top-level test ``apb_readback_saturated`` (both banks written and every entry read back while saturated events run, outputs equal to the model). The test writes and reads back both banks under saturated events without a mismatch, and then stops at its first swap on a fault of its bench, which is listed as a known failure.
+     - Top-level test ``apb_readback_saturated`` (both banks written and every entry read back while saturated events run, outputs equal to the model).
    * - A spy selection by a truncation found at admission or at the output cap comes after the link buffers have been overwritten with the raw words of a later event.
      - High
      - Raw words are taken into the spy buffer as they arrive and kept only when the event is selected by the end of its frames. A later verdict selects the output words and counts only.
@@ -108,8 +108,8 @@ that none exists yet.
      - Unit test ``admit`` (twins of two seed types with one quota full).
    * - Two grants of one region in one cycle write eight candidate positions, more than one write per cycle of a register file.
      - Low. The candidate buffer already queues the second row of a cycle.
-     - The queue holds 16 rows with eight seed types, and every queued row is written before admission reads the page. With eleven seed types a region's 44 rows can straddle two events, and rows of the first can still wait when admission reads it.
-     - Unit test ``cand_buf`` (the queue filled to 16 of 16 at eight seed types). ``cand_buf_t11`` fails at eleven seed types and is listed as a known issue.
+     - The queue holds 16 rows with eight seed types, and every queued row is written before admission reads the page. With eleven seed types each page has a bank of its own and admission reads a region's rows one cycle later, so a queued row of an event is written before its page is read.
+     - Unit tests ``cand_buf`` (the queue filled to 16 of 16 at eight seed types) and ``cand_buf_t11`` (queued rows at eleven seed types, with the assertions on the queue).
 
 Spy capture RTL
 ===============
