@@ -902,7 +902,9 @@ cores 0 and 1 of the eight-core machine (``taskset -c 0,1``), took 3,971 s and
 logged the table bus before the reset had taken effect, and the proof of M18 could
 not read its sources because slang cannot black-box a module with a type
 parameter. Both were mended in the bench and the proof file, with no change to the
-RTL, and the run on six cores at commit ``95a49e3`` had only the M18 failure.
+RTL, and the run on six cores at commit ``95a49e3`` had only the M18 failure. A
+run on all eight cores at commit ``77e0ee5`` took 1,219 s and 8,375 s of CPU and
+ended with ``303 passed, 0 failed``.
 Lint, elaboration and the proofs run beside the tests, so the step times do not
 add up to the total.
 

@@ -229,6 +229,7 @@ keeps them marked as figures of the two-type build.
 | Layout of the other units | Not measured at eight seed types | `make -C syn pnr UNIT=<module>` |
 | Line and branch coverage of `rtl/` (target 90 % per file) | Not measured at eight seed types | `make coverage-run` |
 | CI on a fresh clone (target 45 minutes on two cores), commit `e59504f` | 3,971 s on two cores (`taskset -c 0,1`), 7,893 s of CPU, 301 passed, 2 failed. The target is missed. The two failures, a bench fault of `ctrl_disp` and a proof file of M18 that could not be read, were mended without an RTL change | `.ci/run` |
+| CI on a fresh clone, all eight cores, commit `77e0ee5` | 1,219 s, 8,375 s of CPU, 303 passed, 0 failed, with `dmeas-efficiency` and `dmeas-fit` failed as listed | `.ci/run` |
 
 The verification report gives every figure with its conditions, and its
 known-issues list says what is missing or failing.
