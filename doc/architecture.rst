@@ -183,6 +183,17 @@ unit one cycle after the drop.
      - Monitor
      - Registered copy of every link word, for spy capture
 
+In the displaced build the candidates, the fit inputs and the fitted tracks carry
+``d0`` (``cand5_t``, ``fit5_wr_t`` and ``fitted5_t``). Admission, the Kalman fitter,
+duplicate removal and the formatter take these records as type parameters whose
+defaults are the prompt records, and accept either the record or a packed vector of
+its width, because a type cannot be selected by the build parameter. The fitter
+selects its build by ``NumPar`` and the other units by the width of the record they
+are given, and each reads the fields through a copy in the record of its build. Admission and duplicate removal pass ``d0`` along
+without reading it, and the formatter places it in the track word. Admission also
+takes the reset value of its fit quotas as a parameter (``DefaultFitQuota``),
+because the displaced build has defaults of its own.
+
 Memories
 ========
 

@@ -655,14 +655,14 @@ respond, at the cycle the specification gives. ``make unit-<name>`` runs one tes
      - ``arb``, ``arb_sat``, ``arb_n2``, ``arb_t11``, ``arb_swap``, ``match``, ``match_n1``, ``match_n2``, ``match_n16``, ``cand_buf``, ``cand_buf_t11``
      - Grant sequence against the closed-form loop and the reference model over 400 to 1,000 events at 64 requesters (88 in ``arb_t11``), with the passes granted per seed type checked in every event. ``arb_sat`` saturates every requester for 1,000 events on each of four weight sets (all 1, 2 on types 0 to 3, 4 on types 0 and 1, and 4, 3, 2 on types 0 to 2, the others 1). ``arb_swap`` swaps banks that lower a weight below the carried credit (four regions, two match engines). ``match`` runs 200 events at eight seed types against the reference model, and the pulse benches trace every match engine at 1, 2 and 16 engines. ``cand_buf`` writes two rows of one region in one cycle (a pass pair of one seed type, then the last pass of type 0 with the first of type 1 while the first queued row waits, then two rows of another region while the first drains), then 200 events of the rows of all eight regions at eight seed types, zero to two a cycle, in random order or grouped by region so that the queue fills, while every region reads the other page at random rows, out of range ones included. ``cand_buf_t11`` runs the same at eleven seed types
    * - Admission and duplicate removal
-     - ``admit``, ``admit_wide``, ``dup``, ``dupr_n1``, ``dupr_n2``, ``dupr_n8``
-     - Admission against the model: guests, merges within a row, across rows and over all 128 positions, fit quotas per seed type, and twins of two seed types with one quota full (``admit``), and regions with more guests or merges than six bits hold (``admit_wide``). Duplicate removal within a region: boundary copies beaten on chi-square by a track of another region and kept, chi-square ties, chains of removals, shuffled slots and random events (``dup``). Pulses at 1, 2 and 8 lanes, each track with a copy in the next lane and a removing copy in its own
+     - ``admit``, ``admit_wide``, ``admit_t11``, ``dup``, ``dup5``, ``dupr_n1``, ``dupr_n2``, ``dupr_n8``
+     - Admission against the model: guests, merges within a row, across rows and over all 128 positions, fit quotas per seed type, and twins of two seed types with one quota full (``admit``), and regions with more guests or merges than six bits hold (``admit_wide``). ``admit_t11`` runs the displaced build, 176 positions of eleven seed types with the ``cand5_t`` candidates, each with a ``d0`` of its own that twins do not share, and checks the ``d0`` of every admitted candidate. Duplicate removal within a region: boundary copies beaten on chi-square by a track of another region and kept, chi-square ties, chains of removals, shuffled slots and random events (``dup``), and the same at eleven seed types on ``fitted5_t`` tracks passed as vectors of their width (``dup5``). Pulses at 1, 2 and 8 lanes, each track with a copy in the next lane and a removing copy in its own
    * - Kalman fitter
-     - ``kf``, ``kf_n1``, ``kf_n2``, ``kf_n8``
-     - 576 slots against a sequential implementation of the fit arithmetic, with saturation, table edges and interleaved banks. Directed slots take one update in L6 at the pT cut, the largest ``rinv`` and ``tanl`` (``p1`` and ``p2`` saturate), six-stub fits of low-pT helices with stubs on the exact circle, and a first update with ``det = 1``
+     - ``kf``, ``kf_n1``, ``kf_n2``, ``kf_n8``, ``kf5``, ``kf5_n1``, ``kf5_n2``, ``kf5_n8``
+     - 576 slots against a sequential implementation of the fit arithmetic, with saturation, table edges and interleaved banks. Directed slots take one update in L6 at the pT cut, the largest ``rinv`` and ``tanl`` (``p1`` and ``p2`` saturate), six-stub fits of low-pT helices with stubs on the exact circle, and a first update with ``det = 1``. ``kf5`` fits 1,536 slots in the eight lanes of the five-parameter fitter against a sequential implementation of its arithmetic, comparing the state, the 15 covariance entries and the layer chi-square after every pass. Its slots hold prompt, displaced and triplet seeds, ``d0`` beyond the configured range, ``r = 0``, saturation and table edges, and the ``d0`` column of ``cov_init`` is written over the table bus in both banks. The pulse benches ``kf5_n1``, ``kf5_n2`` and ``kf5_n8`` pass the records as vectors of their width
    * - Output formatter
-     - ``format``, ``format_n1``, ``format_n2``, ``format_n8``
-     - Ranking, caps, emission at E + 8 and the drop rule under long backpressure. The last flag must be low while no word is valid, and every run of fitted-track reads must follow a window start, read that window's page and take slots 0 to 11 on consecutive cycles
+     - ``format``, ``format5``, ``format_n1``, ``format_n2``, ``format_n8``
+     - Ranking, caps, emission at E + 8 and the drop rule under long backpressure. The last flag must be low while no word is valid, and every run of fitted-track reads must follow a window start, read that window's page and take slots 0 to 11 on consecutive cycles. ``format5`` runs the same on ``fitted5_t`` tracks of all eleven seed types, passed as vectors of their width, and expects the ``d0`` of each track in its word
    * - Constants and control
      - ``ctrl_apb``, ``ctrl_seq``, ``ctrl_swap``
      - Every register, alignment and loss, strobe cycles, swaps and refused swaps, and a run bit set, cleared and set again back to back with a header majority in every cycle
@@ -1204,6 +1204,7 @@ changed. The arbiter at two seed types was left out for lack of machine time.
    Match arbiter (``gct_match_arb``) | ``NumTypes`` = 11 (88 requesters) | 143,338 | 10,809 | 0 | 17,560 | 630.5 | ``make -C syn timing-gct_match_arb_t11`` | ``a16f740``
    Admission and duplicate removal (``gct_dupr``) | Full size | 689,616 | 91,590 | 0 | 92,292 | 1,053.7 | ``make -C syn timing-gct_dupr`` | ``a16f740``
    Admission lane (``gct_admit_lane``) | Full size | 83,365 | 10,110 | 0 | 10,611 | 889.4 | ``make -C syn timing-gct_admit_lane`` | ``a16f740``
+   Admission lane (``gct_admit_lane``) | ``NumTypes`` = 11 | 78,630 | 10,161 | 0 | 10,543 | 808.1 | ``make -C syn timing UNIT=gct_admit_lane PARAMS="-G NumTypes=11"`` | ``14e6330``
    Control and constants (``gct_ctrl``) | Full size | 26,325 | 4,327 | 2 | 10,448 | 111.3 | ``make -C syn timing-gct_ctrl`` | ``8c698bd``
    Monitor and readout (``gct_monitor``) | Full size | 144,327 | 17,959 | 0 | 19,066 | 787.5 | ``make -C syn timing-gct_monitor`` | ``a16f740``
    Kalman fitter (``gct_kf``) | ``NumLanes`` = 1 | 252,530 | 24,190 | 20 | 38,793 | 439.0 | ``make -C syn timing-gct_kf`` | ``a16f740``
@@ -1256,6 +1257,11 @@ first register, through the read multiplexer and the Newton product, with
 600.1 ps, and the read-back RAM of the control unit reaches
 ``prdata_o`` with 1,079.1 ps. The worst path of the seeding unit is the gap
 reciprocal read of an engine into its multiplier.
+
+The admission lane at eleven seed types also meets 450 MHz, with 808.1 ps on the
+fill slot into the fit input register. Its run keeps the prompt candidate record,
+because ``PARAMS`` sets no type parameter of the synthesis front end. The lane of the
+displaced build stores the ``d0`` of a ``cand5_t`` candidate and never reads it.
 
 ``make -C syn macros`` elaborates the prompt build with every hierarchy kept and
 counts the register file macros by shape. On commit ``a16f740`` it gives 1,564
