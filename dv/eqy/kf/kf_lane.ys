@@ -1,10 +1,12 @@
-# the four-parameter lane, with its update and the rams as black boxes
+# the four-parameter lane, with its update and the rams as black boxes whose inputs are
+# compared as outputs
 
 read_slang -D SYNTHESIS -I gold gold/gct_pkg.sv gold/gct_const_pkg.sv gold/gct_kf_pkg.sv gold/gct_ram_1r1w.sv gold/gct_kf_delay.sv gold/gct_kf_predict.sv gold/gct_recip_table.sv gold/gct_kf_recip.sv gold/gct_kf_gain.sv gold/gct_kf_commit.sv gold/gct_kf_update.sv gold/gct_table_copy.sv gold/gct_kf_lane.sv --top gct_kf_lane --blackboxed-module gct_kf_update --blackboxed-module gct_ram_1r1w
 hierarchy -top gct_kf_lane
 proc
 memory
 flatten
+expose -evert t:gct_kf_update t:gct_ram_1r1w
 async2sync
 opt_clean
 rename gct_kf_lane gold
@@ -15,6 +17,7 @@ hierarchy -top gct_kf_lane
 proc
 memory
 flatten
+expose -evert t:gct_kf_update t:gct_ram_1r1w
 async2sync
 opt_clean
 rename gct_kf_lane gate
