@@ -673,6 +673,15 @@ respond, at the cycle the specification gives. ``make unit-<name>`` runs one tes
      - ``model``
      - Checks against hand-worked values, among them eight seed types, duplicate removal within a region on a flooded boundary chain, the weight check of code 4 and the grant counts, and the prediction of fit step 2 against the exact circle for ``|a| <= 0.31``
 
+The prompt build of the units that carry the records of the displaced build is
+proved unchanged against commit ``a16f740``, in which they took the prompt records
+only. ``dv/eqy/records/run.sh a16f740`` proves the admission lane, admission,
+duplicate removal, both together (``gct_dupr``), the track load of the formatter and
+the formatter, and ``dv/eqy/kf/run.sh a16f740 kf_lane`` proves the Kalman lane. Each
+proof reads a unit with its submodules as black boxes and compares the inputs of
+every black box as outputs (``expose -evert``), so a wrong connection into a
+submodule fails it. All seven proofs pass on commit ``91f7f83``.
+
 Running the tests
 =================
 
