@@ -674,13 +674,17 @@ respond, at the cycle the specification gives. ``make unit-<name>`` runs one tes
      - Checks against hand-worked values, among them eight seed types, duplicate removal within a region on a flooded boundary chain, the weight check of code 4 and the grant counts, and the prediction of fit step 2 against the exact circle for ``|a| <= 0.31``
 
 The prompt build of the units that carry the records of the displaced build is
-proved unchanged against commit ``a16f740``, in which they took the prompt records
-only. ``dv/eqy/records/run.sh a16f740`` proves the admission lane, admission,
-duplicate removal, both together (``gct_dupr``), the track load of the formatter and
-the formatter, and ``dv/eqy/kf/run.sh a16f740 kf_lane`` proves the Kalman lane. Each
+compared with commit ``a16f740``, in which they took the prompt records only.
+``dv/eqy/records/run.sh a16f740`` proves the admission lane, admission, duplicate
+removal, both together (``gct_dupr``), the track load of the formatter and the
+formatter, and ``dv/eqy/kf/run.sh a16f740 kf_lane`` proves the Kalman lane. Each
 proof reads a unit with its submodules as black boxes and compares the inputs of
 every black box as outputs (``expose -evert``), so a wrong connection into a
-submodule fails it. All seven proofs pass on commit ``91f7f83``.
+submodule fails it. At commit ``f339bdf`` the first five proofs pass. The
+formatter proof fails, because spy capture added the copy of the output buffer
+writes to the formatter's ports after ``a16f740``, so the gate has ports that the
+gold lacks. The Kalman lane proof was started at the same commit and had not
+ended after 15 minutes, so its result there is not known.
 
 Running the tests
 =================
@@ -2564,6 +2568,8 @@ it.
      - Reason or status
    * - The displaced build misses its efficiency and fit accuracy targets
      - On the four quick events of seed 1 at commit ``e59504f`` the chip, equal to the reference model, finds 84.38 % of the tracks in acceptance against the 90 % target and gives RMS ratios of 1.239, 1.206 and 1.174 for ``rinv``, ``phi0`` and ``d0`` against 1.05, mostly on tracks of pair seeds (section "Displaced build"). ``dmeas-efficiency`` and ``dmeas-fit`` are listed in ``dv/known_failures.txt``. The full-size runs were not made
+   * - Prompt-build proofs of the formatter and the Kalman lane not passing at the head
+     - ``dv/eqy/records/run.sh a16f740`` fails its formatter proof at commit ``f339bdf``, because spy capture added ports to the formatter after the gold commit, and the Kalman lane proof had not ended there (section "Unit tests"). The other five record proofs pass
    * - ``make seeds`` not run at eight seed types
      - The top-level tests run on seed 1 in ``make test`` and on seeds 1 to 10 in ``make seeds``, which was not run at eight seed types
    * - ``make ci`` misses its time target on two cores
