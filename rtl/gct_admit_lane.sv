@@ -44,19 +44,6 @@ module gct_admit_lane
     return key;
   endfunction
 
-  function automatic cand_t without_d0(cand5_t wide);
-    cand_t cand;
-    cand.valid    = wide.valid;
-    cand.cid      = wide.cid;
-    cand.par.rinv = wide.par.rinv;
-    cand.par.phi0 = wide.par.phi0;
-    cand.par.tanl = wide.par.tanl;
-    cand.par.z0   = wide.par.z0;
-    cand.hit      = wide.hit;
-    cand.stub     = wide.stub;
-    return cand;
-  endfunction
-
   // the innermost stub is a secondary copy
   function automatic logic guest_of(logic [NumLayers-1:0] hit, stub_t [NumLayers-1:0] stub);
     logic guest;
@@ -140,10 +127,10 @@ module gct_admit_lane
 
     always_comb begin
       for (int i = 0; i < NumSlots; i++) begin
-        slot_view[i] = without_d0(slot_wide[i]);
+        slot_view[i] = cand_of(slot_wide[i]);
       end
       for (int k = 0; k < Seeds; k++) begin
-        in_view[k] = without_d0(in_wide[k]);
+        in_view[k] = cand_of(in_wide[k]);
       end
     end
   end else begin : g_view

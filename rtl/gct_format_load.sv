@@ -130,15 +130,7 @@ module gct_format_load
       // verilator lint_on UNUSEDSIGNAL
 
       assign wide = ft_rd_data_i[r];
-      assign track[r] = '{
-          valid: wide.valid,
-          cid: wide.cid,
-          par: '{rinv: wide.par.rinv, phi0: wide.par.phi0, tanl: wide.par.tanl, z0: wide.par.z0},
-          chi2: wide.chi2,
-          chi2_layer: wide.chi2_layer,
-          hit: wide.hit,
-          origin: wide.origin
-      };
+      assign track[r] = fitted_of(wide);
       assign track_d0[r] = wide.par.d0;
     end else begin : g_prompt
       assign track[r]    = ft_rd_data_i[r];

@@ -715,4 +715,20 @@ package gct_pkg;
     origin_t [NumLayers-1:0]              origin;
   } fitted5_t;
 
+  // fitted tracks without d0
+  function automatic fitted_t fitted_of(input fitted5_t wide);
+    fitted_t track;
+    track.valid      = wide.valid;
+    track.cid        = wide.cid;
+    track.par.rinv   = wide.par.rinv;
+    track.par.phi0   = wide.par.phi0;
+    track.par.tanl   = wide.par.tanl;
+    track.par.z0     = wide.par.z0;
+    track.chi2       = wide.chi2;
+    track.chi2_layer = wide.chi2_layer;
+    track.hit        = wide.hit;
+    track.origin     = wide.origin;
+    return track;
+  endfunction
+
 endpackage

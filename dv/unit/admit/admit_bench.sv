@@ -63,30 +63,10 @@ module admit_bench
   logic        [AdmitCountW-1:0] rpt_merge [Regions];
   logic        [     SeedIdxW:0] rpt_trunc [Regions] [Types];
 
-  function automatic cand_t narrow(cand5_t wide);
-    cand_t cand;
-    cand.valid    = wide.valid;
-    cand.cid      = wide.cid;
-    cand.par.rinv = wide.par.rinv;
-    cand.par.phi0 = wide.par.phi0;
-    cand.par.tanl = wide.par.tanl;
-    cand.par.z0   = wide.par.z0;
-    cand.hit      = wide.hit;
-    cand.stub     = wide.stub;
-    return cand;
-  endfunction
-
   function automatic cand5_t widen(cand_t cand, logic [D0W-1:0] d0);
     cand5_t wide;
-    wide.valid    = cand.valid;
-    wide.cid      = cand.cid;
-    wide.par.rinv = cand.par.rinv;
-    wide.par.phi0 = cand.par.phi0;
-    wide.par.tanl = cand.par.tanl;
-    wide.par.z0   = cand.par.z0;
-    wide.par.d0   = d0;
-    wide.hit      = cand.hit;
-    wide.stub     = cand.stub;
+    wide        = cand5_of(cand);
+    wide.par.d0 = d0;
     return wide;
   endfunction
 
@@ -117,7 +97,7 @@ module admit_bench
     always_comb begin
       for (int r = 0; r < Regions; r++) begin
         for (int k = 0; k < SeedsPerPass; k++) begin
-          rd_data[r][k] = narrow(cb_rd_data[r][k]);
+          rd_data[r][k] = cand_of(cb_rd_data[r][k]);
         end
         fit_wr[r] = '{
             en: wr[r].en,
@@ -755,9 +735,9 @@ module admit_bench
                "event %0d region %0d slot %0d written %0d times", e, r, k, wr_count[page][r][k]));
         end
         if (exp_slot[e][r][k].valid != wr_data[page][r][k].valid
-            || (exp_slot[e][r][k].valid && exp_slot[e][r][k] != narrow(wr_data[page][r][k]))) begin
+            || (exp_slot[e][r][k].valid && exp_slot[e][r][k] != cand_of(wr_data[page][r][k]))) begin
           $display("expected %s", cand_text(exp_slot[e][r][k]));
-          $display("seen     %s", cand_text(narrow(wr_data[page][r][k])));
+          $display("seen     %s", cand_text(cand_of(wr_data[page][r][k])));
           fail($sformatf("event %0d (%s) region %0d slot %0d", e, ev_name[e], r, k));
         end
         if (exp_slot[e][r][k].valid) begin
