@@ -179,9 +179,11 @@ valid) may appear anywhere.
 
 The CRC uses the polynomial 0x04C11DB7, an initial value of 0xFFFFFFFF, no bit
 reflection and no final inversion. It covers the header word (32 bits) and then
-every stub word (64 bits) in arrival order, each most significant bit first. A
-stub word in the cycle of the trailer is part of the frame and of the CRC. Only
-the first trailer of a frame is compared, and words after it are not folded in.
+every stub word (64 bits) in arrival order, each most significant bit first. The
+CRC takes the header of cycle 0 only, and starts from the initial value alone
+when cycle 0 has none. A stub word in the cycle of the trailer is part of the
+frame and of the CRC. Only the first trailer of a frame is compared, and words
+after it are not folded in.
 
 Alignment and slots
 -------------------
@@ -197,15 +199,15 @@ In cycle 0 of every slot the event tag is the tag of the lowest-numbered enabled
 link whose header tag is shared by at least ``threshold`` enabled links. If there
 is none, the slot is empty. An empty slot starts no event, produces no output and
 no readout record, and every link's words in it are discarded. The event number
-counts slots, valid or empty, from 0 at alignment and wraps at 256. After
-``ALIGN_CFG.loss`` consecutive empty slots the sticky alignment-lost status is
-set (at the first empty slot when ``loss`` is 0). Slot timing continues unchanged. Clearing the run bit stops new events from
-starting and clears the alignment. Events in flight complete. Setting the run bit
-again starts a new search for alignment once no event is in flight, and the event
-number restarts from 0. For this rule an event is in flight until its emission
-strobe (cycle 1016), which is later than the constants release that frees its
-bank, so the search starts in the cycle after the emission strobe of the last
-event. The
+counts slots, valid or empty, from 0 at alignment and wraps at 256. The sticky
+alignment-lost status is set in cycle 4 of the ``ALIGN_CFG.loss``-th consecutive
+empty slot (the first when ``loss`` is 0), and again at every further empty slot
+of the run. Slot timing continues unchanged. Clearing the run bit stops new
+events from starting and clears the alignment. Events in flight complete. Setting
+the run bit again starts a new search for alignment once no event is in flight,
+and the event number restarts from 0. For this rule an event is in flight through
+its cycle 1013, which is later than the constants release that frees its bank, so
+the search takes headers from cycle 1014 of the last event in flight on. The
 windows of the events still in flight follow the slot timing of the old alignment,
 and a new alignment before their last window would move the windows of new events
 onto theirs.
@@ -303,8 +305,9 @@ the event's bank.
 * Layers 6 and 7 select no memory. Such stubs are counted as unrouted.
 
 A copy therefore goes to one of the 64 memories (region ``k``, index from
-``mem_of_layer``), up to four copies per stub. Each copy is stored as a
-``stub_t`` with the stub's ``z``, ``r``, ``bend`` and origin.
+``mem_of_layer``), up to four copies per stub. Within a region, index 0 is L1
+minus, 1 L1 plus, 2 L2 minus, 3 L2 plus and 4 to 7 L3 to L6. Each copy is stored
+as a ``stub_t`` with the stub's ``z``, ``r``, ``bend`` and origin.
 
 Within one memory, the copies of one arrival cycle are ranked by link number.
 A copy of rank 4 or more is refused and counted as port truncation. The others
@@ -939,7 +942,7 @@ tracks.
    * - 100:77
      - Link error mask
    * - 76:71
-     - Truncation flags: router port, router budget, seeding (pair or seed buffer), match, fit, output (cap or overflow)
+     - Truncation flags, listed from the most significant bit down (router port in bit 76): router port, router budget, seeding (pair or seed buffer), match, fit, output (cap or overflow)
    * - 70:0
      - Zero
 
@@ -978,7 +981,9 @@ event until its last word is accepted. If the page of event ``n`` is still
 occupied at the formatter window start of event ``n``, event ``n`` is dropped
 whole: it sends no word and is counted as a page drop. A page whose last word is
 accepted in the cycle of that window start still counts as occupied. The report
-of a dropped event has no track, cap or overflow counts.
+of a dropped event has no track, cap or overflow counts. Its readout record has
+the output truncation flag clear, and the region-cap and overflow counters do not
+count it.
 
 Events leave in event order. The header of event ``n`` is presented in cycle
 1024 of the event or, if the previous event's last word has not been accepted by
@@ -991,10 +996,11 @@ Readout
 =======
 
 After the output formatter has finished an event, the monitor writes a readout
-record of four 64-bit words into the readout FIFO (64 words). If fewer than four
-words are free, the record is dropped whole and counted. The FIFO drains to the
-readout stream, which the DAQ may stall for any time. Nothing in the readout
-path affects the track path.
+record of four 64-bit words into the readout FIFO (64 words), in cycle 729 of
+the event. A word counts against the 64 until the stream accepts it. If fewer
+than four words are free, the record is dropped whole and counted. The FIFO
+drains to the readout stream, which the DAQ may stall for any time. Nothing in
+the readout path affects the track path.
 
 .. list-table:: Readout record
    :header-rows: 1
@@ -1019,13 +1025,13 @@ path affects the track path.
      - Tracks sent, 0 for an event dropped by the output page rule
    * - 0
      - 5:0
-     - Truncation flags, as in the header
+     - Truncation flags, in the order of the header (router port in bit 5)
    * - 1
      - 63:0
-     - Router port, router budget, pair and seed-buffer truncation, 16 bits each
+     - Router port, router budget, pair and seed-buffer truncation, 16 bits each, listed from the most significant bit down
    * - 2
      - 63:0
-     - Match truncation, guests, merges and fit truncation, 16 bits each
+     - Match truncation, guests, merges and fit truncation, 16 bits each, listed from the most significant bit down
    * - 3
      - 63:0
      - Duplicates removed, region-cap drops, overflow (16 bits each), unrouted stubs (15 bits), page drop (bit 0)
@@ -1188,11 +1194,14 @@ can stall or alter the track path.
 Registers
 =========
 
-Every register is 32 bits. Register and table accesses complete in the first
-cycle of the access phase. Table reads are served from a copy that only APB
-uses, so they keep this timing under any traffic. Counter accesses take two wait states. An access to an unmapped address, a write to a
-read-only register and a write to a constant bank in use complete with
-``pslverr_o`` and have no effect. Reads of unmapped addresses return 0.
+Every register is 32 bits. Bits outside the listed fields read 0 and are not
+kept. Register and table accesses complete in the first cycle of the access
+phase. Table reads are served from a copy that only APB uses, so they keep this
+timing under any traffic. Every access from 0x0100 to 0x0FFF, mapped or not,
+takes two wait states. An access to an unmapped address, a write to a read-only
+register and a write to a constant bank in use complete with ``pslverr_o`` and
+have no effect. Reads of unmapped addresses return 0. A read of
+``COUNTER_CLEAR`` returns 0 without ``pslverr_o``.
 
 .. list-table:: Control and status
    :header-rows: 1
@@ -1333,9 +1342,10 @@ bit 0 set).
    * - 0x0F40 + 4 s
      - Match grants of seed type ``s``, 32 bits, saturating
 
-A counter incremented in the cycle of a clear is cleared. The grant counters add
-the passes granted to the requesters of each seed type, one event at a time, so
-the shares of the arbiter can be read in operation.
+Every counter but the spy counters holds an event's counts from cycle 730 of the
+event. A counter incremented in the cycle of a clear is cleared. The grant
+counters add the passes granted to the requesters of each seed type, one event
+at a time, so the shares of the arbiter can be read in operation.
 
 Constant tables
 ---------------
@@ -1483,8 +1493,9 @@ Bank swap
 Exactly one bank is active. New events take the active bank into their
 descriptor and use it in every step until their constants release. A bank is in
 use when it is the active bank, when a swap to it is pending, or when an event in
-flight (started and not yet released) carries it. Writes to a bank in use fail with ``pslverr_o``. Reads of
-either bank always succeed.
+flight (started and not yet released) carries it. An event holds its bank in use
+through cycle 800 of the event. Writes to a bank in use fail with
+``pslverr_o``. Reads of either bank always succeed.
 
 Software writes the shadow bank and writes 1 to ``SWAP``. The request completes
 in the APB access cycle ``t``. The constants check then runs on the shadow bank:
@@ -1515,13 +1526,15 @@ weight. With eight seed types the rule accepts weights of at most 2, or of at mo
 every weight set that code 2 accepts, except those that sum to 13 with a weight of
 3.
 
-If a check fails, the swap is refused, ``STATUS`` bits 7:4 take the lowest
-failing code, the pending bit clears and ``IRQ_STATUS`` bit 2 is set. Otherwise
+If a check fails, the swap is refused. It shows pending through cycle ``t + 2``,
+and from cycle ``t + 3`` ``STATUS`` bits 7:4 hold the lowest failing code, the
+pending bit is clear and ``IRQ_STATUS`` bit 2 is set. Otherwise
 the swap stays pending until the next slot start ``c`` with ``c >= t + 3``, and
 the event of that slot (or the next non-empty slot) is the first to use the new
 bank. At that slot start the banks exchange roles, the pending bit clears,
 ``STATUS`` bits 7:4 become 0 and ``IRQ_STATUS`` bit 1 is set. A swap also takes
-effect while the block is not running, at the cycle ``t + 3``.
+effect while the block is not aligned (``STATUS`` bit 0 clear), at the cycle
+``t + 3``.
 
 Requests that meet
 ------------------
@@ -1537,6 +1550,8 @@ Requests that meet
      - Takes effect at the slot start after the next one
    * - A write to the shadow bank while a swap is pending
      - Fails with ``pslverr_o``, because the pending bank counts as in use
+   * - A write to ``CTRL``, ``LINK_EN`` or ``ALIGN_CFG`` completing in cycle 0 of a slot
+     - The slot takes the values from before the write
    * - A counter increment in the cycle of a clear
      - The counter is cleared
    * - ``IRQ_STATUS`` write clearing a bit that is set again in the same cycle

@@ -230,14 +230,15 @@ the output truncation flag clear and the page drop bit set. Its region-cap drops
 and overflow are not added to the counters, because the report of a dropped event
 has no cap or overflow counts.
 
-Readout records are compared word by word, in event order, with ``TLAST`` on word
-3 only. A record that never arrives, because the next record belongs to a later
-event or the test ends, counts as dropped. The specification gives no cycle for
-the record write and the formatter may finish at any point of its window, so the
-scoreboard takes the write to lie between cycles 720 and 1024 of the event. A
-record may be dropped only if fewer than four FIFO words were free in cycle 720,
-and must be dropped if fewer than four were free in cycle 1024. The free words
-follow from the records written before it and the words accepted.
+Readout records are compared word by word, in event order, with ``TLAST`` on
+word 3 only. A record that never arrives, because the next record belongs to a
+later event or the test ends, counts as dropped. The scoreboard does not model
+the write in cycle 729 and takes it to lie between cycles 720 and 1024 of the
+event, so a wrong drop when the FIFO is full in cycle 720 and has room by cycle
+729 is not caught. A record may be dropped only if fewer than four FIFO words
+were free in cycle 720, and must be dropped if fewer than four were free in
+cycle 1024. The free words follow from the records written before it and the
+words accepted.
 
 A swap request is checked against the constants rules when it completes in cycle
 ``t``. If it passes, the banks exchange at the first slot start at or after
@@ -2619,13 +2620,11 @@ it.
    * - Unit benches whose stimulus does not follow the seed
      - The router, stub memory and unpacker benches use their own generator, so their seeds change only the random initial values
    * - Register timings that the specification leaves open
-     - The specification does not say what a change of ``ALIGN_CFG`` means in the middle of a slot with traffic, nor the cycle in which alignment lost is set or a refused swap shows its code. The link checks follow ``LINK_EN`` at the event's cycle 0 and spy capture follows it cycle by cycle, which ``spy_link_enable`` checks by enabling a link in mid-event. The other top-level tests change those registers only between events and read the status far from slot edges, so a fault at those edges would not be caught
+     - The specification does not say what a change of ``ALIGN_CFG`` means in the middle of a slot with traffic. The link checks follow ``LINK_EN`` at the event's cycle 0 and spy capture follows it cycle by cycle, which ``spy_link_enable`` checks by enabling a link in mid-event. The other top-level tests change those registers only between events and read the status far from slot edges, so a fault at those edges would not be caught
    * - Mutant draws may pick lines that only an assertion reads
      - ``dv/mutants/draw.py`` drew M58, which changes ``held`` in ``gct_format_emit``, a signal that only the ``output_valid`` assertion reads. It is equivalent in the product and killed by that assertion alone. M92 sets ``valid1_q`` of ``gct_kf_slope``, which only the ``radius_normalized`` assertion reads, at reset. That assertion did not fire, and eqy proves the mutant equivalent
    * - Duplicate mutant rows
      - Two rows that came back on the lines that took over their jobs repeat a drawn row: M25 is the same fault on the same line as M82, and M45 as M67. Each pair is run and counted twice
-   * - Readout record write cycle not specified
-     - The record is written in cycle 729 of its event, and the scoreboard accepts a drop when the FIFO lacked room in cycle 720 and requires one when it still lacks room in cycle 1024 (section "Scoreboard"). A wrong drop when the FIFO is full in cycle 720 but has room by cycle 729 would not be caught
    * - Unused arbiter bank input
      - ``gct_match_arb`` keeps its ``bank_i`` port, which the credit cut no longer needs
    * - Bad-link tests rest on conventions outside the specification
