@@ -141,6 +141,26 @@ seeds:
 coverage:
 	BUILD=$(BUILD) dv/coverage/report.sh
 
+# a fault planted in the reference model of a copy of the tree, which dmeas-efficiency must report
+# as failed and not as a known failure, not run in ci
+PLANT_DIR = $(abspath $(BUILD))/planted
+PLANT_FILE := dv/model/gct_model_pkg.sv
+PLANT_LINE := word.z0 = track.par.z0;
+PLANT_FAULT := word.z0 = track.par.z0 ^ 1;
+
+.PHONY: meas-fault-check
+meas-fault-check:
+	rm -rf $(PLANT_DIR) && mkdir -p $(PLANT_DIR)
+	cp -r Makefile dv rtl $(PLANT_DIR)
+	sed -i 's/$(PLANT_LINE)/$(PLANT_FAULT)/' $(PLANT_DIR)/$(PLANT_FILE)
+	grep -qF '$(PLANT_FAULT)' $(PLANT_DIR)/$(PLANT_FILE) || { echo "FAIL no fault planted"; exit 1; }
+	cd $(PLANT_DIR) && ONLY=dmeas-efficiency DISPLACED=1 KEEP_OBJECTS=0 TB_SEEDS=1 PARALLEL=$${PARALLEL:-2} \
+	  dv/run_tests.sh > run.log 2>&1; grep dmeas-efficiency $(PLANT_DIR)/run.log; \
+	  grep -q '^FAIL  dmeas-efficiency' $(PLANT_DIR)/run.log \
+	  && ! grep -q '^KNOWN dmeas-efficiency' $(PLANT_DIR)/run.log \
+	  || { echo "FAIL a model fault in dmeas-efficiency is not reported as failed"; exit 1; }
+	@echo "PASS a model fault in dmeas-efficiency is reported as failed"
+
 # instrumented run of every test, then the report, which runs even when a test failed
 .PHONY: coverage-run
 coverage-run:

@@ -747,7 +747,14 @@ the run. A row there names a test for every seed, or one seed of a test
 (``unit-match.seed3``). The builds and runs are scheduled by ``make`` from
 ``dv/run_tests.mk``, with as many jobs as the machine has cores unless
 ``PARALLEL`` is set, and every run leaves its log and a status line with its
-result, wall time and CPU time in ``build/results``.
+result, wall time and CPU time in ``build/results``. ``ONLY=<tests>`` runs the
+named tests alone, with the builds that they need.
+
+``make meas-fault-check`` copies ``Makefile``, ``dv`` and ``rtl`` to
+``build/planted``, changes one line of the reference model there so that the
+``z0`` of every track word differs from the chip, and runs ``dmeas-efficiency``
+on seed 1 through ``dv/run_tests.sh``. It passes only when that run is reported
+as failed and not as known. It is not part of CI.
 
 ``make ci`` runs ``make lint``, ``make elab`` and ``make formal`` one after the
 other beside ``make test`` and ``make mutants``, to fill the cores that the last

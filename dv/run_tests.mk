@@ -36,6 +36,13 @@ DTB_ORDER := $(filter $(DTB_RUNS),$(DTB_LONG_RUNS)) $(filter-out $(DTB_LONG_RUNS
 RUNS := $(foreach test,$(TB_ORDER) $(DTB_ORDER),$(foreach seed,$(TB_SEEDS),$(test).seed$(seed))) \
         $(foreach test,$(UNIT_RUNS),$(foreach seed,$(SEEDS),$(test).seed$(seed)))
 
+# ONLY=<tests> runs those tests alone, with the builds that they need
+ONLY ?=
+ifneq ($(ONLY),)
+TESTS := $(filter $(ONLY),$(TESTS))
+RUNS := $(filter $(addsuffix .seed%,$(TESTS)),$(RUNS))
+endif
+
 SUB := $(MAKE) --no-print-directory -s BUILD=$(BUILD) COVERAGE=$(COVERAGE)
 run_seed = $(patsubst .seed%,%,$(suffix $(1)))
 run_test = $(basename $(1))
@@ -44,7 +51,8 @@ run_test = $(basename $(1))
 .SECONDEXPANSION:
 
 # the top-level bench goes first, because its build is the longest and most runs wait for it
-all: $(if $(MEAS)$(TB_TESTS),$(RESULTS)/build-tb.status) $(if $(DTB_RUNS),$(RESULTS)/build-dtb.status) \
+all: $(if $(filter tb-% meas-%,$(RUNS)),$(RESULTS)/build-tb.status) \
+     $(if $(filter dtb-% dmeas-%,$(RUNS)),$(RESULTS)/build-dtb.status) \
      $(patsubst %,$(RESULTS)/%.status,$(RUNS))
 
 list:

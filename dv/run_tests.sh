@@ -30,7 +30,7 @@ if [ "$displaced" = auto ]; then
 fi
 
 runs=(make -f dv/run_tests.mk BUILD="$build" SEEDS="$seeds" TB_SEEDS="$tb_seeds" COVERAGE="$coverage"
-  DISPLACED="$displaced")
+  DISPLACED="$displaced" ONLY="${ONLY:-}")
 mapfile -t tests < <("${runs[@]}" -s list)
 if [ ${#tests[@]} -eq 0 ]; then
   echo "FAIL  no tests found"

@@ -171,6 +171,7 @@ targets run outside CI:
 | `make spy-long SEED=<n>` | The spy isolation test with 200 events on one seed, every event selected by every rule under readout stalls |
 | `make swap-tables-long TB_BUILD=displaced` | Constant swaps at each of the 72 slot positions with two banks that differ in every table |
 | `make eqy-tables GOLD=<commit>` | eqy proofs that the table copies hold the registers that the units held at the given commit |
+| `make meas-fault-check` | A fault planted in the reference model of a copy of the tree, which `dmeas-efficiency` must report as failed and not as a listed known failure |
 | `make fit5-check` | Pulls of the double-precision five-parameter fit on displaced tracks of the event generator, the reference for the `d0` accuracy of the displaced build |
 | `make coverage-run` | Instrumented tests and the coverage report, failing below 90 % in any file |
 | `make bad-link-long` | The nine bad-link tests with 200 events each |
