@@ -10,7 +10,7 @@ RESULTS := $(BUILD)/results
 UNITS := $(sort $(notdir $(patsubst %/,%,$(wildcard dv/unit/*/))))
 ifneq ($(wildcard dv/tb/tb.mk),)
 TB_TESTS := $(shell grep -v '^\#' dv/tb/tests.txt)
-MEAS := meas-efficiency meas-fit meas-isolation
+MEAS := meas-efficiency.bench meas-efficiency.measure meas-fit.bench meas-fit.measure meas-isolation
 endif
 UNIT_RUNS := $(addprefix unit-,$(UNITS))
 TB_RUNS := $(addprefix tb-,$(TB_TESTS)) $(MEAS)
@@ -19,14 +19,15 @@ TB_RUNS := $(addprefix tb-,$(TB_TESTS)) $(MEAS)
 DISPLACED ?= 0
 ifeq ($(DISPLACED),1)
 DTB_TESTS := $(shell grep -v '^\#' dv/tb/tests_displaced.txt)
-DMEAS := dmeas-efficiency dmeas-fit dmeas-isolation
+DMEAS := dmeas-efficiency.bench dmeas-efficiency.measure dmeas-fit.bench dmeas-fit.measure \
+         dmeas-isolation
 endif
 DTB_RUNS := $(addprefix dtb-,$(DTB_TESTS)) $(DMEAS)
 TESTS := $(UNIT_RUNS) $(TB_RUNS) $(DTB_RUNS)
 
 # the longest top-level runs start first, so the last run to finish is a short one
 LONG_RUNS := tb-fairness_quick meas-isolation tb-flood_boundary tb-isolation tb-full_links \
-             tb-random tb-backpressure tb-readout_backpressure meas-efficiency meas-fit
+             tb-random tb-backpressure tb-readout_backpressure meas-efficiency.bench meas-fit.bench
 TB_ORDER := $(filter $(TB_RUNS),$(LONG_RUNS)) $(filter-out $(LONG_RUNS),$(TB_RUNS))
 DTB_LONG_RUNS := dtb-fairness_quick dmeas-isolation dtb-swap_tables dtb-readout_isolation
 DTB_ORDER := $(filter $(DTB_RUNS),$(DTB_LONG_RUNS)) $(filter-out $(DTB_LONG_RUNS),$(DTB_RUNS))
@@ -36,10 +37,11 @@ DTB_ORDER := $(filter $(DTB_RUNS),$(DTB_LONG_RUNS)) $(filter-out $(DTB_LONG_RUNS
 RUNS := $(foreach test,$(TB_ORDER) $(DTB_ORDER),$(foreach seed,$(TB_SEEDS),$(test).seed$(seed))) \
         $(foreach test,$(UNIT_RUNS),$(foreach seed,$(SEEDS),$(test).seed$(seed)))
 
-# ONLY=<tests> runs those tests alone, with the builds that they need
+# ONLY=<tests> runs those tests alone, with the builds that they need, and the name of a
+# measurement selects both of its steps
 ONLY ?=
 ifneq ($(ONLY),)
-TESTS := $(filter $(ONLY),$(TESTS))
+TESTS := $(filter $(ONLY) $(addsuffix .%,$(ONLY)),$(TESTS))
 RUNS := $(filter $(addsuffix .seed%,$(TESTS)),$(RUNS))
 endif
 
@@ -105,3 +107,15 @@ $(RESULTS)/dtb-%.status: $(RESULTS)/build-dtb.status
 
 $(RESULTS)/dmeas-%.status: $(RESULTS)/build-dtb.status
 	$(dtb_run)
+
+# the measure step of efficiency and fit accuracy takes the track log of its bench step, and runs
+# only when that step passed
+MEAS_STEPS := $(foreach test,$(filter %.measure,$(TB_RUNS) $(DTB_RUNS)), \
+                $(foreach seed,$(TB_SEEDS),$(RESULTS)/$(test).seed$(seed).status))
+meas_target = $(patsubst d%,%,$(basename $(call run_test,$(1))))
+
+$(MEAS_STEPS): $(RESULTS)/%.status: $(RESULTS)/$$(subst .measure.,.bench.,$$*).status
+	@$(call record,if [[ $$(cat $<) == pass* ]]; then \
+	  $(SUB) $(if $(filter d%,$*),TB_BUILD=displaced MEAS_BUILD=displaced) \
+	    -o $(call meas_target,$*).bench $(call meas_target,$*) SEED=$(call run_seed,$*); \
+	  else echo "bench step failed: see $(<:.status=.log)"; false; fi,$(@:.status=.log))

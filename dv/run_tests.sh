@@ -43,13 +43,21 @@ fi
 passed=0
 failed=0
 known=0
-# a known failure names a test, or one seed of it as in unit-match.seed3
+# a known failure names a test, or one seed of it as in unit-match.seed3. The bench step of a
+# measurement is never excused, and its measure step only when the bench step passed and
+# measure.py marked a target missed.
 for test in "${tests[@]}"; do
   test_seeds=$seeds
   [[ $test == unit-* ]] || test_seeds=$tb_seeds
   for seed in $test_seeds; do
     reason=$(grep -E "^${test}(\.seed${seed})?[[:space:]]" dv/known_failures.txt 2> /dev/null |
       head -1 | cut -f2-)
+    if [[ $test == *.bench ]]; then
+      reason=
+    elif [[ $test == *.measure ]]; then
+      bench=$(cut -d' ' -f1 "$results/${test%.measure}.bench.seed$seed.status" 2> /dev/null)
+      [ "$bench" = pass ] && grep -q 'MISSED$' "$results/$test.seed$seed.log" 2> /dev/null || reason=
+    fi
     status=$(cut -d' ' -f1 "$results/$test.seed$seed.status" 2> /dev/null)
     if [ "$status" = pass ]; then
       passed=$((passed + 1))

@@ -226,22 +226,28 @@ define meas_run_shell
 endef
 meas_run = $(call meas_run_shell,$(1)) || exit 1
 
-.PHONY: measure meas-efficiency meas-fit meas-isolation
+.PHONY: measure meas-efficiency meas-fit meas-isolation meas-efficiency.bench meas-fit.bench
 
-meas-efficiency: | $(MEAS_SIM)
+# the bench step of efficiency and fit accuracy has a target of its own, which make test runs and
+# reports apart from the verdict of measure.py
+meas-efficiency.bench: | $(MEAS_SIM)
 	@mkdir -p $(MEAS_DIR) && rm -f $(MEAS_DIR)/eff.*
 	$(MEAS_GEN) $(MEAS_DIR)/eff.stubs --truth $(MEAS_DIR)/eff.json --events $(MEAS_EFF_EVENTS) \
 	  --fill 0.6 --seed $(MEAS_EFF_SEED) $(MEAS_SIGNAL)
 	$(call meas_run,eff)
+
+meas-efficiency: meas-efficiency.bench
 	$(MEAS_PY) efficiency $(MEAS_DIR)/eff.json $(MEAS_DIR)/eff.trk $(MEAS_PY_BUILD) \
 	  | tee $(MEAS_DIR)/eff.rows; \
 	  exit $${PIPESTATUS[0]}
 
-meas-fit: | $(MEAS_SIM)
+meas-fit.bench: | $(MEAS_SIM)
 	@mkdir -p $(MEAS_DIR) && rm -f $(MEAS_DIR)/fit.*
 	$(MEAS_GEN) $(MEAS_DIR)/fit.stubs --truth $(MEAS_DIR)/fit.json --events $(MEAS_FIT_EVENTS) \
 	  --seed 22 $(MEAS_SIGNAL)
 	$(call meas_run,fit)
+
+meas-fit: meas-fit.bench
 	$(MEAS_PY) fit $(MEAS_DIR)/fit.json $(MEAS_DIR)/fit.trk $(MEAS_PY_BUILD) \
 	  | tee $(MEAS_DIR)/fit.rows; \
 	  exit $${PIPESTATUS[0]}
