@@ -618,11 +618,14 @@ the choice without the check.
 At commit ``e59504f`` the ten tests of the displaced build pass against the
 reference model on seed 1 (``make tb-<test> TB_BUILD=displaced``), and so does the
 quick isolation measurement, with region 2 and triplet type 8 of region 5 flooded.
-The quick efficiency and fit measurements fail their targets, as the reference
+The quick efficiency and fit measurements miss their targets, as the reference
 model does on the same events: 27 of 32 tracks found (84.38 %, target 90 %) and
 RMS ratios of 1.239, 1.206 and 1.174 for ``rinv``, ``phi0`` and ``d0`` (target
-1.05). Both are listed in ``dv/known_failures.txt`` and in section "Known
-issues". The full-size runs of ``make measure MEAS_BUILD=displaced`` were not made.
+1.05). At commit ``f08bfa7``, ``ONLY="dmeas-efficiency dmeas-fit" DISPLACED=1
+TB_SEEDS=1 PARALLEL=2 dv/run_tests.sh`` reports their bench steps as passed, so
+the chip equals the model on these events, and their measure steps with the same
+figures as known failures (section "Known issues"). The full-size runs of ``make
+measure MEAS_BUILD=displaced`` were not made.
 
 Unit tests
 ==========
@@ -741,20 +744,33 @@ seed, so for them a second seed changes only the initial values.
 
 A run passes when the simulation exits with 0 and prints a line starting with
 ``PASS``. A failed build, a crash, a run without that line and a run stopped after
-``RUN_TIMEOUT`` (1,800 s) fail, and every failure is reported with its seed. A
-failure listed in ``dv/known_failures.txt`` is reported as known and does not fail
-the run. A row there names a test for every seed, or one seed of a test
-(``unit-match.seed3``). The builds and runs are scheduled by ``make`` from
-``dv/run_tests.mk``, with as many jobs as the machine has cores unless
-``PARALLEL`` is set, and every run leaves its log and a status line with its
-result, wall time and CPU time in ``build/results``. ``ONLY=<tests>`` runs the
-named tests alone, with the builds that they need.
+``RUN_TIMEOUT`` (1,800 s) fail, and every failure is reported with its seed.
+
+The efficiency and fit accuracy measurements run as two steps with a result each
+(``dmeas-efficiency.bench`` and ``dmeas-efficiency.measure``). The bench step runs
+the generated events through the top-level bench and logs the track words, and it
+fails like any other top-level run, so on every difference from the reference
+model. The measure step runs ``dv/gen/measure.py`` on that log against the target,
+and only after the bench step passed.
+
+A failure listed in ``dv/known_failures.txt`` is reported as known and does not
+fail the run. A row there names a test for every seed, or one seed of a test
+(``unit-match.seed3``). A bench step is never excused, and a measure step only
+when its bench step passed and ``measure.py`` marked a target ``MISSED``. The
+builds and runs are scheduled by ``make`` from ``dv/run_tests.mk``, with as many
+jobs as the machine has cores unless ``PARALLEL`` is set, and every run leaves
+its log and a status line with its result, wall time and CPU time in
+``build/results``. ``ONLY=<tests>`` runs the named tests alone, with the builds
+that they need, and the name of a measurement selects both of its steps.
 
 ``make meas-fault-check`` copies ``Makefile``, ``dv`` and ``rtl`` to
 ``build/planted``, changes one line of the reference model there so that the
 ``z0`` of every track word differs from the chip, and runs ``dmeas-efficiency``
 on seed 1 through ``dv/run_tests.sh``. It passes only when that run is reported
-as failed and not as known. It is not part of CI.
+as failed and not as known. It is not part of CI. At commit ``f08bfa7`` it passes,
+with both steps reported as failed. At commit ``654b14e``, where the row named the
+whole run, the same planted fault is reported as the known miss, so the check
+fails there.
 
 ``make ci`` runs ``make lint``, ``make elab`` and ``make formal`` one after the
 other beside ``make test`` and ``make mutants``, to fill the cores that the last
@@ -2565,8 +2581,7 @@ Known issues
 ============
 
 A test that fails because of an issue below is listed in ``dv/known_failures.txt``
-and does not fail ``make test``. A row of that file names a test, or one seed of
-it.
+and does not fail ``make test`` (section "Regression runs").
 
 .. list-table::
    :header-rows: 1
@@ -2574,7 +2589,7 @@ it.
    * - Issue
      - Reason or status
    * - The displaced build misses its efficiency and fit accuracy targets
-     - On the four quick events of seed 1 at commit ``e59504f`` the chip, equal to the reference model, finds 84.38 % of the tracks in acceptance against the 90 % target and gives RMS ratios of 1.239, 1.206 and 1.174 for ``rinv``, ``phi0`` and ``d0`` against 1.05, mostly on tracks of pair seeds (section "Displaced build"). ``dmeas-efficiency`` and ``dmeas-fit`` are listed in ``dv/known_failures.txt``. The full-size runs were not made
+     - On the four quick events of seed 1 at commit ``f08bfa7`` the chip, equal to the reference model in the bench steps, finds 84.38 % of the tracks in acceptance against the 90 % target and gives RMS ratios of 1.239, 1.206 and 1.174 for ``rinv``, ``phi0`` and ``d0`` against 1.05, mostly on tracks of pair seeds (section "Displaced build"). Only the measure steps ``dmeas-efficiency.measure`` and ``dmeas-fit.measure`` are listed in ``dv/known_failures.txt``. The full-size runs were not made
    * - Prompt-build proofs of the formatter and the Kalman lane not passing at the head
      - ``dv/eqy/records/run.sh a16f740`` fails its formatter proof at commit ``f339bdf``, because spy capture added ports to the formatter after the gold commit, and the Kalman lane proof had not ended there (section "Unit tests"). The other five record proofs pass
    * - ``make seeds`` not run at eight seed types

@@ -154,7 +154,9 @@ loops and driver faults), every unit test on seeds 1 and 2 and every top-level t
 of both builds with quick measurement runs on seed 1 (`make test`), the SymbiYosys proofs (`make formal`) and the mutants of the units
 whose tests pass (`make mutants`), and ends with a line `N passed, M failed`. Tests
 that fail for a listed known issue are named in `dv/known_failures.txt` and do not
-fail the run.
+fail the run. For the efficiency and fit measurements only the verdict of
+`measure.py` on a target can be listed, never the bench step that compares the chip
+with the reference model on the same events.
 
 Single tests run as `make unit-<name> SEED=<n>` or `make tb-<name> SEED=<n>`, and
 `TB_BUILD=displaced` selects the displaced build for a top-level test. These
