@@ -154,7 +154,9 @@ loops and driver faults), every unit test on seeds 1 and 2 and every top-level t
 of both builds with quick measurement runs on seed 1 (`make test`), the SymbiYosys proofs (`make formal`) and the mutants of the units
 whose tests pass (`make mutants`), and ends with a line `N passed, M failed`. Tests
 that fail for a listed known issue are named in `dv/known_failures.txt` and do not
-fail the run.
+fail the run. For the efficiency and fit measurements only the verdict of
+`measure.py` on a target can be listed, never the bench step that compares the chip
+with the reference model on the same events.
 
 Single tests run as `make unit-<name> SEED=<n>` or `make tb-<name> SEED=<n>`, and
 `TB_BUILD=displaced` selects the displaced build for a top-level test. These
@@ -171,6 +173,7 @@ targets run outside CI:
 | `make spy-long SEED=<n>` | The spy isolation test with 200 events on one seed, every event selected by every rule under readout stalls |
 | `make swap-tables-long TB_BUILD=displaced` | Constant swaps at each of the 72 slot positions with two banks that differ in every table |
 | `make eqy-tables GOLD=<commit>` | eqy proofs that the table copies hold the registers that the units held at the given commit |
+| `make meas-fault-check` | A fault planted in the reference model of a copy of the tree, which `dmeas-efficiency` must report as failed and not as a listed known failure |
 | `make fit5-check` | Pulls of the double-precision five-parameter fit on displaced tracks of the event generator, the reference for the `d0` accuracy of the displaced build |
 | `make coverage-run` | Instrumented tests and the coverage report, failing below 90 % in any file |
 | `make bad-link-long` | The nine bad-link tests with 200 events each |
