@@ -516,7 +516,7 @@ results".
    * - ``link_enable``
      - Enables and threshold changed between events: link 0 disabled with a wrong tag and another disabled link with a bad CRC, twelve links against a threshold of 13, a threshold of 0 with a different tag on every link, a threshold of 24 with one header missing, and the lowest twelve links disabled
    * - ``run_restart``
-     - The run bit cleared in cycle 31 of a slot while events run, set again while events are in flight, so that the new alignment waits for the emission strobe of the last event (interface specification, section "Alignment and slots"), then a swap with the run bit clear and the run bit set again
+     - The run bit cleared in cycle 31 of a slot while events run, set again while events are in flight, so that the new alignment waits for cycle 1014 of the last event in flight (interface specification, section "Alignment and slots"), then a swap with the run bit clear and the run bit set again
    * - ``reset_state``
      - Reset with a swap pending, both banks changed, bank 1 active and spy capture of every event on, then every register, every entry of bank 0 and a sample of bank 1 at its reset value, and events after it
    * - ``swap_positions``
@@ -2641,6 +2641,8 @@ and does not fail ``make test`` (section "Regression runs").
      - The specification of spy capture keeps the raw words of two events around each early decision and sends records in segments of at most 64 words, which goes beyond the architecture plan and has not been reviewed. Its check of the arithmetic of the displaced build was made with scratch scripts outside the project. In that check the z prior of seeds from outer layers stays narrow because of the half-range limit of S22, which held tan lambda and z0 at 1.03 to 1.04 of the double-precision resolution. The limit applies to prompt seed types 4 to 7 as well, whose fit accuracy has not been measured
    * - Unit benches whose stimulus does not follow the seed
      - The router, stub memory and unpacker benches use their own generator, so their seeds change only the random initial values
+   * - Alignment search after a restart checked from cycle 1017 only
+     - The specification takes headers from cycle 1014 of the last event in flight, but the alignment model of the top-level bench (``drain_end`` in ``dv/tb/tb_pkg.sv``) aligns only on headers after cycle 1016, and no test sends headers in cycles 1014 to 1016 of that event. A fault in those three cycles would not be caught
    * - Register timings that the specification leaves open
      - The specification does not say what a change of ``ALIGN_CFG`` means in the middle of a slot with traffic. The link checks follow ``LINK_EN`` at the event's cycle 0 and spy capture follows it cycle by cycle, which ``spy_link_enable`` checks by enabling a link in mid-event. The other top-level tests change those registers only between events and read the status far from slot edges, so a fault at those edges would not be caught
    * - Mutant draws may pick lines that only an assertion reads
