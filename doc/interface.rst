@@ -517,37 +517,48 @@ Each region and seed type is a requester. Requester ``q = region * NumSeedTypes
 ``n_q`` is the number of seeds in its buffer, and needs ``p_q = ceil(e_q / 4)``
 passes. A pass carries the requester's next (up to) four eligible seeds in index
 order. Weights are counted in passes, and an event uses the weights of its own
-bank. The arbiter keeps a pointer ``ptr`` and a visit credit ``credit`` from event
-to event. Both are 0 after reset. For each event it first limits the carried
-credit to the weight of the requester at the pointer, and then issues grants as
-follows, stopping after 112 grants or when no requester needs a pass.
+bank.
+
+The 112 grants of an event are divided evenly between the regions. Grant ``g``
+belongs to region ``g mod NumRegions``, so region ``r`` owns the
+``G = 112 / NumRegions`` grants ``g = j * NumRegions + r`` (``j`` from 0 to
+``G - 1``), which is 14 at eight regions. A grant that its region does not need
+stays unused and no other region takes it. Each region keeps its own pointer
+``ptr`` over its seed types and its own visit credit ``credit`` from event to
+event. Both are 0 after reset. For each event and region the arbiter first limits
+the carried credit to the weight of the seed type at the pointer, and then hands
+out the region's grants in order of ``j``:
 
 .. code-block:: text
 
-   credit = min(credit, weight[type of ptr])
-   while granted < 112 and some p_q > 0:
-     q = ptr
-     if p_q == 0:
-       credit = 0; ptr = (q + 1) mod NumReq; continue
+   credit = min(credit, weight[ptr])
+   j = 0
+   while j < G and some p_(r, s) > 0:
+     s = ptr
+     if p_(r, s) == 0:
+       credit = 0; ptr = (s + 1) mod NumSeedTypes; continue
      if credit == 0:
-       credit = weight[type of q]
-     grant one pass to q;  p_q -= 1;  credit -= 1;  granted += 1
-     if credit == 0 or p_q == 0:
-       credit = 0; ptr = (q + 1) mod NumReq
+       credit = weight[s]
+     grant j of region r to requester (r, s);  p_(r, s) -= 1;  credit -= 1;  j += 1
+     if credit == 0 or p_(r, s) == 0:
+       credit = 0; ptr = (s + 1) mod NumSeedTypes
 
 Grant ``g`` of the event is issued in cycle ``g div 2`` of the match window to
 match engine ``g mod 16``. The seeds of requester ``q`` that are not granted,
 those above the quota included, are counted as match truncation. Every grant is
 also counted for the seed type of its requester, in the grant counters.
 
-A credit is carried only when an event ends on the grant limit. The ``min`` in
-the first line changes it only after a bank swap has lowered the weight of the
-requester at the pointer below that credit. Because of it, no visit grants more
-passes than the weight of its requester, so in every event, the first one after a
-swap included, a requester with a pending pass is granted within
-``NumRegions * sum(weight)`` grants of the event start or of its own previous
-grant, counted with the weights of that event. Every weight is at least 1, and
-the constants check keeps this round within the window, that is within 56 cycles.
+The grants of a region therefore depend on that region's seed counts, weights,
+quotas and carried state alone. A credit is carried only when a region ends an
+event on its last grant. The ``min`` in the first line changes it only after a
+bank swap has lowered the weight of the seed type at the pointer below that
+credit. Because of it, no visit grants more passes than the weight of its seed
+type, so in every event, the first one after a swap included, a requester with a
+pending pass is granted within ``sum(weight)`` grants of its region, that is
+within ``NumRegions * sum(weight)`` grants of the event start or of its own
+previous grant, counted with the weights of that event. Every weight is at least
+1, and the constants check keeps this round within the window, that is within 56
+cycles.
 
 Matching one seed
 -----------------
@@ -574,7 +585,10 @@ address. The seed becomes a candidate when at least ``min_layers`` projection
 layers are matched. The candidate holds its canonical ID, the seed's helix, the
 hit mask and the stored stubs of its hit layers: the seed's own inner and outer
 stubs (and third stub, for a triplet type) and the matched stubs. Layers without a
-hit hold zero.
+hit hold zero. The candidate also holds the outside flag, which is set when the
+projection into L1 lies outside the region (``phi_p < 0`` or
+``phi_p >= 65536``). Seed types 0 and 1, whose inner seed layer is L1, have it
+clear.
 
 Candidates are written into the region's candidate buffer at position
 ``s * 16 + index``, so the buffer is in canonical order whatever the grant order.
@@ -602,8 +616,9 @@ split by seed type: type ``s`` owns slots ``base_s`` to
 ``base_s + fit_quota[r][s] - 1``, where ``base_s`` is the sum of the quotas of the
 lower types. For each candidate:
 
-1. The innermost stub is the stub of the lowest hit layer. If it is a secondary
-   copy, the candidate is a guest. It is dropped and counted.
+1. A candidate with an L1 hit is a guest when its L1 stub is a secondary copy. A
+   candidate without one is a guest when its projection into L1 lies outside the
+   region. A guest is dropped and counted.
 2. Otherwise, if an admitted candidate of the region has the same hit mask and
    the same origin in every hit layer, the candidate is merged into it. It is
    dropped and counted.
@@ -897,13 +912,14 @@ is removed itself. The rule is applied to every pair, so the result does not
 depend on any order. Removed tracks are counted per region of ``A``.
 
 A track is never removed by a track of another region. Across a region boundary
-duplicates are removed by ownership instead: the copy of a boundary track found
-by the region that does not own its innermost stub is a guest and is dropped at
-admission. A chi-square comparison across regions would let a flood of region
-``B``, which truncates ``B``'s copy of a boundary track's innermost stub and so
-turns ``B``'s candidate into a home candidate, remove region ``A``'s track. A
-boundary track whose innermost stub lies outside the neighbor's edge band can
-therefore be sent by both regions.
+duplicates are removed by ownership instead. A track belongs to the region that
+holds its position in L1, so the copy found by the other region is a guest and is
+dropped at admission. That position is the L1 stub itself where the candidate has
+one, and the projection into L1 where it has none. Both regions decide from their
+own candidate alone, so a flood of one region cannot decide for the other. A
+boundary track is sent by both regions, or by neither, only when the two
+positions fall on opposite sides of the edge, which needs the projection of one
+copy to cross the edge that the other copy's L1 stub, or projection, does not.
 
 Output
 ======
@@ -1501,19 +1517,19 @@ in the APB access cycle ``t``. The constants check then runs on the shadow bank:
    * - 3
      - The region caps sum to at most 64
    * - 4
-     - With ``NumRegions * NumSeedTypes * 4 > 112``, every instantiated weight
-       ``w`` has ``k * w + min(w, 112 - k * R) <= 4``, where
-       ``R = NumRegions * sum(weight)`` and ``k = floor(112 / R)``
+     - With ``NumSeedTypes * 4 > G``, every instantiated weight ``w`` has
+       ``k * w + min(w, G - k * W) <= 4``, where ``G = 112 / NumRegions``,
+       ``W = sum(weight)`` and ``k = floor(G / W)``
 
 Code 4 keeps the grant shares equal to the weights under saturation. Every
 requester with a full seed buffer needs four passes per event, and the grant
-sequence is periodic with period ``R``, so a requester of weight ``w`` receives at
-most ``k * w + min(w, 112 - k * R)`` passes in one event. When that can exceed
-four, the requester runs out of seeds in some events and its share falls below its
-weight. With eight seed types the rule accepts weights of at most 2, or of at most
-4 when the weights sum to 14. With the eleven seed types of the displaced build it accepts
-every weight set that code 2 accepts, except those that sum to 13 with a weight of
-3.
+sequence of a region is periodic with period ``W``, so a requester of weight ``w``
+receives at most ``k * w + min(w, G - k * W)`` passes in one event. When that can
+exceed four, the requester runs out of seeds in some events and its share falls
+below its weight. With eight seed types and eight regions the rule accepts weights
+of at most 2, of at most 3 when the weights sum to 13, and of at most 4 when they
+sum to 14. With the eleven seed types of the displaced build it accepts every
+weight set that code 2 accepts.
 
 If a check fails, the swap is refused, ``STATUS`` bits 7:4 take the lowest
 failing code, the pending bit clears and ``IRQ_STATUS`` bit 2 is set. Otherwise
