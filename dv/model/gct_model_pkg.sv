@@ -416,6 +416,7 @@ package gct_model_pkg;
     trunc_flags_t                flags;
     int unsigned                 tracks;
     int unsigned                 grants      [                 $];
+    int unsigned                 grant_slots [                 $];
     int unsigned                 type_grants [         TypeSlots];
     cand_t                       lane        [        NumRegions] [ThreadsPerLane];
     bit                          removed     [        NumRegions] [ThreadsPerLane];
@@ -470,8 +471,9 @@ package gct_model_pkg;
     build_e                  build;
     disp_bank_t              disp        [  2];
 
-    int unsigned             arb_ptr;
-    int unsigned             arb_credit;
+    // pointer over the seed types and visit credit of each region
+    int unsigned             arb_ptr            [NumRegions];
+    int unsigned             arb_credit         [NumRegions];
     bit           [EvtW-1:0] next_number;
 
     // grant counters per seed type, 32 bits saturating
@@ -506,8 +508,8 @@ package gct_model_pkg;
       bank[1] = bank[0];
       disp[1] = disp[0];
       active = 1'b0;
-      arb_ptr = 0;
-      arb_credit = 0;
+      foreach (arb_ptr[region]) arb_ptr[region] = 0;
+      foreach (arb_credit[region]) arb_credit[region] = 0;
       next_number = '0;
       empty_run = 0;
       align_lost = 1'b0;
@@ -538,9 +540,9 @@ package gct_model_pkg;
     function int unsigned check_constants(const_bank_t value);
       int unsigned weights;
       int unsigned caps;
+      int unsigned region_grants;
       int unsigned rounds;
       int unsigned rest;
-      int unsigned period;
 
       for (int unsigned region = 0; region < NumRegions; region++) begin
         int unsigned quotas;
@@ -556,17 +558,17 @@ package gct_model_pkg;
         if (value.weight[stype] == 0) return 2;
         weights += value.weight[stype];
       end
-      period = NumRegions * weights;
-      if (period > MatchPasses) return 2;
+      if (NumRegions * weights > MatchPasses) return 2;
 
       caps = 0;
       for (int unsigned region = 0; region < NumRegions; region++) caps += value.region_cap[region];
       if (caps > MaxTracks) return 3;
 
-      // a requester of weight w gets at most rounds * w + min(w, rest) passes of a full event
-      if (NumRegions * num_types * SeedsPerPass > MatchPasses) begin
-        rounds = MatchPasses / period;
-        rest = MatchPasses - rounds * period;
+      // a seed type of weight w gets at most rounds * w + min(w, rest) of its region's grants
+      region_grants = MatchPasses / NumRegions;
+      if (num_types * SeedsPerPass > region_grants) begin
+        rounds = region_grants / weights;
+        rest = region_grants - rounds * weights;
         for (int unsigned stype = 0; stype < num_types; stype++) begin
           int unsigned weight;
           weight = value.weight[stype];
@@ -837,39 +839,70 @@ package gct_model_pkg;
       end
     endfunction
 
-    // grant sequence, need and weight per requester, and the grant limit of the build
-
+    // grant sequence, need and weight per requester (region * types + type), the grants of an
+    // event in grant order and the index g of each, g = j * regions + region
     function void grant(int unsigned need[$], int unsigned weight[$], output int unsigned order[$],
+                        output int unsigned slots[$], input int unsigned regions = NumRegions,
                         input int unsigned limit = MatchPasses);
-      int unsigned left[$];
-      int unsigned pending;
-      int unsigned requesters;
+      int unsigned types;
+      int unsigned region_grants;
+      int unsigned granted[NumRegions][$];
 
       order = {};
-      left = need;
-      requesters = need.size();
-      pending = 0;
-      foreach (left[q]) pending += left[q];
+      slots = {};
+      types = need.size() / regions;
+      region_grants = limit / regions;
 
-      // carried credit within the weight of this event
-      if (arb_credit > weight[arb_ptr]) arb_credit = weight[arb_ptr];
+      for (int unsigned region = 0; region < regions; region++) begin
+        int unsigned left[$];
+        int unsigned pending;
+        int unsigned ptr;
+        int unsigned credit;
+        int unsigned base;
 
-      while (order.size() < limit && pending > 0) begin
-        int unsigned q;
-        q = arb_ptr;
-        if (left[q] == 0) begin
-          arb_credit = 0;
-          arb_ptr = (q + 1) % requesters;
-          continue;
+        base = region * types;
+        left = {};
+        pending = 0;
+        for (int unsigned stype = 0; stype < types; stype++) begin
+          left.push_back(need[base+stype]);
+          pending += need[base+stype];
         end
-        if (arb_credit == 0) arb_credit = weight[q];
-        order.push_back(q);
-        left[q]--;
-        pending--;
-        arb_credit--;
-        if (arb_credit == 0 || left[q] == 0) begin
-          arb_credit = 0;
-          arb_ptr = (q + 1) % requesters;
+        ptr = arb_ptr[region];
+        credit = arb_credit[region];
+        granted[region] = {};
+
+        // carried credit within the weight of this event
+        if (credit > weight[base+ptr]) credit = weight[base+ptr];
+
+        while (granted[region].size() < region_grants && pending > 0) begin
+          int unsigned stype;
+          stype = ptr;
+          if (left[stype] == 0) begin
+            credit = 0;
+            ptr = (stype + 1) % types;
+            continue;
+          end
+          if (credit == 0) credit = weight[base+stype];
+          granted[region].push_back(base + stype);
+          left[stype]--;
+          pending--;
+          credit--;
+          if (credit == 0 || left[stype] == 0) begin
+            credit = 0;
+            ptr = (stype + 1) % types;
+          end
+        end
+
+        arb_ptr[region] = ptr;
+        arb_credit[region] = credit;
+      end
+
+      // unused grants of a region stay empty
+      for (int unsigned j = 0; j < region_grants; j++) begin
+        for (int unsigned region = 0; region < regions; region++) begin
+          if (j >= granted[region].size()) continue;
+          order.push_back(granted[region][j]);
+          slots.push_back(j * regions + region);
         end
       end
     endfunction
@@ -961,7 +994,7 @@ package gct_model_pkg;
         end
       end
 
-      grant(need, weight, out.grants);
+      grant(need, weight, out.grants, out.grant_slots);
       foreach (out.grants[g]) begin
         int unsigned q;
         q = out.grants[g];

@@ -588,7 +588,7 @@ module tb_model;
   task automatic test_const_check();
     gct_model model;
     const_bank_t consts;
-    int unsigned weights[8][NumSeedTypes] = '{
+    int unsigned weights[9][NumSeedTypes] = '{
         '{3, 1, 1, 1, 1, 1, 1, 1},
         '{4, 4, 1, 1, 1, 1, 1, 1},
         '{4, 2, 1, 1, 1, 1, 1, 1},
@@ -596,9 +596,10 @@ module tb_model;
         '{2, 2, 2, 2, 2, 2, 1, 1},
         '{2, 1, 1, 1, 1, 1, 1, 1},
         '{3, 3, 3, 1, 1, 1, 1, 1},
-        '{1, 1, 1, 1, 1, 1, 1, 0}
+        '{1, 1, 1, 1, 1, 1, 1, 0},
+        '{3, 3, 2, 1, 1, 1, 1, 1}
     };
-    int unsigned codes[8] = '{4, 0, 4, 2, 0, 0, 0, 2};
+    int unsigned codes[9] = '{4, 0, 4, 2, 0, 0, 0, 2, 0};
 
     model = new();
     check(model.check_constants(test_consts()) == 0, "bench constants pass");
@@ -652,25 +653,33 @@ module tb_model;
     gct_model model;
     slot_out out;
     const_bank_t consts;
+    int unsigned first[NumSeedTypes] = '{16, 16, 16, 16, 16, 16, 8, 8};
     int unsigned shares[NumSeedTypes] = '{32, 32, 8, 8, 8, 8, 8, 8};
 
     model = new();
     model.set_const(1'b0, test_consts());
 
-    // at weight 1 requesters 0 to 47 get two passes and 48 to 63 one
+    // at weight 1 every region grants two passes to types 0 to 5 and one to types 6 and 7
     out = full_event();
     model.match(out);
     model.add_grants(out);
     check(out.grants.size() == MatchPasses, "saturated event ends on the grant limit");
-    for (int unsigned stype = 0; stype < NumSeedTypes; stype++) begin
-      check(out.type_grants[stype] == 14 && model.grant_counter[stype] == 14,
-            $sformatf("type %0d granted 14 passes", stype));
+    foreach (out.grant_slots[index]) begin
+      check(out.grant_slots[index] == index &&
+            out.grants[index] / NumSeedTypes == index % NumRegions, $sformatf("grant %0d belongs to region %0d", index, index % NumRegions));
     end
-    check(out.match_trunc[0][0] == 8 && out.match_trunc[5][7] == 8 && out.match_trunc[6][0] == 12 &&
+    foreach (first[stype]) begin
+      check(out.type_grants[stype] == first[stype] && model.grant_counter[stype] == first[stype],
+            $sformatf("type %0d granted %0d passes", stype, first[stype]));
+    end
+    check(out.match_trunc[0][0] == 8 && out.match_trunc[5][5] == 8 && out.match_trunc[6][6] == 12 &&
           out.match_trunc[7][7] == 12, "match truncation of full buffers");
-    check(model.arb_ptr == 48 && model.arb_credit == 0, "pointer after the grant limit");
+    foreach (model.arb_ptr[region]) begin
+      check(model.arb_ptr[region] == 6 && model.arb_credit[region] == 0,
+            $sformatf("pointer of region %0d after its last grant", region));
+    end
 
-    // weights summing to 14 make one period of 112 grants from any pointer
+    // weights summing to 14 make one period of a region's 14 grants from any pointer
     consts = test_consts();
     consts.weight[0] = 4'd4;
     consts.weight[1] = 4'd4;
@@ -681,18 +690,18 @@ module tb_model;
     model.add_grants(out);
     foreach (shares[stype]) begin
       check(out.type_grants[stype] == shares[stype] &&
-            model.grant_counter[stype] == 14 + shares[stype],
+            model.grant_counter[stype] == first[stype] + shares[stype],
             $sformatf("type %0d granted its weight in every region", stype));
     end
     check(out.match_trunc[3][0] == 0 && out.match_trunc[3][2] == 12, "shares at weights 4 and 1");
-    check(model.arb_ptr == 48 && model.arb_credit == 0, "pointer after one period");
+    check(model.arb_ptr[3] == 6 && model.arb_credit[3] == 0, "pointer after one period");
 
     // 32-bit counters stop at the top
     model.grant_counter[2] = 32'hFFFF_FFFA;
     model.grant_counter[3] = 32'hFFFF_FFF7;
     model.add_grants(out);
     check(model.grant_counter[2] == 32'hFFFF_FFFF && model.grant_counter[3] == 32'hFFFF_FFFF &&
-          model.grant_counter[0] == 78, "grant counters saturate");
+          model.grant_counter[0] == 80, "grant counters saturate");
     model.clear_counters();
     foreach (model.grant_counter[stype]) begin
       check(model.grant_counter[stype] == 0, $sformatf("type %0d counter cleared", stype));
@@ -702,25 +711,53 @@ module tb_model;
   task automatic test_grant();
     gct_model model;
     int unsigned order[$];
+    int unsigned slots[$];
     int unsigned expected[$];
+    int unsigned expected_slots[$];
 
+    // one region owning every grant
     model = new();
     model.set_const(1'b0, test_consts());
-    model.grant('{3, 1, 4}, '{2, 1, 3}, order);
+    model.grant('{3, 1, 4}, '{2, 1, 3}, order, slots, 1);
     expected = '{0, 0, 1, 2, 2, 2, 0, 2};
-    check(order == expected, "grant sequence of three requesters");
-    check(model.arb_ptr == 0 && model.arb_credit == 0, "pointer and credit after the sequence");
+    expected_slots = '{0, 1, 2, 3, 4, 5, 6, 7};
+    check(order == expected && slots == expected_slots, "grant sequence of three requesters");
+    check(model.arb_ptr[0] == 0 && model.arb_credit[0] == 0,
+          "pointer and credit after the sequence");
 
-    model.grant('{60, 60, 60}, '{2, 1, 3}, order);
+    model.grant('{60, 60, 60}, '{2, 1, 3}, order, slots, 1);
     check(order.size() == MatchPasses, "grants stop at 112");
     check(order[108] == 0 && order[109] == 0 && order[110] == 1 && order[111] == 2,
           "last grants of a full event");
-    check(model.arb_ptr == 2 && model.arb_credit == 2, "credit carried to the next event");
+    check(model.arb_ptr[0] == 2 && model.arb_credit[0] == 2, "credit carried to the next event");
 
-    model.grant('{1, 0, 1}, '{2, 1, 3}, order);
+    model.grant('{1, 0, 1}, '{2, 1, 3}, order, slots, 1);
     expected = '{2, 0};
     check(order == expected, "carried credit used first");
-    check(model.arb_ptr == 1 && model.arb_credit == 0, "pointer after the carried visit");
+    check(model.arb_ptr[0] == 1 && model.arb_credit[0] == 0, "pointer after the carried visit");
+
+    // two regions of two types and four grants each, grant g of region g mod 2
+    model = new();
+    model.grant('{3, 0, 1, 5}, '{2, 1, 2, 1}, order, slots, 2, 8);
+    expected = '{0, 2, 0, 3, 0, 3, 3};
+    expected_slots = '{0, 1, 2, 3, 4, 5, 7};
+    check(order == expected && slots == expected_slots, "grant 6 unused while region 1 waits");
+    check(model.arb_ptr[0] == 1 && model.arb_credit[0] == 0 && model.arb_ptr[1] == 0 &&
+          model.arb_credit[1] == 0, "pointers of both regions");
+
+    model.grant('{0, 0, 0, 9}, '{2, 1, 1, 3}, order, slots, 2, 8);
+    expected = '{3, 3, 3, 3};
+    expected_slots = '{1, 3, 5, 7};
+    check(order == expected && slots == expected_slots, "an idle region leaves its grants unused");
+    check(model.arb_ptr[0] == 1 && model.arb_credit[0] == 0 && model.arb_ptr[1] == 1 &&
+          model.arb_credit[1] == 2, "credit carried by region 1 alone");
+
+    model.grant('{1, 0, 1, 1}, '{2, 1, 1, 1}, order, slots, 2, 8);
+    expected = '{0, 3, 2};
+    expected_slots = '{0, 1, 3};
+    check(order == expected && slots == expected_slots, "carried credit cut to the new weight");
+    check(model.arb_ptr[0] == 1 && model.arb_credit[0] == 0 && model.arb_ptr[1] == 1 &&
+          model.arb_credit[1] == 0, "pointers after the cut credit");
   endtask
 
   task automatic test_duplicates();
