@@ -235,10 +235,15 @@ module tb_model;
     in.put_trailer(4, 40, in.frame[4][30]);
     make_frame(in, 5, 12'h777, cycles, stubs, 30, 1'b1);
     in.enable[5] = 1'b0;
+    make_frame(in, 6, Tag, cycles, stubs, 30, 1'b0);
+    in.frame_valid[6][0] = 1'b0;
+    in.put_header(6, 3, Tag);
+    make_frame(in, 7, Tag, cycles, stubs, 30, 1'b0);
+    in.put_header(7, 8, Tag);
 
     out = model.run_slot(in);
     check(out.valid && out.tag == Tag, "tag of the lowest link with a majority");
-    check(out.link_err == 24'h00_001E, "failing links");
+    check(out.link_err == 24'h00_00DE, "failing links");
     check(out.link_fail[1][0] == 1 && out.link_fail[1][1] == 0 && out.link_fail[1][2] == 0,
           "wrong tag fails the header check only");
     check(out.link_fail[2][0] == 0 && out.link_fail[2][1] == 0 && out.link_fail[2][2] == 1,
@@ -247,6 +252,10 @@ module tb_model;
     check(out.link_fail[4][2] == 1 && out.link_fail[4][1] == 0, "second trailer");
     check(out.link_fail[5][0] + out.link_fail[5][1] + out.link_fail[5][2] == 0,
           "disabled link ignored");
+    check(out.link_fail[6][0] == 1 && out.link_fail[6][2] == 1,
+          "late header without a header in cycle 0 fails the header and frame checks");
+    check(out.link_fail[7][0] == 0 && out.link_fail[7][2] == 1,
+          "second header fails the frame check");
     check(out.mem[52].size() == 1 && out.mem[52][0].origin == origin_of(0, 5),
           "only the passed link contributes");
   endtask
