@@ -126,8 +126,9 @@ spy-long: | $(TB_SIM)
 
 # grant shares of the arbiter over saturated events, one run per weight set given as one digit per
 # seed type, outside make test. 44111111 is the most unequal set of eight types that the constants
-# check accepts, because a weight above 2 passes it only when one round of the weights takes
-# exactly the 112 passes, and 41111111111 is that of the eleven types of the displaced build.
+# check accepts, because a weight above 2 passes it only when one round of the weights takes 13 or
+# 14 of the 14 grants of a region, and 41111111111 is that of the eleven types of the displaced
+# build.
 FAIR_EVENTS ?= 1000
 FAIR_JOBS ?= 2
 ifeq ($(TB_BUILD),displaced)

@@ -419,20 +419,21 @@ package tb_pkg;
     return ApbAddrW'(int'(BankBase) + (int'(bank) << BankOffsetW) + int'(offset));
   endfunction
 
-  // code 4 of the constants check, a full seed buffer never runs short of passes
+  // code 4 of the constants check, a full seed buffer never runs short of its region's grants
   function automatic bit weights_fair(const_bank_t bank);
+    int unsigned region_grants;
     int unsigned round;
     int unsigned rounds;
+    int unsigned rest;
+    region_grants = MatchPasses / NumRegions;
     round = 0;
     for (int unsigned stype = 0; stype < TbNumTypes; stype++) round += bank.weight[stype];
-    round *= NumRegions;
-    if (NumRegions * TbNumTypes * SeedsPerPass <= MatchPasses || round == 0) return 1'b1;
-    rounds = MatchPasses / round;
+    if (TbNumTypes * SeedsPerPass <= region_grants || round == 0) return 1'b1;
+    rounds = region_grants / round;
+    rest = region_grants - rounds * round;
     for (int unsigned stype = 0; stype < TbNumTypes; stype++) begin
       int unsigned weight;
-      int unsigned rest;
       weight = bank.weight[stype];
-      rest = MatchPasses - rounds * round;
       if (rounds * weight + (weight < rest ? weight : rest) > SeedsPerPass) return 1'b0;
     end
     return 1'b1;

@@ -498,8 +498,10 @@
                      caps);
     probe_swap_trial("weights 3, 3, 2, 2 and four 1", 0, quotas,
                      probe_types(3, 3, 2, 2, 1, 1, 1, 1, 1), 0, caps);
-    probe_swap_trial("weights 3, 2, 2, 2 and four 1", 4, quotas,
+    probe_swap_trial("weights 3, 2, 2, 2 and four 1", 0, quotas,
                      probe_types(3, 2, 2, 2, 1, 1, 1, 1, 1), 0, caps);
+    probe_swap_trial("weights 4, 2, 2 and five 1", 4, quotas,
+                     probe_types(4, 2, 2, 1, 1, 1, 1, 1, 1), 0, caps);
     probe_swap_trial("weights 4, 2 and six 1", 4, quotas, probe_types(4, 2, 1, 1, 1, 1, 1, 1, 1), 0,
                      caps);
     probe_swap_trial("weights six 2 and two 1", 0, quotas, probe_types(2, 2, 2, 2, 2, 2, 1, 1, 1),

@@ -215,7 +215,7 @@ package tb_rules_pkg;
     rule_helix_t seed_helix[NumRegions][NumSeedTypes][$];
     int unsigned seed_inner[NumRegions][NumSeedTypes][$];
     int unsigned seed_outer[NumRegions][NumSeedTypes][$];
-    int unsigned passes;
+    int unsigned passes[NumRegions];
 
     // admission to output
     int unsigned guests[NumRegions];
@@ -365,7 +365,7 @@ package tb_rules_pkg;
 
     // every eligible seed is granted, so the grant order does not matter
     function void match();
-      passes = 0;
+      foreach (passes[region]) passes[region] = 0;
       for (int unsigned region = 0; region < NumRegions; region++) begin
         for (int unsigned stype = 0; stype < NumSeedTypes; stype++) begin
           int unsigned eligible;
@@ -373,7 +373,7 @@ package tb_rules_pkg;
           if (eligible > bank.match_quota[region][stype])
             eligible = bank.match_quota[region][stype];
           match_trunc[region][stype] = seed_helix[region][stype].size() - eligible;
-          passes += (eligible + SeedsPerPass - 1) / SeedsPerPass;
+          passes[region] += (eligible + SeedsPerPass - 1) / SeedsPerPass;
           for (int unsigned index = 0; index < eligible; index++) begin
             rule_track_t cand;
             int unsigned matched;
@@ -588,7 +588,10 @@ package tb_rules_pkg;
       route(event_item);
       seed();
       match();
-      if (passes > MatchPasses) fail("the rules do not follow the grant loop past its pass limit");
+      foreach (passes[region]) begin
+        if (passes[region] > MatchPasses / NumRegions)
+          fail("the rules do not follow the grant loop past the grants of a region");
+      end
       admit_and_fit();
       select();
     endfunction

@@ -650,6 +650,77 @@ module tb_top;
     send_all(events);
   endtask
 
+  // The late header is the one word that leaves the crc at its initial value, so its trailer
+  // matches whether or not the crc takes the late header in. The event carries its tag.
+  localparam logic [31:0] LateHeaderWord = 32'hB950_9BB6;
+  localparam int unsigned LateHeaderLink = 3;
+  localparam int unsigned LateHeaderCycle = 3;
+  localparam int unsigned LateTrailerCycle = 20;
+  localparam int unsigned SecondHeaderCycle = 9;
+
+  // link 3 carries stubs in every other cycle from 4 to 18 and its trailer in cycle 20
+  function automatic tb_event late_header_event(logic [TagW-1:0] tag);
+    tb_event event_item;
+    event_item = new(tag);
+    void'(gen.add_track(event_item, 0, 1));
+    void'(gen.add_track(event_item, 2, 4));
+    gen.add_noise(event_item, 40);
+    for (int index = event_item.stubs.size() - 1; index >= 0; index--) begin
+      if (event_item.stubs[index].link == LateHeaderLink) event_item.stubs.delete(index);
+    end
+    for (int unsigned cycle = 0; cycle < SlotCycles; cycle++)
+      event_item.used[LateHeaderLink][cycle] = 1'b0;
+    event_item.load[LateHeaderLink] = 0;
+    for (int unsigned cycle = LateHeaderCycle + 1; cycle <= LateTrailerCycle - 2; cycle += 2)
+      void'(event_item.add_stub(LateHeaderLink, cycle, gen.noise_word()));
+    event_item.trailer_delay[LateHeaderLink] = 2;
+    return event_item;
+  endfunction
+
+  task automatic late_header_counts(string what, int unsigned header, int unsigned frame);
+    logic [ApbAddrW-1:0] base;
+    base = CntLinkBase + 16 * LateHeaderLink;
+    reg_check(base, header, {what, ", header counter of link 3"});
+    reg_check(base + 4, 0, {what, ", crc counter of link 3"});
+    reg_check(base + 8, frame, {what, ", frame counter of link 3"});
+  endtask
+
+  // a header after cycle 0 fails the frame check, with and without a header in cycle 0
+  task automatic test_late_header();
+    tb_event events[$];
+    tb_event event_item;
+    timed_frame_t late;
+    if (crc_update(CrcInitial, 64'(LateHeaderWord), HeaderBits) != CrcInitial)
+      fail("the late header word changes the crc");
+    apply_reset();
+    start_run();
+
+    // no header in cycle 0, the header in cycle 3
+    event_item = late_header_event(LateHeaderWord[TagW-1:0]);
+    event_item.set_fault(LateHeaderLink, FAULT_NO_HEADER);
+    late.cycle = LateHeaderCycle;
+    late.kind = FRAME_HEADER;
+    late.word = LateHeaderWord;
+    event_item.extra_frames[LateHeaderLink].push_back(late);
+    events.push_back(event_item);
+    send_all(events);
+    drain();
+    check_counters();
+    late_header_counts("late header", 1, 1);
+
+    // a header in cycle 0 and a second one in cycle 9
+    reg_write(RegCounterClear, 32'h1);
+    events.delete();
+    event_item = late_header_event(random_tag());
+    late.cycle = SecondHeaderCycle;
+    late.word = {20'h0, event_item.tag};
+    event_item.extra_frames[LateHeaderLink].push_back(late);
+    events.push_back(event_item);
+    send_all(events);
+    drain();
+    late_header_counts("second header", 0, 1);
+  endtask
+
   task automatic test_swap_last_cycle();
     tb_event events[$];
     longint unsigned swap_done;
@@ -1117,8 +1188,8 @@ module tb_top;
 
     after_flood = results[1];
     after_quiet = results[3];
-    if (after_flood.grants[0] == after_quiet.grants[0])
-      fail("the probe starts at the same requester after the flood and after the quiet event");
+    if (after_flood.grants == after_quiet.grants)
+      fail("the probe has the same grant sequence after the flood and after the quiet event");
     if (after_flood.words[0][107:71] !== after_quiet.words[0][107:71])
       fail("probe headers differ after the flood and after the quiet event");
     if (after_flood.words.size() != after_quiet.words.size())
@@ -1202,6 +1273,7 @@ module tb_top;
       "range_edges": test_range_edges();
       "spurious_header": test_spurious_header();
       "link_errors": test_link_errors();
+      "late_header": test_late_header();
       "swap_last_cycle": test_swap_last_cycle();
       "backpressure": test_backpressure();
       "readout_backpressure": test_readout_backpressure();
@@ -1214,6 +1286,7 @@ module tb_top;
       "last_cycle_stub": test_last_cycle_stub();
       "reset_ports": test_reset_ports();
       "isolation": test_isolation();
+      "quota_flood": test_quota_flood();
       "merges": test_merges();
       "corner_boundary": test_corner_boundary();
       "corner_range_edges": test_corner_range_edges();

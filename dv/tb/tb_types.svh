@@ -393,11 +393,216 @@
     send_all(events);
     drain();
 
-    // with 112 passes in one round of the weights, each requester gets its weight in every event
+    // with a region's 14 grants in one round of the weights, each requester gets its weight in
+    // every event
     read_grants(grants);
     foreach (grants[stype]) begin
       if (grants[stype] != 3 * NumRegions * unequal[stype])
         fail($sformatf("type %0d has %0d grants in three saturated events, the weights give %0d",
                        stype, grants[stype], 3 * NumRegions * unequal[stype]));
+    end
+  endtask
+
+  // match quotas for every seed type, a flood of region A away from its edge bands
+
+  localparam int unsigned QuotaBaseLinks = 8;
+  localparam int unsigned QuotaBaseCycles = 70;
+  localparam int unsigned QuotaFloodStubs = 1024;
+  localparam int unsigned QuotaEvents = 6;
+
+  function automatic const_bank_t quota_bank();
+    const_bank_t bank;
+    bank = build_defaults();
+    for (int unsigned region = 0; region < NumRegions; region++) begin
+      for (int unsigned stype = 0; stype < NumSeedTypesMax; stype++) begin
+        if (stype >= 4 && stype < NumSeedTypes) bank.match_quota[region][stype] = MatchQuotaW'(8);
+        bank.fit_quota[region][stype] =
+            stype < 4 ? FitQuotaW'(2) : stype < NumSeedTypes ? FitQuotaW'(1) : '0;
+      end
+    end
+    return bank;
+  endfunction
+
+  // the words of an event in random order
+  function automatic void quota_shuffle(ref stub_word_t words[$]);
+    for (int index = words.size() - 1; index > 0; index--) begin
+      int unsigned other;
+      stub_word_t word;
+      other = urange(0, index);
+      word = words[index];
+      words[index] = words[other];
+      words[other] = word;
+    end
+  endfunction
+
+  // random tracks of seed types 0 to 7 and pile-up, 70 stubs on each of links 0 to 7
+  function automatic tb_event quota_base_event();
+    tb_event scratch;
+    tb_event event_item;
+    stub_word_t words[$];
+    int unsigned tracks;
+    scratch = new();
+    tracks = urange(20, 70);
+    repeat (tracks) void'(gen.add_track(scratch, urange(0, NumSeedTypes - 1)));
+    foreach (scratch.stubs[index]) words.push_back(scratch.stubs[index].word);
+    while (words.size() < QuotaBaseLinks * QuotaBaseCycles) words.push_back(gen.noise_word());
+    quota_shuffle(words);
+    event_item = new(random_tag());
+    foreach (words[index]) begin
+      if (!event_item.add_stub(index % QuotaBaseLinks, index / QuotaBaseLinks, words[index]))
+        fail("quota flood stub placed twice");
+    end
+    return event_item;
+  endfunction
+
+  // the base event with 1,024 stubs of chains inside region A on links 8 to 23, 16 a cycle
+  function automatic tb_event quota_flooded_event(tb_event base, int unsigned region);
+    tb_event scratch;
+    tb_event event_item;
+    stub_word_t words[$];
+    scratch = new();
+    while (scratch.stubs.size() < QuotaFloodStubs) begin
+      if (!gen.add_track(scratch, urange(0, NumSeedTypes - 1), region))
+        fail("no flood chain could be placed");
+    end
+    foreach (scratch.stubs[index]) words.push_back(scratch.stubs[index].word);
+    quota_shuffle(words);
+    event_item = new(base.tag);
+    foreach (base.stubs[index]) begin
+      void'(event_item.add_stub(base.stubs[index].link, base.stubs[index].cycle,
+                                base.stubs[index].word));
+    end
+    for (int unsigned index = 0; index < QuotaFloodStubs; index++) begin
+      int unsigned local_phi;
+      local_phi = words[index].phi[PhiLocalW-1:0];
+      if (words[index].phi[PhiW-1:PhiLocalW] != region || local_phi < DefaultConsts.edge_band ||
+          local_phi >= RegionSpan - DefaultConsts.edge_band)
+        fail("flood stub outside region A or inside an edge band");
+      if (!event_item.add_stub(QuotaBaseLinks + index % (NumLinks - QuotaBaseLinks),
+                               index / (NumLinks - QuotaBaseLinks), words[index]))
+        fail("flood stub placed twice");
+    end
+    return event_item;
+  endfunction
+
+  // passes that a region asks for, each seed type up to its match quota
+  function automatic int unsigned quota_need(gct_model_pkg::slot_out out, const_bank_t bank,
+                                             int unsigned region);
+    int unsigned need;
+    need = 0;
+    for (int unsigned stype = 0; stype < TbNumTypes; stype++) begin
+      int unsigned eligible;
+      eligible = out.seeds[region][stype].size();
+      if (eligible > bank.match_quota[region][stype]) eligible = bank.match_quota[region][stype];
+      if (eligible > SeedsPerEngine) eligible = SeedsPerEngine;
+      need += (eligible + SeedsPerPass - 1) / SeedsPerPass;
+    end
+    return need;
+  endfunction
+
+  // events from reset, their words at the port, checked against the model as usual
+  task automatic quota_run(const_bank_t bank, tb_event events[$],
+                           output tb_rules_pkg::tb_port_event seen[$]);
+    types_setup(bank);
+    start_run();
+    send_all(events);
+    corner_wait_outputs(events.size());
+    seen = corner_tracks;
+    drain();
+    check_counters();
+    check_status();
+  endtask
+
+  // track words of the regions other than A
+  function automatic void quota_others(tb_rules_pkg::tb_port_event seen, int unsigned region,
+                                       output logic [TrackW-1:0] words[$]);
+    words = {};
+    for (int unsigned word = 1; word < seen.words.size(); word++) begin
+      track_word_t track;
+      track = seen.words[word];
+      if (track.cid.region != region) words.push_back(seen.words[word]);
+    end
+  endfunction
+
+  // Each region A runs six events from reset, alone and then with A flooded. An event is taken
+  // when its flooded form asks for more than the 112 passes in all and A for more than its own
+  // share, so that a grant limit shared by all regions would cut other regions. The arbiter state
+  // carried between the events lets such a cut move the grants of later events too.
+  task automatic test_quota_flood();
+    int unsigned regions[3] = '{2, 5, NumRegions - 1};
+    const_bank_t bank;
+    gct_model_pkg::gct_model model;
+
+    bank = quota_bank();
+    model = new(TbBuild);
+    if (const_check(bank) != 0)
+      fail($sformatf("the bench's constants check refuses the quota bank with code %0d",
+                     const_check(bank)));
+    if (model.check_constants(bank) != 0)
+      fail($sformatf("the model's constants check refuses the quota bank with code %0d",
+                     model.check_constants(bank)));
+
+    foreach (regions[index]) begin
+      int unsigned region;
+      int unsigned changed;
+      tb_event events[2][$];
+      tb_rules_pkg::tb_port_event seen[2][$];
+
+      region = regions[index];
+      for (int unsigned item = 0; item < QuotaEvents; item++) begin
+        tb_event base;
+        tb_event flooded;
+        int unsigned total;
+        bit found;
+        found = 1'b0;
+        for (int attempt = 0; attempt < 40 && !found; attempt++) begin
+          gct_model_pkg::slot_out out;
+          base = quota_base_event();
+          flooded = quota_flooded_event(base, region);
+          out = preview_event(flooded, bank);
+          total = 0;
+          for (int unsigned other = 0; other < NumRegions; other++)
+            total += quota_need(out, bank, other);
+          found = total > MatchPasses && quota_need(out, bank, region) > MatchPasses / NumRegions;
+        end
+        if (!found)
+          fail($sformatf("no event with a flood of region %0d asks for more than %0d passes",
+                         region, MatchPasses));
+        $display("quota flood of region %0d, event %0d: %0d passes asked for in all", region, item,
+                 total);
+        events[0].push_back(base);
+        events[1].push_back(flooded);
+      end
+
+      quota_run(bank, events[0], seen[0]);
+      quota_run(bank, events[1], seen[1]);
+
+      // no track word of another region changes, every difference printed before the test fails
+      changed = 0;
+      for (int unsigned item = 0; item < QuotaEvents; item++) begin
+        logic [TrackW-1:0] alone[$];
+        logic [TrackW-1:0] flooded[$];
+        quota_others(seen[0][item], region, alone);
+        quota_others(seen[1][item], region, flooded);
+        if (alone.size() == 0)
+          fail($sformatf("quota flood of region %0d, event %0d: no other region sends a track",
+                         region, item));
+        if (flooded.size() != alone.size()) begin
+          $display("quota flood of region %0d, event %0d: other regions send %0d tracks alone, %0d flooded",
+                   region, item, alone.size(), flooded.size());
+          changed++;
+          continue;
+        end
+        foreach (alone[word]) begin
+          if (flooded[word] !== alone[word]) begin
+            $display("quota flood of region %0d, event %0d: track %0d of another region is %032h alone, %032h flooded",
+                     region, item, word, alone[word], flooded[word]);
+            changed++;
+          end
+        end
+      end
+      if (changed != 0)
+        fail($sformatf("quota flood of region %0d changes %0d track words of other regions", region,
+                       changed));
     end
   endtask
