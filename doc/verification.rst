@@ -280,8 +280,8 @@ The tests named ``corner_*`` take no expected value from the reference model.
 closed-form rules, written from the interface specification alone: routing,
 seeding, matching, admission, the fit arithmetic, duplicate removal, ranking and
 the header, track words and readout record of one event. It grants every eligible
-seed and stops a test whose events need more than 112 passes, because it does not
-follow the grant loop. A corner test compares the words at the ports with these
+seed and stops a test in which a region needs more than its 14 grants, because it
+does not follow the grant loop. A corner test compares the words at the ports with these
 rules while the scoreboard compares them with the model, so a rule that the model
 and the design get wrong in the same way fails the corner test. Every corner test
 first checks that its stimulus reaches the corner, and fails if it does not.
@@ -458,6 +458,8 @@ results".
      - Headers on twelve links and on one link before alignment, neither aligning, then a wrong tag on link 0, a tag shared by links 1 to 13 only, and a second header on link 5
    * - ``link_errors``
      - Every link fault and a disabled link carrying a bad frame, then random faults
+   * - ``late_header``
+     - Link 3 without a header in cycle 0, with a header carrying the event tag in cycle 3, stubs in cycles 4 to 18 and its trailer in cycle 20, then link 3 with a header in cycle 0 and a second one in cycle 9. Link 3's header, CRC and frame counters must read 1, 0 and 1 after the first event and 0, 0 and 1 after a clear and the second. The late header is the word that leaves the CRC at its initial value, so the trailer matches whether or not the late header is taken into the CRC
    * - ``swap_last_cycle``
      - Shadow writes and read-back during traffic, a swap request completing in cycle 71, a second request while pending, writes to banks in use, the old bank freed after its last release, a refused swap and the swap interrupts
    * - ``backpressure``
@@ -481,7 +483,7 @@ results".
    * - ``reset_ports``
      - Reset while words wait on both streams, then in the first cycle after reset an APB write of the run bit started in reset completes, both TREADY rise and every link sends a header, which does not align because the run bit counts from the next cycle
    * - ``isolation``
-     - One event sent after a flood of region 2 with 24 chains of random seed types and again after a quiet event, starting the grants at different requesters, with equal headers and track words
+     - One event sent after a flood of region 2 with 24 chains of random seed types and again after a quiet event in region 6, with a different grant sequence and equal headers and track words
    * - ``merges``
      - Two events of 40 chains near z = 0, five per region, where every chain is seeded in both halves and gives a track after the merge
    * - ``corner_boundary``
@@ -505,7 +507,7 @@ results".
    * - ``apb_tables``
      - Every offset of bank 0 after reset, with ``PSLVERR`` at the offsets that hold no entry, every entry of bank 1 written with ones and read back at its width after all writes, bank 0 refusing writes while active, and both banks read while events run
    * - ``const_check``
-     - 33 swap requests with the run bit clear, each rule of the constants check at and one over its limit (fit quotas summing to 12 and 13, ``NumRegions * sum(weight)`` of 112, 120 and 128, a zero weight of seed type 0 and of 7, caps summing to 64, 65 and 127), the weight rule of code 4 at its bounds on weight sets it accepts (4, 4 and six 1, 4, 3, 2 and five 1, 3, 3, 2, 2 and four 1, six 2 and two 1) and refuses (3 beside seven 1, 3, 2, 2, 2 and four 1, 4, 2 and six 1, 5, 2 and six 1), quotas and weights of seed types that are not built, and the lowest code of several failing rules, with the bank, pending bit, code, ``SWAP``, interrupt status and ``irq_o`` after each request. The bench's and the model's constants checks must give the planned code before each request
+     - 34 swap requests with the run bit clear, each rule of the constants check at and one over its limit (fit quotas summing to 12 and 13, ``NumRegions * sum(weight)`` of 112, 120 and 128, a zero weight of seed type 0 and of 7, caps summing to 64, 65 and 127), the weight rule of code 4 at its bounds on weight sets it accepts (4, 4 and six 1, 4, 3, 2 and five 1, 3, 3, 2, 2 and four 1, six 2 and two 1) and refuses (3 beside seven 1, 4, 2, 2 and five 1, 4, 2 and six 1, 5, 2 and six 1), 3, 2, 2, 2 and four 1 among the accepted sets, quotas and weights of seed types that are not built, and the lowest code of several failing rules, with the bank, pending bit, code, ``SWAP``, interrupt status and ``irq_o`` after each request. The bench's and the model's constants checks must give the planned code before each request
    * - ``limits``
      - Two events at and one over the port limit (four copies for one memory in a cycle, edge copies among them, and z-band stubs that copy to both halves), the budget of 32, the pair issue deadline (47 and 48 pairs) and the seed buffer (16 and 17 seeds), then two events at and one over a fit quota, a region cap and a match quota of 5 set in bank 1 before the run, with fit quotas of 6 for seed types 0 and 1 and 0 for the others. The model's counts must show each event at its limit
    * - ``stream_patterns``
@@ -532,6 +534,8 @@ results".
      - 46 events in which every link sends an L3 stub of region 3 in every cycle, so the port limit refuses 20 of the 24 copies of each cycle, then 38 events of stubs on layer codes 6 and 7 only. The port truncation counter of that memory and the unrouted stub counter must read 65,535, and the model must take both past it
    * - ``fairness_quick``
      - Three saturated events on weights of 4, 3, 2 and five 1 with match quotas of 31, the form of ``make fairness`` (section "Measured results") with three events. Every engine must fill its seed buffer and every event take 112 grants, the counters must equal the model's grants, and each seed type's share must lie within 5 % of its weight share
+   * - ``quota_flood``
+     - The default bank with match quotas of 8 for seed types 4 to 7 in every region and fit quotas of 2 for types 0 to 3 and 1 for types 4 to 7 (0 for types 8 to 10 in the displaced build), which both constants checks must accept. For each of regions 2, 5 and 7, six events of 20 to 70 random chains of seed types 0 to 7 and pile-up, 560 stubs on links 0 to 7, run from reset alone and again with 1,024 stubs of chains inside that region, away from its edge bands, on links 8 to 23 from cycle 0. An event is taken only when its flooded form asks for more than 112 passes in all and the flooded region for more than its 14 grants. Every run is checked against the model, and the track words of the other regions must be equal in both runs
    * - ``spy_tag``
      - Spy register reset values and read-back and a refused write to ``SPY_STATUS``, then the tag rule on events 1, 3 and 5, the second match dropped as busy, and ``SPY_TAG`` changed between two events
    * - ``spy_every``
@@ -575,11 +579,11 @@ measurements.
 The quick tests of the displaced build are listed in
 ``dv/tb/tests_displaced.txt``. Besides the tests below, it runs ``smoke`` (which
 reads the ``BUILD`` value), ``random``, ``full_links``, ``readout_isolation``,
-``isolation``, ``grant_counters`` and ``fairness_quick`` of the prompt build at
-eleven seed types. Chains of the bench's own generator have ``d0 = 0``, so the
+``isolation``, ``grant_counters``, ``fairness_quick``, ``quota_flood`` and
+``late_header`` of the prompt build at eleven seed types. Chains of the bench's own generator have ``d0 = 0``, so the
 displaced tracks come from the event generator (``--d0-max``). The grant tests use
 weights of 3, 2 and nine 1, which sum to 14, so one round of the weights takes the
-112 passes. ``make fairness TB_BUILD=displaced`` runs the weight sets 11111111111,
+14 grants of a region. ``make fairness TB_BUILD=displaced`` runs the weight sets 11111111111,
 21111111111, 22211111111, 41111111111 and 32111111111 with 1,000 saturated events
 each.
 
@@ -671,7 +675,7 @@ respond, at the cycle the specification gives. ``make unit-<name>`` runs one tes
      - Counters, the 32-bit grant counters, saturation, clear, readout records under long backpressure
    * - Reference model
      - ``model``
-     - Checks against hand-worked values, among them eight seed types, duplicate removal within a region on a flooded boundary chain, the weight check of code 4 and the grant counts, and the prediction of fit step 2 against the exact circle for ``|a| <= 0.31``
+     - Checks against hand-worked values, among them eight seed types, duplicate removal within a region on a flooded boundary chain, the link checks with a late and a second header, the weight check of code 4, the grant sequence of one region and of two regions with unused grants and a cut credit, and the grant counts, and the prediction of fit step 2 against the exact circle for ``|a| <= 0.31``
 
 The prompt build of the units that carry the records of the displaced build is
 compared with commit ``a16f740``, in which they took the prompt records only.
