@@ -410,6 +410,7 @@ package gct_model_pkg;
     stub_t                       mem         [           NumMems] [             $];
     seed_t                       seeds       [        NumRegions] [     TypeSlots] [$];
     cand_t                       cands       [        NumRegions] [             $];
+    bit                          outside     [        NumRegions] [             $];
     fitted_t                     fitted      [        NumRegions] [ThreadsPerLane];
 
     bit           [NumLinks-1:0] link_err;
@@ -885,6 +886,15 @@ package gct_model_pkg;
       z_p = sat(longint'($signed(par.z0)) + ((longint'($signed(par.tanl)) * radius) >>> 9), ParW);
     endfunction
 
+    // the projection into l1 outside the region, clear for the types seeded in l1
+    function bit outside_of(int unsigned stype, helix_t par, longint d0 = 0);
+      longint phi_p, z_p;
+      if (SeedLayers[stype].inner == 3'd0) return 1'b0;
+      if (build == BUILD_DISPLACED) project5(par, d0, 0, phi_p, z_p);
+      else project(par, 0, phi_p, z_p);
+      return phi_p < 0 || phi_p >= longint'(RegionPhiSpan) * 4;
+    endfunction
+
     // index of the matched stub of one layer, -1 when the window is empty
     function int best_stub(int unsigned stype, int unsigned layer, longint phi_p, longint z_p,
                            stub_t stubs[$]);
@@ -982,7 +992,9 @@ package gct_model_pkg;
             seed = out.seeds[region][stype][index];
             if (build == BUILD_DISPLACED) found = match_seed5(region, stype, index, seed, out, cand);
             else found = match_seed(region, stype, index, seed, out, cand);
-            if (found) out.cands[region].push_back(cand);
+            if (!found) continue;
+            out.cands[region].push_back(cand);
+            out.outside[region].push_back(outside_of(stype, seed.par, seed_d0(out, cand.cid)));
           end
         end
       end
@@ -1012,18 +1024,21 @@ package gct_model_pkg;
       end
 
       cands = out.cands[region];
+      if (out.outside[region].size() != cands.size())
+        $fatal(1, "region %0d: %0d outside flags for %0d candidates", region,
+               out.outside[region].size(), cands.size());
+
       foreach (cands[index]) begin
         cand_t cand;
         int unsigned stype;
-        int unsigned inner;
+        bit guest;
         bit merged;
 
         cand  = cands[index];
         stype = cand.cid.stype;
-        inner = 0;
-        while (!cand.hit[inner]) inner++;
 
-        if (!cand.stub[inner].primary) begin
+        guest = cand.hit[0] ? !cand.stub[0].primary : out.outside[region][index];
+        if (guest) begin
           out.guests[region]++;
           continue;
         end

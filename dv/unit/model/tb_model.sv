@@ -524,7 +524,8 @@ module tb_model;
     check(out.sent.size() == 1 && out.sent[0].cid == cid(2, 1, 0) &&
           out.sent[0].hit == 6'b111111, "quiet boundary sent once");
 
-    // the flood truncates region 3's copy of l1, so region 3 fits l2 to l6 as a home candidate
+    // the flood truncates region 3's copy of l1, and region 3's projections into l1 fall below
+    // its edge, so its candidates are guests all the same
     out = model.run_slot(boundary_slot(1'b1));
     check(out.mem[25].size() == MemDepth && out.budget_trunc[25] == 1,
           "l1 copy of region 3 refused");
@@ -537,14 +538,94 @@ module tb_model;
     foreach (shares[stype]) begin
       check(out.type_grants[stype] == shares[stype], $sformatf("grants of type %0d", stype));
     end
-    check(out.guests[3] == 0 && out.merges[2] == 5 && out.merges[3] == 4,
-          "flooded boundary merges");
+    check(out.cands[3].size() == 5 && out.outside[3].size() == 5, "five region 3 candidates");
+    foreach (out.cands[3][index]) begin
+      check(!out.cands[3][index].hit[0] && out.outside[3][index],
+            $sformatf("region 3 candidate %0d projects below the edge", index));
+    end
+    foreach (out.outside[2][index]) begin
+      check(!out.outside[2][index], $sformatf("region 2 candidate %0d inside", index));
+    end
+    check(out.guests[3] == 5 && out.merges[2] == 5 && out.merges[3] == 0,
+          "flooded boundary guests");
     check(out.lane[2][3].cid == cid(2, 1, 0) && out.lane[2][3].hit == 6'b111111, "region 2 thread");
-    check(out.lane[3][7].cid == cid(3, 3, 0) && out.lane[3][7].hit == 6'b111110, "region 3 thread");
-    check(model.shared_stubs(out.fitted[2][3], out.fitted[3][7]) == 5, "five shared stubs");
-    check(!out.removed[2][3] && !out.removed[3][7] && out.dup_removed.sum() == 0,
-          "no removal across regions");
-    check(out.sent.size() == 2, "both regions send the chain");
+    check(valid_slots(out, 2) == 1 && valid_slots(out, 3) == 0, "flooded, only region 2 fits");
+    check(out.sent.size() == 1 && out.sent[0].cid == cid(2, 1, 0), "flooded boundary sent once");
+  endtask
+
+  function automatic cand_t guest_cand(int unsigned stype, int unsigned index,
+                                       bit [NumLayers-1:0] hit, bit [NumLayers-1:0] primary);
+    cand_t cand;
+    cand = '0;
+    cand.valid = 1'b1;
+    cand.cid = cid(1, stype, index);
+    cand.hit = hit;
+    for (int unsigned layer = 0; layer < NumLayers; layer++) begin
+      if (!hit[layer]) continue;
+      cand.stub[layer].origin = origin_of(layer, 10 * index + layer);
+      cand.stub[layer].primary = primary[layer];
+    end
+    return cand;
+  endfunction
+
+  // the l1 stub decides where there is one, the flag of the projection into l1 elsewhere
+  task automatic test_guest_rule();
+    gct_model model;
+    slot_out out;
+    helix_t par;
+
+    model = new();
+    model.set_const(1'b0, test_consts());
+
+    par = helix(0, 65535, 0, 0);
+    check(!model.outside_of(2, par), "projection on the last quarter unit inside");
+    par.phi0 = 65536;
+    check(model.outside_of(2, par) && model.outside_of(7, par), "projection past the edge");
+    check(!model.outside_of(0, par) && !model.outside_of(1, par), "types seeded in l1 clear");
+    par.phi0 = 0;
+    check(!model.outside_of(4, par), "projection on zero inside");
+    par.phi0 = -1;
+    check(model.outside_of(4, par), "projection below zero");
+    par = helix(-9492, -1402, 2994, 9);
+    check(model.outside_of(3, par), "curved back across the lower edge");
+    par.rinv = -13200;
+    check(!model.outside_of(3, par), "curved into the region");
+
+    out = new();
+    out.cands[1].push_back(guest_cand(0, 0, 6'b001111, 6'b001111));
+    out.outside[1].push_back(1'b0);
+    out.cands[1].push_back(guest_cand(1, 0, 6'b011011, 6'b011010));
+    out.outside[1].push_back(1'b0);
+    out.cands[1].push_back(guest_cand(2, 0, 6'b011110, 6'b011110));
+    out.outside[1].push_back(1'b1);
+    out.cands[1].push_back(guest_cand(3, 0, 6'b111110, 6'b111100));
+    out.outside[1].push_back(1'b0);
+    out.cands[1].push_back(guest_cand(4, 0, 6'b001101, 6'b001101));
+    out.outside[1].push_back(1'b1);
+    out.cands[1].push_back(guest_cand(5, 0, 6'b111100, 6'b111100));
+    out.outside[1].push_back(1'b0);
+    model.admit(1, out);
+
+    check(out.guests[1] == 2 && out.merges[1] == 0, "two guests");
+    check(out.lane[1][0].cid == cid(1, 0, 0), "home l1 stub admitted");
+    check(!out.lane[1][3].valid, "secondary l1 stub is a guest");
+    check(!out.lane[1][6].valid, "projection outside is a guest");
+    check(out.lane[1][7].cid == cid(1, 3, 0), "secondary l2 stub with the projection inside");
+    check(out.lane[1][8].cid == cid(1, 4, 0), "home l1 stub decides over the flag");
+    check(out.lane[1][9].cid == cid(1, 5, 0), "home l3 stub with the projection inside");
+    check(valid_slots(out, 1) == 4, "four threads");
+  endtask
+
+  // the displaced build takes the d0 term into the projection into l1
+  task automatic test_guest_d0();
+    gct_model model;
+    helix_t par;
+
+    model = new(BUILD_DISPLACED);
+    par = helix(0, 100, 0, 0);
+    check(!model.outside_of(8, par), "triplet without d0 inside");
+    check(model.outside_of(8, par, 100), "d0 of 100 moves the projection below the edge");
+    check(!model.outside_of(8, par, -100), "negative d0 keeps it inside");
   endtask
 
   // region 3's track shares five stubs with region 2's and has the lower chi-square
@@ -1259,6 +1340,8 @@ module tb_model;
     test_seed();
     test_minus_half();
     test_boundary();
+    test_guest_rule();
+    test_guest_d0();
     test_grant();
     test_grant_counts();
     test_const_check();
