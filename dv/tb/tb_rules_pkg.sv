@@ -461,6 +461,14 @@ package tb_rules_pkg;
           longint'(track.index);
     endfunction
 
+    // projection into L1 outside the region, never for the types seeded in L1
+    function bit outside(rule_track_t cand);
+      longint phi_p;
+      if (SeedLayers[cand.stype].inner == 0) return 1'b0;
+      phi_p = sat(cand.par[1] - ((cand.par[0] * longint'(bank.radius[0])) >>> 12), ParW);
+      return phi_p < 0 || phi_p >= 4 * (1 << PhiLocalW);
+    endfunction
+
     // guests, merges and quotas, then the fit of a thread with zero covariance
     function void admit_and_fit();
       for (int unsigned region = 0; region < NumRegions; region++) begin
@@ -470,13 +478,12 @@ package tb_rules_pkg;
         foreach (taken[stype]) taken[stype] = 0;
         foreach (cands[index]) begin
           rule_track_t cand;
-          int unsigned lowest;
+          bit guest;
           bit merged;
           cand = cands[index];
           if (cand.region != region) continue;
-          lowest = 0;
-          while (!cand.hit[lowest]) lowest++;
-          if (!cand.stub[lowest].primary) begin
+          guest = cand.hit[0] ? !cand.stub[0].primary : outside(cand);
+          if (guest) begin
             guests[region]++;
             continue;
           end

@@ -1174,6 +1174,7 @@ module tb_top;
   `include "tb/tb_bad_link.svh"
   `include "tb/tb_probe.svh"
   `include "tb/tb_types.svh"
+  `include "tb/tb_edges.svh"
   `include "tb/tb_readback.svh"
   `include "tb/tb_readout.svh"
   `include "tb/tb_displaced.svh"
@@ -1241,6 +1242,10 @@ module tb_top;
       "swap_positions": test_swap_positions();
       "counter_clear": test_counter_clear();
       "flood_boundary": test_flood_boundary();
+      "boundary_pileup": test_boundary_pileup();
+      "boundary_port_truncation": test_boundary_port_truncation();
+      "boundary_outside_band": test_boundary_outside_band();
+      "flood_edge_band": test_flood_edge_band();
       "grant_counters": test_grant_counters();
       "fairness": test_fairness();
       "fairness_quick": test_fairness_quick();

@@ -102,9 +102,26 @@
     return -1;
   endfunction
 
-  // the stimulus holds when the flood leaves B a home track of type 2 on L2 to L6 that shares five
-  // stubs with A's track of type 0 and has the smaller chi-square, and B has no such track without
-  // the flood
+  // the candidate of the chain, known by the origin of its lowest hit layer
+  function automatic bit flood_cand(gct_model_pkg::slot_out out, int unsigned region,
+                                    logic [NumLayers-1:0] hit, int unsigned stype);
+    foreach (out.cands[region][index]) begin
+      cand_t cand;
+      int unsigned lowest;
+      cand = out.cands[region][index];
+      if (cand.hit != hit || cand.cid.stype != stype) continue;
+      lowest = 0;
+      while (!hit[lowest]) lowest++;
+      if (cand.stub[lowest].origin.link == ChainLink + lowest &&
+          cand.stub[lowest].origin.cycle == ChainCycle)
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // the stimulus holds when A sends the chain from type 0, and the flood refuses B's copy of its
+  // L1 stub, so that B matches the chain from type 2 on L2 to L6 with a home stub as its lowest,
+  // while B has no such candidate without the flood
   function automatic bit flood_pair(const_bank_t bank, int unsigned region, int side,
                                     output tb_event quiet, output tb_event flooded);
     int unsigned other;
@@ -116,9 +133,6 @@
       real z_slope;
       gct_model_pkg::slot_out quiet_out;
       gct_model_pkg::slot_out flooded_out;
-      int home;
-      int guest;
-      int quiet_guest;
 
       depth = urange(30, 80);
       slope = (real'(depth) + 30.0) / 250.0 + real'(urange(0, 1000)) / 1000.0 * 0.1;
@@ -132,18 +146,16 @@
 
       quiet_out = preview_event(quiet, bank);
       flooded_out = preview_event(flooded, bank);
-      home = flood_track(flooded_out, region, 6'b111111, 0);
-      guest = flood_track(flooded_out, other, 6'b111110, 2);
-      quiet_guest = flood_track(quiet_out, other, 6'b111110, 2);
-      if (home < 0 || guest < 0 || quiet_guest >= 0) continue;
-      if (flooded_out.fitted[other][guest].chi2 >= flooded_out.fitted[region][home].chi2) continue;
+      if (flood_track(flooded_out, region, 6'b111111, 0) < 0) continue;
+      if (!flood_cand(flooded_out, other, 6'b111110, 2) || flood_cand(quiet_out, other, 6'b111110, 2))
+        continue;
       for (int unsigned mem = 0; mem < MemsPerRegion; mem++) begin
         if (flooded_out.budget_trunc[other*MemsPerRegion+mem] < (FloodFactor - 1) * MemDepth)
           fail($sformatf("boundary flood leaves memory %0d of region %0d under four times its budget",
                          mem, other));
       end
-      $display("boundary flood: region %0d into %0d, chi-square %0d of A against %0d of B", region,
-               other, flooded_out.fitted[region][home].chi2, flooded_out.fitted[other][guest].chi2);
+      $display("boundary flood: region %0d into %0d, %0d guests of region %0d flooded", region,
+               other, flooded_out.guests[other], other);
       return 1'b1;
     end
     return 1'b0;

@@ -1,0 +1,440 @@
+  // boundary tracks sent once, and the edge band flood
+
+  localparam int unsigned EdgeLinkTruncated = 10;
+  localparam int unsigned EdgeChainLink = 8;
+  localparam int unsigned EdgeChainCycle = 20;
+  localparam int unsigned EdgeBaseLinks = 8;
+  localparam int unsigned EdgeBaseStubs = 70;
+  localparam int unsigned EdgeBaseTracks = 14;
+  localparam int unsigned EdgeFloodCycles = 64;
+  localparam int unsigned EdgeFloodEvents = 12;
+
+  class edge_chain;
+    origin_t stubs[$];
+    int unsigned region;
+    int unsigned other;
+  endclass
+
+  function automatic origin_t edge_origin(int unsigned link, int unsigned at_cycle);
+    origin_t origin;
+    origin.link = LinkW'(link);
+    origin.cycle = CycleW'(at_cycle);
+    return origin;
+  endfunction
+
+  function automatic longint edge_phi(int unsigned region, longint local_phi);
+    return (longint'(region) * RegionSpan + local_phi + NumRegions * RegionSpan) %
+        (NumRegions * RegionSpan);
+  endfunction
+
+  function automatic int unsigned edge_shared(origin_t first[$], origin_t second[$]);
+    int unsigned count;
+    count = 0;
+    foreach (first[index]) foreach (second[other]) if (first[index] == second[other]) count++;
+    return count;
+  endfunction
+
+  function automatic void edge_cand_stubs(cand_t cand, output origin_t stubs[$]);
+    stubs = {};
+    for (int unsigned layer = 0; layer < NumLayers; layer++)
+      if (cand.hit[layer]) stubs.push_back(cand.stub[layer].origin);
+  endfunction
+
+  function automatic void edge_track_stubs(fitted_t track, output origin_t stubs[$]);
+    stubs = {};
+    for (int unsigned layer = 0; layer < NumLayers; layer++)
+      if (track.hit[layer]) stubs.push_back(track.origin[layer]);
+  endfunction
+
+  // tracks of the model's result that hold three or more stubs of the chain
+  function automatic int unsigned edge_sends(gct_model_pkg::slot_out out, edge_chain chain);
+    int unsigned count;
+    count = 0;
+    foreach (out.sent[index]) begin
+      origin_t stubs[$];
+      edge_track_stubs(out.sent[index], stubs);
+      if (edge_shared(stubs, chain.stubs) >= 3) count++;
+    end
+    return count;
+  endfunction
+
+  // a candidate of the other region without an L1 hit whose lowest hit is a home stub and which
+  // holds two or more stubs of the chain, which a guest rule by the innermost stub would admit
+  function automatic bit edge_home_copy(gct_model_pkg::slot_out out, edge_chain chain);
+    foreach (out.cands[chain.other][index]) begin
+      cand_t cand;
+      origin_t stubs[$];
+      int unsigned lowest;
+      cand = out.cands[chain.other][index];
+      if (cand.hit[0]) continue;
+      lowest = 0;
+      while (!cand.hit[lowest]) lowest++;
+      if (!cand.stub[lowest].primary) continue;
+      edge_cand_stubs(cand, stubs);
+      if (edge_shared(stubs, chain.stubs) >= 2) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // input of the interface specification's boundary case, a pile-up L2 stub of region 0 next to
+  // the track's, from region 7 into region 0
+  function automatic edge_chain edge_pileup_event(const_bank_t bank, output tb_event event_item);
+    longint local_phi[NumLayers] = '{16265, 16470, 16707, 17002, 17297, 17658};
+    int z[NumLayers] = '{-2043, -2976, -4058, -5402, -6749, -8395};
+    int unsigned links[NumLayers] = '{9, 13, 17, 6, 18, 22};
+    int unsigned cycles[NumLayers] = '{1, 2, 1, 6, 0, 1};
+    edge_chain chain;
+    chain = new();
+    chain.region = NumRegions - 1;
+    chain.other = 0;
+    event_item = new(random_tag());
+    for (int unsigned layer = 0; layer < NumLayers; layer++) begin
+      void'(event_item.add_stub(links[layer], cycles[layer], gen.stub_word(
+          layer, int'(bank.radius[layer]), edge_phi(NumRegions - 1, local_phi[layer]), z[layer])));
+      chain.stubs.push_back(edge_origin(links[layer], cycles[layer]));
+    end
+    void'(event_item.add_stub(14, 2, gen.stub_word(1, int'(bank.radius[1]), edge_phi(0, 75), -2925)));
+    return chain;
+  endfunction
+
+  // a track from region A into A + 1 between L1 and L2, its L1 stub on link 10 behind four L1
+  // stubs of A + 1 in the same half on links 0 to 3 in the same cycle
+  function automatic edge_chain edge_truncated_event(const_bank_t bank, int unsigned region,
+                                                     output tb_event event_item);
+    int unsigned other;
+    int unsigned band;
+    other = (region + 1) % NumRegions;
+    band = bank.edge_band;
+    for (int attempt = 0; attempt < 200; attempt++) begin
+      edge_chain chain;
+      gct_model_pkg::slot_out out;
+      int depth;
+      real slope_low;
+      real slope_high;
+      real slope;
+      int at_cycle;
+      int sign;
+      int z_inner;
+      bit placed;
+
+      depth = srange(24, 240);
+      slope_low = real'(depth + 16) / (real'(bank.radius[1]) - real'(bank.radius[0]));
+      slope_high = real'(int'(band) + depth - 24) / (real'(bank.radius[3]) - real'(bank.radius[0]));
+      if (slope_high > 2.5) slope_high = 2.5;
+      if (slope_high <= slope_low) continue;
+      slope = slope_low + real'(urange(0, 1000)) / 1000.0 * (slope_high - slope_low);
+      at_cycle = srange(2, 60);
+      sign = urange(0, 1) == 0 ? -1 : 1;
+      z_inner = sign * srange(int'(bank.z_band) + 40, 1500);
+
+      chain = new();
+      chain.region = region;
+      chain.other = other;
+      event_item = new(random_tag());
+      placed = 1'b1;
+      for (int unsigned link = 0; link < PortLimit; link++) begin
+        placed &= event_item.add_stub(link, at_cycle, gen.stub_word(
+            0, int'(bank.radius[0]), edge_phi(other, srange(int'(band), RegionSpan - int'(band) - 1)),
+            sign * srange(int'(bank.z_band) + 40, 3000)));
+      end
+      for (int unsigned layer = 0; layer < NumLayers; layer++) begin
+        real lever;
+        longint local_phi;
+        int z;
+        lever = real'(bank.radius[layer]) - real'(bank.radius[0]);
+        local_phi = RegionSpan - depth + longint'($rtoi($floor(slope * lever + 0.5)));
+        z = $rtoi($floor(real'(z_inner) * real'(bank.radius[layer]) / real'(bank.radius[0]) + 0.5));
+        placed &= event_item.add_stub(EdgeLinkTruncated + layer, at_cycle, gen.stub_word(
+            layer, int'(bank.radius[layer]), edge_phi(region, local_phi), z));
+        chain.stubs.push_back(edge_origin(EdgeLinkTruncated + layer, at_cycle));
+      end
+      if (!placed) fail("truncated chain stub placed twice");
+
+      out = preview_event(event_item, bank);
+      if (edge_sends(out, chain) == 0) continue;
+      return chain;
+    end
+    fail($sformatf("no chain of region %0d is sent by the model", region));
+    return null;
+  endfunction
+
+  // a track from region A into A + 1 between L2 and L3, its L1 stub deeper in A than the edge band,
+  // z near the z band at L2 and strip z spread, so that some neighbour candidate misses the copy
+  // of the L2 stub and starts on a home stub
+  function automatic edge_chain edge_deep_event(const_bank_t bank, int unsigned region,
+                                                output tb_event event_item);
+    int unsigned other;
+    int unsigned band;
+    other = (region + 1) % NumRegions;
+    band = bank.edge_band;
+    for (int attempt = 0; attempt < 2000; attempt++) begin
+      edge_chain chain;
+      gct_model_pkg::slot_out out;
+      real slope;
+      int depth;
+      int z_outer;
+      real z_slope;
+      longint local_phi[NumLayers];
+      bit placed;
+
+      slope = 1.5 + real'(urange(0, 1000)) / 1000.0 * 1.3;
+      depth = srange(100, int'(band) - 40);
+      for (int unsigned layer = 0; layer < NumLayers; layer++) begin
+        real lever;
+        lever = real'(bank.radius[layer]) - real'(bank.radius[1]);
+        local_phi[layer] = RegionSpan - depth + longint'($rtoi($floor(slope * lever + 0.5)));
+      end
+      if (local_phi[0] >= RegionSpan - band - 8) continue;
+      if (local_phi[2] < RegionSpan + 8 || local_phi[3] >= RegionSpan + band - 8) continue;
+      z_outer = (urange(0, 1) == 0 ? -1 : 1) * srange(int'(bank.z_band) + 1, int'(bank.z_band) + 80);
+      z_slope = real'(srange(-400, 400)) / 1000.0;
+
+      chain = new();
+      chain.region = region;
+      chain.other = other;
+      event_item = new(random_tag());
+      placed = 1'b1;
+      for (int unsigned layer = 0; layer < NumLayers; layer++) begin
+        int z;
+        z = z_outer + $rtoi($floor(z_slope * (real'(bank.radius[layer]) - real'(bank.radius[1])) + 0.5));
+        if (layer >= 3) z += srange(-100, 100);
+        placed &= event_item.add_stub(EdgeChainLink + layer, EdgeChainCycle, gen.stub_word(
+            layer, int'(bank.radius[layer]), edge_phi(region, local_phi[layer]), z));
+        chain.stubs.push_back(edge_origin(EdgeChainLink + layer, EdgeChainCycle));
+      end
+      if (!placed) fail("deep chain stub placed twice");
+
+      out = preview_event(event_item, bank);
+      if (edge_sends(out, chain) == 0 || !edge_home_copy(out, chain)) continue;
+      return chain;
+    end
+    return null;
+  endfunction
+
+  // the words of one event against the rule that a track is sent once, each word's stubs taken
+  // from the model's candidate of the same canonical id
+  function automatic void edge_check_once(string name, int unsigned index,
+                                          gct_model_pkg::slot_out out, edge_chain chain);
+    tb_rules_pkg::tb_port_event seen;
+    origin_t stubs[MaxTracks][$];
+    cid_t cids[MaxTracks];
+    int unsigned tracks;
+    int unsigned holding;
+
+    seen = corner_tracks[index];
+    tracks = seen.words.size() - 1;
+    holding = 0;
+    for (int unsigned word = 0; word < tracks; word++) begin
+      track_word_t track;
+      bit found;
+      track = seen.words[word+1];
+      cids[word] = track.cid;
+      found = 1'b0;
+      foreach (out.cands[track.cid.region][position]) begin
+        if (out.cands[track.cid.region][position].cid != track.cid) continue;
+        edge_cand_stubs(out.cands[track.cid.region][position], stubs[word]);
+        found = 1'b1;
+      end
+      if (!found)
+        fail($sformatf("%s event %0d: track %0d has id %03h, which the model never matched", name,
+                       index, word, track.cid));
+      if (edge_shared(stubs[word], chain.stubs) >= 3) holding++;
+    end
+
+    for (int unsigned word = 0; word < tracks; word++) begin
+      for (int unsigned other = word + 1; other < tracks; other++) begin
+        int unsigned shared;
+        shared = edge_shared(stubs[word], stubs[other]);
+        if (shared >= 2)
+          fail($sformatf("%s event %0d: tracks %03h and %03h share %0d stubs", name, index,
+                         cids[word], cids[other], shared));
+      end
+    end
+    if (holding == 0)
+      fail($sformatf("%s event %0d: no track holds three stubs of the chain", name, index));
+  endfunction
+
+  // sends the events and checks each against the rule, the model comparing every word meanwhile
+  task automatic edge_run(string name, tb_event events[$], edge_chain chains[$]);
+    int unsigned first;
+    int unsigned home_copies;
+    first = sb.state.history.size();
+    send_all(events);
+    corner_wait_outputs(events.size());
+    home_copies = 0;
+    foreach (events[index]) begin
+      gct_model_pkg::slot_out out;
+      out = sb.state.history[first+index];
+      home_copies += edge_home_copy(out, chains[index]);
+      edge_check_once(name, index, out, chains[index]);
+    end
+    $display("%s: %0d events, each track sent once, %0d with a home candidate of the other region",
+             name, events.size(), home_copies);
+  endtask
+
+  task automatic test_boundary_pileup();
+    tb_event events[$];
+    edge_chain chains[$];
+    tb_event event_item;
+    corner_setup();
+    start_run();
+    chains.push_back(edge_pileup_event(build_defaults(), event_item));
+    events.push_back(event_item);
+    edge_run("boundary pile-up", events, chains);
+  endtask
+
+  task automatic test_boundary_port_truncation();
+    tb_event events[$];
+    edge_chain chains[$];
+    corner_setup();
+    start_run();
+    repeat (12) begin
+      tb_event event_item;
+      chains.push_back(edge_truncated_event(build_defaults(), urange(0, NumRegions - 1),
+                                            event_item));
+      events.push_back(event_item);
+    end
+    edge_run("boundary port truncation", events, chains);
+  endtask
+
+  task automatic test_boundary_outside_band();
+    tb_event events[$];
+    edge_chain chains[$];
+    const_bank_t bank;
+    bank = all_types_bank();
+    types_setup(bank);
+    start_run();
+    repeat (4) begin
+      tb_event event_item;
+      edge_chain chain;
+      chain = edge_deep_event(bank, urange(0, NumRegions - 1), event_item);
+      if (chain == null) fail("no chain with its L1 stub outside the edge band meets the case");
+      chains.push_back(chain);
+      events.push_back(event_item);
+    end
+    edge_run("boundary outside the band", events, chains);
+  endtask
+
+  // flood of the upper edge band of one region
+
+  // 14 chains and pile-up on links 0 to 7, 70 stubs on each from cycle 0
+  function automatic tb_event edge_base_event();
+    tb_event event_item;
+    event_item = new(random_tag());
+    for (int unsigned link = 0; link < NumLinks; link++) begin
+      for (int unsigned at_cycle = 0; at_cycle < SlotCycles; at_cycle++) begin
+        if (link >= EdgeBaseLinks || at_cycle >= EdgeBaseStubs) event_item.used[link][at_cycle] = 1'b1;
+      end
+    end
+    repeat (EdgeBaseTracks) begin
+      if (!gen.add_track(event_item, urange(0, TbNumTypes - 1))) fail("no chain could be placed");
+    end
+    for (int unsigned link = 0; link < EdgeBaseLinks; link++) begin
+      for (int unsigned at_cycle = 0; at_cycle < EdgeBaseStubs; at_cycle++) begin
+        if (!event_item.used[link][at_cycle])
+          void'(event_item.add_stub(link, at_cycle, gen.noise_word()));
+      end
+    end
+    for (int unsigned link = 0; link < NumLinks; link++) begin
+      for (int unsigned at_cycle = 0; at_cycle < SlotCycles; at_cycle++) begin
+        if (link >= EdgeBaseLinks || at_cycle >= EdgeBaseStubs) event_item.used[link][at_cycle] = 1'b0;
+      end
+    end
+    if (event_item.stubs.size() != EdgeBaseLinks * EdgeBaseStubs)
+      fail($sformatf("%0d stubs on links 0 to 7", event_item.stubs.size()));
+    return event_item;
+  endfunction
+
+  // the same words, and two stubs per cycle for every memory of the region on links 8 to 23, each
+  // in its upper edge band, L1 and L2 outside the z band so that each goes to one half
+  function automatic tb_event edge_flooded_event(const_bank_t bank, tb_event base,
+                                                 int unsigned region);
+    tb_event event_item;
+    int unsigned band;
+    band = bank.edge_band;
+    event_item = new(base.tag);
+    foreach (base.stubs[index]) begin
+      void'(event_item.add_stub(base.stubs[index].link, base.stubs[index].cycle,
+                                base.stubs[index].word));
+    end
+    for (int unsigned at_cycle = 0; at_cycle < EdgeFloodCycles; at_cycle++) begin
+      for (int unsigned mem = 0; mem < MemsPerRegion; mem++) begin
+        for (int unsigned copy = 0; copy < 2; copy++) begin
+          int unsigned layer;
+          int z;
+          layer = mem < 4 ? mem / 2 : mem - 2;
+          if (mem < 4 && mem % 2 == 0) z = -srange(int'(bank.z_band) + 1, 3000);
+          else if (mem < 4) z = srange(int'(bank.z_band), 3000);
+          else z = srange(-3000, 3000);
+          if (!event_item.add_stub(EdgeBaseLinks + 2 * mem + copy, at_cycle, gen.stub_word(
+                  layer, int'(bank.radius[layer]),
+                  edge_phi(region, srange(RegionSpan - int'(band), RegionSpan - 1)), z)))
+            fail("flood stub placed twice");
+        end
+      end
+    end
+    return event_item;
+  endfunction
+
+  function automatic void edge_region_words(tb_rules_pkg::tb_port_event seen, int unsigned region,
+                                            output logic [TrackW-1:0] words[$]);
+    words = {};
+    for (int unsigned word = 1; word < seen.words.size(); word++) begin
+      track_word_t track;
+      track = seen.words[word];
+      if (track.cid.region == region) words.push_back(seen.words[word]);
+    end
+  endfunction
+
+  // the same events from reset twice, the second time with the flood, and every region but the
+  // flooded one compared between the runs
+  task automatic test_flood_edge_band();
+    tb_event quiet[$];
+    tb_event flooded[$];
+    tb_rules_pkg::tb_port_event alone[$];
+    int unsigned region;
+    int unsigned next;
+    int unsigned next_differs;
+    int unsigned others_differ;
+
+    region = urange(0, NumRegions - 1);
+    next = (region + 1) % NumRegions;
+    repeat (EdgeFloodEvents) quiet.push_back(edge_base_event());
+    foreach (quiet[index]) flooded.push_back(edge_flooded_event(build_defaults(), quiet[index], region));
+
+    corner_setup();
+    start_run();
+    send_all(quiet);
+    corner_wait_outputs(quiet.size());
+    alone = corner_tracks;
+
+    corner_setup();
+    start_run();
+    send_all(flooded);
+    corner_wait_outputs(flooded.size());
+
+    next_differs = 0;
+    others_differ = 0;
+    foreach (quiet[index]) begin
+      bit other_differs;
+      other_differs = 1'b0;
+      for (int unsigned other = 0; other < NumRegions; other++) begin
+        logic [TrackW-1:0] quiet_words[$];
+        logic [TrackW-1:0] flooded_words[$];
+        if (other == region) continue;
+        edge_region_words(alone[index], other, quiet_words);
+        edge_region_words(corner_tracks[index], other, flooded_words);
+        if (quiet_words == flooded_words) continue;
+        $display("flood of region %0d: event %0d, region %0d sends %0d tracks alone and %0d flooded",
+                 region, index, other, quiet_words.size(), flooded_words.size());
+        if (other == next) next_differs++;
+        else other_differs = 1'b1;
+      end
+      others_differ += other_differs;
+    end
+    $display("flood of region %0d: region %0d differs in %0d of %0d events, other regions in %0d",
+             region, next, next_differs, quiet.size(), others_differ);
+    if (next_differs + others_differ > 0)
+      fail($sformatf("flood of region %0d changes region %0d in %0d of %0d events, others in %0d",
+                     region, next, next_differs, quiet.size(), others_differ));
+  endtask
