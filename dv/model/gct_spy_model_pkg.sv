@@ -126,6 +126,23 @@ package gct_spy_model_pkg;
       return words.size() + segments();
     endfunction
 
+    // track section as word positions of the record
+    function int unsigned track_first();
+      return raw ? raw_count : 0;
+    endfunction
+
+    function int unsigned track_words();
+      return page_drop ? 0 : 2 * out.words.size();
+    endfunction
+
+    // such a segment is not started before the formatter has written the whole track section
+    function bit segment_holds_tracks(int unsigned segment);
+      int unsigned first;
+      first = segment * SpySegmentWords;
+      return track_words() != 0 && first < track_first() + track_words() &&
+          first + SpySegmentWords > track_first();
+    endfunction
+
     function bit [ReadoutW-1:0] segment_head(int unsigned segment);
       spy_segment_head_t head;
       head = '0;
@@ -340,6 +357,11 @@ package gct_spy_model_pkg;
       if (!ready()) return 1'b0;
       word = held.stream_word(position, last);
       return 1'b1;
+    endfunction
+
+    // the next segment of the held record holds track-section words
+    function bit waits_for_tracks();
+      return ready() && held.segment_holds_tracks(position / SpyPacketWords);
     endfunction
 
     function bit at_segment_start();
