@@ -268,7 +268,11 @@ decision that follows its cycle 720, so a spy segment may not start after cycle
 738 of an event whose readout record is still waiting. The two cycles allow for
 the FIFO write and the choice of the next packet. Once a held record's event has
 passed the end of its formatter window (cycle 792), the stream may not stay idle
-for more than 16 cycles. Spy drops are counted in the cycle of their decision. A
+for more than 16 cycles, unless the next segment holds words of the track section.
+Such a segment may wait for the formatter until cycle 1024 of the event, when the
+header is presented on the track stream, and then also for no more than 16 idle
+cycles. A segment that meets no low ``ro_tready_i`` must end within 64 cycles of
+its first word. Spy drops are counted in the cycle of their decision. A
 read of ``SPY_STATUS`` is not judged at a change of the buffer state, nor within 17
 cycles of a late keep, which shows only after the readout record write.
 

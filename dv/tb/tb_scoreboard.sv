@@ -68,6 +68,8 @@ module tb_scoreboard
   bit spy_packet;
   longint unsigned spy_starts[$];
   int unsigned spy_idle;
+  int unsigned spy_segment_cycles;
+  bit spy_segment_stalled;
   logic spy_irq;
   logic spy_irq_enable;
   bit spy_drop_now;
@@ -97,6 +99,8 @@ module tb_scoreboard
     spy_packet = 1'b0;
     spy_starts.delete();
     spy_idle = 0;
+    spy_segment_cycles = 0;
+    spy_segment_stalled = 1'b0;
     spy_irq = 1'b0;
     spy_irq_enable = 1'b0;
   endfunction
@@ -322,20 +326,42 @@ module tb_scoreboard
   endfunction
 
   // A held record is ready once the formatter window of its event has ended, and the stream may
-  // then idle for SpyIdleLimit cycles.
+  // then idle for SpyIdleLimit cycles. A segment that holds track-section words may wait longer,
+  // until the formatter has written the whole section. The only bound the interface gives for
+  // that is the header of the event on the track stream in its cycle 1024.
+  function automatic longint unsigned spy_idle_from();
+    if (spy.waits_for_tracks()) return spy.held.start + LatencyCycles;
+    return spy.held.start + WinFormat + SlotCycles;
+  endfunction
+
+  // record words of the held record accepted so far, segment words left out
+  function automatic int unsigned spy_words_sent();
+    int unsigned offset;
+    offset = spy.position % SpyPacketWords;
+    return spy.position / SpyPacketWords * SpySegmentWords + (offset > 0 ? offset - 1 : 0);
+  endfunction
+
   function automatic bit spy_stream();
     logic [ReadoutW-1:0] word;
     bit last;
     if (record_words.size() != 0) return 1'b0;
+    if (spy_packet) begin
+      spy_segment_cycles++;
+      if (!ro_tready_i) spy_segment_stalled = 1'b1;
+    end
     if (!ro_tvalid_i) begin
-      if (spy.ready() && now > spy.held.start + WinFormat + SlotCycles) begin
+      if (spy.ready() && now > spy_idle_from()) begin
         spy_idle++;
         if (spy_idle > SpyIdleLimit)
           fail($sformatf(
-               "readout stream idle for %0d cycles at cycle %0d while the spy record of event %0d waits",
+               "%s %0d cycles at cycle %0d (cycle %0d of event %0d), %0d of its %0d words sent",
+               "readout stream idle while a spy record waits for",
                spy_idle,
                now,
-               spy.held.number
+               now - spy.held.start,
+               spy.held.number,
+               spy_words_sent(),
+               spy.held.words.size()
                ));
       end else begin
         spy_idle = 0;
@@ -348,7 +374,11 @@ module tb_scoreboard
     if (!spy.next_word(word, last))
       fail($sformatf("spy segment word %016h at cycle %0d with no spy record ready", ro_tdata_i, now
            ));
-    if (!spy_packet) spy_starts.push_back(now);
+    if (!spy_packet) begin
+      spy_starts.push_back(now);
+      spy_segment_cycles = 1;
+      spy_segment_stalled = !ro_tready_i;
+    end
     spy_packet = 1'b1;
     if (ro_tdata_i !== word || ro_tlast_i !== last)
       fail($sformatf(
@@ -363,7 +393,17 @@ module tb_scoreboard
     if (!ro_tready_i) return 1'b1;
 
     last_readout = now;
-    if (last) spy_packet = 1'b0;
+    if (last) begin
+      spy_packet = 1'b0;
+      if (!spy_segment_stalled && spy_segment_cycles > SpyPacketWords)
+        fail($sformatf(
+             "spy segment %0d of event %0d took %0d cycles to cycle %0d with ro_tready_i high",
+             spy.position / SpyPacketWords,
+             spy.held.number,
+             spy_segment_cycles,
+             now
+             ));
+    end
     if (spy.accept(now)) begin
       state.add(CntSpySent, 1);
       if (state.verbose) $display("%0d: spy record sent", now);
