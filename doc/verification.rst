@@ -558,6 +558,10 @@ results".
      - 24 events with random framing, link faults and floods under random backpressure on both streams and a disabled link, every kept record compared word for word
    * - ``spy_isolation``
      - 64 events of one to eight chains with random framing, floods and bad CRCs, run twice from reset with the track stream's TREADY high. The first run has spy capture off and the readout TREADY high. The second selects every event by every rule, holds the readout TREADY low until 2,000 to 2,500 cycles after cycle 1024 of the first event, and then low for 1 to 3,000 cycles at a time. The accepted track words, their last flags and their cycles from alignment must be equal, and one stall must reach 2,000 cycles. ``make spy-long`` runs it with 200 events outside ``make test``
+   * - ``spy_track_section``
+     - 30 events with both streams always ready and ``SPY_CTRL`` at 0x8, each of 0 to 40 chains and 0 to 200 pile-up stubs, four in five with five L3 stubs of region 2 in one cycle on links 0 to 4 (a port truncation), and events 2, 7, 12 and so on of 40 chains that give 39 tracks or more. Every kept record must leave whole by cycle 1024 of its event plus 70 cycles per segment and 40 more, ``SPY_STATUS`` is read in every slot, ``SPY_SENT`` and ``SPY_BUSY`` are compared with the model whenever the buffer is free during the reads, and ``SPY_STATUS`` must read 0 after the drain. A record of 39 tracks or more must be kept, and records must be kept up to the last events
+   * - ``spy_every_full``
+     - Every rule with ``SPY_EVERY`` at 3 and both streams always ready on four events of 0 to 40 chains and up to 1,500 pile-up stubs, event 2 of 40 chains that give 39 tracks or more and kept early with raw words, with the checks of ``spy_track_section``. ``make spy-full-long`` runs it with 120 events outside ``make test``
    * - ``spy_reset``
      - Reset while a spy segment is on the stream and the spy drop interrupt is set, a read of ``SPY_STATUS`` set up in the first cycle after reset, the spy registers, spy counters and interrupt bits at 0, then new events captured and compared
 
@@ -579,9 +583,9 @@ measurements.
 The quick tests of the displaced build are listed in
 ``dv/tb/tests_displaced.txt``. Besides the tests below, it runs ``smoke`` (which
 reads the ``BUILD`` value), ``random``, ``full_links``, ``readout_isolation``,
-``isolation``, ``grant_counters`` and ``fairness_quick`` of the prompt build at
-eleven seed types. Chains of the bench's own generator have ``d0 = 0``, so the
-displaced tracks come from the event generator (``--d0-max``). The grant tests use
+``isolation``, ``grant_counters``, ``fairness_quick``, ``spy_track_section`` and
+``spy_every_full`` of the prompt build at eleven seed types. Chains of the bench's
+own generator have ``d0 = 0``, so the displaced tracks come from the event generator (``--d0-max``). The grant tests use
 weights of 3, 2 and nine 1, which sum to 14, so one round of the weights takes the
 112 passes. ``make fairness TB_BUILD=displaced`` runs the weight sets 11111111111,
 21111111111, 22211111111, 41111111111 and 32111111111 with 1,000 saturated events

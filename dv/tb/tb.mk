@@ -124,6 +124,16 @@ spy-long: | $(TB_SIM)
 	  > $(READOUT_LONG_DIR)/spy.seed$(SEED).log 2>&1; rc=$$?; \
 	  tail -3 $(READOUT_LONG_DIR)/spy.seed$(SEED).log; $(call run_result,$(READOUT_LONG_DIR)/spy.seed$(SEED).log)
 
+# spy capture of every third event by every rule, on 120 events of up to 1,500 pile-up stubs on
+# SEED with both streams always ready, outside make test
+.PHONY: spy-full-long
+spy-full-long: | $(TB_SIM)
+	@mkdir -p $(READOUT_LONG_DIR)
+	timeout -k 10 $(READOUT_LONG_TIMEOUT) $(TB_SIM) $(TB_RUN_FLAGS) +TEST=spy_every_full +EVENTS=120 \
+	  > $(READOUT_LONG_DIR)/spy_full.seed$(SEED).log 2>&1; rc=$$?; \
+	  tail -3 $(READOUT_LONG_DIR)/spy_full.seed$(SEED).log; \
+	  $(call run_result,$(READOUT_LONG_DIR)/spy_full.seed$(SEED).log)
+
 # grant shares of the arbiter over saturated events, one run per weight set given as one digit per
 # seed type, outside make test. 44111111 is the most unequal set of eight types that the constants
 # check accepts, because a weight above 2 passes it only when one round of the weights takes

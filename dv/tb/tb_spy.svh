@@ -4,6 +4,11 @@
   // readout record is written as late as cycle 1024, so selections this many slots apart find it free.
   localparam int unsigned SpyGapSlots = 17;
   localparam int unsigned SpyEvents = 64;
+  localparam int unsigned SpyWholeEvents = 30;
+  localparam int unsigned SpyFullEvents = 4;
+  // cycles of one segment and the readout record that may go ahead of it
+  localparam int unsigned SpySegmentCycles = SpyPacketWords + ReadoutRecordWords + 2;
+  localparam int unsigned SpyLeaveMargin = 40;
 
   class tb_spy_sent;
     tb_event item;
@@ -27,6 +32,7 @@
   tb_spy_packet trk_open;
   int unsigned spy_records_seen;
   int unsigned spy_seen_base;
+  bit spy_leave_check;
 
   // both sinks, packet by packet, apart from the scoreboard
   always @(posedge clk_i) begin
@@ -52,6 +58,26 @@
           trk_open = null;
         end
       end
+    end
+  end
+
+  // With the readout stream always ready, a kept record leaves whole once its track section is
+  // written, which is at the latest when the event's header is presented in cycle 1024.
+  always @(posedge clk_i) begin
+    if (rst_ni && spy_leave_check && sb.spy.held != null && sb.spy.held.late_done) begin
+      spy_event item;
+      longint unsigned limit;
+      item  = sb.spy.held;
+      limit = item.start + LatencyCycles + item.segments() * SpySegmentCycles + SpyLeaveMargin;
+      if (sb.now > limit)
+        fail($sformatf(
+             "spy record of event %0d kept in its cycle %0d, %0d of its %0d words sent by its cycle %0d",
+             item.number,
+             item.kept_at - item.start,
+             sb.spy_words_sent(),
+             item.words.size(),
+             sb.now - item.start
+             ));
     end
   end
 
@@ -169,6 +195,7 @@
     spy_low_longest = 0;
     spy_seen_base = sb.state.events_seen;
     spy_capture_on = 1'b1;
+    spy_leave_check = 1'b0;
   endtask
 
   // frames are built once, so the words compared later are those the drivers sent
@@ -1098,4 +1125,172 @@
     wait_events(6);
     spy_finish(counts);
     spy_expect(counts[0] >= 2 && sb.spy.busy_drops >= 1, "records and drops after reset");
+  endtask
+
+  // five L3 stubs of region 2 on links 0 to 4 in one cycle, one more than the port limit
+  function automatic void spy_add_port_stubs(tb_event event_item);
+    int unsigned first;
+    first = urange(1, LastCycle - 1);
+    for (int unsigned step = 0; step < LastCycle - 1; step++) begin
+      int unsigned at_cycle;
+      bit free;
+      at_cycle = 1 + (first - 1 + step) % (LastCycle - 1);
+      free = 1'b1;
+      for (int unsigned link = 0; link <= PortLimit; link++) free &= !event_item.used[link][at_cycle];
+      if (!free) continue;
+      for (int unsigned link = 0; link <= PortLimit; link++) begin
+        void'(event_item.add_stub(link, at_cycle, gen.stub_word(
+            2, DefaultConsts.radius[2], 2 * RegionSpan + RegionSpan / 2 + 9 * link, 150 * link - 300
+        )));
+      end
+      return;
+    end
+    fail("no cycle with links 0 to 4 free for the port truncation stubs");
+  endfunction
+
+  // 40 chains that give 39 tracks or more after the caps
+  function automatic tb_event spy_heavy_event(int unsigned noise, bit port_stubs);
+    tb_event event_item;
+    gct_model_pkg::slot_out out;
+    for (int attempt = 0; attempt < 50; attempt++) begin
+      event_item = track_event(40, noise);
+      if (port_stubs) spy_add_port_stubs(event_item);
+      out = preview_event(event_item, build_defaults());
+      if (out.tracks >= 39) return event_item;
+    end
+    fail("no event of 40 chains gives 39 tracks");
+    return event_item;
+  endfunction
+
+  // SPY_STATUS, and SPY_SENT and SPY_BUSY against the model when no record ends and no decision
+  // falls in the reads
+  task automatic spy_check_progress(ref int unsigned judged);
+    logic [ApbDataW-1:0] sent;
+    logic [ApbDataW-1:0] busy;
+    longint unsigned from;
+    bit quiet;
+    spy_check_status("while events run");
+    from = apb.last_done;
+    spy_read(CntSpySent, sent);
+    spy_read(CntSpyBusy, busy);
+    quiet = 1'b1;
+    for (longint unsigned at = from - 2; at <= apb.last_done; at++) begin
+      quiet &= sb.spy.status(at) == 0;
+      quiet &= (at - sb.state.align_cycle) % SlotCycles != 0;
+      quiet &= (at - sb.state.align_cycle) % SlotCycles != SpyEarlySlotCycle;
+    end
+    if (!quiet) return;
+    if (sent !== 32'(sb.expected_counter(CntSpySent)) || busy !== 32'(sb.expected_counter(CntSpyBusy)))
+      fail($sformatf(
+           "SPY_SENT %0d and SPY_BUSY %0d at cycle %0d, expected %0d and %0d",
+           sent,
+           busy,
+           apb.last_done,
+           sb.expected_counter(CntSpySent),
+           sb.expected_counter(CntSpyBusy)
+           ));
+    judged++;
+  endtask
+
+  // events sent with both streams always ready, the spy registers read once per slot
+  task automatic spy_run_ready(tb_event events[$], output int unsigned judged);
+    int unsigned counts[3];
+    logic [ApbDataW-1:0] value;
+    judged = 0;
+    watchdog = cycle + DefaultWatchdog + 8 * SlotCycles * events.size();
+    spy_leave_check = 1'b1;
+    spy_send(events);
+    spy_wait_started(1);
+    for (int unsigned slot = 0; slot < events.size() + 20; slot++) begin
+      spy_wait_cycle(spy_slot_start(slot) + 40);
+      spy_check_progress(judged);
+    end
+    spy_finish(counts);
+    spy_read(RegSpyStatus, value);
+    if (value !== '0) fail($sformatf("SPY_STATUS reads %08h after the drain", value));
+    spy_expect(counts[1] == sb.spy.sent, "every record compared with the track sink");
+    spy_expect(sb.expected_counter(CntReadoutDrop) == 0, "no readout record dropped");
+  endtask
+
+  // Most events selected late by a port truncation and kept without raw words, with an event of
+  // 39 tracks or more in slot 2 and every fifth slot after it.
+  task automatic test_spy_track_section();
+    tb_event events[$];
+    tb_event event_item;
+    int unsigned count;
+    int unsigned judged;
+    int unsigned heavy;
+    int unsigned last_kept;
+    spy_begin();
+    trk_sink.set_mode(SINK_HIGH);
+    ro_sink.set_mode(SINK_HIGH);
+    spy_configure(4'b1000, '0, 0);
+    start_run();
+
+    if (!$value$plusargs("EVENTS=%d", count)) count = SpyWholeEvents;
+    for (int unsigned index = 0; index < count; index++) begin
+      bit port_stubs;
+      port_stubs = urange(0, 4) != 0;
+      if (index % 5 == 2) begin
+        event_item = spy_heavy_event(urange(0, 200), port_stubs || index == 2);
+      end else begin
+        event_item = track_event(urange(0, 40), urange(0, 200));
+        if (port_stubs) spy_add_port_stubs(event_item);
+      end
+      events.push_back(event_item);
+    end
+    spy_run_ready(events, judged);
+
+    heavy = 0;
+    last_kept = 0;
+    foreach (sb.spy.log[index]) begin
+      spy_event item;
+      item = sb.spy.log[index];
+      if (item.kept && item.tracks >= 39) heavy++;
+      if (item.kept) last_kept = index;
+    end
+    spy_expect(heavy >= 1, "a record of 39 tracks or more kept");
+    spy_expect(sb.spy.sent >= count / 4, "a record kept every few events");
+    spy_expect(last_kept + 6 >= count, "records kept up to the last events");
+    spy_expect(judged >= count / 4, "spy counters judged in a quarter of the slots");
+    $display("spy track section: %0d events, %0d records of 39 tracks or more, %0d counter reads",
+             count, heavy, judged);
+  endtask
+
+  // Every rule and every third event on events of up to 1,500 pile-up stubs, records kept with
+  // raw words of up to about 1,800, and an event of 39 tracks or more in slot 2.
+  task automatic test_spy_every_full();
+    tb_event events[$];
+    tb_event event_item;
+    int unsigned count;
+    int unsigned judged;
+    int unsigned raw;
+    logic [TagW-1:0] tag;
+    if (!$value$plusargs("EVENTS=%d", count)) count = SpyFullEvents;
+    if (count < 3) fail("spy_every_full needs three events or more");
+    for (int unsigned index = 0; index < count; index++) begin
+      if (index == 2) event_item = spy_heavy_event(urange(0, 200), 1'b0);
+      else event_item = track_event(urange(0, 40), urange(0, 1500));
+      events.push_back(event_item);
+    end
+
+    // the tag of the last event, so that no earlier tag match takes the buffer from event 2
+    tag = events[count-1].tag;
+    for (int unsigned index = 0; index < count - 1; index++) begin
+      if (events[index].tag == tag) events[index].tag = spy_other_tag(tag);
+    end
+    spy_begin();
+    trk_sink.set_mode(SINK_HIGH);
+    ro_sink.set_mode(SINK_HIGH);
+    spy_configure(4'b1111, tag, 3);
+    start_run();
+    spy_run_ready(events, judged);
+
+    raw = 0;
+    foreach (sb.spy.log[index]) raw += sb.spy.log[index].kept && sb.spy.log[index].raw;
+    spy_expect(sb.spy.log[2].kept && sb.spy.log[2].raw && sb.spy.log[2].tracks >= 39,
+               "event 2 kept with raw words and 39 tracks or more");
+    spy_expect(raw >= count / 40, "records with raw words kept");
+    $display("spy every full: %0d events, %0d records with raw words, %0d without, %0d counter reads",
+             count, raw, spy_kept(1'b0), judged);
   endtask

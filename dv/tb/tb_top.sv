@@ -1261,6 +1261,8 @@ module tb_top;
       "spy_every_hold": test_spy_every_hold();
       "spy_link_enable": test_spy_link_enable();
       "spy_reset": test_spy_reset();
+      "spy_track_section": test_spy_track_section();
+      "spy_every_full": test_spy_every_full();
       "case": test_case();
       default: fail($sformatf("unknown test %s", test_name));
     endcase

@@ -169,6 +169,7 @@ targets run outside CI:
 | `make fit-split` | Fit accuracy split by arithmetic step, from the event generator's truth |
 | `make readout-long SEED=<n>` | The readout isolation test with 200 events on one seed |
 | `make spy-long SEED=<n>` | The spy isolation test with 200 events on one seed, every event selected by every rule under readout stalls |
+| `make spy-full-long SEED=<n>` | Spy capture of every third event by every rule on 120 events of up to 1,500 pile-up stubs, each kept record sent whole |
 | `make swap-tables-long TB_BUILD=displaced` | Constant swaps at each of the 72 slot positions with two banks that differ in every table |
 | `make eqy-tables GOLD=<commit>` | eqy proofs that the table copies hold the registers that the units held at the given commit |
 | `make fit5-check` | Pulls of the double-precision five-parameter fit on displaced tracks of the event generator, the reference for the `d0` accuracy of the displaced build |
