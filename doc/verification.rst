@@ -561,7 +561,7 @@ results".
    * - ``spy_track_section``
      - 30 events with both streams always ready and ``SPY_CTRL`` at 0x8, each of 0 to 40 chains and 0 to 200 pile-up stubs, four in five with five L3 stubs of region 2 in one cycle on links 0 to 4 (a port truncation), and events 2, 7, 12 and so on of 40 chains that give 39 tracks or more. Every kept record must leave whole by cycle 1024 of its event plus 70 cycles per segment and 40 more, ``SPY_STATUS`` is read in every slot, ``SPY_SENT`` and ``SPY_BUSY`` are compared with the model whenever the buffer is free during the reads, and ``SPY_STATUS`` must read 0 after the drain. A record of 39 tracks or more must be kept, and records must be kept up to the last events
    * - ``spy_every_full``
-     - Every rule with ``SPY_EVERY`` at 3 and both streams always ready on four events of 0 to 40 chains and up to 1,500 pile-up stubs, event 2 of 40 chains that give 39 tracks or more and kept early with raw words, with the checks of ``spy_track_section``. ``make spy-full-long`` runs it with 120 events outside ``make test``
+     - Every rule with ``SPY_EVERY`` at 3 and both streams always ready on 12 events of 0 to 40 chains and up to 1,500 pile-up stubs, event 2 of 40 chains that give 39 tracks or more and kept early with raw words, with the checks of ``spy_track_section``. ``make spy-full-long`` runs it with 120 events outside ``make test``
    * - ``spy_reset``
      - Reset while a spy segment is on the stream and the spy drop interrupt is set, a read of ``SPY_STATUS`` set up in the first cycle after reset, the spy registers, spy counters and interrupt bits at 0, then new events captured and compared
 

@@ -5,7 +5,7 @@
   localparam int unsigned SpyGapSlots = 17;
   localparam int unsigned SpyEvents = 64;
   localparam int unsigned SpyWholeEvents = 30;
-  localparam int unsigned SpyFullEvents = 4;
+  localparam int unsigned SpyFullEvents = 12;
   // cycles of one segment and the readout record that may go ahead of it
   localparam int unsigned SpySegmentCycles = SpyPacketWords + ReadoutRecordWords + 2;
   localparam int unsigned SpyLeaveMargin = 40;
