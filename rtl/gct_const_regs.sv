@@ -128,9 +128,10 @@ module gct_const_regs
   localparam int unsigned RoundW = SumW + $clog2(NumRegions);
   localparam int unsigned NumCapPairs = NumRegions / 2;
   localparam int unsigned PassesPerReq = SeedsPerEngine / SeedsPerPass;
-  localparam bit ShareCheck = NumRegions * NumTypes * PassesPerReq > MatchPasses;
-  localparam int unsigned MaxRounds = MatchPasses / (NumRegions * NumTypes);
-  localparam int unsigned RestW = $clog2(MatchPasses + 1);
+  localparam int unsigned RegionGrants = MatchPasses / NumRegions;
+  localparam bit ShareCheck = NumTypes * PassesPerReq > RegionGrants;
+  localparam int unsigned MaxRounds = RegionGrants / NumTypes;
+  localparam int unsigned RestW = $clog2(RegionGrants + 1);
   localparam int unsigned ShareW = $clog2((MaxRounds + 1) * ((1 << WeightW) - 1) + 1);
   localparam logic [3:0] CodeFitQuota = 4'd1;
   localparam logic [3:0] CodeWeight = 4'd2;
@@ -588,25 +589,23 @@ module gct_const_regs
     cap_over_q <= cap_sum > RoundW'(MaxTracks);
   end
 
-  // Code 4. Whole rounds k = floor(112 / R) are found by comparing R with 112 / j. Every weight
-  // is at least 1 once code 2 passes, so k is at most MaxRounds, and a zero weight or an R above
-  // 112 is refused by code 2 whatever is found here.
+  // Code 4 on the G grants of one region. Whole rounds k = floor(G / W) are found by comparing W
+  // with G / j. Every weight is at least 1 once code 2 passes, so k is at most MaxRounds, and a
+  // zero weight is refused by code 2 whatever is found here.
   if (ShareCheck) begin : g_share
     logic [NumTypes-1:0][WeightW-1:0] share_weight_q;
     logic [NumTypes-1:0][ ShareW-1:0] share_full_q;
     logic [   RestW-1:0]              share_rest_q;
 
     always_ff @(posedge clk_i) begin
-      logic [RoundW-1:0] round;
       logic [RestW-1:0] rest;
       logic [NumTypes-1:0][ShareW-1:0] full;
 
-      round = RoundW'(NumRegions) * RoundW'(weight_sum_q);
-      rest  = RestW'(MatchPasses);
-      full  = '0;
+      rest = RestW'(RegionGrants);
+      full = '0;
       for (int j = 1; j <= MaxRounds; j++) begin
-        if (round <= RoundW'(MatchPasses / j)) begin
-          rest = RestW'(RoundW'(MatchPasses) - RoundW'(j) * round);
+        if (weight_sum_q <= SumW'(RegionGrants / j)) begin
+          rest = RestW'(SumW'(RegionGrants) - SumW'(j) * weight_sum_q);
           for (int s = 0; s < NumTypes; s++) begin
             full[s] = ShareW'(j) * ShareW'(weight_q[s]);
           end

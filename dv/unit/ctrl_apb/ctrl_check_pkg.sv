@@ -183,7 +183,6 @@ package ctrl_check_pkg;
   function automatic int unsigned check_code(const_bank_t bank, int unsigned num_types);
     int unsigned weight_sum;
     int unsigned cap_sum;
-    int unsigned round;
     int unsigned whole;
     for (int r = 0; r < 8; r++) begin
       int unsigned quota_sum;
@@ -200,14 +199,14 @@ package ctrl_check_pkg;
     cap_sum = 0;
     for (int r = 0; r < 8; r++) cap_sum += bank.region_cap[r];
     if (cap_sum > 64) return 3;
-    if (8 * num_types * 4 > 112) begin
-      round = 8 * weight_sum;
-      whole = 112 / round;
+    // code 4 on the 14 grants of one region
+    if (num_types * 4 > 14) begin
+      whole = 14 / weight_sum;
       for (int s = 0; s < int'(num_types); s++) begin
         int unsigned w;
         int unsigned rest;
         w = bank.weight[s];
-        rest = 112 - whole * round;
+        rest = 14 - whole * weight_sum;
         if (whole * w + ((w < rest) ? w : rest) > 4) return 4;
       end
     end

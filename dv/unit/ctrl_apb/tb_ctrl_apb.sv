@@ -315,8 +315,8 @@ module tb_ctrl_apb;
     longint unsigned release_cycle;
     const_bank_t candidate;
     logic active;
-    int unsigned edge_weights[5][8];
-    int unsigned edge_codes[5];
+    int unsigned edge_weights[8][8];
+    int unsigned edge_codes[8];
 
     build_table_map();
     active   = 1'b0;
@@ -573,10 +573,13 @@ module tb_ctrl_apb;
         '{3, 1, 1, 1, 1, 1, 1, 1},
         '{4, 4, 1, 1, 1, 1, 1, 1},
         '{4, 2, 1, 1, 1, 1, 1, 1},
-        '{4, 2, 2, 2, 1, 1, 1, 1}
+        '{4, 2, 2, 2, 1, 1, 1, 1},
+        '{3, 3, 2, 1, 1, 1, 1, 1},
+        '{4, 3, 1, 1, 1, 1, 1, 1},
+        '{2, 2, 2, 2, 2, 2, 1, 1}
     };
-    edge_codes = '{2, 4, 0, 4, 0};
-    for (int k = 0; k < 5; k++) begin
+    edge_codes = '{2, 4, 0, 4, 0, 0, 4, 0};
+    for (int k = 0; k < 8; k++) begin
       logic shadow;
       shadow = !active;
       candidate = model[shadow];

@@ -153,11 +153,13 @@ module tb_ctrl_swap;
         2: bad.weight[0] = 4'd0;
         3: bad.region_cap[4] = bad.region_cap[4] + 7'd1;
         default: begin
-          // search the weight, because the one that fails only the share rule moves with the
-          // default weights
-          for (int w = 1; w <= 15; w++) begin
-            bad.weight[0] = 4'(w);
-            if (check_code(bad, NumTypes) == 4) break;
+          // search the weights of types 0 and 1, because those that fail only the share rule
+          // move with the default weights
+          for (int w = 1; w <= 15 && check_code(bad, NumTypes) != 4; w++) begin
+            for (int v = 1; v <= 15 && check_code(bad, NumTypes) != 4; v++) begin
+              bad.weight[0] = 4'(w);
+              bad.weight[1] = 4'(v);
+            end
           end
         end
       endcase
@@ -166,6 +168,7 @@ module tb_ctrl_swap;
       end
       table_write(!u_model.active, 'hE00 + 64 * 2 + 4, 32'(bad.fit_quota[2][1]));
       table_write(!u_model.active, 'h40, 32'(bad.weight[0]));
+      table_write(!u_model.active, 'h44, 32'(bad.weight[1]));
       table_write(!u_model.active, 'h1200 + 4 * 4, 32'(bad.region_cap[4]));
       c = next_slot(u_apb.cycle + 20);
       swap_at(c - 10);
@@ -175,6 +178,7 @@ module tb_ctrl_swap;
       bad = gct_const_pkg::DefaultConsts;
       table_write(!u_model.active, 'hE00 + 64 * 2 + 4, 32'(bad.fit_quota[2][1]));
       table_write(!u_model.active, 'h40, 32'(bad.weight[0]));
+      table_write(!u_model.active, 'h44, 32'(bad.weight[1]));
       table_write(!u_model.active, 'h1200 + 4 * 4, 32'(bad.region_cap[4]));
     end
     if (u_model.swaps_refused != 4) fail("refused swap count");
