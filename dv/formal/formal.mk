@@ -7,7 +7,8 @@ FORMAL_TIMEOUT ?= 900
 FORMAL_BUILD = $(abspath $(BUILD))/formal
 
 # sby file and task of every proof and cover run
-FORMAL_RUNS := router_cover router_prove arb_prove arb_cover arb_provecarry arb_covercarry
+FORMAL_RUNS := router_cover router_prove arb_prove arb_cover arb_provecarry arb_covercarry \
+  arb_prove2 arb_cover2 arb_provecarry2 arb_covercarry2
 formal_sby = $(FORMAL_DIR)/$(word 1,$(subst _, ,$(1))).sby
 formal_task = $(word 2,$(subst _, ,$(1)))
 

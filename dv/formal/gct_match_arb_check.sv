@@ -32,8 +32,16 @@ module gct_match_arb_check
   localparam int unsigned PassesPerReq = SeedsPerEngine / SeedsPerPass;
   localparam int unsigned PassCntW = $clog2(PassesPerReq + 1);
   localparam int unsigned MaxGrants = MatchPasses * NumMatchEngines / gct_pkg::NumMatchEngines;
+  localparam int unsigned RegionGrants = MaxGrants / NumRegions;
+  localparam int unsigned UsedGrants = RegionGrants * NumRegions;
   localparam int unsigned GrantCntW = $clog2(MatchPasses + 1);
-  localparam int unsigned RoundW = $clog2(NumRegions * NumTypes * ((1 << WeightW) - 1) + 1);
+  localparam int unsigned RoundW = $clog2(NumTypes * ((1 << WeightW) - 1) + 1);
+  // cycles from the start to the first grant, and between the grants of one port
+  localparam int unsigned GrantLead = 5;
+  localparam int unsigned GrantsPerStep =
+      (NumMatchEngines >= PassCycles) ? NumMatchEngines / PassCycles : 1;
+  localparam int unsigned StepCycles =
+      (NumMatchEngines >= PassCycles) ? 1 : PassCycles / NumMatchEngines;
   localparam int unsigned AgeW = 8;
   localparam int unsigned AgeMax = (1 << AgeW) - 1;
   localparam int unsigned EngineAgeW = $clog2(PassCycles + 1);
@@ -60,34 +68,38 @@ module gct_match_arb_check
     end
   end
 
-  // passes of every requester, from the seed counts, quotas and weights of the event
+  // passes of every requester, from the seed counts, quotas and weights of the event, and the
+  // passes that each region can grant
   logic                 page_q;
-  logic [   SeedIdxW:0] count_q   [NumReq];
-  logic [   SeedIdxW:0] eligible_q[NumReq];
-  logic [ PassCntW-1:0] passes_q  [NumReq];
+  logic [   SeedIdxW:0] count_q   [    NumReq];
+  logic [   SeedIdxW:0] eligible_q[    NumReq];
+  logic [ PassCntW-1:0] passes_q  [    NumReq];
   logic [   RoundW-1:0] round_q;
-  logic [GrantCntW-1:0] needed_q;
+  logic [GrantCntW-1:0] needed_q  [NumRegions];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      page_q   <= 1'b0;
-      round_q  <= '0;
-      needed_q <= '0;
+      page_q  <= 1'b0;
+      round_q <= '0;
       for (int q = 0; q < NumReq; q++) begin
         count_q[q]    <= '0;
         eligible_q[q] <= '0;
         passes_q[q]   <= '0;
       end
+      for (int r = 0; r < NumRegions; r++) begin
+        needed_q[r] <= '0;
+      end
     end else if (start_i) begin
-      logic        [RoundW-1:0] round;
-      int unsigned              needed;
+      logic [RoundW-1:0] round;
 
-      round  = '0;
-      needed = '0;
+      round = '0;
       for (int s = 0; s < NumTypes; s++) begin
-        round += RoundW'(NumRegions) * RoundW'(weight_i[s]);
+        round += RoundW'(weight_i[s]);
       end
       for (int r = 0; r < NumRegions; r++) begin
+        int unsigned needed;
+
+        needed = 0;
         for (int s = 0; s < NumTypes; s++) begin
           logic [SeedIdxW:0] eligible;
 
@@ -103,18 +115,20 @@ module gct_match_arb_check
           passes_q[r*NumTypes+s] <= PassCntW'((eligible + SeedsPerPass - 1) / SeedsPerPass);
           needed += (32'(eligible) + SeedsPerPass - 1) / SeedsPerPass;
         end
+        needed_q[r] <= GrantCntW'((needed > RegionGrants) ? RegionGrants : needed);
       end
-      page_q   <= page_i;
-      round_q  <= round;
-      needed_q <= GrantCntW'((needed > MaxGrants) ? MaxGrants : needed);
+      page_q  <= page_i;
+      round_q <= round;
     end
   end
 
-  // grants of this cycle, in grant order, against the passes still pending
+  // Grants of this cycle, in grant order, against the passes still pending. Grant g comes
+  // GrantLead cycles after the start plus g div 2 cycles, on port g mod 2, and belongs to region
+  // g mod NumRegions as its grant g div NumRegions.
   logic [      PassCntW-1:0] granted_q          [         NumReq];
   logic [      PassCntW-1:0] granted_d          [         NumReq];
-  logic [     GrantCntW-1:0] total_q;
-  logic [     GrantCntW-1:0] total_d;
+  logic [     GrantCntW-1:0] total_q            [     NumRegions];
+  logic [     GrantCntW-1:0] total_d            [     NumRegions];
   logic [        RoundW-1:0] wait_q             [         NumReq];
   logic [        RoundW-1:0] wait_d             [         NumReq];
   logic [    EngineAgeW-1:0] engine_age_q       [NumMatchEngines];
@@ -123,6 +137,7 @@ module gct_match_arb_check
   logic [GrantsPerCycle-1:0] grant_valid;
   logic [GrantsPerCycle-1:0] grant_known;
   logic [GrantsPerCycle-1:0] grant_in_event;
+  logic [GrantsPerCycle-1:0] grant_of_region;
   logic [GrantsPerCycle-1:0] grant_in_order;
   logic [GrantsPerCycle-1:0] grant_seeds_right;
   logic [GrantsPerCycle-1:0] grant_engine_right;
@@ -131,6 +146,8 @@ module gct_match_arb_check
   logic [GrantsPerCycle-1:0] grant_round_full;
 
   always_comb begin
+    int unsigned since_lead;
+
     granted_d = granted_q;
     total_d   = total_q;
     wait_d    = wait_q;
@@ -138,22 +155,31 @@ module gct_match_arb_check
       engine_age_d[e] = (32'(engine_age_q[e]) < PassCycles) ? engine_age_q[e] + 1'b1
                                                              : engine_age_q[e];
     end
+    since_lead = 32'(age_q) - GrantLead;
 
     for (int p = 0; p < GrantsPerCycle; p++) begin
       seed_rd_t grant;
       int unsigned req;
+      int unsigned region;
+      int unsigned number;
       logic [PassCntW-1:0] pass;
 
       grant = grant_o[p];
       grant_valid[p] = grant.valid;
       grant_known[p] = 32'(grant.region) < NumRegions && 32'(grant.tidx) < NumTypes;
+      region = 32'(grant.region);
       req = 32'(grant.region) * NumTypes + 32'(grant.tidx);
       if (!grant_known[p]) begin
+        region = 0;
         req = 0;
       end
       pass = granted_d[req];
+      number = since_lead / StepCycles * GrantsPerStep + ((GrantsPerStep > 1) ? p : 0);
 
-      grant_in_event[p] = active_q && 32'(total_d) < MaxGrants;
+      grant_in_event[p] = active_q && 32'(age_q) >= GrantLead && since_lead % StepCycles == 0
+                          && number < UsedGrants;
+      grant_of_region[p] = region == number % NumRegions
+                           && 32'(total_d[region]) == number / NumRegions;
       grant_in_order[p] = pass < passes_q[req] && 32'(grant.index) == 32'(pass) * SeedsPerPass;
       grant_seeds_right[p] = 1'b1;
       for (int k = 0; k < SeedsPerPass; k++) begin
@@ -161,14 +187,14 @@ module gct_match_arb_check
           grant_seeds_right[p] = 1'b0;
         end
       end
-      grant_engine_right[p] = 32'(grant_engine_o[p]) == 32'(total_d) % NumMatchEngines
+      grant_engine_right[p] = 32'(grant_engine_o[p]) == number % NumMatchEngines
                               && (NumMatchEngines == 1 || 32'(grant_engine_o[p][0]) == p)
                               && grant.page == page_q;
       grant_engine_free[p] = 32'(engine_age_d[grant_engine_o[p]]) >= PassCycles;
       grant_within_round[p] = 1'b1;
       grant_round_full[p] = 1'b0;
       for (int q = 0; q < NumReq; q++) begin
-        if (q != req && granted_d[q] < passes_q[q]) begin
+        if (q / NumTypes == region && q != req && granted_d[q] < passes_q[q]) begin
           if (32'(wait_d[q]) + 1 >= 32'(round_q)) begin
             grant_within_round[p] = 1'b0;
           end
@@ -180,10 +206,12 @@ module gct_match_arb_check
 
       if (grant.valid) begin
         granted_d[req]                  = pass + 1'b1;
-        total_d                         = total_d + 1'b1;
+        total_d[region]                 = total_d[region] + 1'b1;
         engine_age_d[grant_engine_o[p]] = '0;
         for (int q = 0; q < NumReq; q++) begin
-          wait_d[q] = (q == req) ? '0 : wait_d[q] + 1'b1;
+          if (q / NumTypes == region) begin
+            wait_d[q] = (q == req) ? '0 : wait_d[q] + 1'b1;
+          end
         end
       end
     end
@@ -191,7 +219,9 @@ module gct_match_arb_check
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      total_q <= '0;
+      for (int r = 0; r < NumRegions; r++) begin
+        total_q[r] <= '0;
+      end
       for (int q = 0; q < NumReq; q++) begin
         granted_q[q] <= '0;
         wait_q[q]    <= '0;
@@ -200,8 +230,10 @@ module gct_match_arb_check
         engine_age_q[e] <= EngineAgeW'(PassCycles);
       end
     end else begin
-      total_q      <= start_i ? '0 : total_d;
       engine_age_q <= engine_age_d;
+      for (int r = 0; r < NumRegions; r++) begin
+        total_q[r] <= start_i ? '0 : total_d[r];
+      end
       for (int q = 0; q < NumReq; q++) begin
         granted_q[q] <= start_i ? '0 : granted_d[q];
         wait_q[q]    <= start_i ? '0 : wait_d[q];
@@ -210,7 +242,14 @@ module gct_match_arb_check
   end
 
   // report
-  logic [NumReq-1:0] trunc_right;
+  logic [    NumReq-1:0] trunc_right;
+  logic [NumRegions-1:0] region_done;
+
+  always_comb begin
+    for (int r = 0; r < NumRegions; r++) begin
+      region_done[r] = total_q[r] == needed_q[r];
+    end
+  end
 
   always_comb begin
     for (int r = 0; r < NumRegions; r++) begin
@@ -255,6 +294,7 @@ module gct_match_arb_check
   // grants
   for (genvar p = 0; p < GrantsPerCycle; p++) begin : g_port
     `GCT_FORMAL_ASSERT(grant_during_event, grant_valid[p], grant_known[p] && grant_in_event[p])
+    `GCT_FORMAL_ASSERT(grant_in_own_region, grant_valid[p], grant_of_region[p])
     `GCT_FORMAL_ASSERT(grant_next_pass, grant_valid[p], grant_in_order[p] && grant_seeds_right[p])
     `GCT_FORMAL_ASSERT(grant_engine_in_turn, grant_valid[p], grant_engine_right[p])
     `GCT_FORMAL_ASSERT(grant_engine_exclusive, grant_valid[p], grant_engine_free[p])
@@ -269,7 +309,7 @@ module gct_match_arb_check
   // report and progress
   `GCT_FORMAL_ASSERT(done_in_event, done_o, active_q)
   `GCT_FORMAL_ASSERT(done_in_slot, active_q, 32'(age_q) < SlotCycles)
-  `GCT_FORMAL_ASSERT(every_pass_granted, done_o, total_q == needed_q)
+  `GCT_FORMAL_ASSERT(every_pass_granted, done_o, &region_done)
   `GCT_FORMAL_ASSERT(truncation_counted, done_o, &trunc_right)
   `GCT_FORMAL_ASSERT(grants_counted, done_o, &grants_right)
 

@@ -83,7 +83,9 @@ module gct_match_arb_formal
   localparam int unsigned StepCycles =
       (NumMatchEngines >= PassCycles) ? 1 : PassCycles / NumMatchEngines;
   localparam int unsigned MaxGrants = MatchPasses * NumMatchEngines / gct_pkg::NumMatchEngines;
-  localparam bit Carries = NumReq * PassesPerReq > MaxGrants;
+  localparam int unsigned RegionGrants = MaxGrants / NumRegions;
+  localparam int unsigned UsedGrants = RegionGrants * NumRegions;
+  localparam bit Carries = NumTypes * PassesPerReq > RegionGrants;
   localparam int unsigned IssueCycles = MatchPasses / GrantsPerCycle;
   localparam int unsigned PhasePrefix = 2;
   localparam int unsigned PhaseRank = 3;
@@ -106,13 +108,16 @@ module gct_match_arb_formal
   `GCT_FORMAL_ASSERT(lemma_phase, 1'b1, phase_holds)
   `GCT_FORMAL_ASSERT(lemma_page, u_arb.busy_q, u_arb.page_q == u_check.page_q)
 
-  // carried credit
-  if (Carries) begin : g_carry
-    `GCT_FORMAL_ASSERT(lemma_credit, u_arb.busy_q, u_arb.credit_q <= u_arb.ptr_weight)
-    `GCT_FORMAL_ASSERT(lemma_pointer, 1'b1, 32'(u_arb.ptr_q) < NumReq)
-    `GCT_FORMAL_COVER(credit_cut, u_arb.clamp && u_arb.credit_q > u_arb.start_weight + 1'b1)
-  end else begin : g_no_carry
-    `GCT_FORMAL_ASSERT(lemma_credit, 1'b1, u_arb.credit_q == '0)
+  // carried credit of every region
+  for (genvar r = 0; r < NumRegions; r++) begin : g_region_lemma
+    if (Carries) begin : g_carry
+      `GCT_FORMAL_ASSERT(lemma_credit, u_arb.busy_q, u_arb.credit_q[r] <= u_arb.ptr_weight[r])
+      `GCT_FORMAL_ASSERT(lemma_pointer, 1'b1, 32'(u_arb.ptr_q[r]) < NumTypes)
+      `GCT_FORMAL_COVER(credit_cut,
+                        u_arb.clamp[r] && u_arb.credit_q[r] > u_arb.start_weight[r] + 1'b1)
+    end else begin : g_no_carry
+      `GCT_FORMAL_ASSERT(lemma_credit, 1'b1, u_arb.credit_q[r] == '0)
+    end
   end
 
   logic round_holds;
@@ -122,7 +127,7 @@ module gct_match_arb_formal
 
     round = 0;
     for (int s = 0; s < NumTypes; s++) begin
-      round += NumRegions * 32'(u_arb.weight_q[s]);
+      round += 32'(u_arb.weight_q[s]);
     end
     round_holds = round == 32'(u_check.round_q);
     for (int s = 0; s < NumTypes; s++) begin
@@ -138,32 +143,28 @@ module gct_match_arb_formal
   logic needed_holds;
 
   always_comb begin
-    logic [31:0] needed;
-    logic [31:0] granted;
-
-    needed = 0;
     needed_holds = 1'b1;
-    for (int q = 0; q < NumReq; q++) begin
-      needed += 32'(u_check.passes_q[q]);
-      if (32'(u_check.eligible_q[q]) > SeedsPerEngine
-          || u_check.eligible_q[q] > u_check.count_q[q]
-          || 32'(u_check.passes_q[q])
-          != (32'(u_check.eligible_q[q]) + SeedsPerPass - 1) / SeedsPerPass) begin
+    for (int r = 0; r < NumRegions; r++) begin
+      logic [31:0] needed;
+      logic [31:0] granted;
+
+      needed  = 0;
+      granted = 0;
+      for (int q = r * NumTypes; q < (r + 1) * NumTypes; q++) begin
+        needed += 32'(u_check.passes_q[q]);
+        granted += 32'(u_check.granted_q[q]);
+        if (32'(u_check.eligible_q[q]) > SeedsPerEngine
+            || u_check.eligible_q[q] > u_check.count_q[q]
+            || 32'(u_check.passes_q[q])
+            != (32'(u_check.eligible_q[q]) + SeedsPerPass - 1) / SeedsPerPass
+            || u_check.granted_q[q] > u_check.passes_q[q]) begin
+          needed_holds = 1'b0;
+        end
+      end
+      if (granted != 32'(u_check.total_q[r])
+          || 32'(u_check.needed_q[r]) != ((needed > RegionGrants) ? RegionGrants : needed)) begin
         needed_holds = 1'b0;
       end
-    end
-    granted = 0;
-    for (int q = 0; q < NumReq; q++) begin
-      granted += 32'(u_check.granted_q[q]);
-      if (u_check.granted_q[q] > u_check.passes_q[q]) begin
-        needed_holds = 1'b0;
-      end
-    end
-    if (granted != 32'(u_check.total_q)) begin
-      needed_holds = 1'b0;
-    end
-    if (32'(u_check.needed_q) != ((needed > MaxGrants) ? MaxGrants : needed)) begin
-      needed_holds = 1'b0;
     end
   end
 
@@ -173,7 +174,12 @@ module gct_match_arb_formal
   logic fresh_holds;
 
   always_comb begin
-    fresh_holds = u_check.total_q == '0;
+    fresh_holds = 1'b1;
+    for (int r = 0; r < NumRegions; r++) begin
+      if (u_check.total_q[r] != '0) begin
+        fresh_holds = 1'b0;
+      end
+    end
     for (int q = 0; q < NumReq; q++) begin
       if (u_check.granted_q[q] != '0 || u_check.wait_q[q] != '0) begin
         fresh_holds = 1'b0;
@@ -200,40 +206,57 @@ module gct_match_arb_formal
                         && u_arb.block_ahead_q == u_arb.block_ahead_d
                         && u_arb.offset_high_q == u_arb.offset_high_d
                         && u_arb.offset_low_q == u_arb.offset_low_d;
-  assign rank_holds = u_arb.rank_q == u_arb.rank_d;
+  assign rank_holds = u_arb.slot_q == u_arb.slot_d;
 
   `GCT_FORMAL_ASSERT(lemma_built, u_arb.busy_q && 32'(u_arb.phase_q) >= PhasePrefix, built_holds)
   `GCT_FORMAL_ASSERT(lemma_prefix, u_arb.busy_q && 32'(u_arb.phase_q) > PhasePrefix, prefix_holds)
   `GCT_FORMAL_ASSERT(lemma_rank, u_arb.busy_q && 32'(u_arb.phase_q) > PhaseRank, rank_holds)
 
-  // grant slots passed, and the passes granted in them
+  // grant numbers passed, those of each region, and the passes each region granted in them
   logic [31:0] steps;
   logic [31:0] slots;
-  logic [31:0] all_passes;
-  logic [31:0] issued;
+  logic [31:0] region_slots  [NumRegions];
+  logic [31:0] region_passes [NumRegions];
+  logic [31:0] region_issued [NumRegions];
+  logic        issued_holds;
+  logic        advance_holds;
 
   always_comb begin
     logic [31:0] phase;
 
-    all_passes = 0;
-    for (int q = 0; q < NumReq; q++) begin
-      all_passes += 32'(u_check.passes_q[q]);
-    end
     phase = 32'(u_arb.phase_q);
     if (phase > PhaseIssue + IssueCycles) begin
       phase = PhaseIssue + IssueCycles;
     end
-    steps  = (phase - PhaseIssue + StepCycles - 1) / StepCycles;
-    slots  = 32'(u_arb.step_num_q) * GrantsPerStep;
-    issued = (slots < all_passes) ? slots : all_passes;
+    steps = (phase - PhaseIssue + StepCycles - 1) / StepCycles;
+    slots = 32'(u_arb.step_num_q) * GrantsPerStep;
+    issued_holds = 1'b1;
+    advance_holds = 1'b1;
+    for (int r = 0; r < NumRegions; r++) begin
+      region_slots[r] = (slots > r) ? (slots - r + NumRegions - 1) / NumRegions : 0;
+      if (region_slots[r] > RegionGrants) begin
+        region_slots[r] = RegionGrants;
+      end
+      region_passes[r] = 0;
+      for (int q = r * NumTypes; q < (r + 1) * NumTypes; q++) begin
+        region_passes[r] += 32'(u_check.passes_q[q]);
+      end
+      region_issued[r] = (region_slots[r] < region_passes[r]) ? region_slots[r] : region_passes[r];
+      if (region_issued[r] != 32'(u_check.total_d[r])) begin
+        issued_holds = 1'b0;
+      end
+      if (region_issued[r] == region_passes[r] && u_arb.last_valid_q[r]
+          && !u_arb.last_advance_q[r]) begin
+        advance_holds = 1'b0;
+      end
+    end
   end
 
   `GCT_FORMAL_ASSERT(lemma_step, issuing && 32'(u_arb.phase_q) < PhaseIssue + IssueCycles,
                      32'(u_arb.step_cnt_q) == (32'(u_arb.phase_q) - PhaseIssue) % StepCycles)
   `GCT_FORMAL_ASSERT(lemma_steps, issuing, 32'(u_arb.step_num_q) == steps)
-  `GCT_FORMAL_ASSERT(lemma_issued, issuing, issued == 32'(u_check.total_d))
-  `GCT_FORMAL_ASSERT(lemma_last_advance, issuing && u_arb.a_valid_q == '0 && issued == all_passes,
-                     !u_arb.last_valid_q || u_arb.last_advance_q)
+  `GCT_FORMAL_ASSERT(lemma_issued, issuing, issued_holds)
+  `GCT_FORMAL_ASSERT(lemma_last_advance, issuing && u_arb.a_valid_q == '0, advance_holds)
 
   for (genvar e = 0; e < NumMatchEngines; e++) begin : g_engine_lemma
     `GCT_FORMAL_ASSERT(lemma_engine_age, 1'b1, 32'(u_check.engine_age_q[e]) <= PassCycles)
@@ -242,9 +265,10 @@ module gct_match_arb_formal
                        || 32'(u_check.engine_age_q[e]) + LastGrant + 1 >= 32'(u_check.age_q))
 
     if (StepCycles == 1) begin : g_every_cycle
+      // engines are taken in the order of the grant numbers, used or not
       logic [EngineW-1:0] ahead;
 
-      assign ahead = EngineW'(e) - EngineW'(u_check.total_d);
+      assign ahead = EngineW'(e) - EngineW'(issuing ? slots : 0);
 
       `GCT_FORMAL_ASSERT(lemma_engine, 1'b1,
                          32'(u_check.engine_age_d[e]) >= PassCycles
@@ -269,37 +293,46 @@ module gct_match_arb_formal
     end
   end
 
-  // Passes of a requester are granted in rank order. The grants still ahead of its next pass
-  // and those seen since its last grant stay below one round.
+  // Passes of a requester are granted in the order of their grant numbers. The grants of its
+  // region still ahead of its next pass and those seen since its last grant stay below one round.
   for (genvar q = 0; q < NumReq; q++) begin : g_requester_lemma
+    localparam int unsigned Region = q / NumTypes;
+    localparam int unsigned SeedType = q % NumTypes;
+
     logic [31:0] passed;
     logic [31:0] next_rank;
     logic        wait_holds;
 
     always_comb begin
+      logic [31:0] limit;
+
+      limit = (slots < UsedGrants) ? slots : UsedGrants;
       passed = 0;
       next_rank = 0;
       for (int p = 0; p < PassesPerReq; p++) begin
         if (u_arb.token_valid_q[q*PassesPerReq+p]
-            && 32'(u_arb.rank_q[q*PassesPerReq+p]) < slots) begin
+            && 32'(u_arb.slot_q[q*PassesPerReq+p]) < limit) begin
           passed += 1;
         end
         if (p == 32'(u_check.granted_d[q])) begin
-          next_rank = 32'(u_arb.rank_q[q*PassesPerReq+p]);
+          next_rank = 32'(u_arb.slot_q[q*PassesPerReq+p]) / NumRegions;
         end
       end
     end
 
-    assign wait_holds = next_rank >= issued
-                        && 32'(u_check.wait_d[q]) + next_rank - issued < 32'(u_check.round_q);
+    assign wait_holds = next_rank >= region_issued[Region]
+                        && 32'(u_check.wait_d[q]) + next_rank - region_issued[Region]
+                           < 32'(u_check.round_q);
 
     `GCT_FORMAL_ASSERT(lemma_inputs, u_arb.busy_q,
-                       u_arb.count_q[q] == u_check.count_q[q]
+                       u_arb.count_q[Region][SeedType] == u_check.count_q[q]
                        && (32'(u_arb.phase_q) < PhasePrefix
-                       || (u_arb.eligible_q[q] == u_check.eligible_q[q]
-                       && 32'(u_arb.passes_q[q]) == 32'(u_check.passes_q[q]))))
+                       || (u_arb.eligible_q[Region][SeedType] == u_check.eligible_q[q]
+                       && 32'(u_arb.passes_q[Region][SeedType]) == 32'(u_check.passes_q[q]))))
     `GCT_FORMAL_ASSERT(lemma_granted, u_arb.busy_q && 32'(u_arb.phase_q) > PhasePrefix,
-                       32'(u_arb.granted_q[q]) == 32'(u_check.granted_q[q]))
+                       32'(u_arb.granted_q[Region][SeedType]) == 32'(u_check.granted_q[q]))
+    `GCT_FORMAL_ASSERT(lemma_slot, issuing && u_arb.token_valid_q[q*PassesPerReq],
+                       32'(u_arb.slot_q[q*PassesPerReq]) % NumRegions == Region)
     `GCT_FORMAL_ASSERT(lemma_tokens, issuing, passed == 32'(u_check.granted_d[q]))
     `GCT_FORMAL_ASSERT(lemma_wait, issuing && u_check.granted_d[q] < u_check.passes_q[q],
                        wait_holds)

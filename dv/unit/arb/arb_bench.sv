@@ -25,6 +25,7 @@ module arb_bench
   localparam int unsigned GrantLead = 5;
   localparam int unsigned DoneLead = 62;
   localparam int unsigned MaxRoundGrants = MatchPasses;
+  localparam int unsigned RegionGrants = MaxGrants / NumRegions;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -85,8 +86,8 @@ module arb_bench
     int unsigned set;
   } grant_t;
 
-  int unsigned ref_ptr = 0;
-  int unsigned ref_credit = 0;
+  int unsigned ref_ptr[NumRegions];
+  int unsigned ref_credit[NumRegions];
   int unsigned clamps = 0;
   gct_model model = new();
 
@@ -113,55 +114,92 @@ module arb_bench
     int unsigned need[NumReq];
     int unsigned done_passes[NumReq];
     int unsigned since[NumReq];
-    int unsigned pending;
+    int unsigned owner[MaxGrants];
+    bit used[MaxGrants];
     int unsigned model_need[$];
     int unsigned model_weight[$];
     int unsigned model_order[$];
+    int unsigned model_slots[$];
     int unsigned order[$];
+    int unsigned slots[$];
     bit bound_open;
     int unsigned bound_cycle;
 
     granted = 0;
     bound_open = 1'b0;
     bound_cycle = 0;
-    pending = 0;
     round_grants = 0;
     for (int s = 0; s < NumTypes; s++) begin
       expected_grants[s] = 0;
-      round_grants += NumRegions * w[s];
+      round_grants += w[s];
     end
     for (int q = 0; q < NumReq; q++) begin
       e[q] = min3(n[q], qt[q], SeedsPerEngine);
       need[q] = (e[q] + SeedsPerPass - 1) / SeedsPerPass;
       done_passes[q] = 0;
       since[q] = 0;
-      pending += need[q];
       model_need.push_back(need[q]);
       model_weight.push_back(w[q%NumTypes]);
     end
-    model.grant(model_need, model_weight, model_order, MaxGrants);
+    for (int i = 0; i < MaxGrants; i++) begin
+      used[i] = 1'b0;
+    end
+    model.grant(model_need, model_weight, model_order, model_slots, NumRegions, MaxGrants);
 
-    // carried credit cut to the weight of this event
-    if (ref_credit > w[ref_ptr%NumTypes]) begin
-      ref_credit = w[ref_ptr%NumTypes];
-      clamps++;
+    // each region on its own grants j * NumRegions + r
+    for (int r = 0; r < NumRegions; r++) begin
+      int unsigned j;
+      int unsigned left[NumTypes];
+      int unsigned pending;
+
+      pending = 0;
+      for (int s = 0; s < NumTypes; s++) begin
+        left[s] = need[r*NumTypes+s];
+        pending += left[s];
+      end
+
+      // carried credit cut to the weight of this event
+      if (ref_credit[r] > w[ref_ptr[r]]) begin
+        ref_credit[r] = w[ref_ptr[r]];
+        clamps++;
+      end
+
+      j = 0;
+      while (j < RegionGrants && pending > 0) begin
+        int unsigned s;
+        s = ref_ptr[r];
+        if (left[s] == 0) begin
+          ref_credit[r] = 0;
+          ref_ptr[r] = (s + 1) % NumTypes;
+          continue;
+        end
+        if (ref_credit[r] == 0) begin
+          ref_credit[r] = w[s];
+        end
+        owner[j*NumRegions+r] = r * NumTypes + s;
+        used[j*NumRegions+r] = 1'b1;
+        left[s]--;
+        pending--;
+        ref_credit[r]--;
+        j++;
+        if (ref_credit[r] == 0 || left[s] == 0) begin
+          ref_credit[r] = 0;
+          ref_ptr[r] = (s + 1) % NumTypes;
+        end
+      end
     end
 
-    while (granted < MaxGrants && pending > 0) begin
+    // grants in the order of their numbers, each in cycle g div 2 to engine g mod 16
+    for (int number = 0; number < MaxGrants; number++) begin
       int unsigned q;
       grant_t g;
-      q = ref_ptr;
-      if (need[q] == 0) begin
-        ref_credit = 0;
-        ref_ptr = (q + 1) % NumReq;
+      if (!used[number]) begin
         continue;
       end
-      if (ref_credit == 0) begin
-        ref_credit = w[q%NumTypes];
-      end
+      q = owner[number];
 
-      g.cycle  = start_cycle + GrantLead + granted * PassCycles / NumMatchEngines;
-      g.engine = granted % NumMatchEngines;
+      g.cycle  = start_cycle + GrantLead + number * PassCycles / NumMatchEngines;
+      g.engine = number % NumMatchEngines;
       g.port   = (NumMatchEngines > 1) ? g.engine % 2 : 0;
       g.region = q / NumTypes;
       g.stype  = q % NumTypes;
@@ -180,7 +218,9 @@ module arb_bench
       bound_open = 1'b0;
       expected.push_back(g);
       order.push_back(q);
+      slots.push_back(number);
 
+      // grants of its own region seen by each requester since its last grant
       if (since[q] > max_wait) begin
         max_wait = since[q];
       end
@@ -193,27 +233,26 @@ module arb_bench
         bound_cycle = g.cycle;
       end
       for (int o = 0; o < NumReq; o++) begin
-        since[o] = (o == q) ? 0 : since[o] + 1;
+        if (o / NumTypes == q / NumTypes) begin
+          since[o] = (o == q) ? 0 : since[o] + 1;
+        end
       end
       expected_grants[q%NumTypes]++;
-
       done_passes[q]++;
-      need[q]--;
-      pending--;
-      ref_credit--;
       granted++;
-      if (ref_credit == 0 || need[q] == 0) begin
-        ref_credit = 0;
-        ref_ptr = (q + 1) % NumReq;
-      end
     end
 
-    if (order != model_order || ref_ptr != model.arb_ptr || ref_credit != model.arb_credit) begin
+    if (order != model_order || slots != model_slots) begin
       fail($sformatf(
            "grant loop and reference model differ, %0d and %0d grants",
            order.size(),
            model_order.size()
            ));
+    end
+    for (int r = 0; r < NumRegions; r++) begin
+      if (ref_ptr[r] != model.arb_ptr[r] || ref_credit[r] != model.arb_credit[r]) begin
+        fail($sformatf("pointer or credit of region %0d differs from the reference model", r));
+      end
     end
 
     for (int q = 0; q < NumReq; q++) begin
@@ -406,16 +445,18 @@ module arb_bench
     start_event(n, qt, w, b, event_number, gap);
   endtask
 
-  // Bank 0 weighs seed type 0 at 8 and bank 1 at 1 or 2. Events 0 and 2 end on the grant limit
-  // after three passes and after one pass of a type 0 requester, and events 1 and 3 start on the
+  // Each region owns three of the 14 grants, and grants 12 and 13 stay unused. Bank 0 weighs
+  // seed type 0 at 8 and bank 1 at 1 or 2. Event 0 leaves a credit of 5 in every region, and
+  // event 2 in regions 0 and 1, whose types 3 to 7 have no seeds. Events 1 and 3 start on the
   // other bank with that credit above the new weight.
   task automatic run_swaps();
     int unsigned n[4][NumReq];
     int unsigned qt[NumReq];
     int unsigned w[4][NumTypes];
     int unsigned b[4];
-    int unsigned ptr_after[4];
-    int unsigned credit_after[4];
+    int unsigned ptr_after[4][4];
+    int unsigned credit_after[4][4];
+    int unsigned clamps_after[4];
 
     if (NumRegions != 4 || NumTypes != 8 || MaxGrants != 14) begin
       fail("the directed swaps need 4 regions, 8 seed types and 2 match engines");
@@ -426,12 +467,10 @@ module arb_bench
         n[i][q] = SeedsPerEngine;
       end
       qt[q] = 31;
+      if (q < 2 * NumTypes && q % NumTypes >= 3) begin
+        n[2][q] = 0;
+      end
     end
-    for (int q = 1; q < NumTypes; q++) begin
-      n[0][q] = SeedsPerPass;
-    end
-    n[0][0] = 20;
-    qt[12]  = 8;
     for (int s = 0; s < NumTypes; s++) begin
       w[0][s] = (s == 0) ? 8 : 1;
       w[1][s] = 1;
@@ -439,19 +478,27 @@ module arb_bench
       w[3][s] = (s == 0) ? 2 : 1;
     end
     b = '{0, 1, 0, 1};
-    ptr_after = '{8, 22, 0, 12};
-    credit_after = '{5, 0, 7, 0};
+    ptr_after = '{'{0, 0, 0, 0}, '{3, 3, 3, 3}, '{0, 0, 6, 6}, '{2, 2, 0, 0}};
+    credit_after = '{'{5, 5, 5, 5}, '{0, 0, 0, 0}, '{5, 5, 0, 0}, '{0, 0, 1, 1}};
+    clamps_after = '{0, 4, 4, 6};
 
     for (int i = 0; i < 4; i++) begin
       weights[b[i]] = w[i];
       start_event(n[i], qt, w[i], b[i], i, SlotCycles - 1);
-      if (ref_ptr != ptr_after[i] || ref_credit != credit_after[i]) begin
-        fail($sformatf(
-             "directed event %0d leaves pointer %0d and credit %0d", i, ref_ptr, ref_credit));
+      for (int r = 0; r < NumRegions; r++) begin
+        if (ref_ptr[r] != ptr_after[i][r] || ref_credit[r] != credit_after[i][r]) begin
+          fail($sformatf(
+               "directed event %0d leaves pointer %0d and credit %0d in region %0d",
+               i,
+               ref_ptr[r],
+               ref_credit[r],
+               r
+               ));
+        end
       end
-    end
-    if (clamps != 2) begin
-      fail($sformatf("%0d of the 2 directed credit cuts seen", clamps));
+      if (clamps != clamps_after[i]) begin
+        fail($sformatf("%0d credit cuts after directed event %0d", clamps, i));
+      end
     end
   endtask
 
@@ -497,6 +544,10 @@ module arb_bench
     end
     draw_weights(0);
     draw_weights(1);
+    for (int r = 0; r < NumRegions; r++) begin
+      ref_ptr[r] = 0;
+      ref_credit[r] = 0;
+    end
     max_wait = 0;
     for (int k = 0; k < MaxSatSets; k++) begin
       for (int s = 0; s < NumTypes; s++) begin
@@ -538,10 +589,10 @@ module arb_bench
     end
 
     // some event waits a whole round, unless a round of weights 1 exceeds the grant limit
-    if (!Saturate && NumReq <= MaxGrants && !bound_reached) begin
+    if (!Saturate && NumTypes <= RegionGrants && !bound_reached) begin
       fail("no event waited a whole round");
     end
-    if (!Saturate && !Swap && NumReq < MaxGrants && NumMatchEngines > PassCycles
+    if (!Saturate && !Swap && NumTypes < RegionGrants && NumMatchEngines > PassCycles
         && !bound_in_step) begin
       fail("no grant that waited a whole round had another grant after it in its step");
     end
