@@ -865,22 +865,30 @@ Match arbiter
 =============
 
 The arbiter issues the grant sequence of the interface specification without a
-feedback loop. Every pass of every requester is a token, and the rank of a token
-is its position in the grant sequence of the event. The ranks depend only on the
-data latched at the event start, the pointer and the carried credit. They are
-computed once per event in a three-cycle pipeline, and the issue step compares
-every rank with a step counter. In step ``c`` the tokens of rank ``2c`` and
-``2c + 1`` are granted, and a build with fewer than eight match engines grants the
-token of rank ``c`` every ``8 / NumMatchEngines`` cycles. The matching tokens are
-encoded directly into the grant port registers, and the first grant reaches the
-ports 5 cycles after the start.
+feedback loop. Grant ``g`` of an event belongs to region ``g mod NumRegions``, so
+each region owns every eighth grant, 14 in all, and runs its own deficit
+round-robin over its seed types with its own pointer and carried credit. Every
+pass of every requester is a token, and the rank of a token is its position in
+the grant sequence of its region. The ranks of a region depend only on that
+region's seed counts and quotas, the weights latched at the event start, and the
+region's pointer and carried credit. They are computed once per event in a
+three-cycle pipeline, and rank ``j`` of region ``r`` becomes grant number
+``j * NumRegions + r``. The issue step compares every grant number with a step
+counter. In step ``c`` the tokens of grant numbers ``2c`` and ``2c + 1`` are
+granted, and a build with fewer than eight match engines grants number ``c``
+every ``8 / NumMatchEngines`` cycles. The matching tokens are encoded directly
+into the grant port registers, and the first grant reaches the ports 5 cycles
+after the start. A grant number that no token of its region holds is left
+empty.
 
-A visit is the run of passes that one requester receives in one round. The rank
-of a token is the number of passes in the visits ahead of its own, plus its place
-within the visit. Visits are summed in blocks of eight requesters, and the block
-sums are combined by a parallel prefix in round order. Only the prefix and the
-encoding trees of the issue step grow in depth with the requester count, by one
-level for each doubling.
+A visit is the run of passes that one seed type of a region receives in one
+round. The rank of a token is the number of passes in the visits of its region
+ahead of its own, plus its place within the visit. Visits are summed in blocks of
+eight seed types, and the block sums of a region are combined by a parallel
+prefix in round order. The regions are ranked side by side, so the depth of the
+rank pipeline depends on the number of seed types alone. Only the encoding trees
+of the issue step grow in depth with the requester count, by one level for each
+doubling.
 
 .. list-table::
    :header-rows: 1
@@ -888,8 +896,8 @@ level for each doubling.
    * - Cycle after the start
      - Step
    * - 0
-     - Seed counts, quotas and weights latched, carried credit cut to the weight
-       of the requester at the pointer
+     - Seed counts, quotas and weights latched, carried credit of each region cut
+       to the weight of the seed type at its pointer
    * - 1
      - Eligible seeds and passes, round of every pass, visit sizes, block sums and
        the first two levels of the prefix
@@ -897,15 +905,25 @@ level for each doubling.
      - Passes ahead of each visit inside its block, rest of the prefix, passes of
        each round below and from the pointer
    * - 3
-     - Rank of every pass
+     - Rank and grant number of every pass
    * - 4 to 59
      - Issue steps
    * - 61
-     - Pointer, credit, truncation counts and the passes granted per seed type updated
+     - Pointer and credit of each region, truncation counts and the passes granted
+       per seed type updated
 
-The rank counts from the pointer. A visit at or above the pointer skips the
-passes of its round below the pointer, and a visit below the pointer follows all
-passes of its round from the pointer up.
+The rank counts from the pointer of its region. A visit at or above the pointer
+skips the passes of its round below the pointer, and a visit below the pointer
+follows all passes of its round from the pointer up. After the last issue step
+each region takes its pointer and credit from its own last grant of the event, and
+a region without a grant keeps both.
+
+Because no region can take another region's grants, a flood of one region or seed
+type changes only the truncation and the grants of that region. Under saturation
+every seed type receives its weight share of each region's grants, as long as no
+seed type of weight ``w`` could be owed more than its four passes in one event.
+Constants check code 4 refuses the weight sets for which that can happen, from
+the 14 grants of one region.
 
 Kalman lane
 ===========

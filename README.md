@@ -36,9 +36,12 @@ flow is OpenROAD on ASAP7.
 - 16 match engines behind a weighted deficit round-robin arbiter counted in passes,
   with per-requester quotas, two grants per cycle from ranks computed once per event,
   and grant counters per seed type (0x0F40 + 4 s, 32 bits, saturating) from which
-  the shares can be read in operation.
+  the shares can be read in operation. Grant `g` of the 112 grants of an event
+  belongs to region `g mod 8`, and each region runs its own round-robin over its seed
+  types with its own pointer and credit, so a region never takes another region's
+  grants and a grant that its region does not need stays unused.
 - Constants check code 4, which refuses a weight set whose grant shares cannot be
-  met under saturation.
+  met under saturation within the 14 grants of one region.
 - Admission that reads one candidate row of four positions per cycle, with guest
   removal, merging and fit quotas per region and seed type.
 - Kalman fitter, 8 lanes of 24-stage update pipelines with 24 thread contexts each,
