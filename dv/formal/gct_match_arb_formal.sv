@@ -108,8 +108,13 @@ module gct_match_arb_formal
   `GCT_FORMAL_ASSERT(lemma_phase, 1'b1, phase_holds)
   `GCT_FORMAL_ASSERT(lemma_page, u_arb.busy_q, u_arb.page_q == u_check.page_q)
 
-  // carried credit of every region
+  // carried credit of every region, and a last grant that keeps the pointer leaves a pass
   for (genvar r = 0; r < NumRegions; r++) begin : g_region_lemma
+    `GCT_FORMAL_ASSERT(lemma_last_pending,
+                       u_arb.busy_q && 32'(u_arb.phase_q) > PhasePrefix && u_arb.last_valid_q[r],
+                       u_arb.last_advance_q[r] || u_arb.granted_q[r][u_arb.last_type_q[r]]
+                                                  < u_arb.passes_q[r][u_arb.last_type_q[r]])
+
     if (Carries) begin : g_carry
       `GCT_FORMAL_ASSERT(lemma_credit, u_arb.busy_q, u_arb.credit_q[r] <= u_arb.ptr_weight[r])
       `GCT_FORMAL_ASSERT(lemma_pointer, 1'b1, 32'(u_arb.ptr_q[r]) < NumTypes)
