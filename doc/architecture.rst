@@ -528,11 +528,12 @@ the ``fakeregfile_64x64`` and 49 of the ``fakeregfile_128x64``.
 
 Every pass takes the same number of cycles, so the two rows that reach the
 candidate buffer in one cycle belong to grants ``2c`` and ``2c + 1``, and the rows
-of an event arrive 20 to 75 cycles after its match window starts. Both grants of
-a cycle can belong to one region. While the other regions have no pass left, the
-pointer stays in the region and all 32 passes of its eight seed types follow each
-other, so the region takes two rows of four candidates (1,776 bits each) in each
-of 16 cycles. Admission reads row ``i`` of a page ``97 + i`` cycles after the
+of an event arrive 20 to 75 cycles after its match window starts. With eight
+regions the two grants of a cycle belong to two regions, and a region takes at
+most one row in every four cycles. The buffer is nevertheless built for a region
+that owns every grant, as in a build with one region, where all 32 passes of its
+eight seed types follow each other and the region takes two rows of four
+candidates (1,776 bits each) in each of 16 cycles. Admission reads row ``i`` of a page ``97 + i`` cycles after the
 match window of its event starts (``98 + i`` with eleven seed types), while the
 next event writes the other page, so a read and a write never meet on one row.
 

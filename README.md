@@ -109,8 +109,8 @@ top-level tests. These parts of release 3.0 are open:
 
 These items of release 2.0 are open:
 
-- The arbiter is proved at two requesters only. A proof at eight requesters did not
-  finish its induction step.
+- The arbiter is proved at one region of two requesters and at two regions of two
+  requesters each, not at full size.
 - The router was not timed at this release. No unit with table copies has been
   laid out.
 - At eight seed types one stub memory, duplicate removal at one region and the
@@ -217,9 +217,9 @@ keeps them marked as figures of the two-type build.
 | Isolation, each seed type of region 5 flooded in turn at four times its quota, 200 events each, commit `a16f740` | No track word of another region changed in any of the eight floods, met | `make meas-isolation MEAS_SIZE=full` |
 | Fairness, 1,000 saturated events for each of the weight sets 4, 4, 1, 1, 1, 1, 1, 1 (the most unequal set the constants check accepts), 4, 3, 2, 1, 1, 1, 1, 1, 2, 2, 2, 2, 1, 1, 1, 1 and all weights 1, commit `a16f740` | Worst deviation of a share from its weight share 0.00 %, 0.00 %, 0.01 % and 0.00 % (target 5 %), met | `make fairness` |
 | Readout isolation, the same stimulus with TREADY of the readout stream always high and with random stalls of up to 5,792 cycles, 200 events, commit `a16f740` | Track stream bit-identical on seeds 1 and 2 (1,077 and 1,071 track words, 150 and 146 records dropped) | `make readout-long SEED=1` and `SEED=2` |
-| Formal proofs (router at 2 links, arbiter at 2 requesters with 16 and with 1 match engine, unbounded), commit `a16f740` | 6 of 6 passed | `make formal` |
+| Formal proofs (router at 2 links, arbiter at one region of 2 requesters and at two regions of 2 requesters each, both with 16 and with 1 match engine, unbounded), commit `79ae433` | 10 of 10 passed | `make formal` |
 | Mutants (93 rows), commit `f98b53c` | 66 killed, 27 proved equivalent by eqy, none waived, no survivor | `make mutants` in `make ci` |
-| Timing at 450 MHz, ASAP7 slow corner, before placement, commit `a16f740` | Every unit timed meets it, with worst slack 111.3 ps for control (commit `8c698bd`, after its APB response decode was registered), 401.6 ps for the candidate buffer, 419.5 ps for the match unit with one engine, 439.0 ps for the Kalman lane, 568.1 ps for seeding (one region, eight seed types), 579.5 ps and 630.5 ps for the arbiter at 64 and 88 requesters, 787.5 ps for the monitor, 869.0 ps for the formatter, 889.4 ps for one admission lane, 1,053.7 ps for admission with duplicate removal and 1,287.4 ps for one stub memory | `make -C syn timing-<unit>` |
+| Timing at 450 MHz, ASAP7 slow corner, before placement, commit `a16f740` | Every unit timed meets it, with worst slack 111.3 ps for control (commit `8c698bd`, after its APB response decode was registered), 401.6 ps for the candidate buffer, 419.5 ps for the match unit with one engine, 439.0 ps for the Kalman lane, 568.1 ps for seeding (one region, eight seed types), 783.5 ps and 723.8 ps for the arbiter at 64 and 88 requesters (commit `7b75323`, grants divided between the regions), 787.5 ps for the monitor, 869.0 ps for the formatter, 889.4 ps for one admission lane, 1,053.7 ps for admission with duplicate removal and 1,287.4 ps for one stub memory | `make -C syn timing-<unit>` |
 | Timing of spy capture, the monitor with it and the readout unit, commit `dc907c7` | 429.2 ps, 483.9 ps and 539.6 ps of slack at 450 MHz | `make -C syn timing UNIT=<module>` |
 | Timing of the router at full size | Not measured at this release, for lack of machine time | `make -C syn timing-gct_router` |
 | Whole design at full size | Not measured at this release. No run at eight seed types has mapped every class in the machine time available | `make synth` |
