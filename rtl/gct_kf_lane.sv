@@ -51,7 +51,7 @@ module gct_kf_lane
 
   // the input record without d0, and d0 beside it
   // verilator lint_off UNUSEDSIGNAL
-  // the lane stores no bend and no primary bit, and d0 only with five parameters
+  // the lane stores no bend, no primary bit and no outside flag, and d0 only with five parameters
   fit_wr_t wr;
   logic signed [D0W-1:0] wr_d0;
   // verilator lint_on UNUSEDSIGNAL
@@ -60,23 +60,7 @@ module gct_kf_lane
     fit5_wr_t wide;
 
     assign wide = fit_wr_i;
-    assign wr = '{
-        en: wide.en,
-        page: wide.page,
-        slot: wide.slot,
-        cand: '{
-            valid: wide.cand.valid,
-            cid: wide.cand.cid,
-            par: '{
-                rinv: wide.cand.par.rinv,
-                phi0: wide.cand.par.phi0,
-                tanl: wide.cand.par.tanl,
-                z0: wide.cand.par.z0
-            },
-            hit: wide.cand.hit,
-            stub: wide.cand.stub
-        }
-    };
+    assign wr = '{en: wide.en, page: wide.page, slot: wide.slot, cand: cand_of(wide.cand)};
     assign wr_d0 = wide.cand.par.d0;
   end else begin : g_input
     assign wr = fit_wr_i;
