@@ -44,16 +44,9 @@ module gct_admit_lane
     return key;
   endfunction
 
-  // the innermost stub is a secondary copy
-  function automatic logic guest_of(logic [NumLayers-1:0] hit, stub_t [NumLayers-1:0] stub);
-    logic guest;
-    guest = 1'b0;
-    for (int l = NumLayers - 1; l >= 0; l--) begin
-      if (hit[l]) begin
-        guest = !stub[l].primary;
-      end
-    end
-    return guest;
+  // the track belongs to the region that holds its L1 stub, or else its projection into L1
+  function automatic logic guest_of(logic l1_hit, logic l1_primary, logic outside);
+    return l1_hit ? !l1_primary : outside;
   endfunction
 
   // quotas of the event, then the first slot of every type and its quota cut to the slots
@@ -188,8 +181,9 @@ module gct_admit_lane
   always_comb begin
     for (int k = 0; k < Seeds; k++) begin
       in_key[k]   = key_of(in_view[k].hit, in_view[k].stub);
-      in_guest[k] = in_valid_q && in_view[k].valid && guest_of(in_view[k].hit, in_view[k].stub);
-      in_live[k]  = in_valid_q && in_view[k].valid && !guest_of(in_view[k].hit, in_view[k].stub);
+      in_guest[k] = in_valid_q && in_view[k].valid &&
+          guest_of(in_view[k].hit[0], in_view[k].stub[0].primary, in_view[k].outside);
+      in_live[k] = in_valid_q && in_view[k].valid && !in_guest[k];
     end
     for (int k = 0; k < Seeds; k++) begin
       in_known[k] = 1'b0;
@@ -411,6 +405,7 @@ module gct_admit_lane
   `GCT_ASSERT(clear_while_idle, clear_i |-> !in_valid_q && !a_valid_q && !fill_valid_i)
   `GCT_ASSERT(quotas_before_rows, clear_i || load_q |-> !row_valid_i && !in_valid_q)
   `GCT_ASSERT(live_in_rows, !a_valid_q |-> a_live_q == '0 && a_guest_q == '0)
+  `GCT_ASSERT(guest_never_live, (a_live_q & a_guest_q) == '0)
   `GCT_ASSERT(rows_in_type_order, in_valid_q && a_valid_q |-> in_type_q >= a_type_q)
   for (genvar k = 0; k < Seeds; k++) begin : g_check
     `GCT_ASSERT(admit_into_free_slot,
