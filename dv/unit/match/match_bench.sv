@@ -674,6 +674,11 @@ module match_bench
               sd.par.rinv = '0;
               sd.par.tanl = '0;
               sd.par.phi0 = ParW'(signed_range(0, 60000) * 4);
+              // some on the phi ends of the region, where the outside flag of L1 turns
+              if ($urandom_range(0, 3) == 0) begin
+                sd.par.phi0 = $urandom_range(0, 1) ? ParW'(65536 - 4 * $urandom_range(0, 1))
+                                                   : ParW'(-4 * int'($urandom_range(0, 1)));
+              end
               sd.par.z0 = ParW'(signed_range(-1000, 1000) * 8);
               outside = kind == KIND_EDGES && $urandom_range(0, 1);
               sign = $urandom_range(0, 1) ? 1 : -1;
@@ -1025,6 +1030,12 @@ module match_bench
         || stats.min_layers_met == 0 || stats.min_layers_missed == 0 || stats.saturated_hits == 0
         || stats.empty_layers == 0) begin
       fail("a corner case was not reached");
+    end
+    $display("  L1 projections inside the region %0d, outside %0d, on its ends %0d",
+             stats.l1_inside, stats.l1_outside, stats.l1_edges);
+    if (NumTypes > 2 && (stats.l1_inside == 0 || stats.l1_outside == 0 || stats.l1_edges == 0))
+        begin
+      fail("an L1 projection inside, outside or on the end of the region was not reached");
     end
     $display("PASS match");
     $finish;

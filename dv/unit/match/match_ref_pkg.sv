@@ -138,7 +138,13 @@ package match_ref_pkg;
     int unsigned min_layers_missed;
     int unsigned saturated_hits;
     int unsigned empty_layers;
+    int unsigned l1_inside;
+    int unsigned l1_outside;
+    int unsigned l1_edges;
   } ref_stats_t;
+
+  // the region spans quarter phi units 0 to 65535
+  localparam longint RegionPhiEnd = 65536;
 
   // the candidate of one granted seed, valid clear when it misses min_layers
   // d0, its slopes and the third stub address count for the triplet types of the displaced build
@@ -168,6 +174,13 @@ package match_ref_pkg;
       end
       phi_p = proj_phi5(seed.par, 32'(cfg.radius[l]), d0, 32'(d0_proj[l]));
       z_p = proj_z(seed.par, 32'(cfg.radius[l]));
+      if (l == 0) begin
+        cand.outside = phi_p < 0 || phi_p >= RegionPhiEnd;
+        seen.l1_inside += 32'(!cand.outside);
+        seen.l1_outside += 32'(cand.outside);
+        seen.l1_edges += 32'(phi_p == -1 || phi_p == 0 || phi_p == RegionPhiEnd - 1
+                             || phi_p == RegionPhiEnd);
+      end
       mem = 32'(mem_of_layer(LayerW'(l), z_p >= 0));
       best = -1;
       best_dphi = 0;
@@ -219,6 +232,9 @@ package match_ref_pkg;
     stats.min_layers_missed += seen.min_layers_missed;
     stats.saturated_hits += seen.saturated_hits;
     stats.empty_layers += seen.empty_layers;
+    stats.l1_inside += seen.l1_inside;
+    stats.l1_outside += seen.l1_outside;
+    stats.l1_edges += seen.l1_edges;
     cand.cid.region = RegionW'(region);
     cand.cid.stype = TypeW'(stype);
     cand.cid.index = SeedIdxW'(index);
@@ -237,7 +253,7 @@ package match_ref_pkg;
   function automatic string cand_text(cand_t cand);
     string text;
     text = $sformatf(
-        "valid %0d cid %0d/%0d/%0d rinv %0d phi0 %0d tanl %0d z0 %0d hit %b",
+        "valid %0d cid %0d/%0d/%0d rinv %0d phi0 %0d tanl %0d z0 %0d outside %0d hit %b",
         cand.valid,
         cand.cid.region,
         cand.cid.stype,
@@ -246,6 +262,7 @@ package match_ref_pkg;
         int'(cand.par.phi0),
         int'(cand.par.tanl),
         int'(cand.par.z0),
+        cand.outside,
         cand.hit
     );
     for (int l = 0; l < NumLayers; l++) begin
@@ -277,10 +294,12 @@ package match_ref_pkg;
   endfunction
 
   // the candidate of one seed by the model, valid clear when it misses min_layers
+  // the model keeps the outside flag beside its candidates, so it is taken from there
   function automatic cand_t model_cand(gct_model model, slot_out out, int unsigned region,
                                        int unsigned stype, int unsigned index, seed_t seed);
     cand_t cand;
     void'(model.match_seed(region, stype, index, seed, out, cand));
+    cand.outside = model.outside_of(stype, seed.par);
     return cand;
   endfunction
 
