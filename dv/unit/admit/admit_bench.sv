@@ -164,11 +164,20 @@ module admit_bench
     return origin;
   endfunction
 
+  // a guest by the rule of admission, or a candidate of the region
+  function automatic cand_t with_guest(cand_t cand, bit guest);
+    if (cand.hit[0]) begin
+      cand.stub[0].primary = !guest;
+    end else begin
+      cand.outside = guest;
+    end
+    return cand;
+  endfunction
+
+  // every primary bit and the outside flag random, where the rule does not read them
   function automatic cand_t make_cand(int unsigned region, int unsigned pos,
-                                      logic [NumLayers-1:0] hit, int unsigned key,
-                                      bit inner_primary);
+                                      logic [NumLayers-1:0] hit, int unsigned key, bit home);
     cand_t cand;
-    bit    inner_seen;
     cand            = '0;
     cand.valid      = 1'b1;
     cand.cid.region = RegionW'(region);
@@ -178,8 +187,8 @@ module admit_bench
     cand.par.phi0   = ParW'($urandom());
     cand.par.tanl   = ParW'($urandom());
     cand.par.z0     = ParW'($urandom());
+    cand.outside    = 1'($urandom_range(0, 1));
     cand.hit        = hit;
-    inner_seen      = 1'b0;
     for (int l = 0; l < NumLayers; l++) begin
       if (hit[l]) begin
         cand.stub[l].phi     = PhiStoredW'($urandom());
@@ -187,11 +196,10 @@ module admit_bench
         cand.stub[l].r       = RadiusW'($urandom());
         cand.stub[l].bend    = BendW'($urandom());
         cand.stub[l].origin  = origin_of(key, l);
-        cand.stub[l].primary = inner_seen ? 1'($urandom_range(0, 1)) : inner_primary;
-        inner_seen           = 1'b1;
+        cand.stub[l].primary = 1'($urandom_range(0, 1));
       end
     end
-    return cand;
+    return with_guest(cand, !home);
   endfunction
 
   // the same stubs at another position, with its own helix and stub words
@@ -271,12 +279,16 @@ module admit_bench
           near.stub[missing].origin = origin_of(5, missing);
         end
       end
-      // an outer stub that is a secondary copy, which the merge test ignores too
+      // other primary bits of the outer stubs, and with an L1 stub the other outside flag,
+      // which neither the merge test nor the guest test reads
       default: begin
         for (int l = 0; l < NumLayers; l++) begin
           if (cand.hit[l] && l != inner_of(cand)) begin
             near.stub[l].primary = !near.stub[l].primary;
           end
+        end
+        if (cand.hit[0]) begin
+          near.outside = !near.outside;
         end
       end
     endcase
@@ -335,6 +347,7 @@ module admit_bench
     for (int p = 0; p < n_pos; p++) begin
       if (ev_cand[e][r][p].valid) begin
         out.cands[r].push_back(ev_cand[e][r][p]);
+        out.outside[r].push_back(ev_cand[e][r][p].outside);
       end
     end
     model.admit(r, out);
@@ -374,19 +387,33 @@ module admit_bench
     clear_event(e, "guests");
     for (int r = 0; r < n_regions; r++) begin
       cand_t c;
+      ev_quota[e][r] = '0;
+      ev_quota[e][r][0] = 4'd6;
+      for (int s = 1; s < 7 && s < n_types; s++) begin
+        ev_quota[e][r][s] = 4'd1;
+      end
+      // a secondary L1 stub, and a primary one with the outside flag set, which is admitted
       ev_cand[e][r][0] = make_cand(r, 0, 6'b000011, 100 + r, 1'b0);
-      ev_cand[e][r][1] = make_cand(r, 1, 6'b000011, 200 + r, 1'b1);
+      c = make_cand(r, 1, 6'b000011, 200 + r, 1'b1);
+      c.outside = 1'b1;
+      ev_cand[e][r][1] = c;
+      // no L1 stub: outside set, then every stub a secondary copy with outside clear, admitted
       ev_cand[e][r][2] = make_cand(r, 2, 6'b111100, 300 + r, 1'b0);
       c = make_cand(r, 3, 6'b110100, 400 + r, 1'b1);
-      c.stub[5].primary = 1'b0;
+      c.stub[2].primary = 1'b0;
       c.stub[4].primary = 1'b0;
+      c.stub[5].primary = 1'b0;
       ev_cand[e][r][3] = c;
-      // a guest and then its twin with a primary innermost stub, which is admitted
+      // a guest and then its twin with the outside flag clear, which is admitted
       ev_cand[e][r][4] = make_cand(r, 4, 6'b001110, 500 + r, 1'b0);
-      c = twin_of(ev_cand[e][r][4], 5);
-      c.stub[1].primary = 1'b1;
+      c = with_guest(twin_of(ev_cand[e][r][4], 5), 1'b0);
       ev_cand[e][r][5] = c;
       ev_cand[e][r][6] = twin_of(c, 6);
+      // a secondary L1 stub with the outside flag clear, and its twin with a primary one
+      c = make_cand(r, 7, 6'b100101, 700 + r, 1'b0);
+      c.outside = 1'b0;
+      ev_cand[e][r][7] = c;
+      ev_cand[e][r][8] = with_guest(twin_of(c, 8), 1'b0);
       for (int s = 1; s < n_types; s++) begin
         ev_cand[e][r][pos_of(s, s%4, r%4)] =
             make_cand(r, pos_of(s, s % 4, r % 4), random_hit(), 600 + 8 * r + s, s % 2 == 1);
@@ -422,8 +449,7 @@ module admit_bench
       // type 0: a guest at position 0 does not make its twin at position 1 merge
       a = make_cand(r, pos_of(0, 3, 0), 6'b001110, 70 + r, 1'b0);
       ev_cand[e][r][pos_of(0, 3, 0)] = a;
-      b = twin_of(a, pos_of(0, 3, 1));
-      b.stub[1].primary = 1'b1;
+      b = with_guest(twin_of(a, pos_of(0, 3, 1)), 1'b0);
       ev_cand[e][r][pos_of(0, 3, 1)] = b;
       ev_cand[e][r][pos_of(0, 3, 2)] = twin_of(b, pos_of(0, 3, 2));
       // type 1 with a quota of one: A admitted, B refused, the twin of B refused and not
@@ -486,8 +512,7 @@ module admit_bench
       ev_cand[e][r][pos_of(2, 0, 3)] = make_cand(r, pos_of(2, 0, 3), 6'b001011, 260 + r, 1'b1);
       ev_cand[e][r][pos_of(2, 1, 0)] = make_cand(r, pos_of(2, 1, 0), 6'b001011, 270 + r, 1'b1);
       ev_cand[e][r][pos_of(2, 1, 1)] = twin_of(ev_cand[e][r][pos_of(2, 1, 0)], pos_of(2, 1, 1));
-      c = twin_of(ev_cand[e][r][pos_of(2, 0, 1)], pos_of(2, 1, 2));
-      c.stub[0].primary = 1'b1;
+      c = with_guest(twin_of(ev_cand[e][r][pos_of(2, 0, 1)], pos_of(2, 1, 2)), 1'b0);
       ev_cand[e][r][pos_of(2, 1, 2)] = c;
       ev_cand[e][r][pos_of(5, 0, 0)] = twin_of(ev_cand[e][r][pos_of(2, 1, 0)], pos_of(5, 0, 0));
       ev_cand[e][r][pos_of(5, 0, 1)] = twin_of(c, pos_of(5, 0, 1));
@@ -633,7 +658,7 @@ module admit_bench
           c = near_twin(c, p, $urandom_range(0, 4));
         end
         if ($urandom_range(0, 99) < guests) begin
-          c.stub[inner_of(c)].primary = 1'b0;
+          c = with_guest(c, 1'b1);
         end
         ev_cand[e][r][p] = c;
       end
@@ -709,11 +734,12 @@ module admit_bench
 
   function automatic string cand_text(cand_t cand);
     return $sformatf(
-        "valid %0d cid %0d/%0d/%0d hit %b rinv %h",
+        "valid %0d cid %0d/%0d/%0d outside %0d hit %b rinv %h",
         cand.valid,
         cand.cid.region,
         cand.cid.stype,
         cand.cid.index,
+        cand.outside,
         cand.hit,
         cand.par.rinv
     );
