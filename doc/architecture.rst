@@ -194,6 +194,16 @@ without reading it, and the formatter places it in the track word. Admission als
 takes the reset value of its fit quotas as a parameter (``DefaultFitQuota``),
 because the displaced build has defaults of its own.
 
+Every candidate also carries the outside flag that admission needs for the guest
+rule. A match engine sets it when a pass ends, from the projection into L1 that
+it already holds for its compare lanes. The flag is set when any bit of that
+projection from bit 16 up is set, which is the case for a negative projection and
+for one at or above 65,536 quarter phi units. It stays clear for the seed types
+that do not project into L1. The candidate buffer stores it with the other fields
+of a position, and the Kalman fitter drops it. Admission reads the flag only for a
+candidate without an L1 hit, so with the L1 stub's primary bit the guest decision
+takes three bits of the candidate and nothing from another region.
+
 Memories
 ========
 
@@ -289,18 +299,18 @@ that hold data.
    * - Candidate buffer (``gct_cand_buf``)
      - Rows of four candidates of two pages, one copy per region
      - 8
-     - 64 x 1,776
+     - 64 x 1,780
      - 1R1W
-     - 909,312
+     - 911,360
      - ``fakeregfile_64x64``, 1 x 28
      - 224
      - 99 %
    * - Candidate queue (``gct_cand_buf``)
      - Rows waiting for their region's write port
      - 1
-     - 16 x 1,784
+     - 16 x 1,788
      - 1R per region, 1W
-     - 28,544
+     - 28,608
      - Flops
      - 0
      - 
@@ -531,7 +541,7 @@ candidate buffer in one cycle belong to grants ``2c`` and ``2c + 1``, and the ro
 of an event arrive 20 to 75 cycles after its match window starts. Both grants of
 a cycle can belong to one region. While the other regions have no pass left, the
 pointer stays in the region and all 32 passes of its eight seed types follow each
-other, so the region takes two rows of four candidates (1,776 bits each) in each
+other, so the region takes two rows of four candidates (1,780 bits each) in each
 of 16 cycles. Admission reads row ``i`` of a page ``97 + i`` cycles after the
 match window of its event starts (``98 + i`` with eleven seed types), while the
 next event writes the other page, so a read and a write never meet on one row.

@@ -46,8 +46,9 @@ flow is OpenROAD on ASAP7.
   prediction and state update, determinant reciprocal from a table and one Newton
   step.
 - Duplicate removal within each region, one row of comparators per lane. Boundary
-  duplicates are removed by ownership, because the copy found by the region that
-  does not own the innermost stub is dropped at admission as a guest.
+  duplicates are removed by ownership. A track belongs to the region that holds its
+  L1 stub, or its projection into L1 where the candidate has no L1 stub, and the
+  other region's copy is dropped at admission as a guest.
 - Output ranking by pT with per-region and global caps.
 - Double-banked constant tables, copied at the units that read them, with swaps at
   event boundaries, saturating counters, and readout records on a second
