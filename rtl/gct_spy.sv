@@ -374,15 +374,19 @@ module gct_spy
   logic [  TrackW-1:0] ob_wdata_q;
   logic [OutPageW-1:0] ob_wpage_q;
   logic                track_on_q;
+  logic                track_latest_q;
   logic [OutPageW-1:0] track_page_q;
   logic [  TrackW-1:0] header_q;
   logic                header_done_q;
   logic [WordIdxW-1:0] track_done_q;
   logic [WordIdxW-1:0] word_index;
+  logic                page_we;
   logic                track_we;
   logic                header_we;
   logic                track_ready;
+  logic                track_full;
   logic                track_take;
+  logic                track_keep;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -399,39 +403,38 @@ module gct_spy
   end
 
   assign word_index = WordIdxW'(ob_waddr_q - OutAddrW'(ob_wpage_q) * OutAddrW'(OutWords));
-  assign header_we = track_on_q && ob_we_q && ob_wpage_q == track_page_q && word_index == '0;
-  assign track_we = track_on_q && ob_we_q && ob_wpage_q == track_page_q && word_index != '0;
   assign track_ready = header_done_q && track_done_q == WordIdxW'(count_q);
+  assign track_full = kept_loaded_q && track_ready;
+  assign page_we = track_on_q && !track_full && ob_we_q && ob_wpage_q == track_page_q;
+  assign header_we = page_we && word_index == '0;
+  assign track_we = page_we && word_index != '0;
   assign track_take = !busy_q || kept_open;
 
-  // The formatter writes the last word of an event in the cycle of the next window start,
-  // and the copy of that write arrives one cycle later, so the page is followed one cycle
-  // past the start.
-  logic track_end_q;
+  // the record of the latest window start keeps its page when it is kept with a track section
+  assign track_keep = (late_own_q || late_keep) && !rec_page_drop;
 
+  // The formatter can write the last track word of an event well into the next event's
+  // window, so the page is followed until the kept record holds the header and as many track
+  // words as its readout record counts. A record that waits on a stalled stream then takes no
+  // word of the event that reuses the page.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      track_end_q <= 1'b0;
-    end else begin
-      track_end_q <= win_format_i.start && !track_take;
-    end
-  end
-
-  // the buffer takes the output words of every event that could still be kept at its late
-  // decision, because that decision is resolved after the formatter starts writing
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      track_on_q    <= 1'b0;
-      track_page_q  <= '0;
-      header_done_q <= 1'b0;
-      track_done_q  <= '0;
+      track_on_q     <= 1'b0;
+      track_latest_q <= 1'b0;
+      track_page_q   <= '0;
+      header_done_q  <= 1'b0;
+      track_done_q   <= '0;
     end else if (win_format_i.start && track_take) begin
-      track_on_q    <= 1'b1;
-      track_page_q  <= win_format_i.desc.number[OutPageW-1:0];
-      header_done_q <= 1'b0;
-      track_done_q  <= '0;
+      track_on_q     <= 1'b1;
+      track_latest_q <= 1'b1;
+      track_page_q   <= win_format_i.desc.number[OutPageW-1:0];
+      header_done_q  <= 1'b0;
+      track_done_q   <= '0;
     end else begin
-      if (track_end_q) begin
+      if (win_format_i.start) begin
+        track_latest_q <= 1'b0;
+      end
+      if (track_full || (resolve && track_latest_q && !track_keep)) begin
         track_on_q <= 1'b0;
       end
       if (header_we) begin
@@ -517,5 +520,34 @@ module gct_spy
   `GCT_ASSERT(keep_while_free, early_keep || late_keep |-> !busy_q)
   `GCT_ASSERT(kept_record_fits, early_keep |-> 32'(slot_words[early_slot]) <= SpyRawMax)
   `GCT_ASSERT(track_words_bounded, track_we |-> 32'(word_index) <= MaxTracks)
+  `GCT_ASSERT(kept_page_followed,
+              load_q && tracks_q |-> track_on_q && track_page_q == kept_event_q[OutPageW-1:0])
+  `GCT_ASSERT(
+      followed_page_not_reused,
+      win_format_i.start && track_on_q |-> win_format_i.desc.number[OutPageW-1:0] != track_page_q)
+
+`ifndef SYNTHESIS
+  // cycles from the window start of the followed event to the copy of a write
+  localparam int unsigned FormatWriteMax = 104;
+  localparam int unsigned AgeW = $clog2(FormatWriteMax + 3);
+
+  logic [AgeW-1:0] track_age_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      track_age_q <= '0;
+    end else if (win_format_i.start && track_take) begin
+      track_age_q <= AgeW'(1);
+    end else if (32'(track_age_q) <= FormatWriteMax + 1) begin
+      track_age_q <= track_age_q + 1'b1;
+    end
+  end
+
+  `GCT_ASSERT(format_write_in_time,
+              header_we || track_we |-> 32'(track_age_q) <= FormatWriteMax + 1)
+  `GCT_ASSERT(
+      no_word_past_count,
+      !(ob_we_q && ob_wpage_q == track_page_q && track_full && 32'(track_age_q) <= FormatWriteMax + 1))
+`endif
 
 endmodule

@@ -8,7 +8,9 @@ module tb_spy;
   localparam int unsigned OutAddrW = $clog2(OutPages * OutWords);
   localparam int unsigned RecordCycle = 729;
   localparam int unsigned FormatFirst = 721;
-  localparam int unsigned FormatLast = 792;
+  localparam int unsigned FormatLast = 824;
+  localparam int unsigned FormatBand = 792;
+  localparam int unsigned LateWritesMax = 4;
   localparam int unsigned EarlyCycle = 88;
   localparam int unsigned LateCycle = 720;
   localparam int unsigned SegBody = SpySegmentWords - 1;
@@ -249,22 +251,45 @@ module tb_spy;
     return ev;
   endfunction
 
-  // the words of the event on random cycles of the format window, in the order drawn
+  // cycles of the output buffer writes already given to an event
+  spy_event write_owner[longint];
+
+  // The words of the event go on free cycles up to the next window start, in the order drawn.
+  // In a third of the events the last few are written later, the last one in the latest cycle
+  // the formatter can use.
   function automatic void schedule_writes(spy_event ev);
     int unsigned cycles[$];
+    int unsigned late[$];
+    int unsigned num_late;
     for (int k = 0; k <= int'(FormatLast - FormatFirst); k++) begin
-      cycles.push_back(k);
+      longint at = ev.t0 + FormatFirst + k;
+      if (write_owner.exists(at) && write_owner[at] == ev) write_owner.delete(at);
       ev.write_at[k] = -1;
     end
-    cycles.shuffle();
-    cycles = cycles[0:ev.write_order.size()-1];
-    cycles.sort();
-
-    // the formatter writes its last word as late as the next event's window start
-    if (cycles.size() != 0 && $urandom_range(2) == 0) begin
-      cycles[cycles.size()-1] = FormatLast - FormatFirst;
+    for (int k = 0; k <= int'(FormatLast - FormatFirst); k++) begin
+      if (write_owner.exists(ev.t0 + FormatFirst + k)) continue;
+      if (k <= int'(FormatBand - FormatFirst)) cycles.push_back(k);
+      else late.push_back(k);
     end
-    foreach (cycles[i]) ev.write_at[cycles[i]] = ev.write_order[i];
+    num_late = 0;
+    if (ev.write_order.size() != 0 && $urandom_range(2) == 0) begin
+      num_late = 1 + $urandom_range(LateWritesMax - 1);
+      if (num_late > ev.write_order.size()) num_late = ev.write_order.size();
+      if (num_late > late.size()) num_late = late.size();
+    end
+    cycles.shuffle();
+    while (cycles.size() > ev.write_order.size() - num_late) void'(cycles.pop_back());
+    if (num_late != 0) begin
+      int unsigned last = late.pop_back();
+      late.shuffle();
+      cycles.push_back(last);
+      for (int i = 0; i < int'(num_late) - 1; i++) cycles.push_back(late[i]);
+    end
+    cycles.sort();
+    foreach (cycles[i]) begin
+      ev.write_at[cycles[i]] = ev.write_order[i];
+      write_owner[ev.t0+FormatFirst+cycles[i]] = ev;
+    end
   endfunction
 
   function automatic void set_record(spy_event ev, trunc_flags_t flags);
@@ -805,16 +830,16 @@ module tb_spy;
       if (cycle >= ev.t0 + FormatFirst && cycle <= ev.t0 + FormatLast) begin
         int unsigned page = ev.number % OutPages;
         int k = int'(cycle - ev.t0 - FormatFirst);
-        // the words of the event, with writes to other pages in between but none to the page
-        // of the next event, whose window starts with the last of these cycles
+        // the words of the event, with writes to other pages in between but none to the pages
+        // of the events before and after it, whose windows overlap this one
         if (ev.write_at[k] >= 0) begin
           int w = ev.write_at[k];
           ob_we    = 1'b1;
           ob_wpage = OutPageW'(page);
           ob_waddr = OutAddrW'(page * OutWords + w);
           ob_wdata = ev.out_word[w];
-        end else if ($urandom_range(3) == 0) begin
-          int unsigned other = (page + 2 + $urandom_range(OutPages - 3)) % OutPages;
+        end else if (!ob_we && !write_owner.exists(cycle) && $urandom_range(3) == 0) begin
+          int unsigned other = (page + 2 + $urandom_range(OutPages - 4)) % OutPages;
           int w = $urandom_range(MaxTracks);
           ob_we    = 1'b1;
           ob_wpage = OutPageW'(other);
