@@ -996,11 +996,25 @@ queue, so a segment leaves without a gap while the stream is ready.
 The track section comes from a copy of every output buffer write of the
 formatter. From the format window start of an event, the spy writes the words of
 that event's page into a track store and the header into a register, when the
-buffer is free or holds that event. The formatter writes the last word of an
-event as late as the cycle of the next window start, so the spy follows the page
-until one cycle after that start. The formatter can write track words after the
-readout record, so a segment that reaches the track section waits until the
-header and every track word of the event have been written.
+buffer is free or holds that event. The formatter writes one word per cycle from
+its queue, and a pending header goes ahead of the queued track words. The header
+of an event is written in cycle 7 of its window, and its track words from cycle
+24 on, in no fixed order, as the ranking pushes them. The ranking pushes the last
+track of an event in cycle 68, when up to 33 of its tracks can still wait in the
+queue, and the next event's header takes one cycle among them. The last track
+word is therefore written as late as cycle 104 of the window, well into the next
+event's window and after the readout record, so a segment that reaches the track
+section waits until the header and every track word of the event have been
+written.
+
+The spy follows the page of a kept record until it holds the header and as many
+track words as the readout record counts, and then stops. A record that waits on
+a stalled readout stream therefore takes no word of the event that reuses the
+page eight events later. The spy also stops at the readout record of an event
+that is not kept or that the page rule dropped. Assertions check that every
+followed word is written within 104 cycles of its window start, that no word of
+the page follows the last counted one, and that no window start reuses a
+followed page.
 
 The late decision needs the truncation flags of the header, which are known only
 after the formatter window starts. It is therefore taken with the buffer state of

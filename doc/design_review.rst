@@ -125,7 +125,7 @@ RTL was fixed.
      - Severity
      - Fix
      - Covered by
-   * - An event is kept by the spy, and the formatter writes its last track word in the cycle in which the next event's format window starts. The spy stops following the page at that start and misses the copy of the write, so the record waits for that word forever and the spy buffer stays busy.
+   * - An event is kept by the spy, and the formatter writes its last track word in or after the cycle in which the next event's format window starts. The spy stops following the page soon after that start and misses the copy of the write, so the record waits for that word forever and the spy buffer stays busy.
      - High
-     - The spy follows the page of the kept event until one cycle after the next window start, and the spy bench writes the last word of an event in that cycle, as the formatter does.
-     - Unit test ``spy`` (last output word of an event in the cycle of the next window start).
+     - The spy follows the page of the kept event until it holds the header and as many track words as the readout record counts. The spy bench writes the last words of an event as late as cycle 104 of its window, as the formatter can.
+     - Unit test ``spy`` (last output words of an event up to cycle 104 of its window, in the next event's window).
