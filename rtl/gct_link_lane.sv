@@ -47,7 +47,6 @@ module gct_link_lane
   logic is_header;
   logic is_trailer;
   logic enabled;
-  logic seen_header;
   logic seen_trailer;
   logic header_err;
   logic frame_err;
@@ -55,7 +54,6 @@ module gct_link_lane
   logic check_crc;
 
   logic enabled_q;
-  logic seen_header_q;
   logic seen_trailer_q;
   logic header_err_q;
   logic frame_err_q;
@@ -64,13 +62,12 @@ module gct_link_lane
   assign is_trailer = frame_valid_i && frame_kind_i == FRAME_TRAILER;
 
   assign enabled = slot_first_i ? enable_i : enabled_q;
-  assign seen_header = !slot_first_i && seen_header_q;
   assign seen_trailer = !slot_first_i && seen_trailer_q;
 
   assign header_err = slot_first_i ? !(is_header && frame_i[TagW-1:0] == slot_tag_i) : header_err_q;
 
   assign frame_err = (!slot_first_i && frame_err_q)
-                   || (is_header && seen_header)
+                   || (is_header && !slot_first_i)
                    || (is_trailer && seen_trailer)
                    || (stub_valid_i && seen_trailer)
                    || (slot_last_i && !seen_trailer && !is_trailer);
@@ -81,13 +78,11 @@ module gct_link_lane
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       enabled_q      <= 1'b0;
-      seen_header_q  <= 1'b0;
       seen_trailer_q <= 1'b0;
       header_err_q   <= 1'b0;
       frame_err_q    <= 1'b0;
     end else if (slot_active_i) begin
       enabled_q      <= enabled;
-      seen_header_q  <= seen_header || is_header;
       seen_trailer_q <= seen_trailer || is_trailer;
       header_err_q   <= header_err;
       frame_err_q    <= frame_err;

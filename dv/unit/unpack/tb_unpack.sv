@@ -191,19 +191,19 @@ module tb_unpack;
   endfunction
 
   function automatic void model_link(int s, int l);
-    int headers;
+    bit late_header;
     int trailers;
     int first_trailer;
     bit late_stub;
     logic [31:0] crc;
     link_err_t err;
-    headers       = 0;
+    late_header   = 1'b0;
     trailers      = 0;
     first_trailer = -1;
     late_stub     = 1'b0;
     for (int c = 0; c < SlotCycles; c++) begin
       if (first_trailer >= 0 && st_sv[s][l][c]) late_stub = 1'b1;
-      if (st_fv[s][l][c] && st_kind[s][l][c] == FRAME_HEADER) headers++;
+      if (c > 0 && st_fv[s][l][c] && st_kind[s][l][c] == FRAME_HEADER) late_header = 1'b1;
       if (st_fv[s][l][c] && st_kind[s][l][c] == FRAME_TRAILER) begin
         trailers++;
         if (first_trailer < 0) first_trailer = c;
@@ -211,7 +211,7 @@ module tb_unpack;
     end
     err.hdr = !(st_fv[s][l][0] && st_kind[s][l][0] == FRAME_HEADER
                 && st_frame[s][l][0][TagW-1:0] == slot_tag[s]);
-    err.frame = trailers == 0 || headers > 1 || trailers > 1 || late_stub;
+    err.frame = trailers == 0 || late_header || trailers > 1 || late_stub;
     err.crc = 1'b0;
     if (first_trailer >= 0) begin
       crc = 32'hFFFF_FFFF;
