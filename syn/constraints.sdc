@@ -8,9 +8,10 @@ if { [info exists ::env(INPUT_MAX_SHARE)] && $::env(INPUT_MAX_SHARE) ne "" } {
 }
 set input_max [expr {$input_share * $clock_period}]
 set output_max [expr {0.30 * $clock_period}]
-# minimum port delays stand for the clock-to-output time of the neighbouring unit
-set input_min 100
-set output_min 100
+# fastest clock-to-output at BC, DFFHQNx1 driving one flop input
+set input_min 29.8
+# largest hold time at BC of the flops that synthesis maps to (DFFASRHQNx1)
+set output_min -10.0
 
 create_clock -name clk -period $clock_period [get_ports clk_i]
 set_clock_uncertainty -setup 50 [get_clocks clk]
