@@ -35,4 +35,5 @@ export TNS_END_PERCENT = 100
 export HOLD_SLACK_MARGIN ?= 10
 
 export POST_SYNTH_TCL = $(REPO)/syn/unused_inputs.tcl
+export PRE_CTS_TCL = $(REPO)/syn/hold_buffers.tcl
 export POST_FINAL_REPORT_TCL = $(REPO)/syn/corners.tcl
