@@ -483,7 +483,7 @@ results".
    * - ``reset_ports``
      - Reset while words wait on both streams, then in the first cycle after reset an APB write of the run bit started in reset completes, both TREADY rise and every link sends a header, which does not align because the run bit counts from the next cycle
    * - ``isolation``
-     - One event sent after a flood of region 2 with 24 chains of random seed types and again after a quiet event in region 6, with a different grant sequence and equal headers and track words
+     - One event sent after a flood of region 2 with 24 chains of random seed types and again after a quiet event in region 6, meeting a different pointer or credit of the arbiter in some region (by the model), with equal headers and track words
    * - ``merges``
      - Two events of 40 chains near z = 0, five per region, where every chain is seeded in both halves and gives a track after the merge
    * - ``corner_boundary``

@@ -1159,6 +1159,22 @@ module tb_top;
     if (sb.state.aligned) fail("aligned on headers of the cycle the run bit was written");
   endtask
 
+  // pointer and credit of every region before the first and before the second probe
+  function automatic bit arbiter_moved(tb_event events[$]);
+    gct_model_pkg::gct_model model;
+    int unsigned pointers[2][NumRegions];
+    int unsigned credits[2][NumRegions];
+    model = new(TbBuild);
+    foreach (events[index]) begin
+      if (index == 1 || index == 3) begin
+        pointers[index/2] = model.arb_ptr;
+        credits[index/2]  = model.arb_credit;
+      end
+      void'(model.run_slot(bad_slot(events[index])));
+    end
+    return pointers[0] != pointers[1] || credits[0] != credits[1];
+  endfunction
+
   // a probe event gives the same words after a region flood and after a quiet event
   task automatic test_isolation();
     tb_event events[$];
@@ -1188,8 +1204,8 @@ module tb_top;
 
     after_flood = results[1];
     after_quiet = results[3];
-    if (after_flood.grants == after_quiet.grants)
-      fail("the probe has the same grant sequence after the flood and after the quiet event");
+    if (!arbiter_moved(events))
+      fail("the probe meets the same arbiter state after the flood and after the quiet event");
     if (after_flood.words[0][107:71] !== after_quiet.words[0][107:71])
       fail("probe headers differ after the flood and after the quiet event");
     if (after_flood.words.size() != after_quiet.words.size())
