@@ -215,7 +215,7 @@ keeps them marked as figures of the two-type build.
 | Fit accuracy, RMS against truth of the chip over that of a double-precision fit (target 1.05), 500 events, commit `a16f740` | 1.012 for `rinv`, 1.015 for `phi0`, 1.000 for `tanl` and `z0` (3,983 tracks), met | `make meas-fit MEAS_SIZE=full` |
 | Isolation, each region flooded in turn at four times its budget, 200 events each, commit `a16f740` | No track word of another region changed in any of the eight floods, met | `make meas-isolation MEAS_SIZE=full` |
 | Isolation, each seed type of region 5 flooded in turn at four times its quota, 200 events each, commit `a16f740` | No track word of another region changed in any of the eight floods, met | `make meas-isolation MEAS_SIZE=full` |
-| Fairness, 1,000 saturated events for each of the weight sets 4, 4, 1, 1, 1, 1, 1, 1 (the most unequal set the constants check accepts), 4, 3, 2, 1, 1, 1, 1, 1, 2, 2, 2, 2, 1, 1, 1, 1 and all weights 1, commit `a16f740` | Worst deviation of a share from its weight share 0.00 %, 0.00 %, 0.01 % and 0.00 % (target 5 %), met | `make fairness` |
+| Fairness, 1,000 saturated events for each of the weight sets 4, 4, 1, 1, 1, 1, 1, 1 (the most unequal set the constants check accepts), 4, 3, 2, 1, 1, 1, 1, 1, 2, 2, 2, 2, 1, 1, 1, 1 and all weights 1, grants divided between the regions, commit `8720d64` | Worst deviation of a share from its weight share 0.00 %, 0.00 %, 0.06 % and 0.00 % (target 5 %), met | `make fairness` |
 | Readout isolation, the same stimulus with TREADY of the readout stream always high and with random stalls of up to 5,792 cycles, 200 events, commit `a16f740` | Track stream bit-identical on seeds 1 and 2 (1,077 and 1,071 track words, 150 and 146 records dropped) | `make readout-long SEED=1` and `SEED=2` |
 | Formal proofs (router at 2 links, arbiter at one region of 2 requesters and at two regions of 2 requesters each, both with 16 and with 1 match engine, unbounded), commit `79ae433` | 10 of 10 passed | `make formal` |
 | Mutants (93 rows), commit `f98b53c` | 66 killed, 27 proved equivalent by eqy, none waived, no survivor | `make mutants` in `make ci` |
