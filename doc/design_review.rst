@@ -40,7 +40,7 @@ that none exists yet.
      - Unit test ``match`` (candidate positions independent of grant order). Top-level test ``isolation`` (equal words of one event after a region flood and after a quiet event). Isolation measurement ``meas-isolation``, which compares every other region bit for bit with region 2 and seed type 0 of region 5 flooded in ``make test``, and with every region and every seed type of region 5 flooded in turn in ``make measure``.
    * - A boundary track's copy in one region beats the copy in the neighbor. Truncating the first region's copy of the boundary stubs moves the track to the neighbor's output.
      - High
-     - Every stub copy carries a primary flag. A candidate whose innermost stub is a secondary copy is a guest and is dropped at admission.
+     - Every stub copy carries a primary flag. A candidate whose L1 stub is a secondary copy, or that has no L1 stub and projects into L1 outside its region, is a guest and is dropped at admission.
      - Unit test ``admit`` (guests). Top-level tests ``boundary``, ``corner_boundary`` (guests counted, each chain sent once by its home region) and ``flood_boundary``. ``meas-isolation`` (a track across every region edge in every event).
    * - Software writes the shadow bank of a table while two interleaved events use both banks in the fitter.
      - High
@@ -92,7 +92,7 @@ that none exists yet.
      - Unit tests ``ctrl_swap`` and ``model`` (accepted and refused weight sets at the edges) and ``arb_sat``. Top-level tests ``const_check``, ``grant_counters`` (weights 4, 4 and six 1 granted exactly in every event) and ``fairness_quick``. Fairness measurement ``make fairness``.
    * - A track crosses from region A into region B with all six stubs in the edge band and its L1 stub primary in A. A flood of region B truncates B's copy of the L1 stub, so B's seed-type-2 candidate (L2 to L6) becomes home, shares five stubs with A's track and removes it with a smaller chi-square. Region A's output changes.
      - High
-     - A track is removed only by a track of its own region. Boundary duplicates are removed by ownership, through the guest rule at admission. A boundary track whose innermost stub lies outside the neighbor's edge band can be sent by both regions, and the efficiency run counts how often.
+     - A track is removed only by a track of its own region. Boundary duplicates are removed by ownership, through the guest rule at admission, which takes the track's position in L1 from the L1 stub or from the projection into L1, so both regions decide from their own candidate.
      - Unit tests ``dup`` (boundary copies) and ``model`` (the flooded boundary chain). Top-level test ``flood_boundary`` (region A's words equal with and without the flood). ``meas-isolation`` and ``meas-efficiency``.
    * - With back-to-back saturated events every Kalman lane reads its copy of the fit reciprocal table in every cycle, so an APB read of that table must either wait as long as traffic runs or take the port and change a fit.
      - High
@@ -129,3 +129,32 @@ RTL was fixed.
      - High
      - The spy follows the page of the kept event until it holds the header and as many track words as the readout record counts. The spy bench writes the last words of an event as late as cycle 104 of its window, as the formatter can.
      - Unit test ``spy`` (last output words of an event up to cycle 104 of its window, in the next event's window).
+
+Isolation and ownership
+=======================
+
+The faults below were found in the built block with match quotas on every seed
+type, with boundary tracks that lose their L1 stub, and with a flood placed in an
+edge band. The architecture was changed for the first two, and those changes had
+no review of their own.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covered by
+   * - Match quota 8 for seed types 4 to 7 in every region, which the constants check accepts. A flood of region A asks for its full quotas, the event needs more than 112 passes, and the shared grant limit cuts requesters of other regions.
+     - High
+     - The 112 grants of an event are divided between the regions, 14 at eight regions, and every region runs its own deficit round-robin with its own pointer and credit. A grant that its region does not need stays unused.
+     - Unit tests ``arb``, ``arb_n2``, ``arb_sat``, ``arb_swap``, ``arb_t11``, ``model``. Proofs of ``make formal`` at one and two regions. Top-level test ``quota_flood``, both builds.
+   * - A track crosses from region 7 into region 0 between L1 and L2. Region 0 seeds it from L2 and L3, misses the copy of the L1 stub in its windows, and its candidate has a home innermost stub, so both regions send the track. The same follows when port truncation refuses the copy of the L1 stub, or when the L1 stub lies outside the neighbour's edge band.
+     - High
+     - The guest rule takes the track's position in L1, from the L1 stub where the candidate has one and from the projection into L1 otherwise, so both regions decide from their own candidate.
+     - Unit tests ``match``, ``cand_buf``, ``admit``, ``model``. Top-level tests ``boundary_pileup``, ``boundary_port_truncation``, ``boundary_outside_band``, both builds.
+   * - Region A's upper edge band is flooded with 128 stubs for each of its memories. Their copies fill the memories of region A + 1, whose own later stubs are truncated, and its tracks change.
+     - High
+     - None. The band's stubs are region A + 1's data by the routing rule, and a track of A + 1 that crosses into the band uses them, so no budget split removes the effect. Listed as a known issue.
+     - Top-level test ``flood_edge_band``, both builds, listed as a known failure.

@@ -2654,6 +2654,10 @@ and does not fail ``make test`` (section "Regression runs").
      - The specification of spy capture keeps the raw words of two events around each early decision and sends records in segments of at most 64 words, which goes beyond the architecture plan and has not been reviewed. Its check of the arithmetic of the displaced build was made with scratch scripts outside the project. In that check the z prior of seeds from outer layers stays narrow because of the half-range limit of S22, which held tan lambda and z0 at 1.03 to 1.04 of the double-precision resolution. The limit applies to prompt seed types 4 to 7 as well, whose fit accuracy has not been measured
    * - Unit benches whose stimulus does not follow the seed
      - The router, stub memory and unpacker benches use their own generator, so their seeds change only the random initial values
+   * - A flood of a region's edge band changes the neighbouring region's tracks
+     - ``flood_edge_band`` fails in both builds and is listed in ``dv/known_failures.txt``. On seed 1 of the prompt build, with 1,024 stubs in the upper edge band of region 7 on links 8 to 23, region 0 sends none of its tracks in 10 of the 12 events, and both runs equal the model. The stubs of a band are copies of the neighbour's data by the routing rule (interface specification, section "Routing"), so they share the neighbour's four write ports per cycle and its budget of 32 per event with its own stubs, and its own later stubs are truncated. The copies can also take pairs, seed-buffer positions and match windows there. A region whose tracks cross into the flooded band uses the flooded stubs, so no memory budget removes the effect for those tracks. The requirement of isolation is met only for floods that select the flooded region's memories alone (``meas-isolation``, ``flood_boundary``), and no design change was made for the edge band
+   * - ``make spy-full-long`` fails its stimulus check
+     - On seed 1 the 120 events keep one record with raw words where the test asks for at least three, because nearly every event is kept at its late decision and holds the buffer into the next kept event. Every one of the 52 records sent equals the model. The test is outside ``make test``
    * - Alignment search after a restart checked from cycle 1017 only
      - The specification takes headers from cycle 1014 of the last event in flight, but the alignment model of the top-level bench (``drain_end`` in ``dv/tb/tb_pkg.sv``) aligns only on headers after cycle 1016, and no test sends headers in cycles 1014 to 1016 of that event. A fault in those three cycles would not be caught
    * - Register timings that the specification leaves open
