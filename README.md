@@ -88,8 +88,11 @@ Release 2.0 contains every seed type of the prompt build, the weighted arbiter w
 its quotas and weight check, duplicate removal within a region with boundary
 duplicates removed by ownership, and the bad-link tests. The efficiency, isolation
 and fairness targets of this release are measured by `make measure` and
-`make fairness`. At commit `a16f740` all of them are met at full size, and the
-table below gives the figures.
+`make fairness`. The figures of `make measure` in the table below were made at
+commit `a16f740`, where all of them were met at full size. That was before the
+grants of an event were divided between the regions and before the guest rule
+took the position in L1, and those runs were not repeated. Fairness was measured
+again with the grants divided between the regions.
 
 Of release 3.0, spy capture and readout isolation are built and pass their unit
 and top-level tests in the prompt build, and the displaced build passes its
@@ -118,6 +121,11 @@ These items of release 2.0 are open:
   link unpacker at two links are laid out without violations. The formatter
   layout failed twice, once out of memory in detailed routing and once in detailed
   placement.
+- A flood of a region's edge band changes the tracks of the neighbouring region
+  (`flood_edge_band` in both builds, listed as a known failure). The band's stubs
+  are copied into the neighbour's memories by the routing rule, where they share
+  its write ports and its budget with its own stubs. Isolation holds for floods
+  whose stubs select only the flooded region's memories.
 - The default constants give match and fit quotas to seed types 0 to 3 only, so
   the efficiency and isolation figures come from those four types, and the floods
   of seed types 4 to 7 ask the arbiter for nothing.
@@ -216,9 +224,9 @@ keeps them marked as figures of the two-type build.
 | Bad-link isolation, a link of each layer group failing its tag, CRC or framing in every event, 20 events, commit `a16f740` | 9 of 9 passed on seed 1 | `make test` (`tb-bad_link_*`) |
 | Bad-link isolation, the same nine tests with 200 events, commit `a16f740` | 9 of 9 passed on seed 1, every word and counter equal with the link's error bit masked | `make bad-link-long` |
 | Efficiency, 60 % pile-up (target 98 %), 1,000 events, commit `a16f740` | 98.52 % ± 0.14 % (7,848 of 7,966 tracks in acceptance), met | `make meas-efficiency MEAS_SIZE=full` |
-| Boundary tracks sent by two regions, commit `a16f740` | 0 of 7,966 in the efficiency events, 0 of 3,147 in 200 events with a track across every region edge | `meas-efficiency`, `meas-iso-base` with `measure.py duplicates` |
+| Boundary tracks sent by two regions, commit `a16f740`, guest rule by the innermost stub | 0 of 7,966 in the efficiency events, 0 of 3,147 in 200 events with a track across every region edge. That rule sends the tracks of `boundary_pileup`, `boundary_port_truncation` and `boundary_outside_band` twice | `meas-efficiency`, `meas-iso-base` with `measure.py duplicates` |
 | Fit accuracy, RMS against truth of the chip over that of a double-precision fit (target 1.05), 500 events, commit `a16f740` | 1.012 for `rinv`, 1.015 for `phi0`, 1.000 for `tanl` and `z0` (3,983 tracks), met | `make meas-fit MEAS_SIZE=full` |
-| Isolation, each region flooded in turn at four times its budget, 200 events each, commit `a16f740` | No track word of another region changed in any of the eight floods, met | `make meas-isolation MEAS_SIZE=full` |
+| Isolation, each region flooded in turn at four times its budget with stubs that select only its own memories, 200 events each, commit `a16f740` | No track word of another region changed in any of the eight floods, met | `make meas-isolation MEAS_SIZE=full` |
 | Isolation, each seed type of region 5 flooded in turn at four times its quota, 200 events each, commit `a16f740` | No track word of another region changed in any of the eight floods, met | `make meas-isolation MEAS_SIZE=full` |
 | Fairness, 1,000 saturated events for each of the weight sets 4, 4, 1, 1, 1, 1, 1, 1 (the most unequal set the constants check accepts), 4, 3, 2, 1, 1, 1, 1, 1, 2, 2, 2, 2, 1, 1, 1, 1 and all weights 1, grants divided between the regions, commit `8720d64` | Worst deviation of a share from its weight share 0.00 %, 0.00 %, 0.06 % and 0.00 % (target 5 %), met | `make fairness` |
 | Readout isolation, the same stimulus with TREADY of the readout stream always high and with random stalls of up to 5,792 cycles, 200 events, commit `a16f740` | Track stream bit-identical on seeds 1 and 2 (1,077 and 1,071 track words, 150 and 146 records dropped) | `make readout-long SEED=1` and `SEED=2` |
