@@ -825,6 +825,7 @@ module match_bench
     int unsigned quotas[];
     int unsigned req[$];
     int unsigned pass[$];
+    int unsigned grant_slot[$];
     int unsigned eligible[];
     int unsigned trunc[];
     bit page;
@@ -863,7 +864,7 @@ module match_bench
     for (int s = 0; s < NumTypes; s++) begin
       weights[s] = 32'(bank_cfg.weight[s]);
     end
-    arbiter.run(counts, weights, quotas, req, pass, eligible, trunc);
+    arbiter.run(counts, weights, quotas, req, pass, grant_slot, eligible, trunc);
     for (int q = 0; q < NumReq; q++) begin
       events[slot].trunc[q] = trunc[q];
     end
@@ -889,8 +890,8 @@ module match_bench
       int unsigned s;
       r = req[g] / NumTypes;
       s = req[g] % NumTypes;
-      rd.cycle = now + GrantLead + g * PassCycles / NumMatchEngines;
-      rd.port = (NumMatchEngines > 1) ? (g % NumMatchEngines) % 2 : 0;
+      rd.cycle = now + GrantLead + grant_slot[g] * PassCycles / NumMatchEngines;
+      rd.port = (NumMatchEngines > 1) ? (grant_slot[g] % NumMatchEngines) % 2 : 0;
       rd.region = r;
       rd.stype = s;
       rd.pass = pass[g];

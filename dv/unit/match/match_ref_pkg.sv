@@ -37,35 +37,44 @@ package match_ref_pkg;
     int unsigned num_regions;
     int unsigned num_types;
     int unsigned max_grants;
-    int unsigned ptr;
-    int unsigned credit;
+    int unsigned ptr[];
+    int unsigned credit[];
 
     function new(int unsigned regions, int unsigned types, int unsigned limit);
       num_regions = regions;
       num_types = types;
       max_grants = limit;
-      ptr = 0;
-      credit = 0;
+      ptr = new[regions];
+      credit = new[regions];
+      foreach (ptr[r]) begin
+        ptr[r] = 0;
+        credit[r] = 0;
+      end
     endfunction
 
-    // fills the granted requesters and pass numbers in grant order, the eligible seeds and
-    // the match truncation of every requester
+    // Fills the granted requesters, their pass numbers and grant numbers in grant order, the
+    // eligible seeds and the match truncation of every requester. Region r owns the grants
+    // j * num_regions + r, and a grant that its region does not need stays unused.
     function void run(input int unsigned count[], input int unsigned weight[],
                       input int unsigned quota[], ref int unsigned req[$], ref int unsigned pass[$],
-                      ref int unsigned eligible[], ref int unsigned trunc[]);
+                      ref int unsigned slot[$], ref int unsigned eligible[],
+                      ref int unsigned trunc[]);
       int unsigned num_req;
+      int unsigned region_grants;
       int unsigned need[];
       int unsigned done_passes[];
-      int unsigned pending;
+      int unsigned granted[][$];
 
       num_req = num_regions * num_types;
+      region_grants = max_grants / num_regions;
       need = new[num_req];
       done_passes = new[num_req];
       eligible = new[num_req];
       trunc = new[num_req];
+      granted = new[num_regions];
       req.delete();
       pass.delete();
-      pending = 0;
+      slot.delete();
       for (int q = 0; q < num_req; q++) begin
         eligible[q] = count[q];
         if (quota[q] < eligible[q]) begin
@@ -76,29 +85,48 @@ package match_ref_pkg;
         end
         need[q] = (eligible[q] + SeedsPerPass - 1) / SeedsPerPass;
         done_passes[q] = 0;
-        pending += need[q];
       end
 
-      while (req.size() < max_grants && pending > 0) begin
-        int unsigned q;
-        q = ptr;
-        if (need[q] == 0) begin
-          credit = 0;
-          ptr = (q + 1) % num_req;
-          continue;
+      for (int r = 0; r < num_regions; r++) begin
+        int unsigned pending;
+        pending = 0;
+        for (int s = 0; s < num_types; s++) begin
+          pending += need[r*num_types+s];
         end
-        if (credit == 0) begin
-          credit = weight[q%num_types];
+        if (credit[r] > weight[ptr[r]]) begin
+          credit[r] = weight[ptr[r]];
         end
-        req.push_back(q);
-        pass.push_back(done_passes[q]);
-        done_passes[q]++;
-        need[q]--;
-        pending--;
-        credit--;
-        if (credit == 0 || need[q] == 0) begin
-          credit = 0;
-          ptr = (q + 1) % num_req;
+        while (granted[r].size() < region_grants && pending > 0) begin
+          int unsigned q;
+          q = r * num_types + ptr[r];
+          if (need[q] == 0) begin
+            credit[r] = 0;
+            ptr[r] = (ptr[r] + 1) % num_types;
+            continue;
+          end
+          if (credit[r] == 0) begin
+            credit[r] = weight[ptr[r]];
+          end
+          granted[r].push_back(q);
+          need[q]--;
+          pending--;
+          credit[r]--;
+          if (credit[r] == 0 || need[q] == 0) begin
+            credit[r] = 0;
+            ptr[r] = (ptr[r] + 1) % num_types;
+          end
+        end
+      end
+
+      for (int j = 0; j < region_grants; j++) begin
+        for (int r = 0; r < num_regions; r++) begin
+          int unsigned q;
+          if (j >= granted[r].size()) continue;
+          q = granted[r][j];
+          req.push_back(q);
+          pass.push_back(done_passes[q]);
+          slot.push_back(j * num_regions + r);
+          done_passes[q]++;
         end
       end
 
