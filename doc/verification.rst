@@ -2396,13 +2396,22 @@ Every unit is laid out alone through the stock OpenROAD flow on the ASAP7 PDK at
 are checked at the slow corner (WC) and at the fast corner (BC) after extraction.
 The flow reads ``syn/config.mk`` and one constraint file,
 ``syn/constraints.sdc``. Every input except the clock and every output has a
-maximum delay of 667 ps (30 % of the period) and a minimum delay of 100 ps, which
-stands for the clock-to-output time of the neighbouring unit. Both are measured
-from the clock pin of one register of the unit. The neighbouring unit sits on the
-same balanced clock tree, so a port path sees the clock insertion delay at both
-ends. The clock uncertainty is 50 ps for setup and 20 ps for hold, and hold is
-repaired to a margin of 10 ps. The hold uncertainty is lower than that of setup
-because both ends of a hold check see the same clock edge.
+maximum delay of 667 ps (30 % of the period). The minimum delays stand for the
+neighbouring unit's flops at the fast corner. An input has a minimum delay of
+29.8 ps, the clock-to-output time of ``DFFHQNx1_ASAP7_75t_R`` driving one flop
+input, which is the fastest flop that synthesis maps to. An output has a minimum
+delay of -10 ps, minus the largest hold time of those flops
+(``DFFASRHQNx1_ASAP7_75t_R``, 9.97 ps). A path across a unit boundary therefore
+meets hold when its output half and its input half each meet it in their own
+units. Both delays are measured from the clock pin of one register of the unit.
+The neighbouring unit sits on the same balanced clock tree, so that pin's
+insertion delay stands for the neighbour's and is counted once at each end of a
+port path. The clock uncertainty is 50 ps for setup and 20 ps for hold, and hold
+is repaired to a margin of 10 ps. The hold uncertainty is lower than that of
+setup because both ends of a hold check see the same clock edge. Hold repair
+after clock tree synthesis may insert as many buffers as the unit has instances
+(``syn/hold_buffers.tcl``), because a register file with its 50 ps hold
+time needs several buffers on every input that a port feeds.
 
 Input ports that drive nothing are removed after synthesis
 (``syn/unused_inputs.tcl``). The layouts of the two-type build predate the table
@@ -2437,40 +2446,51 @@ Layout results
 Cells are the standard cells of the routed unit without fill and tap cells, and
 the area is that of every cell and macro except the fill cells. Slack is in
 picoseconds. The run time is the sum of the flow steps on a machine shared with
-other builds, on two cores for the layouts of commit ``a16f740`` and on four
-cores for the others.
+other builds, on two cores for the layouts at eight seed types and on four cores
+for the others.
 
-The layouts at eight seed types were made at commit ``a16f740``, one unit after
-the other on two cores (``NUM_CORES=2``). One stub memory is laid out with its
+The layouts at eight seed types were made against the minimum port delays of
+section "Layout", each from a clean checkout of the commit in its row, two at a
+time on two cores each (``NUM_CORES=2``). One stub memory is laid out with its
 banks on its 16 register files at 20 % core utilization, because the macros and
-their halos do not fit the die of the default utilization. Duplicate removal is
-laid out at one region, with its registered outputs. At one region it has 6,595
-cells after synthesis, and the two regions that ``PNR_PARAMS_gct_dup`` names were
-not tried. The link unpacker is laid out at two links. Its first detailed routing
-was stopped at 3.7 GB when the machine had less than 1 GB of memory left, and the
-flow was resumed from global routing, so its run time counts the second routing
-only. The figures of the three units equal those of their earlier layouts to the
-last digit. The formatter (one lane)
-failed (section "Known issues"), and no other unit of the prompt build has been
-laid out at eight seed types.
+their halos do not fit the die of the default utilization. Hold repair after
+clock tree synthesis found 556 violating endpoints at the inputs of its register
+files and inserted 1,018 buffers. Its first detailed routing was killed by the
+out-of-memory killer, and the flow was resumed from global routing, so its run
+time counts the second routing only. Duplicate removal is laid out at one region,
+with its registered outputs. At one region it has 6,595 cells after synthesis,
+and the two regions that ``PNR_PARAMS_gct_dup`` names were not tried. The link
+unpacker is laid out at two links. Its hold repair found 414 violating
+endpoints after clock tree synthesis and 154 after global routing, most of them
+at the data inputs of its register files, and inserted 650 and 218 buffers. The
+formatter (one lane) failed (section "Known issues"), and no other unit of the
+prompt build has been laid out at eight seed types.
 
 .. csv-table:: Layout at eight seed types
    :header-rows: 1
    :delim: |
 
    Unit | Parameters | Cells | Macros | Area (µm²) | Utilization | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Antenna | Run time | Commit | Make target
-   Stub memory (``gct_stubmem``) | ``NumMems`` 1 | 2,321 | 16 | 1,838 | 22 % | 1,007.6 | 78.0 | 1,236.1 | 21.2 | 0 | 0 | 0:11 | ``a16f7404d584`` | ``make -C syn pnr UNIT=gct_stubmem NUM_CORES=2``
-   Duplicate removal (``gct_dup``) | ``NumRegions`` 1 | 6,487 | 0 | 1,059 | 47 % | 1,225.9 | 46.9 | 1,378.0 | 9.7 | 0 | 0 | 0:22 | ``a16f7404d584`` | ``make -C syn pnr UNIT=gct_dup UNIT_PARAMS="NumRegions 1" NUM_CORES=2``
-   Link unpacker (``gct_unpack``) | ``NumLinks`` 2 | 11,632 | 6 | 3,081 | 49 % | 660.6 | 42.6 | 1,119.5 | 7.2 | 0 | 0 | 0:36 | ``a16f7404d584`` | ``make -C syn pnr UNIT=gct_unpack NUM_CORES=2``
+   Stub memory (``gct_stubmem``) | ``NumMems`` 1 | 3,339 | 16 | 1,913 | 23 % | 988.0 | 19.2 | 1,236.9 | 7.5 | 0 | 0 | 0:48 | ``f4be64db9030`` | ``make -C syn pnr UNIT=gct_stubmem NUM_CORES=2``
+   Duplicate removal (``gct_dup``) | ``NumRegions`` 1 | 6,491 | 0 | 1,057 | 47 % | 1,178.6 | 21.9 | 1,354.6 | 15.4 | 0 | 0 | 0:12 | ``f4be64db9030`` | ``make -C syn pnr UNIT=gct_dup UNIT_PARAMS="NumRegions 1" NUM_CORES=2``
+   Link unpacker (``gct_unpack``) | ``NumLinks`` 2 | 11,808 | 6 | 3,094 | 49 % | 574.5 | 10.4 | 1,164.8 | 3.2 | 0 | 0 | 0:58 | ``f4be64db9030`` | ``make -C syn pnr UNIT=gct_unpack NUM_CORES=2``
 
-The displaced build is laid out by the modules that it adds, at commit ``a16f740``
-on two cores after the units above. The slope stage ``gct_kf_slope`` keeps its
-copy of ``fit_recip`` in four register files (``fakeregfile_128x64``). The defaults
-of that table, 256 constants of 18 bits, are read by Yosys as a ROM of 4,608 bits,
-and the stock flow stops on any inferred memory above ``SYNTH_MEMORY_MAX_BITS``
-(4,096 bits). The stage is therefore laid out with the limit at 8,192 bits, which
-builds the ROM from cells. Its first run, with the default limit, stopped in
-synthesis.
+The displaced build is laid out by the modules that it adds. The slope stage
+``gct_kf_slope`` keeps its copy of ``fit_recip`` in four register files
+(``fakeregfile_128x64``). The defaults of that table, 256 constants of 18 bits,
+are read by Yosys as a ROM of 4,608 bits, and the stock flow stops on any inferred
+memory above ``SYNTH_MEMORY_MAX_BITS`` (4,096 bits). The stage is therefore laid
+out with the limit at 8,192 bits, which builds the ROM from cells.
+
+Its layout against the current minimum port delays, at commit ``3856fc3``, did
+not finish. Hold repair found 75 violating endpoints after clock tree synthesis
+and 17 after global routing and repaired them with 52 and 17 buffers, and
+detailed routing was killed by the out-of-memory killer after 62 minutes, in its
+third iteration with 30 routing violations left. A second detailed routing,
+resumed from global routing, did not finish in the machine time available. The
+row below is of its layout at commit ``a16f740``, made with
+minimum delays of 100 ps at every input and output. Those delays did not cover
+the ports, so its hold figures hold for the paths inside the stage only.
 
 .. csv-table:: Layout of the displaced build
    :header-rows: 1
@@ -2482,6 +2502,10 @@ synthesis.
 The other modules of the displaced build have no layout (section "Known issues").
 
 Every row of the next table is of the two-type build, at the commit in its row.
+These layouts were made with minimum delays of 100 ps at every input and output.
+Those delays did not cover the ports, because no output hold check could fail and
+every input was given about 70 ps more hold margin than a neighbouring flop gives,
+so their hold figures hold for the paths inside each unit only.
 
 .. csv-table::
    :header-rows: 1
@@ -2591,9 +2615,9 @@ it.
    * - Register-file count of the ASAP7 build
      - The build needs 1,564 macros (section "Synthesis and timing"). A stub memory bank takes two ``fakeregfile_32x46``, because the 61-bit entry is not packed to the 46 bits of one macro (architecture manual, section "Memories"). Only one stub memory with its 16 macros is laid out, and no floorplan of the whole block has been tried
    * - Layout at eight seed types
-     - One stub memory, duplicate removal at one region and the link unpacker at two links are laid out at eight seed types without violations (section "Layout results"). The formatter (one lane) has no layout at eight seed types. Its two attempts, on RTL that has no commit in this repository, failed, the first killed by the out-of-memory killer in detailed routing at 10.1 GB and the second in detailed placement, which could not place one cell (DPL-0036). Duplicate removal was laid out at one region, not at the two regions of ``PNR_PARAMS_gct_dup``. The match engine's own logic, three stages of the Kalman lane and the units with table copies have no layout (section "Units without a figure")
+     - One stub memory, duplicate removal at one region and the link unpacker at two links are laid out at eight seed types without violations against the current minimum port delays (section "Layout results"). The formatter (one lane) has no layout at eight seed types. Its two attempts, on RTL that has no commit in this repository, failed, the first killed by the out-of-memory killer in detailed routing at 10.1 GB and the second in detailed placement, which could not place one cell (DPL-0036). Duplicate removal was laid out at one region, not at the two regions of ``PNR_PARAMS_gct_dup``. The match engine's own logic, three stages of the Kalman lane and the units with table copies have no layout (section "Units without a figure")
    * - Displaced build laid out in part
-     - Of the modules that the displaced build adds, only the slope stage of the five-parameter Kalman lane is laid out (section "Layout results"). The residual stage ``gct_kf_residual5`` (58,763 cells after synthesis) and the column stage ``gct_kf_cols5`` (45,827) have no finished layout, the five-parameter update ``gct_kf_update5`` was not tried, and the triplet engine has not been laid out (section "Units without a figure")
+     - Of the modules that the displaced build adds, only the slope stage of the five-parameter Kalman lane is laid out, with minimum port delays of 100 ps that did not cover its ports. Its layout against the current minimum delays was killed by the out-of-memory killer in detailed routing and was not finished (section "Layout results"). The residual stage ``gct_kf_residual5`` (58,763 cells after synthesis) and the column stage ``gct_kf_cols5`` (45,827) have no finished layout, the five-parameter update ``gct_kf_update5`` was not tried, and the triplet engine has not been laid out (section "Units without a figure")
    * - ``make synth`` has not finished at eight seed types
      - No run at eight seed types has mapped every class. ``make synth`` was not run at this release for lack of machine time, so there is no synthesis or timing figure of the whole eight-type design (section "Full design"). Every unit is timed on its own, at a reduced size where needed (section "Synthesis and timing")
    * - Table copy proofs not run at this release

@@ -102,7 +102,9 @@ top-level tests. These parts of release 3.0 are open:
 - Flooding isolation and fairness at eleven seed types run only in their quick
   forms.
 - The triplet engine and four of the five stages of the five-parameter Kalman lane
-  are not laid out. Coverage of both builds has not been measured.
+  are not laid out, and the layout of its slope stage against the fast-corner
+  minimum port delays did not finish. Coverage of both builds has not been
+  measured.
 
 These items of release 2.0 are open:
 
@@ -111,9 +113,9 @@ These items of release 2.0 are open:
 - The router was not timed at this release. No unit with table copies has been
   laid out.
 - At eight seed types one stub memory, duplicate removal at one region and the
-  link unpacker at two links are laid out without violations. The formatter
-  layout failed twice, once out of memory in detailed routing and once in detailed
-  placement.
+  link unpacker at two links are laid out without violations against the
+  fast-corner minimum port delays. The formatter layout failed twice, once out of
+  memory in detailed routing and once in detailed placement.
 - The default constants give match and fit quotas to seed types 0 to 3 only, so
   the efficiency and isolation figures come from those four types, and the floods
   of seed types 4 to 7 ask the arbiter for nothing.
@@ -221,10 +223,10 @@ keeps them marked as figures of the two-type build.
 | Timing of the router at full size | Not measured at this release, for lack of machine time | `make -C syn timing-gct_router` |
 | Whole design at full size | Not measured at this release. No run at eight seed types has mapped every class in the machine time available | `make synth` |
 | Register files and RAM macros of the ASAP7 build, commit `a16f740` | 1,564: 1,024 32x46 in the stub memory banks, 506 64x64 (the candidate buffers and one gap reciprocal table per seeding engine), 32 128x64 (four fit reciprocal tables per Kalman lane) and two 2048x39 RAMs for table read-back | `make -C syn macros` |
-| Layout of one stub memory with its 16 register files at 450 MHz, both corners, commit `a16f740` | 2,321 cells, 1,838 µm² at 22 % utilization, worst setup slack 1,007.6 ps at WC, worst hold slack 21.2 ps at BC, no DRC or antenna violations | `make -C syn pnr UNIT=gct_stubmem` |
-| Layout of duplicate removal at one region, both corners, commit `a16f740` | 6,487 cells, 1,059 µm² at 47 % utilization, worst setup slack 1,225.9 ps at WC, worst hold slack 9.7 ps at BC, no DRC or antenna violations | `make -C syn pnr UNIT=gct_dup UNIT_PARAMS="NumRegions 1"` |
-| Layout of the link unpacker at two links, both corners, commit `a16f740` | 11,632 cells, 3,081 µm² at 49 % utilization, worst setup slack 660.6 ps at WC, worst hold slack 7.2 ps at BC, no DRC or antenna violations | `make -C syn pnr UNIT=gct_unpack` |
-| Layout of the five-parameter slope stage of the displaced build, both corners, commit `a16f740` | 9,209 cells and 4 register files, 2,294 µm² at 46 % utilization, worst setup slack 474.7 ps at WC, worst hold slack 6.2 ps at BC, no DRC or antenna violations | `make -C syn pnr UNIT=gct_kf_slope INPUT_MAX_SHARE=0.10 SYNTH_MEMORY_MAX_BITS=8192` |
+| Layout of one stub memory with its 16 register files at 450 MHz, both corners, commit `f4be64d` | 3,339 cells, 1,913 µm² at 23 % utilization, worst setup slack 988.0 ps at WC, worst hold slack 7.5 ps at BC, no DRC or antenna violations | `make -C syn pnr UNIT=gct_stubmem NUM_CORES=2` |
+| Layout of duplicate removal at one region, both corners, commit `f4be64d` | 6,491 cells, 1,057 µm² at 47 % utilization, worst setup slack 1,178.6 ps at WC, worst hold slack 15.4 ps at BC, no DRC or antenna violations | `make -C syn pnr UNIT=gct_dup UNIT_PARAMS="NumRegions 1" NUM_CORES=2` |
+| Layout of the link unpacker at two links, both corners, commit `f4be64d` | 11,808 cells, 3,094 µm² at 49 % utilization, worst setup slack 574.5 ps at WC, worst hold slack 3.2 ps at BC, no DRC or antenna violations | `make -C syn pnr UNIT=gct_unpack NUM_CORES=2` |
+| Layout of the five-parameter slope stage of the displaced build, both corners | Not finished against the current port delays, because detailed routing was killed by the out-of-memory killer at commit `3856fc3`. Its layout at commit `a16f740` (9,209 cells, worst hold slack 6.2 ps at BC) was made with minimum port delays of 100 ps, which did not cover its ports | `make -C syn pnr UNIT=gct_kf_slope INPUT_MAX_SHARE=0.10 SYNTH_MEMORY_MAX_BITS=8192 NUM_CORES=2` |
 | Layout of the formatter (one lane) | Failed twice, out of memory in detailed routing and in detailed placement (DPL-0036), on RTL of an earlier state of the formatter | `make -C syn pnr UNIT=gct_format` |
 | Layout of the other units | Not measured at eight seed types | `make -C syn pnr UNIT=<module>` |
 | Line and branch coverage of `rtl/` (target 90 % per file) | Not measured at eight seed types | `make coverage-run` |
