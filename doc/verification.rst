@@ -2482,22 +2482,19 @@ are read by Yosys as a ROM of 4,608 bits, and the stock flow stops on any inferr
 memory above ``SYNTH_MEMORY_MAX_BITS`` (4,096 bits). The stage is therefore laid
 out with the limit at 8,192 bits, which builds the ROM from cells.
 
-Its layout against the current minimum port delays, at commit ``3856fc3``, did
-not finish. Hold repair found 75 violating endpoints after clock tree synthesis
-and 17 after global routing and repaired them with 52 and 17 buffers, and
-detailed routing was killed by the out-of-memory killer after 62 minutes, in its
-third iteration with 30 routing violations left. A second detailed routing,
-resumed from global routing, did not finish in the machine time available. The
-row below is of its layout at commit ``a16f740``, made with
-minimum delays of 100 ps at every input and output. Those delays did not cover
-the ports, so its hold figures hold for the paths inside the stage only.
+It is laid out at commit ``3856fc3``, which differs from the commit of the
+units above only in the cap on hold buffers, and its hold repair stayed below
+the stock cap with 52 buffers after clock tree synthesis and 17 after global
+routing. Its first detailed routing was killed by the out-of-memory killer, and
+the flow was resumed from global routing, so its run time counts the second
+routing only.
 
 .. csv-table:: Layout of the displaced build
    :header-rows: 1
    :delim: |
 
    Unit | Parameters | Cells | Macros | Area (µm²) | Utilization | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Antenna | Run time | Commit | Make target
-   Slope stage (``gct_kf_slope``) | None | 9,209 | 4 | 2,294 | 46 % | 474.7 | 45.5 | 1,290.2 | 6.2 | 0 | 0 | 0:21 | ``a16f7404d584`` | ``make -C syn pnr UNIT=gct_kf_slope INPUT_MAX_SHARE=0.10 SYNTH_MEMORY_MAX_BITS=8192 NUM_CORES=2``
+   Slope stage (``gct_kf_slope``) | None | 9,277 | 4 | 2,299 | 47 % | 470.3 | 29.1 | 1,288.1 | 6.1 | 0 | 0 | 0:23 | ``3856fc374929`` | ``make -C syn pnr UNIT=gct_kf_slope INPUT_MAX_SHARE=0.10 SYNTH_MEMORY_MAX_BITS=8192 NUM_CORES=2``
 
 The other modules of the displaced build have no layout (section "Known issues").
 
@@ -2617,7 +2614,7 @@ it.
    * - Layout at eight seed types
      - One stub memory, duplicate removal at one region and the link unpacker at two links are laid out at eight seed types without violations against the current minimum port delays (section "Layout results"). The formatter (one lane) has no layout at eight seed types. Its two attempts, on RTL that has no commit in this repository, failed, the first killed by the out-of-memory killer in detailed routing at 10.1 GB and the second in detailed placement, which could not place one cell (DPL-0036). Duplicate removal was laid out at one region, not at the two regions of ``PNR_PARAMS_gct_dup``. The match engine's own logic, three stages of the Kalman lane and the units with table copies have no layout (section "Units without a figure")
    * - Displaced build laid out in part
-     - Of the modules that the displaced build adds, only the slope stage of the five-parameter Kalman lane is laid out, with minimum port delays of 100 ps that did not cover its ports. Its layout against the current minimum delays was killed by the out-of-memory killer in detailed routing and was not finished (section "Layout results"). The residual stage ``gct_kf_residual5`` (58,763 cells after synthesis) and the column stage ``gct_kf_cols5`` (45,827) have no finished layout, the five-parameter update ``gct_kf_update5`` was not tried, and the triplet engine has not been laid out (section "Units without a figure")
+     - Of the modules that the displaced build adds, only the slope stage of the five-parameter Kalman lane is laid out (section "Layout results"). The residual stage ``gct_kf_residual5`` (58,763 cells after synthesis) and the column stage ``gct_kf_cols5`` (45,827) have no finished layout, the five-parameter update ``gct_kf_update5`` was not tried, and the triplet engine has not been laid out (section "Units without a figure")
    * - ``make synth`` has not finished at eight seed types
      - No run at eight seed types has mapped every class. ``make synth`` was not run at this release for lack of machine time, so there is no synthesis or timing figure of the whole eight-type design (section "Full design"). Every unit is timed on its own, at a reduced size where needed (section "Synthesis and timing")
    * - Table copy proofs not run at this release

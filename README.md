@@ -102,9 +102,7 @@ top-level tests. These parts of release 3.0 are open:
 - Flooding isolation and fairness at eleven seed types run only in their quick
   forms.
 - The triplet engine and four of the five stages of the five-parameter Kalman lane
-  are not laid out, and the layout of its slope stage against the fast-corner
-  minimum port delays did not finish. Coverage of both builds has not been
-  measured.
+  are not laid out. Coverage of both builds has not been measured.
 
 These items of release 2.0 are open:
 
@@ -226,7 +224,7 @@ keeps them marked as figures of the two-type build.
 | Layout of one stub memory with its 16 register files at 450 MHz, both corners, commit `f4be64d` | 3,339 cells, 1,913 µm² at 23 % utilization, worst setup slack 988.0 ps at WC, worst hold slack 7.5 ps at BC, no DRC or antenna violations | `make -C syn pnr UNIT=gct_stubmem NUM_CORES=2` |
 | Layout of duplicate removal at one region, both corners, commit `f4be64d` | 6,491 cells, 1,057 µm² at 47 % utilization, worst setup slack 1,178.6 ps at WC, worst hold slack 15.4 ps at BC, no DRC or antenna violations | `make -C syn pnr UNIT=gct_dup UNIT_PARAMS="NumRegions 1" NUM_CORES=2` |
 | Layout of the link unpacker at two links, both corners, commit `f4be64d` | 11,808 cells, 3,094 µm² at 49 % utilization, worst setup slack 574.5 ps at WC, worst hold slack 3.2 ps at BC, no DRC or antenna violations | `make -C syn pnr UNIT=gct_unpack NUM_CORES=2` |
-| Layout of the five-parameter slope stage of the displaced build, both corners | Not finished against the current port delays, because detailed routing was killed by the out-of-memory killer at commit `3856fc3`. Its layout at commit `a16f740` (9,209 cells, worst hold slack 6.2 ps at BC) was made with minimum port delays of 100 ps, which did not cover its ports | `make -C syn pnr UNIT=gct_kf_slope INPUT_MAX_SHARE=0.10 SYNTH_MEMORY_MAX_BITS=8192 NUM_CORES=2` |
+| Layout of the five-parameter slope stage of the displaced build, both corners, commit `3856fc3` | 9,277 cells and 4 register files, 2,299 µm² at 47 % utilization, worst setup slack 470.3 ps at WC, worst hold slack 6.1 ps at BC, no DRC or antenna violations | `make -C syn pnr UNIT=gct_kf_slope INPUT_MAX_SHARE=0.10 SYNTH_MEMORY_MAX_BITS=8192 NUM_CORES=2` |
 | Layout of the formatter (one lane) | Failed twice, out of memory in detailed routing and in detailed placement (DPL-0036), on RTL of an earlier state of the formatter | `make -C syn pnr UNIT=gct_format` |
 | Layout of the other units | Not measured at eight seed types | `make -C syn pnr UNIT=<module>` |
 | Line and branch coverage of `rtl/` (target 90 % per file) | Not measured at eight seed types | `make coverage-run` |
