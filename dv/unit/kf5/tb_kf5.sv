@@ -122,9 +122,19 @@ module tb_kf5;
     fit5_state_t st5;
     longint e1_4, e2_4;
     num_t e1_5, e2_5, g;
+    longint rinv_cut, arc_cut;
     if (!cand.valid || cand.par.d0 != '0) return;
+
+    // turning angle at the pt cut in L6
+    rinv_cut = 0;
+    for (int s = 0; s < NumSeedTypesMax; s++) begin
+      if (longint'(DisplacedConsts.rinv_max[s]) > rinv_cut)
+        rinv_cut = longint'(DisplacedConsts.rinv_max[s]);
+    end
+    arc_cut = (rinv_cut * longint'(DisplacedConsts.radius[NumLayers-1]) + (longint'(1) <<< 11)) >>> 12;
+
     for (int l = 0; l < NumLayers; l++) begin
-      longint r, m1, m2;
+      longint r, m1, m2, arc;
       if (!cand.hit[l]) continue;
       st4.x = '{
           longint'(cand.par.rinv),
@@ -148,6 +158,11 @@ module tb_kf5;
         $display("FAIL d0 = 0 z residual %0d, prompt build %0d, stub %0d", e2_5, e2_4, l);
         $fatal(1);
       end
+
+      // phi is bounded only up to the turning angle at the pt cut, so it is not compared beyond it
+      arc = (longint'(cand.par.rinv) * r + (longint'(1) <<< 11)) >>> 12;
+      if (arc > arc_cut || -arc > arc_cut) continue;
+
       if (e1_5 != num_t'(e1_4)) prompt_phi_off++;
       if (e1_5 - num_t'(e1_4) > 1 || num_t'(e1_4) - e1_5 > 1) begin
         $display("FAIL d0 = 0 phi residual %0d, prompt build %0d, stub %0d", e1_5, e1_4, l);
