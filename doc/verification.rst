@@ -269,7 +269,11 @@ decision that follows its cycle 720, so a spy segment may not start after cycle
 738 of an event whose readout record is still waiting. The two cycles allow for
 the FIFO write and the choice of the next packet. Once a held record's event has
 passed the end of its formatter window (cycle 792), the stream may not stay idle
-for more than 16 cycles. Spy drops are counted in the cycle of their decision. A
+for more than 16 cycles, unless the next segment holds words of the track section.
+Such a segment may wait for the formatter until cycle 1024 of the event, when the
+header is presented on the track stream, and then also for no more than 16 idle
+cycles. A segment that meets no low ``ro_tready_i`` must end within 64 cycles of
+its first word. Spy drops are counted in the cycle of their decision. A
 read of ``SPY_STATUS`` is not judged at a change of the buffer state, nor within 17
 cycles of a late keep, which shows only after the readout record write.
 
@@ -281,8 +285,8 @@ The tests named ``corner_*`` take no expected value from the reference model.
 closed-form rules, written from the interface specification alone: routing,
 seeding, matching, admission, the fit arithmetic, duplicate removal, ranking and
 the header, track words and readout record of one event. It grants every eligible
-seed and stops a test whose events need more than 112 passes, because it does not
-follow the grant loop. A corner test compares the words at the ports with these
+seed and stops a test in which a region needs more than its 14 grants, because it
+does not follow the grant loop. A corner test compares the words at the ports with these
 rules while the scoreboard compares them with the model, so a rule that the model
 and the design get wrong in the same way fails the corner test. Every corner test
 first checks that its stimulus reaches the corner, and fails if it does not.
@@ -459,6 +463,8 @@ results".
      - Headers on twelve links and on one link before alignment, neither aligning, then a wrong tag on link 0, a tag shared by links 1 to 13 only, and a second header on link 5
    * - ``link_errors``
      - Every link fault and a disabled link carrying a bad frame, then random faults
+   * - ``late_header``
+     - Link 3 without a header in cycle 0, with a header carrying the event tag in cycle 3, stubs in cycles 4 to 18 and its trailer in cycle 20, then link 3 with a header in cycle 0 and a second one in cycle 9. Link 3's header, CRC and frame counters must read 1, 0 and 1 after the first event and 0, 0 and 1 after a clear and the second. The late header is the word that leaves the CRC at its initial value, so the trailer matches whether or not the late header is taken into the CRC
    * - ``swap_last_cycle``
      - Shadow writes and read-back during traffic, a swap request completing in cycle 71, a second request while pending, writes to banks in use, the old bank freed after its last release, a refused swap and the swap interrupts
    * - ``backpressure``
@@ -482,7 +488,7 @@ results".
    * - ``reset_ports``
      - Reset while words wait on both streams, then in the first cycle after reset an APB write of the run bit started in reset completes, both TREADY rise and every link sends a header, which does not align because the run bit counts from the next cycle
    * - ``isolation``
-     - One event sent after a flood of region 2 with 24 chains of random seed types and again after a quiet event, starting the grants at different requesters, with equal headers and track words
+     - One event sent after a flood of region 2 with 24 chains of random seed types and again after a quiet event in region 6, meeting a different pointer or credit of the arbiter in some region (by the model), with equal headers and track words
    * - ``merges``
      - Two events of 40 chains near z = 0, five per region, where every chain is seeded in both halves and gives a track after the merge
    * - ``corner_boundary``
@@ -506,7 +512,7 @@ results".
    * - ``apb_tables``
      - Every offset of bank 0 after reset, with ``PSLVERR`` at the offsets that hold no entry, every entry of bank 1 written with ones and read back at its width after all writes, bank 0 refusing writes while active, and both banks read while events run
    * - ``const_check``
-     - 33 swap requests with the run bit clear, each rule of the constants check at and one over its limit (fit quotas summing to 12 and 13, ``NumRegions * sum(weight)`` of 112, 120 and 128, a zero weight of seed type 0 and of 7, caps summing to 64, 65 and 127), the weight rule of code 4 at its bounds on weight sets it accepts (4, 4 and six 1, 4, 3, 2 and five 1, 3, 3, 2, 2 and four 1, six 2 and two 1) and refuses (3 beside seven 1, 3, 2, 2, 2 and four 1, 4, 2 and six 1, 5, 2 and six 1), quotas and weights of seed types that are not built, and the lowest code of several failing rules, with the bank, pending bit, code, ``SWAP``, interrupt status and ``irq_o`` after each request. The bench's and the model's constants checks must give the planned code before each request
+     - 34 swap requests with the run bit clear, each rule of the constants check at and one over its limit (fit quotas summing to 12 and 13, ``NumRegions * sum(weight)`` of 112, 120 and 128, a zero weight of seed type 0 and of 7, caps summing to 64, 65 and 127), the weight rule of code 4 at its bounds on weight sets it accepts (4, 4 and six 1, 4, 3, 2 and five 1, 3, 3, 2, 2 and four 1, six 2 and two 1) and refuses (3 beside seven 1, 4, 2, 2 and five 1, 4, 2 and six 1, 5, 2 and six 1), 3, 2, 2, 2 and four 1 among the accepted sets, quotas and weights of seed types that are not built, and the lowest code of several failing rules, with the bank, pending bit, code, ``SWAP``, interrupt status and ``irq_o`` after each request. The bench's and the model's constants checks must give the planned code before each request
    * - ``limits``
      - Two events at and one over the port limit (four copies for one memory in a cycle, edge copies among them, and z-band stubs that copy to both halves), the budget of 32, the pair issue deadline (47 and 48 pairs) and the seed buffer (16 and 17 seeds), then two events at and one over a fit quota, a region cap and a match quota of 5 set in bank 1 before the run, with fit quotas of 6 for seed types 0 and 1 and 0 for the others. The model's counts must show each event at its limit
    * - ``stream_patterns``
@@ -533,6 +539,8 @@ results".
      - 46 events in which every link sends an L3 stub of region 3 in every cycle, so the port limit refuses 20 of the 24 copies of each cycle, then 38 events of stubs on layer codes 6 and 7 only. The port truncation counter of that memory and the unrouted stub counter must read 65,535, and the model must take both past it
    * - ``fairness_quick``
      - Three saturated events on weights of 4, 3, 2 and five 1 with match quotas of 31, the form of ``make fairness`` (section "Measured results") with three events. Every engine must fill its seed buffer and every event take 112 grants, the counters must equal the model's grants, and each seed type's share must lie within 5 % of its weight share
+   * - ``quota_flood``
+     - The default bank with match quotas of 8 for seed types 4 to 7 in every region and fit quotas of 2 for types 0 to 3 and 1 for types 4 to 7 (0 for types 8 to 10 in the displaced build), which both constants checks must accept. For each of regions 2, 5 and 7, six events of 20 to 70 random chains of seed types 0 to 7 and pile-up, 560 stubs on links 0 to 7, run from reset alone and again with 1,024 stubs of chains inside that region, away from its edge bands, on links 8 to 23 from cycle 0. An event is taken only when its flooded form asks for more than 112 passes in all and the flooded region for more than its 14 grants. Every run is checked against the model, and the track words of the other regions must be equal in both runs
    * - ``spy_tag``
      - Spy register reset values and read-back and a refused write to ``SPY_STATUS``, then the tag rule on events 1, 3 and 5, the second match dropped as busy, and ``SPY_TAG`` changed between two events
    * - ``spy_every``
@@ -555,6 +563,10 @@ results".
      - 24 events with random framing, link faults and floods under random backpressure on both streams and a disabled link, every kept record compared word for word
    * - ``spy_isolation``
      - 64 events of one to eight chains with random framing, floods and bad CRCs, run twice from reset with the track stream's TREADY high. The first run has spy capture off and the readout TREADY high. The second selects every event by every rule, holds the readout TREADY low until 2,000 to 2,500 cycles after cycle 1024 of the first event, and then low for 1 to 3,000 cycles at a time. The accepted track words, their last flags and their cycles from alignment must be equal, and one stall must reach 2,000 cycles. ``make spy-long`` runs it with 200 events outside ``make test``
+   * - ``spy_track_section``
+     - 30 events with both streams always ready and ``SPY_CTRL`` at 0x8, each of 0 to 40 chains and 0 to 200 pile-up stubs, four in five with five L3 stubs of region 2 in one cycle on links 0 to 4 (a port truncation), and events 2, 7, 12 and so on of 40 chains that give 39 tracks or more. Every kept record must leave whole by cycle 1024 of its event plus 70 cycles per segment and 40 more, ``SPY_STATUS`` is read in every slot, ``SPY_SENT`` and ``SPY_BUSY`` are compared with the model whenever the buffer is free during the reads, and ``SPY_STATUS`` must read 0 after the drain. A record of 39 tracks or more must be kept, and records must be kept up to the last events
+   * - ``spy_every_full``
+     - Every rule with ``SPY_EVERY`` at 3 and both streams always ready on 12 events of 0 to 40 chains and up to 1,500 pile-up stubs, event 2 of 40 chains that give 39 tracks or more and kept early with raw words, with the checks of ``spy_track_section``. ``make spy-full-long`` runs it with 120 events outside ``make test``
    * - ``spy_reset``
      - Reset while a spy segment is on the stream and the spy drop interrupt is set, a read of ``SPY_STATUS`` set up in the first cycle after reset, the spy registers, spy counters and interrupt bits at 0, then new events captured and compared
 
@@ -576,11 +588,12 @@ measurements.
 The quick tests of the displaced build are listed in
 ``dv/tb/tests_displaced.txt``. Besides the tests below, it runs ``smoke`` (which
 reads the ``BUILD`` value), ``random``, ``full_links``, ``readout_isolation``,
-``isolation``, ``grant_counters`` and ``fairness_quick`` of the prompt build at
-eleven seed types. Chains of the bench's own generator have ``d0 = 0``, so the
+``isolation``, ``grant_counters``, ``fairness_quick``, ``quota_flood``,
+``late_header``, ``spy_track_section`` and ``spy_every_full`` of the prompt build
+at eleven seed types. Chains of the bench's own generator have ``d0 = 0``, so the
 displaced tracks come from the event generator (``--d0-max``). The grant tests use
 weights of 3, 2 and nine 1, which sum to 14, so one round of the weights takes the
-112 passes. ``make fairness TB_BUILD=displaced`` runs the weight sets 11111111111,
+14 grants of a region. ``make fairness TB_BUILD=displaced`` runs the weight sets 11111111111,
 21111111111, 22211111111, 41111111111 and 32111111111 with 1,000 saturated events
 each.
 
@@ -675,7 +688,7 @@ respond, at the cycle the specification gives. ``make unit-<name>`` runs one tes
      - Counters, the 32-bit grant counters, saturation, clear, readout records under long backpressure
    * - Reference model
      - ``model``
-     - Checks against hand-worked values, among them eight seed types, duplicate removal within a region on a flooded boundary chain, the weight check of code 4 and the grant counts, and the prediction of fit step 2 against the exact circle for ``|a| <= 0.31``
+     - Checks against hand-worked values, among them eight seed types, duplicate removal within a region on a flooded boundary chain, the link checks with a late and a second header, the weight check of code 4, the grant sequence of one region and of two regions with unused grants and a cut credit, and the grant counts, and the prediction of fit step 2 against the exact circle for ``|a| <= 0.31``
 
 The prompt build of the units that carry the records of the displaced build is
 compared with commit ``a16f740``, in which they took the prompt records only.
@@ -2416,13 +2429,22 @@ Every unit is laid out alone through the stock OpenROAD flow on the ASAP7 PDK at
 are checked at the slow corner (WC) and at the fast corner (BC) after extraction.
 The flow reads ``syn/config.mk`` and one constraint file,
 ``syn/constraints.sdc``. Every input except the clock and every output has a
-maximum delay of 667 ps (30 % of the period) and a minimum delay of 100 ps, which
-stands for the clock-to-output time of the neighbouring unit. Both are measured
-from the clock pin of one register of the unit. The neighbouring unit sits on the
-same balanced clock tree, so a port path sees the clock insertion delay at both
-ends. The clock uncertainty is 50 ps for setup and 20 ps for hold, and hold is
-repaired to a margin of 10 ps. The hold uncertainty is lower than that of setup
-because both ends of a hold check see the same clock edge.
+maximum delay of 667 ps (30 % of the period). The minimum delays stand for the
+neighbouring unit's flops at the fast corner. An input has a minimum delay of
+29.8 ps, the clock-to-output time of ``DFFHQNx1_ASAP7_75t_R`` driving one flop
+input, which is the fastest flop that synthesis maps to. An output has a minimum
+delay of -10 ps, minus the largest hold time of those flops
+(``DFFASRHQNx1_ASAP7_75t_R``, 9.97 ps). A path across a unit boundary therefore
+meets hold when its output half and its input half each meet it in their own
+units. Both delays are measured from the clock pin of one register of the unit.
+The neighbouring unit sits on the same balanced clock tree, so that pin's
+insertion delay stands for the neighbour's and is counted once at each end of a
+port path. The clock uncertainty is 50 ps for setup and 20 ps for hold, and hold
+is repaired to a margin of 10 ps. The hold uncertainty is lower than that of
+setup because both ends of a hold check see the same clock edge. Hold repair
+after clock tree synthesis may insert as many buffers as the unit has instances
+(``syn/hold_buffers.tcl``), because a register file with its 50 ps hold
+time needs several buffers on every input that a port feeds.
 
 Input ports that drive nothing are removed after synthesis
 (``syn/unused_inputs.tcl``). The layouts of the two-type build predate the table
@@ -2457,51 +2479,63 @@ Layout results
 Cells are the standard cells of the routed unit without fill and tap cells, and
 the area is that of every cell and macro except the fill cells. Slack is in
 picoseconds. The run time is the sum of the flow steps on a machine shared with
-other builds, on two cores for the layouts of commit ``a16f740`` and on four
-cores for the others.
+other builds, on two cores for the layouts at eight seed types and on four cores
+for the others.
 
-The layouts at eight seed types were made at commit ``a16f740``, one unit after
-the other on two cores (``NUM_CORES=2``). One stub memory is laid out with its
+The layouts at eight seed types were made against the minimum port delays of
+section "Layout", each from a clean checkout of the commit in its row, two at a
+time on two cores each (``NUM_CORES=2``). One stub memory is laid out with its
 banks on its 16 register files at 20 % core utilization, because the macros and
-their halos do not fit the die of the default utilization. Duplicate removal is
-laid out at one region, with its registered outputs. At one region it has 6,595
-cells after synthesis, and the two regions that ``PNR_PARAMS_gct_dup`` names were
-not tried. The link unpacker is laid out at two links. Its first detailed routing
-was stopped at 3.7 GB when the machine had less than 1 GB of memory left, and the
-flow was resumed from global routing, so its run time counts the second routing
-only. The figures of the three units equal those of their earlier layouts to the
-last digit. The formatter (one lane)
-failed (section "Known issues"), and no other unit of the prompt build has been
-laid out at eight seed types.
+their halos do not fit the die of the default utilization. Hold repair after
+clock tree synthesis found 556 violating endpoints at the inputs of its register
+files and inserted 1,018 buffers. Its first detailed routing was killed by the
+out-of-memory killer, and the flow was resumed from global routing, so its run
+time counts the second routing only. Duplicate removal is laid out at one region,
+with its registered outputs. At one region it has 6,595 cells after synthesis,
+and the two regions that ``PNR_PARAMS_gct_dup`` names were not tried. The link
+unpacker is laid out at two links. Its hold repair found 414 violating
+endpoints after clock tree synthesis and 154 after global routing, most of them
+at the data inputs of its register files, and inserted 650 and 218 buffers. The
+formatter (one lane) failed (section "Known issues"), and no other unit of the
+prompt build has been laid out at eight seed types.
 
 .. csv-table:: Layout at eight seed types
    :header-rows: 1
    :delim: |
 
    Unit | Parameters | Cells | Macros | Area (µm²) | Utilization | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Antenna | Run time | Commit | Make target
-   Stub memory (``gct_stubmem``) | ``NumMems`` 1 | 2,321 | 16 | 1,838 | 22 % | 1,007.6 | 78.0 | 1,236.1 | 21.2 | 0 | 0 | 0:11 | ``a16f7404d584`` | ``make -C syn pnr UNIT=gct_stubmem NUM_CORES=2``
-   Duplicate removal (``gct_dup``) | ``NumRegions`` 1 | 6,487 | 0 | 1,059 | 47 % | 1,225.9 | 46.9 | 1,378.0 | 9.7 | 0 | 0 | 0:22 | ``a16f7404d584`` | ``make -C syn pnr UNIT=gct_dup UNIT_PARAMS="NumRegions 1" NUM_CORES=2``
-   Link unpacker (``gct_unpack``) | ``NumLinks`` 2 | 11,632 | 6 | 3,081 | 49 % | 660.6 | 42.6 | 1,119.5 | 7.2 | 0 | 0 | 0:36 | ``a16f7404d584`` | ``make -C syn pnr UNIT=gct_unpack NUM_CORES=2``
+   Stub memory (``gct_stubmem``) | ``NumMems`` 1 | 3,339 | 16 | 1,913 | 23 % | 988.0 | 19.2 | 1,236.9 | 7.5 | 0 | 0 | 0:48 | ``f4be64db9030`` | ``make -C syn pnr UNIT=gct_stubmem NUM_CORES=2``
+   Duplicate removal (``gct_dup``) | ``NumRegions`` 1 | 6,491 | 0 | 1,057 | 47 % | 1,178.6 | 21.9 | 1,354.6 | 15.4 | 0 | 0 | 0:12 | ``f4be64db9030`` | ``make -C syn pnr UNIT=gct_dup UNIT_PARAMS="NumRegions 1" NUM_CORES=2``
+   Link unpacker (``gct_unpack``) | ``NumLinks`` 2 | 11,808 | 6 | 3,094 | 49 % | 574.5 | 10.4 | 1,164.8 | 3.2 | 0 | 0 | 0:58 | ``f4be64db9030`` | ``make -C syn pnr UNIT=gct_unpack NUM_CORES=2``
 
-The displaced build is laid out by the modules that it adds, at commit ``a16f740``
-on two cores after the units above. The slope stage ``gct_kf_slope`` keeps its
-copy of ``fit_recip`` in four register files (``fakeregfile_128x64``). The defaults
-of that table, 256 constants of 18 bits, are read by Yosys as a ROM of 4,608 bits,
-and the stock flow stops on any inferred memory above ``SYNTH_MEMORY_MAX_BITS``
-(4,096 bits). The stage is therefore laid out with the limit at 8,192 bits, which
-builds the ROM from cells. Its first run, with the default limit, stopped in
-synthesis.
+The displaced build is laid out by the modules that it adds. The slope stage
+``gct_kf_slope`` keeps its copy of ``fit_recip`` in four register files
+(``fakeregfile_128x64``). The defaults of that table, 256 constants of 18 bits,
+are read by Yosys as a ROM of 4,608 bits, and the stock flow stops on any inferred
+memory above ``SYNTH_MEMORY_MAX_BITS`` (4,096 bits). The stage is therefore laid
+out with the limit at 8,192 bits, which builds the ROM from cells.
+
+It is laid out at commit ``3856fc3``, which differs from the commit of the
+units above only in the cap on hold buffers, and its hold repair stayed below
+the stock cap with 52 buffers after clock tree synthesis and 17 after global
+routing. Its first detailed routing was killed by the out-of-memory killer, and
+the flow was resumed from global routing, so its run time counts the second
+routing only.
 
 .. csv-table:: Layout of the displaced build
    :header-rows: 1
    :delim: |
 
    Unit | Parameters | Cells | Macros | Area (µm²) | Utilization | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Antenna | Run time | Commit | Make target
-   Slope stage (``gct_kf_slope``) | None | 9,209 | 4 | 2,294 | 46 % | 474.7 | 45.5 | 1,290.2 | 6.2 | 0 | 0 | 0:21 | ``a16f7404d584`` | ``make -C syn pnr UNIT=gct_kf_slope INPUT_MAX_SHARE=0.10 SYNTH_MEMORY_MAX_BITS=8192 NUM_CORES=2``
+   Slope stage (``gct_kf_slope``) | None | 9,277 | 4 | 2,299 | 47 % | 470.3 | 29.1 | 1,288.1 | 6.1 | 0 | 0 | 0:23 | ``3856fc374929`` | ``make -C syn pnr UNIT=gct_kf_slope INPUT_MAX_SHARE=0.10 SYNTH_MEMORY_MAX_BITS=8192 NUM_CORES=2``
 
 The other modules of the displaced build have no layout (section "Known issues").
 
 Every row of the next table is of the two-type build, at the commit in its row.
+These layouts were made with minimum delays of 100 ps at every input and output.
+Those delays did not cover the ports, because no output hold check could fail and
+every input was given about 70 ps more hold margin than a neighbouring flop gives,
+so their hold figures hold for the paths inside each unit only.
 
 .. csv-table::
    :header-rows: 1
@@ -2610,7 +2644,7 @@ and does not fail ``make test`` (section "Regression runs").
    * - Register-file count of the ASAP7 build
      - The build needs 1,564 macros (section "Synthesis and timing"). A stub memory bank takes two ``fakeregfile_32x46``, because the 61-bit entry is not packed to the 46 bits of one macro (architecture manual, section "Memories"). Only one stub memory with its 16 macros is laid out, and no floorplan of the whole block has been tried
    * - Layout at eight seed types
-     - One stub memory, duplicate removal at one region and the link unpacker at two links are laid out at eight seed types without violations (section "Layout results"). The formatter (one lane) has no layout at eight seed types. Its two attempts, on RTL that has no commit in this repository, failed, the first killed by the out-of-memory killer in detailed routing at 10.1 GB and the second in detailed placement, which could not place one cell (DPL-0036). Duplicate removal was laid out at one region, not at the two regions of ``PNR_PARAMS_gct_dup``. The match engine's own logic, three stages of the Kalman lane and the units with table copies have no layout (section "Units without a figure")
+     - One stub memory, duplicate removal at one region and the link unpacker at two links are laid out at eight seed types without violations against the current minimum port delays (section "Layout results"). The formatter (one lane) has no layout at eight seed types. Its two attempts, on RTL that has no commit in this repository, failed, the first killed by the out-of-memory killer in detailed routing at 10.1 GB and the second in detailed placement, which could not place one cell (DPL-0036). Duplicate removal was laid out at one region, not at the two regions of ``PNR_PARAMS_gct_dup``. The match engine's own logic, three stages of the Kalman lane and the units with table copies have no layout (section "Units without a figure")
    * - Displaced build laid out in part
      - Of the modules that the displaced build adds, only the slope stage of the five-parameter Kalman lane is laid out (section "Layout results"). The residual stage ``gct_kf_residual5`` (58,763 cells after synthesis) and the column stage ``gct_kf_cols5`` (45,827) have no finished layout, the five-parameter update ``gct_kf_update5`` was not tried, and the triplet engine has not been laid out (section "Units without a figure")
    * - ``make synth`` has not finished at eight seed types
@@ -2641,6 +2675,10 @@ and does not fail ``make test`` (section "Regression runs").
      - The specification of spy capture keeps the raw words of two events around each early decision and sends records in segments of at most 64 words, which goes beyond the architecture plan and has not been reviewed. Its check of the arithmetic of the displaced build was made with scratch scripts outside the project. In that check the z prior of seeds from outer layers stays narrow because of the half-range limit of S22, which held tan lambda and z0 at 1.03 to 1.04 of the double-precision resolution. The limit applies to prompt seed types 4 to 7 as well, whose fit accuracy has not been measured
    * - Unit benches whose stimulus does not follow the seed
      - The router, stub memory and unpacker benches use their own generator, so their seeds change only the random initial values
+   * - A flood of a region's edge band changes the neighbouring region's tracks
+     - ``flood_edge_band`` fails in both builds and is listed in ``dv/known_failures.txt``. On seed 1 of the prompt build, with 1,024 stubs in the upper edge band of region 7 on links 8 to 23, region 0 sends none of its tracks in 10 of the 12 events, and both runs equal the model. The stubs of a band are copies of the neighbour's data by the routing rule (interface specification, section "Routing"), so they share the neighbour's four write ports per cycle and its budget of 32 per event with its own stubs, and its own later stubs are truncated. The copies can also take pairs, seed-buffer positions and match windows there. A region whose tracks cross into the flooded band uses the flooded stubs, so no memory budget removes the effect for those tracks. The requirement of isolation is met only for floods that select the flooded region's memories alone (``meas-isolation``, ``flood_boundary``), and no design change was made for the edge band
+   * - ``make spy-full-long`` fails its stimulus check
+     - On seed 1 the 120 events keep one record with raw words where the test asks for at least three, because nearly every event is kept at its late decision and holds the buffer into the next kept event. Every one of the 52 records sent equals the model. The test is outside ``make test``
    * - Alignment search after a restart checked from cycle 1017 only
      - The specification takes headers from cycle 1014 of the last event in flight, but the alignment model of the top-level bench (``drain_end`` in ``dv/tb/tb_pkg.sv``) aligns only on headers after cycle 1016, and no test sends headers in cycles 1014 to 1016 of that event. A fault in those three cycles would not be caught
    * - Register timings that the specification leaves open

@@ -37,35 +37,44 @@ package match_ref_pkg;
     int unsigned num_regions;
     int unsigned num_types;
     int unsigned max_grants;
-    int unsigned ptr;
-    int unsigned credit;
+    int unsigned ptr[];
+    int unsigned credit[];
 
     function new(int unsigned regions, int unsigned types, int unsigned limit);
       num_regions = regions;
       num_types = types;
       max_grants = limit;
-      ptr = 0;
-      credit = 0;
+      ptr = new[regions];
+      credit = new[regions];
+      foreach (ptr[r]) begin
+        ptr[r] = 0;
+        credit[r] = 0;
+      end
     endfunction
 
-    // fills the granted requesters and pass numbers in grant order, the eligible seeds and
-    // the match truncation of every requester
+    // Fills the granted requesters, their pass numbers and grant numbers in grant order, the
+    // eligible seeds and the match truncation of every requester. Region r owns the grants
+    // j * num_regions + r, and a grant that its region does not need stays unused.
     function void run(input int unsigned count[], input int unsigned weight[],
                       input int unsigned quota[], ref int unsigned req[$], ref int unsigned pass[$],
-                      ref int unsigned eligible[], ref int unsigned trunc[]);
+                      ref int unsigned slot[$], ref int unsigned eligible[],
+                      ref int unsigned trunc[]);
       int unsigned num_req;
+      int unsigned region_grants;
       int unsigned need[];
       int unsigned done_passes[];
-      int unsigned pending;
+      int unsigned granted[][$];
 
       num_req = num_regions * num_types;
+      region_grants = max_grants / num_regions;
       need = new[num_req];
       done_passes = new[num_req];
       eligible = new[num_req];
       trunc = new[num_req];
+      granted = new[num_regions];
       req.delete();
       pass.delete();
-      pending = 0;
+      slot.delete();
       for (int q = 0; q < num_req; q++) begin
         eligible[q] = count[q];
         if (quota[q] < eligible[q]) begin
@@ -76,29 +85,48 @@ package match_ref_pkg;
         end
         need[q] = (eligible[q] + SeedsPerPass - 1) / SeedsPerPass;
         done_passes[q] = 0;
-        pending += need[q];
       end
 
-      while (req.size() < max_grants && pending > 0) begin
-        int unsigned q;
-        q = ptr;
-        if (need[q] == 0) begin
-          credit = 0;
-          ptr = (q + 1) % num_req;
-          continue;
+      for (int r = 0; r < num_regions; r++) begin
+        int unsigned pending;
+        pending = 0;
+        for (int s = 0; s < num_types; s++) begin
+          pending += need[r*num_types+s];
         end
-        if (credit == 0) begin
-          credit = weight[q%num_types];
+        if (credit[r] > weight[ptr[r]]) begin
+          credit[r] = weight[ptr[r]];
         end
-        req.push_back(q);
-        pass.push_back(done_passes[q]);
-        done_passes[q]++;
-        need[q]--;
-        pending--;
-        credit--;
-        if (credit == 0 || need[q] == 0) begin
-          credit = 0;
-          ptr = (q + 1) % num_req;
+        while (granted[r].size() < region_grants && pending > 0) begin
+          int unsigned q;
+          q = r * num_types + ptr[r];
+          if (need[q] == 0) begin
+            credit[r] = 0;
+            ptr[r] = (ptr[r] + 1) % num_types;
+            continue;
+          end
+          if (credit[r] == 0) begin
+            credit[r] = weight[ptr[r]];
+          end
+          granted[r].push_back(q);
+          need[q]--;
+          pending--;
+          credit[r]--;
+          if (credit[r] == 0 || need[q] == 0) begin
+            credit[r] = 0;
+            ptr[r] = (ptr[r] + 1) % num_types;
+          end
+        end
+      end
+
+      for (int j = 0; j < region_grants; j++) begin
+        for (int r = 0; r < num_regions; r++) begin
+          int unsigned q;
+          if (j >= granted[r].size()) continue;
+          q = granted[r][j];
+          req.push_back(q);
+          pass.push_back(done_passes[q]);
+          slot.push_back(j * num_regions + r);
+          done_passes[q]++;
         end
       end
 
@@ -138,7 +166,13 @@ package match_ref_pkg;
     int unsigned min_layers_missed;
     int unsigned saturated_hits;
     int unsigned empty_layers;
+    int unsigned l1_inside;
+    int unsigned l1_outside;
+    int unsigned l1_edges;
   } ref_stats_t;
+
+  // the region spans quarter phi units 0 to 65535
+  localparam longint RegionPhiEnd = 65536;
 
   // the candidate of one granted seed, valid clear when it misses min_layers
   // d0, its slopes and the third stub address count for the triplet types of the displaced build
@@ -168,6 +202,13 @@ package match_ref_pkg;
       end
       phi_p = proj_phi5(seed.par, 32'(cfg.radius[l]), d0, 32'(d0_proj[l]));
       z_p = proj_z(seed.par, 32'(cfg.radius[l]));
+      if (l == 0) begin
+        cand.outside = phi_p < 0 || phi_p >= RegionPhiEnd;
+        seen.l1_inside += 32'(!cand.outside);
+        seen.l1_outside += 32'(cand.outside);
+        seen.l1_edges += 32'(phi_p == -1 || phi_p == 0 || phi_p == RegionPhiEnd - 1
+                             || phi_p == RegionPhiEnd);
+      end
       mem = 32'(mem_of_layer(LayerW'(l), z_p >= 0));
       best = -1;
       best_dphi = 0;
@@ -219,6 +260,9 @@ package match_ref_pkg;
     stats.min_layers_missed += seen.min_layers_missed;
     stats.saturated_hits += seen.saturated_hits;
     stats.empty_layers += seen.empty_layers;
+    stats.l1_inside += seen.l1_inside;
+    stats.l1_outside += seen.l1_outside;
+    stats.l1_edges += seen.l1_edges;
     cand.cid.region = RegionW'(region);
     cand.cid.stype = TypeW'(stype);
     cand.cid.index = SeedIdxW'(index);
@@ -237,7 +281,7 @@ package match_ref_pkg;
   function automatic string cand_text(cand_t cand);
     string text;
     text = $sformatf(
-        "valid %0d cid %0d/%0d/%0d rinv %0d phi0 %0d tanl %0d z0 %0d hit %b",
+        "valid %0d cid %0d/%0d/%0d rinv %0d phi0 %0d tanl %0d z0 %0d outside %0d hit %b",
         cand.valid,
         cand.cid.region,
         cand.cid.stype,
@@ -246,6 +290,7 @@ package match_ref_pkg;
         int'(cand.par.phi0),
         int'(cand.par.tanl),
         int'(cand.par.z0),
+        cand.outside,
         cand.hit
     );
     for (int l = 0; l < NumLayers; l++) begin
@@ -277,10 +322,12 @@ package match_ref_pkg;
   endfunction
 
   // the candidate of one seed by the model, valid clear when it misses min_layers
+  // the model keeps the outside flag beside its candidates, so it is taken from there
   function automatic cand_t model_cand(gct_model model, slot_out out, int unsigned region,
                                        int unsigned stype, int unsigned index, seed_t seed);
     cand_t cand;
     void'(model.match_seed(region, stype, index, seed, out, cand));
+    cand.outside = model.outside_of(stype, seed.par);
     return cand;
   endfunction
 

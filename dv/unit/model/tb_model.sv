@@ -235,10 +235,15 @@ module tb_model;
     in.put_trailer(4, 40, in.frame[4][30]);
     make_frame(in, 5, 12'h777, cycles, stubs, 30, 1'b1);
     in.enable[5] = 1'b0;
+    make_frame(in, 6, Tag, cycles, stubs, 30, 1'b0);
+    in.frame_valid[6][0] = 1'b0;
+    in.put_header(6, 3, Tag);
+    make_frame(in, 7, Tag, cycles, stubs, 30, 1'b0);
+    in.put_header(7, 8, Tag);
 
     out = model.run_slot(in);
     check(out.valid && out.tag == Tag, "tag of the lowest link with a majority");
-    check(out.link_err == 24'h00_001E, "failing links");
+    check(out.link_err == 24'h00_00DE, "failing links");
     check(out.link_fail[1][0] == 1 && out.link_fail[1][1] == 0 && out.link_fail[1][2] == 0,
           "wrong tag fails the header check only");
     check(out.link_fail[2][0] == 0 && out.link_fail[2][1] == 0 && out.link_fail[2][2] == 1,
@@ -247,6 +252,10 @@ module tb_model;
     check(out.link_fail[4][2] == 1 && out.link_fail[4][1] == 0, "second trailer");
     check(out.link_fail[5][0] + out.link_fail[5][1] + out.link_fail[5][2] == 0,
           "disabled link ignored");
+    check(out.link_fail[6][0] == 1 && out.link_fail[6][2] == 1,
+          "late header without a header in cycle 0 fails the header and frame checks");
+    check(out.link_fail[7][0] == 0 && out.link_fail[7][2] == 1,
+          "second header fails the frame check");
     check(out.mem[52].size() == 1 && out.mem[52][0].origin == origin_of(0, 5),
           "only the passed link contributes");
   endtask
@@ -524,7 +533,8 @@ module tb_model;
     check(out.sent.size() == 1 && out.sent[0].cid == cid(2, 1, 0) &&
           out.sent[0].hit == 6'b111111, "quiet boundary sent once");
 
-    // the flood truncates region 3's copy of l1, so region 3 fits l2 to l6 as a home candidate
+    // the flood truncates region 3's copy of l1, and region 3's projections into l1 fall below
+    // its edge, so its candidates are guests all the same
     out = model.run_slot(boundary_slot(1'b1));
     check(out.mem[25].size() == MemDepth && out.budget_trunc[25] == 1,
           "l1 copy of region 3 refused");
@@ -537,14 +547,94 @@ module tb_model;
     foreach (shares[stype]) begin
       check(out.type_grants[stype] == shares[stype], $sformatf("grants of type %0d", stype));
     end
-    check(out.guests[3] == 0 && out.merges[2] == 5 && out.merges[3] == 4,
-          "flooded boundary merges");
+    check(out.cands[3].size() == 5 && out.outside[3].size() == 5, "five region 3 candidates");
+    foreach (out.cands[3][index]) begin
+      check(!out.cands[3][index].hit[0] && out.outside[3][index],
+            $sformatf("region 3 candidate %0d projects below the edge", index));
+    end
+    foreach (out.outside[2][index]) begin
+      check(!out.outside[2][index], $sformatf("region 2 candidate %0d inside", index));
+    end
+    check(out.guests[3] == 5 && out.merges[2] == 5 && out.merges[3] == 0,
+          "flooded boundary guests");
     check(out.lane[2][3].cid == cid(2, 1, 0) && out.lane[2][3].hit == 6'b111111, "region 2 thread");
-    check(out.lane[3][7].cid == cid(3, 3, 0) && out.lane[3][7].hit == 6'b111110, "region 3 thread");
-    check(model.shared_stubs(out.fitted[2][3], out.fitted[3][7]) == 5, "five shared stubs");
-    check(!out.removed[2][3] && !out.removed[3][7] && out.dup_removed.sum() == 0,
-          "no removal across regions");
-    check(out.sent.size() == 2, "both regions send the chain");
+    check(valid_slots(out, 2) == 1 && valid_slots(out, 3) == 0, "flooded, only region 2 fits");
+    check(out.sent.size() == 1 && out.sent[0].cid == cid(2, 1, 0), "flooded boundary sent once");
+  endtask
+
+  function automatic cand_t guest_cand(int unsigned stype, int unsigned index,
+                                       bit [NumLayers-1:0] hit, bit [NumLayers-1:0] primary);
+    cand_t cand;
+    cand = '0;
+    cand.valid = 1'b1;
+    cand.cid = cid(1, stype, index);
+    cand.hit = hit;
+    for (int unsigned layer = 0; layer < NumLayers; layer++) begin
+      if (!hit[layer]) continue;
+      cand.stub[layer].origin = origin_of(layer, 10 * index + layer);
+      cand.stub[layer].primary = primary[layer];
+    end
+    return cand;
+  endfunction
+
+  // the l1 stub decides where there is one, the flag of the projection into l1 elsewhere
+  task automatic test_guest_rule();
+    gct_model model;
+    slot_out out;
+    helix_t par;
+
+    model = new();
+    model.set_const(1'b0, test_consts());
+
+    par = helix(0, 65535, 0, 0);
+    check(!model.outside_of(2, par), "projection on the last quarter unit inside");
+    par.phi0 = 65536;
+    check(model.outside_of(2, par) && model.outside_of(7, par), "projection past the edge");
+    check(!model.outside_of(0, par) && !model.outside_of(1, par), "types seeded in l1 clear");
+    par.phi0 = 0;
+    check(!model.outside_of(4, par), "projection on zero inside");
+    par.phi0 = -1;
+    check(model.outside_of(4, par), "projection below zero");
+    par = helix(-9492, -1402, 2994, 9);
+    check(model.outside_of(3, par), "curved back across the lower edge");
+    par.rinv = -13200;
+    check(!model.outside_of(3, par), "curved into the region");
+
+    out = new();
+    out.cands[1].push_back(guest_cand(0, 0, 6'b001111, 6'b001111));
+    out.outside[1].push_back(1'b0);
+    out.cands[1].push_back(guest_cand(1, 0, 6'b011011, 6'b011010));
+    out.outside[1].push_back(1'b0);
+    out.cands[1].push_back(guest_cand(2, 0, 6'b011110, 6'b011110));
+    out.outside[1].push_back(1'b1);
+    out.cands[1].push_back(guest_cand(3, 0, 6'b111110, 6'b111100));
+    out.outside[1].push_back(1'b0);
+    out.cands[1].push_back(guest_cand(4, 0, 6'b001101, 6'b001101));
+    out.outside[1].push_back(1'b1);
+    out.cands[1].push_back(guest_cand(5, 0, 6'b111100, 6'b111100));
+    out.outside[1].push_back(1'b0);
+    model.admit(1, out);
+
+    check(out.guests[1] == 2 && out.merges[1] == 0, "two guests");
+    check(out.lane[1][0].cid == cid(1, 0, 0), "home l1 stub admitted");
+    check(!out.lane[1][3].valid, "secondary l1 stub is a guest");
+    check(!out.lane[1][6].valid, "projection outside is a guest");
+    check(out.lane[1][7].cid == cid(1, 3, 0), "secondary l2 stub with the projection inside");
+    check(out.lane[1][8].cid == cid(1, 4, 0), "home l1 stub decides over the flag");
+    check(out.lane[1][9].cid == cid(1, 5, 0), "home l3 stub with the projection inside");
+    check(valid_slots(out, 1) == 4, "four threads");
+  endtask
+
+  // the displaced build takes the d0 term into the projection into l1
+  task automatic test_guest_d0();
+    gct_model model;
+    helix_t par;
+
+    model = new(BUILD_DISPLACED);
+    par = helix(0, 100, 0, 0);
+    check(!model.outside_of(8, par), "triplet without d0 inside");
+    check(model.outside_of(8, par, 100), "d0 of 100 moves the projection below the edge");
+    check(!model.outside_of(8, par, -100), "negative d0 keeps it inside");
   endtask
 
   // region 3's track shares five stubs with region 2's and has the lower chi-square
@@ -588,7 +678,7 @@ module tb_model;
   task automatic test_const_check();
     gct_model model;
     const_bank_t consts;
-    int unsigned weights[8][NumSeedTypes] = '{
+    int unsigned weights[9][NumSeedTypes] = '{
         '{3, 1, 1, 1, 1, 1, 1, 1},
         '{4, 4, 1, 1, 1, 1, 1, 1},
         '{4, 2, 1, 1, 1, 1, 1, 1},
@@ -596,9 +686,10 @@ module tb_model;
         '{2, 2, 2, 2, 2, 2, 1, 1},
         '{2, 1, 1, 1, 1, 1, 1, 1},
         '{3, 3, 3, 1, 1, 1, 1, 1},
-        '{1, 1, 1, 1, 1, 1, 1, 0}
+        '{1, 1, 1, 1, 1, 1, 1, 0},
+        '{3, 3, 2, 1, 1, 1, 1, 1}
     };
-    int unsigned codes[8] = '{4, 0, 4, 2, 0, 0, 0, 2};
+    int unsigned codes[9] = '{4, 0, 4, 2, 0, 0, 0, 2, 0};
 
     model = new();
     check(model.check_constants(test_consts()) == 0, "bench constants pass");
@@ -652,25 +743,33 @@ module tb_model;
     gct_model model;
     slot_out out;
     const_bank_t consts;
+    int unsigned first[NumSeedTypes] = '{16, 16, 16, 16, 16, 16, 8, 8};
     int unsigned shares[NumSeedTypes] = '{32, 32, 8, 8, 8, 8, 8, 8};
 
     model = new();
     model.set_const(1'b0, test_consts());
 
-    // at weight 1 requesters 0 to 47 get two passes and 48 to 63 one
+    // at weight 1 every region grants two passes to types 0 to 5 and one to types 6 and 7
     out = full_event();
     model.match(out);
     model.add_grants(out);
     check(out.grants.size() == MatchPasses, "saturated event ends on the grant limit");
-    for (int unsigned stype = 0; stype < NumSeedTypes; stype++) begin
-      check(out.type_grants[stype] == 14 && model.grant_counter[stype] == 14,
-            $sformatf("type %0d granted 14 passes", stype));
+    foreach (out.grant_slots[index]) begin
+      check(out.grant_slots[index] == index &&
+            out.grants[index] / NumSeedTypes == index % NumRegions, $sformatf("grant %0d belongs to region %0d", index, index % NumRegions));
     end
-    check(out.match_trunc[0][0] == 8 && out.match_trunc[5][7] == 8 && out.match_trunc[6][0] == 12 &&
+    foreach (first[stype]) begin
+      check(out.type_grants[stype] == first[stype] && model.grant_counter[stype] == first[stype],
+            $sformatf("type %0d granted %0d passes", stype, first[stype]));
+    end
+    check(out.match_trunc[0][0] == 8 && out.match_trunc[5][5] == 8 && out.match_trunc[6][6] == 12 &&
           out.match_trunc[7][7] == 12, "match truncation of full buffers");
-    check(model.arb_ptr == 48 && model.arb_credit == 0, "pointer after the grant limit");
+    foreach (model.arb_ptr[region]) begin
+      check(model.arb_ptr[region] == 6 && model.arb_credit[region] == 0,
+            $sformatf("pointer of region %0d after its last grant", region));
+    end
 
-    // weights summing to 14 make one period of 112 grants from any pointer
+    // weights summing to 14 make one period of a region's 14 grants from any pointer
     consts = test_consts();
     consts.weight[0] = 4'd4;
     consts.weight[1] = 4'd4;
@@ -681,18 +780,18 @@ module tb_model;
     model.add_grants(out);
     foreach (shares[stype]) begin
       check(out.type_grants[stype] == shares[stype] &&
-            model.grant_counter[stype] == 14 + shares[stype],
+            model.grant_counter[stype] == first[stype] + shares[stype],
             $sformatf("type %0d granted its weight in every region", stype));
     end
     check(out.match_trunc[3][0] == 0 && out.match_trunc[3][2] == 12, "shares at weights 4 and 1");
-    check(model.arb_ptr == 48 && model.arb_credit == 0, "pointer after one period");
+    check(model.arb_ptr[3] == 6 && model.arb_credit[3] == 0, "pointer after one period");
 
     // 32-bit counters stop at the top
     model.grant_counter[2] = 32'hFFFF_FFFA;
     model.grant_counter[3] = 32'hFFFF_FFF7;
     model.add_grants(out);
     check(model.grant_counter[2] == 32'hFFFF_FFFF && model.grant_counter[3] == 32'hFFFF_FFFF &&
-          model.grant_counter[0] == 78, "grant counters saturate");
+          model.grant_counter[0] == 80, "grant counters saturate");
     model.clear_counters();
     foreach (model.grant_counter[stype]) begin
       check(model.grant_counter[stype] == 0, $sformatf("type %0d counter cleared", stype));
@@ -702,25 +801,53 @@ module tb_model;
   task automatic test_grant();
     gct_model model;
     int unsigned order[$];
+    int unsigned slots[$];
     int unsigned expected[$];
+    int unsigned expected_slots[$];
 
+    // one region owning every grant
     model = new();
     model.set_const(1'b0, test_consts());
-    model.grant('{3, 1, 4}, '{2, 1, 3}, order);
+    model.grant('{3, 1, 4}, '{2, 1, 3}, order, slots, 1);
     expected = '{0, 0, 1, 2, 2, 2, 0, 2};
-    check(order == expected, "grant sequence of three requesters");
-    check(model.arb_ptr == 0 && model.arb_credit == 0, "pointer and credit after the sequence");
+    expected_slots = '{0, 1, 2, 3, 4, 5, 6, 7};
+    check(order == expected && slots == expected_slots, "grant sequence of three requesters");
+    check(model.arb_ptr[0] == 0 && model.arb_credit[0] == 0,
+          "pointer and credit after the sequence");
 
-    model.grant('{60, 60, 60}, '{2, 1, 3}, order);
+    model.grant('{60, 60, 60}, '{2, 1, 3}, order, slots, 1);
     check(order.size() == MatchPasses, "grants stop at 112");
     check(order[108] == 0 && order[109] == 0 && order[110] == 1 && order[111] == 2,
           "last grants of a full event");
-    check(model.arb_ptr == 2 && model.arb_credit == 2, "credit carried to the next event");
+    check(model.arb_ptr[0] == 2 && model.arb_credit[0] == 2, "credit carried to the next event");
 
-    model.grant('{1, 0, 1}, '{2, 1, 3}, order);
+    model.grant('{1, 0, 1}, '{2, 1, 3}, order, slots, 1);
     expected = '{2, 0};
     check(order == expected, "carried credit used first");
-    check(model.arb_ptr == 1 && model.arb_credit == 0, "pointer after the carried visit");
+    check(model.arb_ptr[0] == 1 && model.arb_credit[0] == 0, "pointer after the carried visit");
+
+    // two regions of two types and four grants each, grant g of region g mod 2
+    model = new();
+    model.grant('{3, 0, 1, 5}, '{2, 1, 2, 1}, order, slots, 2, 8);
+    expected = '{0, 2, 0, 3, 0, 3, 3};
+    expected_slots = '{0, 1, 2, 3, 4, 5, 7};
+    check(order == expected && slots == expected_slots, "grant 6 unused while region 1 waits");
+    check(model.arb_ptr[0] == 1 && model.arb_credit[0] == 0 && model.arb_ptr[1] == 0 &&
+          model.arb_credit[1] == 0, "pointers of both regions");
+
+    model.grant('{0, 0, 0, 9}, '{2, 1, 1, 3}, order, slots, 2, 8);
+    expected = '{3, 3, 3, 3};
+    expected_slots = '{1, 3, 5, 7};
+    check(order == expected && slots == expected_slots, "an idle region leaves its grants unused");
+    check(model.arb_ptr[0] == 1 && model.arb_credit[0] == 0 && model.arb_ptr[1] == 1 &&
+          model.arb_credit[1] == 2, "credit carried by region 1 alone");
+
+    model.grant('{1, 0, 1, 1}, '{2, 1, 1, 1}, order, slots, 2, 8);
+    expected = '{0, 3, 2};
+    expected_slots = '{0, 1, 3};
+    check(order == expected && slots == expected_slots, "carried credit cut to the new weight");
+    check(model.arb_ptr[0] == 1 && model.arb_credit[0] == 0 && model.arb_ptr[1] == 1 &&
+          model.arb_credit[1] == 0, "pointers after the cut credit");
   endtask
 
   task automatic test_duplicates();
@@ -1259,6 +1386,8 @@ module tb_model;
     test_seed();
     test_minus_half();
     test_boundary();
+    test_guest_rule();
+    test_guest_d0();
     test_grant();
     test_grant_counts();
     test_const_check();

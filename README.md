@@ -36,9 +36,12 @@ flow is OpenROAD on ASAP7.
 - 16 match engines behind a weighted deficit round-robin arbiter counted in passes,
   with per-requester quotas, two grants per cycle from ranks computed once per event,
   and grant counters per seed type (0x0F40 + 4 s, 32 bits, saturating) from which
-  the shares can be read in operation.
+  the shares can be read in operation. Grant `g` of the 112 grants of an event
+  belongs to region `g mod 8`, and each region runs its own round-robin over its seed
+  types with its own pointer and credit, so a region never takes another region's
+  grants and a grant that its region does not need stays unused.
 - Constants check code 4, which refuses a weight set whose grant shares cannot be
-  met under saturation.
+  met under saturation within the 14 grants of one region.
 - Admission that reads one candidate row of four positions per cycle, with guest
   removal, merging and fit quotas per region and seed type.
 - Kalman fitter, 8 lanes of 24-stage update pipelines with 24 thread contexts each,
@@ -46,8 +49,9 @@ flow is OpenROAD on ASAP7.
   prediction and state update, determinant reciprocal from a table and one Newton
   step.
 - Duplicate removal within each region, one row of comparators per lane. Boundary
-  duplicates are removed by ownership, because the copy found by the region that
-  does not own the innermost stub is dropped at admission as a guest.
+  duplicates are removed by ownership. A track belongs to the region that holds its
+  L1 stub, or its projection into L1 where the candidate has no L1 stub, and the
+  other region's copy is dropped at admission as a guest.
 - Output ranking by pT with per-region and global caps.
 - Double-banked constant tables, copied at the units that read them, with swaps at
   event boundaries, saturating counters, and readout records on a second
@@ -84,8 +88,11 @@ Release 2.0 contains every seed type of the prompt build, the weighted arbiter w
 its quotas and weight check, duplicate removal within a region with boundary
 duplicates removed by ownership, and the bad-link tests. The efficiency, isolation
 and fairness targets of this release are measured by `make measure` and
-`make fairness`. At commit `a16f740` all of them are met at full size, and the
-table below gives the figures.
+`make fairness`. The figures of `make measure` in the table below were made at
+commit `a16f740`, where all of them were met at full size. That was before the
+grants of an event were divided between the regions and before the guest rule
+took the position in L1, and those runs were not repeated. Fairness was measured
+again with the grants divided between the regions.
 
 Of release 3.0, spy capture and readout isolation are built and pass their unit
 and top-level tests in the prompt build, and the displaced build passes its
@@ -106,14 +113,19 @@ top-level tests. These parts of release 3.0 are open:
 
 These items of release 2.0 are open:
 
-- The arbiter is proved at two requesters only. A proof at eight requesters did not
-  finish its induction step.
+- The arbiter is proved at one region of two requesters and at two regions of two
+  requesters each, not at full size.
 - The router was not timed at this release. No unit with table copies has been
   laid out.
 - At eight seed types one stub memory, duplicate removal at one region and the
-  link unpacker at two links are laid out without violations. The formatter
-  layout failed twice, once out of memory in detailed routing and once in detailed
-  placement.
+  link unpacker at two links are laid out without violations against the
+  fast-corner minimum port delays. The formatter layout failed twice, once out of
+  memory in detailed routing and once in detailed placement.
+- A flood of a region's edge band changes the tracks of the neighbouring region
+  (`flood_edge_band` in both builds, listed as a known failure). The band's stubs
+  are copied into the neighbour's memories by the routing rule, where they share
+  its write ports and its budget with its own stubs. Isolation holds for floods
+  whose stubs select only the flooded region's memories.
 - The default constants give match and fit quotas to seed types 0 to 3 only, so
   the efficiency and isolation figures come from those four types, and the floods
   of seed types 4 to 7 ask the arbiter for nothing.
@@ -171,6 +183,7 @@ targets run outside CI:
 | `make fit-split` | Fit accuracy split by arithmetic step, from the event generator's truth |
 | `make readout-long SEED=<n>` | The readout isolation test with 200 events on one seed |
 | `make spy-long SEED=<n>` | The spy isolation test with 200 events on one seed, every event selected by every rule under readout stalls |
+| `make spy-full-long SEED=<n>` | Spy capture of every third event by every rule on 120 events of up to 1,500 pile-up stubs, each kept record sent whole |
 | `make swap-tables-long TB_BUILD=displaced` | Constant swaps at each of the 72 slot positions with two banks that differ in every table |
 | `make eqy-tables GOLD=<commit>` | eqy proofs that the table copies hold the registers that the units held at the given commit |
 | `make meas-fault-check` | A fault planted in the reference model of a copy of the tree, which `dmeas-efficiency` must report as failed and not as a listed known failure |
@@ -211,23 +224,23 @@ keeps them marked as figures of the two-type build.
 | Bad-link isolation, a link of each layer group failing its tag, CRC or framing in every event, 20 events, commit `a16f740` | 9 of 9 passed on seed 1 | `make test` (`tb-bad_link_*`) |
 | Bad-link isolation, the same nine tests with 200 events, commit `a16f740` | 9 of 9 passed on seed 1, every word and counter equal with the link's error bit masked | `make bad-link-long` |
 | Efficiency, 60 % pile-up (target 98 %), 1,000 events, commit `a16f740` | 98.52 % ± 0.14 % (7,848 of 7,966 tracks in acceptance), met | `make meas-efficiency MEAS_SIZE=full` |
-| Boundary tracks sent by two regions, commit `a16f740` | 0 of 7,966 in the efficiency events, 0 of 3,147 in 200 events with a track across every region edge | `meas-efficiency`, `meas-iso-base` with `measure.py duplicates` |
+| Boundary tracks sent by two regions, commit `a16f740`, guest rule by the innermost stub | 0 of 7,966 in the efficiency events, 0 of 3,147 in 200 events with a track across every region edge. That rule sends the tracks of `boundary_pileup`, `boundary_port_truncation` and `boundary_outside_band` twice | `meas-efficiency`, `meas-iso-base` with `measure.py duplicates` |
 | Fit accuracy, RMS against truth of the chip over that of a double-precision fit (target 1.05), 500 events, commit `a16f740` | 1.012 for `rinv`, 1.015 for `phi0`, 1.000 for `tanl` and `z0` (3,983 tracks), met | `make meas-fit MEAS_SIZE=full` |
-| Isolation, each region flooded in turn at four times its budget, 200 events each, commit `a16f740` | No track word of another region changed in any of the eight floods, met | `make meas-isolation MEAS_SIZE=full` |
+| Isolation, each region flooded in turn at four times its budget with stubs that select only its own memories, 200 events each, commit `a16f740` | No track word of another region changed in any of the eight floods, met | `make meas-isolation MEAS_SIZE=full` |
 | Isolation, each seed type of region 5 flooded in turn at four times its quota, 200 events each, commit `a16f740` | No track word of another region changed in any of the eight floods, met | `make meas-isolation MEAS_SIZE=full` |
-| Fairness, 1,000 saturated events for each of the weight sets 4, 4, 1, 1, 1, 1, 1, 1 (the most unequal set the constants check accepts), 4, 3, 2, 1, 1, 1, 1, 1, 2, 2, 2, 2, 1, 1, 1, 1 and all weights 1, commit `a16f740` | Worst deviation of a share from its weight share 0.00 %, 0.00 %, 0.01 % and 0.00 % (target 5 %), met | `make fairness` |
+| Fairness, 1,000 saturated events for each of the weight sets 4, 4, 1, 1, 1, 1, 1, 1 (the most unequal set the constants check accepts), 4, 3, 2, 1, 1, 1, 1, 1, 2, 2, 2, 2, 1, 1, 1, 1 and all weights 1, grants divided between the regions, commit `8720d64` | Worst deviation of a share from its weight share 0.00 %, 0.00 %, 0.06 % and 0.00 % (target 5 %), met | `make fairness` |
 | Readout isolation, the same stimulus with TREADY of the readout stream always high and with random stalls of up to 5,792 cycles, 200 events, commit `a16f740` | Track stream bit-identical on seeds 1 and 2 (1,077 and 1,071 track words, 150 and 146 records dropped) | `make readout-long SEED=1` and `SEED=2` |
-| Formal proofs (router at 2 links, arbiter at 2 requesters with 16 and with 1 match engine, unbounded), commit `a16f740` | 6 of 6 passed | `make formal` |
+| Formal proofs (router at 2 links, arbiter at one region of 2 requesters and at two regions of 2 requesters each, both with 16 and with 1 match engine, unbounded), commit `79ae433` | 10 of 10 passed | `make formal` |
 | Mutants (93 rows), commit `f98b53c` | 66 killed, 27 proved equivalent by eqy, none waived, no survivor | `make mutants` in `make ci` |
-| Timing at 450 MHz, ASAP7 slow corner, before placement, commit `a16f740` | Every unit timed meets it, with worst slack 111.3 ps for control (commit `8c698bd`, after its APB response decode was registered), 401.6 ps for the candidate buffer, 419.5 ps for the match unit with one engine, 439.0 ps for the Kalman lane, 568.1 ps for seeding (one region, eight seed types), 579.5 ps and 630.5 ps for the arbiter at 64 and 88 requesters, 787.5 ps for the monitor, 869.0 ps for the formatter, 889.4 ps for one admission lane, 1,053.7 ps for admission with duplicate removal and 1,287.4 ps for one stub memory | `make -C syn timing-<unit>` |
+| Timing at 450 MHz, ASAP7 slow corner, before placement, commit `a16f740` | Every unit timed meets it, with worst slack 111.3 ps for control (commit `8c698bd`, after its APB response decode was registered), 401.6 ps for the candidate buffer, 419.5 ps for the match unit with one engine, 439.0 ps for the Kalman lane, 568.1 ps for seeding (one region, eight seed types), 783.5 ps and 723.8 ps for the arbiter at 64 and 88 requesters (commit `7b75323`, grants divided between the regions), 787.5 ps for the monitor, 869.0 ps for the formatter, 889.4 ps for one admission lane, 1,053.7 ps for admission with duplicate removal and 1,287.4 ps for one stub memory | `make -C syn timing-<unit>` |
 | Timing of spy capture, the monitor with it and the readout unit, commit `dc907c7` | 429.2 ps, 483.9 ps and 539.6 ps of slack at 450 MHz | `make -C syn timing UNIT=<module>` |
 | Timing of the router at full size | Not measured at this release, for lack of machine time | `make -C syn timing-gct_router` |
 | Whole design at full size | Not measured at this release. No run at eight seed types has mapped every class in the machine time available | `make synth` |
 | Register files and RAM macros of the ASAP7 build, commit `a16f740` | 1,564: 1,024 32x46 in the stub memory banks, 506 64x64 (the candidate buffers and one gap reciprocal table per seeding engine), 32 128x64 (four fit reciprocal tables per Kalman lane) and two 2048x39 RAMs for table read-back | `make -C syn macros` |
-| Layout of one stub memory with its 16 register files at 450 MHz, both corners, commit `a16f740` | 2,321 cells, 1,838 µm² at 22 % utilization, worst setup slack 1,007.6 ps at WC, worst hold slack 21.2 ps at BC, no DRC or antenna violations | `make -C syn pnr UNIT=gct_stubmem` |
-| Layout of duplicate removal at one region, both corners, commit `a16f740` | 6,487 cells, 1,059 µm² at 47 % utilization, worst setup slack 1,225.9 ps at WC, worst hold slack 9.7 ps at BC, no DRC or antenna violations | `make -C syn pnr UNIT=gct_dup UNIT_PARAMS="NumRegions 1"` |
-| Layout of the link unpacker at two links, both corners, commit `a16f740` | 11,632 cells, 3,081 µm² at 49 % utilization, worst setup slack 660.6 ps at WC, worst hold slack 7.2 ps at BC, no DRC or antenna violations | `make -C syn pnr UNIT=gct_unpack` |
-| Layout of the five-parameter slope stage of the displaced build, both corners, commit `a16f740` | 9,209 cells and 4 register files, 2,294 µm² at 46 % utilization, worst setup slack 474.7 ps at WC, worst hold slack 6.2 ps at BC, no DRC or antenna violations | `make -C syn pnr UNIT=gct_kf_slope INPUT_MAX_SHARE=0.10 SYNTH_MEMORY_MAX_BITS=8192` |
+| Layout of one stub memory with its 16 register files at 450 MHz, both corners, commit `f4be64d` | 3,339 cells, 1,913 µm² at 23 % utilization, worst setup slack 988.0 ps at WC, worst hold slack 7.5 ps at BC, no DRC or antenna violations | `make -C syn pnr UNIT=gct_stubmem NUM_CORES=2` |
+| Layout of duplicate removal at one region, both corners, commit `f4be64d` | 6,491 cells, 1,057 µm² at 47 % utilization, worst setup slack 1,178.6 ps at WC, worst hold slack 15.4 ps at BC, no DRC or antenna violations | `make -C syn pnr UNIT=gct_dup UNIT_PARAMS="NumRegions 1" NUM_CORES=2` |
+| Layout of the link unpacker at two links, both corners, commit `f4be64d` | 11,808 cells, 3,094 µm² at 49 % utilization, worst setup slack 574.5 ps at WC, worst hold slack 3.2 ps at BC, no DRC or antenna violations | `make -C syn pnr UNIT=gct_unpack NUM_CORES=2` |
+| Layout of the five-parameter slope stage of the displaced build, both corners, commit `3856fc3` | 9,277 cells and 4 register files, 2,299 µm² at 47 % utilization, worst setup slack 470.3 ps at WC, worst hold slack 6.1 ps at BC, no DRC or antenna violations | `make -C syn pnr UNIT=gct_kf_slope INPUT_MAX_SHARE=0.10 SYNTH_MEMORY_MAX_BITS=8192 NUM_CORES=2` |
 | Layout of the formatter (one lane) | Failed twice, out of memory in detailed routing and in detailed placement (DPL-0036), on RTL of an earlier state of the formatter | `make -C syn pnr UNIT=gct_format` |
 | Layout of the other units | Not measured at eight seed types | `make -C syn pnr UNIT=<module>` |
 | Line and branch coverage of `rtl/` (target 90 % per file) | Not measured at eight seed types | `make coverage-run` |
