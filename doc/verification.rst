@@ -530,7 +530,15 @@ results".
    * - ``counter_clear``
      - A write of 0 and of every bit but bit 0 to ``COUNTER_CLEAR`` that clears nothing, a clear after a burst of busy events with link faults, then a clear at a random cycle inside a burst, after which each counter lies between the sums of the events wholly after the clear and of those with any step after it
    * - ``flood_boundary``
-     - Four pairs of events, each a chain that leaves region A (2, 7, 5 and 0) for its neighbour B between L1 and L2 with every stub in the edge band and its L1 stub in A, once alone and once with every memory of B offered four times its budget. The L1 flood arrives before the chain, so B refuses its copy of the chain's L1 stub, and the flood of L2 to L6 arrives after it, so B keeps its copies of the other stubs. Each chain is chosen through the model so that the flood turns B's candidate of seed type 2 (L2 to L6) into a home track with a smaller chi-square than A's track, and B has no such track without the flood. Region A's track words must be equal with and without the flood
+     - Four pairs of events, each a chain that leaves region A (2, 7, 5 and 0) for its neighbour B between L1 and L2 with every stub in the edge band and its L1 stub in A, once alone and once with every memory of B offered four times its budget. The L1 flood arrives before the chain, so B refuses its copy of the chain's L1 stub, and the flood of L2 to L6 arrives after it, so B keeps its copies of the other stubs. Each chain is chosen through the model so that A sends it from seed type 0 and, with the flood, B matches it from seed type 2 on L2 to L6 with a home stub as its lowest, which B does not without the flood. Region A's track words must be equal with and without the flood
+   * - ``boundary_pileup``
+     - One event of a track that crosses from region 7 into region 0 between L1 and L2, with its L1 stub inside region 0's edge band, and a pile-up L2 stub of region 0 beside the track's L2 stub, so region 0 seeds the track from seed type 2 and misses the copy of the L1 stub in its windows. Checked against the model, and no two track words of the event may share two or more stubs
+   * - ``boundary_port_truncation``
+     - 12 events, each of a track that crosses from region A into A + 1 between L1 and L2, with its L1 stub inside A + 1's edge band on link 10 and four other L1 stubs of A + 1 in the same z half on links 0 to 3 in the same cycle, so port truncation refuses A + 1's copy of the L1 stub. The checks of ``boundary_pileup``
+   * - ``boundary_outside_band``
+     - Four chains across a region edge whose L1 stub lies outside the neighbour's edge band, with quotas for every seed type and each chain chosen through the model so that the neighbour matches it without its L1 stub. The checks of ``boundary_pileup``
+   * - ``flood_edge_band``
+     - 12 events of 14 random tracks and pile-up, 560 stubs on links 0 to 7, run from reset alone and again with 1,024 stubs in the upper edge band of one region on links 8 to 23 from cycle 0, 128 for each of its memories. Every run is checked against the model, and the track words of every other region must be equal in both runs. Listed as a known failure (section "Known issues")
    * - ``grant_counters``
      - Grant counters at 0 after reset and refusing writes, three events of tracks and two saturated events on the default constants with at least 224 grants, a clear, then a swap while running to weights of 4, 4 and six 1 with match quotas of 31, after which three saturated events give every seed type 24 times its weight. The counters must equal the model's grants at every read
    * - ``apb_readback_saturated``
