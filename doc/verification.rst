@@ -2685,6 +2685,8 @@ and does not fail ``make test`` (section "Regression runs").
      - The router, stub memory and unpacker benches use their own generator, so their seeds change only the random initial values
    * - A flood of a region's edge band changes the neighbouring region's tracks
      - ``flood_edge_band`` fails in both builds and is listed in ``dv/known_failures.txt``. On seed 1 of the prompt build, with 1,024 stubs in the upper edge band of region 7 on links 8 to 23, region 0 sends none of its tracks in 10 of the 12 events, and both runs equal the model. The stubs of a band are copies of the neighbour's data by the routing rule (interface specification, section "Routing"), so they share the neighbour's four write ports per cycle and its budget of 32 per event with its own stubs, and its own later stubs are truncated. The copies can also take pairs, seed-buffer positions and match windows there. A region whose tracks cross into the flooded band uses the flooded stubs, so no memory budget removes the effect for those tracks. The requirement of isolation is met only for floods that select the flooded region's memories alone (``meas-isolation``, ``flood_boundary``), and no design change was made for the edge band
+   * - ``isolation`` of the displaced build stops on its starting condition
+     - The test asks that the arbiter state before the probe after the flood differ from that before the probe after the quiet event, so that the probe meets another grant order. With the grants divided between the regions, the model gives every region the same pointer and credit at both probes in the displaced build on seed 1, and the test fails before its comparison. It passes in the prompt build. The stimulus was not changed in time, and ``dtb-isolation`` is listed in ``dv/known_failures.txt``
    * - ``make spy-full-long`` fails its stimulus check
      - On seed 1 the 120 events keep one record with raw words where the test asks for at least three, because nearly every event is kept at its late decision and holds the buffer into the next kept event. Every one of the 52 records sent equals the model. The test is outside ``make test``
    * - Alignment search after a restart checked from cycle 1017 only
