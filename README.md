@@ -91,8 +91,9 @@ and fairness targets of this release are measured by `make measure` and
 `make fairness`. The figures of `make measure` in the table below were made at
 commit `a16f740`, where all of them were met at full size. That was before the
 grants of an event were divided between the regions and before the guest rule
-took the position in L1, and those runs were not repeated. Fairness was measured
-again with the grants divided between the regions.
+took the position in L1. Of those runs only the efficiency run was repeated, on
+the reference model alone, and fairness was measured again with the grants
+divided between the regions.
 
 Of release 3.0, spy capture and readout isolation are built and pass their unit
 and top-level tests in the prompt build, and the displaced build passes its
@@ -225,6 +226,7 @@ keeps them marked as figures of the two-type build.
 | Bad-link isolation, the same nine tests with 200 events, commit `a16f740` | 9 of 9 passed on seed 1, every word and counter equal with the link's error bit masked | `make bad-link-long` |
 | Efficiency, 60 % pile-up (target 98 %), 1,000 events, commit `a16f740` | 98.52 % ± 0.14 % (7,848 of 7,966 tracks in acceptance), met | `make meas-efficiency MEAS_SIZE=full` |
 | Boundary tracks sent by two regions, commit `a16f740`, guest rule by the innermost stub | 0 of 7,966 in the efficiency events, 0 of 3,147 in 200 events with a track across every region edge. That rule sends the tracks of `boundary_pileup`, `boundary_port_truncation` and `boundary_outside_band` twice | `meas-efficiency`, `meas-iso-base` with `measure.py duplicates` |
+| Efficiency and boundary tracks sent by two regions on the reference model alone, grants divided between the regions and guest rule by the position in L1, 1,000 events, commit `64705fb` | 98.52 % ± 0.14 % (7,848 of 7,966 tracks in acceptance), met, and 0 of 7,966 boundary tracks sent by two regions | `make meas-efficiency MEAS_ON=model MEAS_SIZE=full` |
 | Fit accuracy, RMS against truth of the chip over that of a double-precision fit (target 1.05), 500 events, commit `a16f740` | 1.012 for `rinv`, 1.015 for `phi0`, 1.000 for `tanl` and `z0` (3,983 tracks), met | `make meas-fit MEAS_SIZE=full` |
 | Isolation, each region flooded in turn at four times its budget with stubs that select only its own memories, 200 events each, commit `a16f740` | No track word of another region changed in any of the eight floods, met | `make meas-isolation MEAS_SIZE=full` |
 | Isolation, each seed type of region 5 flooded in turn at four times its quota, 200 events each, commit `a16f740` | No track word of another region changed in any of the eight floods, met | `make meas-isolation MEAS_SIZE=full` |
