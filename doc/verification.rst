@@ -849,6 +849,10 @@ that have no eight-type counterpart are given in a table of their own.
      - 98.52 % ± 0.14 % (7,848 of 7,966 tracks in acceptance). The chip's track log of the same 1,000 events equals the model's byte for byte
      - The same events
      - ``make meas-efficiency MEAS_ON=model MEAS_SIZE=full``, commit ``a16f740``
+   * - Efficiency and boundary tracks, reference model alone, grants divided between the regions and guest rule by the position in L1
+     - 98.52 % ± 0.14 % (7,848 of 7,966 tracks in acceptance), met, and 0 of 7,966 boundary tracks sent by two regions. The chip was not run on these events at this commit
+     - The 1,000 efficiency events
+     - ``make meas-efficiency MEAS_ON=model MEAS_SIZE=full``, commit ``64705fb``
    * - Boundary tracks sent by two regions
      - 0 of 7,966 tracks in acceptance. No target
      - The 1,000 efficiency events
