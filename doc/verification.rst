@@ -1888,6 +1888,16 @@ candidate buffer had taken type parameters, which slang cannot black-box. Its
 proof file now builds them with one region and one engine, and proves M18 in 44 s
 (``MUTANT_IDS=M18 make mutants``), rejecting its negative control.
 
+In the CI run on a fresh clone of commit ``e9556fe`` (eight cores, 1,137 s), 65
+rows were killed and 28 proved equivalent. Eight rows of the arbiter and the
+constants check follow the lines that took over their jobs when the grants were
+divided between the regions (M13, M17, M31, M68, M69, M74, M75 and M76), with the
+same fault. M17 now changes only the wait counter of the assertion
+``granted_within_round``, which the product leaves out, so no test can see it. Its
+proof reads both copies without the checker and compares every output of the
+arbiter, and it rejected a negative control that adds 2 in place of 1 to a
+granted pass count.
+
 Before that run the table ran with ``make mutants`` in three parts on the shared eight-core
 machine under a load of about 24, each part four rows at a time (``PARALLEL=4``)
 in a build folder of its own and with its own base runs. The first part was started
