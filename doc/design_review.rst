@@ -88,7 +88,7 @@ that none exists yet.
      - Unit test ``arb``.
    * - With eight seed types and weights (3,1,1,1,1,1,1,1), the round is 80 grants and a type-0 requester is visited twice in some events. It has only four passes of seeds, runs dry, and the share of type 0 falls 13 % below its weight.
      - High
-     - The constants check refuses, with code 4, every weight set under which a requester with a full seed buffer could be granted more than four passes in one event. With eight seed types that allows weights up to 2, or up to 4 when the weights sum to 14.
+     - The constants check refuses, with code 4, every weight set under which a requester with a full seed buffer could be granted more than four passes in one event. With eight seed types and the 14 grants of a region that allows weights up to 2, up to 3 when the weights sum to 13, and up to 4 when they sum to 14.
      - Unit tests ``ctrl_swap`` and ``model`` (accepted and refused weight sets at the edges) and ``arb_sat``. Top-level tests ``const_check``, ``grant_counters`` (weights 4, 4 and six 1 granted exactly in every event) and ``fairness_quick``. Fairness measurement ``make fairness``.
    * - A track crosses from region A into region B with all six stubs in the edge band and its L1 stub primary in A. A flood of region B truncates B's copy of the L1 stub, so B's seed-type-2 candidate (L2 to L6) becomes home, shares five stubs with A's track and removes it with a smaller chi-square. Region A's output changes.
      - High
