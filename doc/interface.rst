@@ -309,13 +309,21 @@ A copy therefore goes to one of the 64 memories (region ``k``, index from
 minus, 1 L1 plus, 2 L2 minus, 3 L2 plus and 4 to 7 L3 to L6. Each copy is stored
 as a ``stub_t`` with the stub's ``z``, ``r``, ``bend`` and origin.
 
-Within one memory, the copies of one arrival cycle are ranked by link number.
-A copy of rank 4 or more is refused and counted as port truncation. The others
-are written in rank order at the next free address, up to 32 per event. A copy
-that finds the memory full is refused and counted as budget truncation. In closed
-form, a memory holds the first 32 of its copies in (arrival cycle, link) order,
-leaving out every copy beyond the fourth of its arrival cycle. Every copy is
-either stored or counted once.
+Within one memory, the copies of one arrival cycle are ranked with the primary
+copies first, each group by link number. A copy of rank 4 or more is refused and
+counted as port truncation. The others are written in rank order at the next free
+address, up to 32 per event. A copy that finds the memory full, and a secondary
+copy that finds 8 secondary copies already stored in the event, are refused and
+counted as budget truncation. In closed form, a memory takes its copies in
+(arrival cycle, primary first, link) order and stores a copy when it is among the
+first four of its arrival cycle, fewer than 32 copies are stored and, for a
+secondary copy, fewer than 8 secondary copies are stored. Every copy is either
+stored or counted once.
+
+A neighbour's copies therefore never take a write port from a primary copy and
+leave at least 24 places of the budget to the primary copies, so a flood of the
+neighbour's edge band truncates none of a memory's own stubs while it holds no
+more than 24.
 
 Stub memories
 =============
@@ -407,8 +415,16 @@ Pairs and the issue deadline
 
 Inner stub ``i`` and outer stub ``j`` form a compatible pair when
 
+* stub ``i`` is a primary copy,
 * ``|phi_j - phi_i| <= pair_dphi[s]``, and
 * ``|z_j - z_i| <= pair_dz[s]``.
+
+A pair on a secondary inner stub is not formed, because its candidate is a guest
+unless the track crosses the region boundary between L1 and the inner layer, and
+such a track is also seeded in this region by its L1 and L2 stubs where it has
+both. The
+copies of a neighbour's stubs therefore take no issue cycles and no seed buffer
+positions from the pairs on the region's own inner stubs.
 
 The compatible pairs are ordered by ``(i, j)``. Pair ``k`` with inner address
 ``i_k`` has the issue cycle
@@ -1602,6 +1618,9 @@ Capacities
      - Router port truncation
    * - Copies per memory per event
      - 32
+     - Router budget truncation
+   * - Secondary copies per memory per event
+     - 8
      - Router budget truncation
    * - Pairs per engine per event
      - Issue cycle 47
