@@ -644,6 +644,33 @@ falls from 53,480 cells and 8,360 flops to 329 cells, 64 flops and 16 register
 files, and from 7,183 µm² to 1,365 µm², with 1,287 ps of setup slack at the slow
 corner. The 64 flops left are the page counts and the stream positions.
 
+Edge bands
+==========
+
+A stub in an edge band is stored in its home region as a primary copy and in the
+neighbouring region as a secondary copy (interface specification, section
+"Routing"). The router ranks the copies of one memory and arrival cycle with the
+primary copies first and counts the secondary copies stored in each memory and
+event. A secondary copy therefore never takes a write port from a primary copy,
+and at most 8 secondary copies are stored per memory and event, which leaves at
+least 24 of the 32 places to the primary copies.
+
+A seeding engine forms no pair on a secondary inner stub (interface
+specification, section "Pairs and the issue deadline"). This includes the pair
+stage of a triplet engine, which is the seeding engine of its type. A secondary
+copy can still be the outer stub of a pair.
+
+A flood of a region's edge band therefore truncates none of the neighbour's own
+stubs while the neighbour holds at most 24 per memory and event. The stubs of the
+band are still the neighbour's data by the routing rule, so a seed of the
+neighbour whose outer stub or match window reaches into the flooded band can
+change, and so can a track that uses those stubs. Such a seed also takes issue
+cycles, a seed buffer position and grants from the later seeds of its engine and
+region. A copy that arrives before a primary copy of its memory is also written at
+a lower address, which delays the issue cycles of the pairs on later inner stubs
+by up to 8 cycles. The neighbour's tracks stay the same when none of its pair or
+match windows reaches into the band and that delay truncates none of its pairs.
+
 Triplet engines
 ===============
 
@@ -929,12 +956,13 @@ follows all passes of its round from the pointer up. After the last issue step
 each region takes its pointer and credit from its own last grant of the event, and
 a region without a grant keeps both.
 
-Because no region can take another region's grants, a flood of one region or seed
-type changes only the truncation and the grants of that region. Under saturation
-every seed type receives its weight share of each region's grants, as long as no
-seed type of weight ``w`` could be owed more than its four passes in one event.
-Constants check code 4 refuses the weight sets for which that can happen, from
-the 14 grants of one region.
+Because no region can take another region's grants, the seeds of one region
+never change the grants of another. A flood of one region or seed type changes
+the grants of another region only where it changes that region's seeds (section
+"Edge bands"). Under saturation every seed type receives its weight share of each
+region's grants, as long as no seed type of weight ``w`` could be owed more than
+its four passes in one event. Constants check code 4 refuses the weight sets for
+which that can happen, from the 14 grants of one region.
 
 Kalman lane
 ===========
