@@ -135,7 +135,7 @@ Isolation and ownership
 
 The faults below were found in the built block with match quotas on every seed
 type, with boundary tracks that lose their L1 stub, and with a flood placed in an
-edge band. The architecture was changed for the first two, and those changes had
+edge band. The architecture was changed for each of them, and those changes had
 no review of their own.
 
 .. list-table::
@@ -154,7 +154,7 @@ no review of their own.
      - High
      - The guest rule takes the track's position in L1, from the L1 stub where the candidate has one and from the projection into L1 otherwise, so both regions decide from their own candidate.
      - Unit tests ``match``, ``cand_buf``, ``admit``, ``model``. Top-level tests ``boundary_pileup``, ``boundary_port_truncation``, ``boundary_outside_band``, both builds.
-   * - Region A's upper edge band is flooded with 128 stubs for each of its memories. Their copies fill the memories of region A + 1, whose own later stubs are truncated, and its tracks change.
+   * - Region A's upper edge band is flooded with 128 stubs for each of its memories. Their copies take the write ports and the budget of region A + 1's memories, whose own later stubs are truncated, and they form pairs and take seed buffer positions there. The tracks of A + 1 change.
      - High
-     - None. The band's stubs are region A + 1's data by the routing rule, and a track of A + 1 that crosses into the band uses them, so no budget split removes the effect. Listed as a known issue.
-     - Top-level test ``flood_edge_band``, both builds, listed as a known failure.
+     - Within each arrival cycle the router ranks a memory's primary copies ahead of the secondary copies and stores at most 8 secondary copies per memory and event, and no pair is formed on a secondary inner stub. The flood then truncates none of A + 1's own stubs while A + 1 holds at most 24 per memory. The band's stubs are still A + 1's data by the routing rule, so a seed or track of A + 1 whose stubs or windows reach into the band can change, and the copies can delay the issue cycles of A + 1's pairs by up to 8 cycles (architecture manual, section "Edge bands").
+     - Top-level test ``flood_band_own_stubs``, both builds. Top-level test ``flood_edge_band``, both builds, which still fails and is listed as a known failure.
