@@ -539,6 +539,8 @@ results".
      - Four chains across a region edge whose L1 stub lies outside the neighbour's edge band, with quotas for every seed type and each chain chosen through the model so that the neighbour matches it without its L1 stub. The checks of ``boundary_pileup``
    * - ``flood_edge_band``
      - 12 events of 14 random tracks and pile-up, 560 stubs on links 0 to 7, run from reset alone and again with 1,024 stubs in the upper edge band of one region on links 8 to 23 from cycle 0, 128 for each of its memories. Every run is checked against the model, and the track words of every other region must be equal in both runs. Listed as a known failure (section "Known issues")
+   * - ``flood_band_own_stubs``
+     - The flood of ``flood_edge_band`` in the upper edge band of region A, on events in which region A + 1 holds at most 24 of its own stubs in each memory and its tracks, stubs and windows stay clear of the band, run from reset alone and again with the flood. Every run is checked against the model. Region A + 1 must store every one of its own stubs, and the track words of every other region must be equal in both runs
    * - ``grant_counters``
      - Grant counters at 0 after reset and refusing writes, three events of tracks and two saturated events on the default constants with at least 224 grants, a clear, then a swap while running to weights of 4, 4 and six 1 with match quotas of 31, after which three saturated events give every seed type 24 times its weight. The counters must equal the model's grants at every read
    * - ``apb_readback_saturated``
@@ -597,8 +599,10 @@ The quick tests of the displaced build are listed in
 ``dv/tb/tests_displaced.txt``. Besides the tests below, it runs ``smoke`` (which
 reads the ``BUILD`` value), ``random``, ``full_links``, ``readout_isolation``,
 ``isolation``, ``grant_counters``, ``fairness_quick``, ``quota_flood``,
-``late_header``, ``spy_track_section`` and ``spy_every_full`` of the prompt build
-at eleven seed types. Chains of the bench's own generator have ``d0 = 0``, so the
+``late_header``, ``boundary_pileup``, ``boundary_port_truncation``,
+``boundary_outside_band``, ``flood_edge_band``, ``flood_band_own_stubs``,
+``spy_track_section`` and ``spy_every_full`` of the prompt build at eleven seed
+types. Chains of the bench's own generator have ``d0 = 0``, so the
 displaced tracks come from the event generator (``--d0-max``). The grant tests use
 weights of 3, 2 and nine 1, which sum to 14, so one round of the weights takes the
 14 grants of a region. ``make fairness TB_BUILD=displaced`` runs the weight sets 11111111111,
@@ -853,6 +857,10 @@ that have no eight-type counterpart are given in a table of their own.
      - 98.52 % ± 0.14 % (7,848 of 7,966 tracks in acceptance), met, and 0 of 7,966 boundary tracks sent by two regions. The chip was not run on these events at this commit
      - The 1,000 efficiency events
      - ``make meas-efficiency MEAS_ON=model MEAS_SIZE=full``, commit ``64705fb``
+   * - Efficiency, reference model alone, primary copies ranked first, at most 8 secondary copies per memory and event and no pair on a secondary inner stub
+     - FIGURE(efficiency ± error, tracks found of the tracks in acceptance). Target at least 98 %, FIGURE(met or missed)
+     - The 1,000 efficiency events
+     - ``make meas-efficiency MEAS_ON=model MEAS_SIZE=full``, commit FIGURE(commit)
    * - Boundary tracks sent by two regions
      - 0 of 7,966 tracks in acceptance. No target
      - The 1,000 efficiency events
@@ -2697,8 +2705,8 @@ and does not fail ``make test`` (section "Regression runs").
      - The specification of spy capture keeps the raw words of two events around each early decision and sends records in segments of at most 64 words, which goes beyond the architecture plan and has not been reviewed. Its check of the arithmetic of the displaced build was made with scratch scripts outside the project. In that check the z prior of seeds from outer layers stays narrow because of the half-range limit of S22, which held tan lambda and z0 at 1.03 to 1.04 of the double-precision resolution. The limit applies to prompt seed types 4 to 7 as well, whose fit accuracy has not been measured
    * - Unit benches whose stimulus does not follow the seed
      - The router, stub memory and unpacker benches use their own generator, so their seeds change only the random initial values
-   * - A flood of a region's edge band changes the neighbouring region's tracks
-     - ``flood_edge_band`` fails in both builds and is listed in ``dv/known_failures.txt``. On seed 1 of the prompt build, with 1,024 stubs in the upper edge band of region 7 on links 8 to 23, region 0 sends none of its tracks in 10 of the 12 events, and both runs equal the model. The stubs of a band are copies of the neighbour's data by the routing rule (interface specification, section "Routing"), so they share the neighbour's four write ports per cycle and its budget of 32 per event with its own stubs, and its own later stubs are truncated. The copies can also take pairs, seed-buffer positions and match windows there. A region whose tracks cross into the flooded band uses the flooded stubs, so no memory budget removes the effect for those tracks. The requirement of isolation is met only for floods that select the flooded region's memories alone (``meas-isolation``, ``flood_boundary``), and no design change was made for the edge band
+   * - A flood of a region's edge band can change the neighbouring region's tracks
+     - ``flood_edge_band`` fails in both builds and is listed in ``dv/known_failures.txt``. On seed 1 the track words of the region above the flooded one differ in FIGURE(events of 12 that differ, prompt build, ``make tb-flood_edge_band SEED=1``, commit) of the 12 events in the prompt build and in FIGURE(events of 12 that differ, displaced build, ``make tb-flood_edge_band SEED=1 TB_BUILD=displaced``, commit) in the displaced build, and both runs equal the model. The flood truncates none of the neighbour's own stubs while it holds at most 24 per memory, and its copies form no pair as inner stubs, which ``flood_band_own_stubs`` checks. The stubs of the band are still the neighbour's data by the routing rule, so its seeds and tracks that reach into the band, and pairs whose issue cycles the copies delay, can change (architecture manual, section "Edge bands"). The requirement of isolation is therefore met for floods that select the flooded region's memories alone (``meas-isolation``, ``flood_boundary``), not for a flood of an edge band
    * - ``isolation`` of the displaced build stops on its starting condition
      - The test asks that the arbiter state before the probe after the flood differ from that before the probe after the quiet event, so that the probe meets another grant order. With the grants divided between the regions, the model gives every region the same pointer and credit at both probes in the displaced build on seed 1, and the test fails before its comparison. It passes in the prompt build. The stimulus was not changed in time, and ``dtb-isolation`` is listed in ``dv/known_failures.txt``
    * - ``make spy-full-long`` fails its stimulus check
