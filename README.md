@@ -29,10 +29,13 @@ flow is OpenROAD on ASAP7.
 - Link framing with CRC-32 and event-tag checks, majority alignment, and per-link
   failure that costs only that link's stubs of the event.
 - Router from 24 links to 64 memories with edge-band and z-band copies, four copies
-  per memory and cycle, a budget of 32 per event and counted truncation by cause.
+  per memory and cycle with a memory's primary copies ranked first, a budget of 32
+  per event of which a neighbour's copies take at most 8, and counted truncation by
+  cause.
 - Stub memories of four banks in two copies, with every bank on two
   `fakeregfile_32x46` register files in the ASAP7 build.
-- Seeding engines with a pair issue deadline and a fixed-point tracklet pipeline.
+- Seeding engines that form pairs only on primary inner stubs, with a pair issue
+  deadline and a fixed-point tracklet pipeline.
 - 16 match engines behind a weighted deficit round-robin arbiter counted in passes,
   with per-requester quotas, two grants per cycle from ranks computed once per event,
   and grant counters per seed type (0x0F40 + 4 s, 32 bits, saturating) from which
@@ -122,11 +125,14 @@ These items of release 2.0 are open:
   link unpacker at two links are laid out without violations against the
   fast-corner minimum port delays. The formatter layout failed twice, once out of
   memory in detailed routing and once in detailed placement.
-- A flood of a region's edge band changes the tracks of the neighbouring region
-  (`flood_edge_band` in both builds, listed as a known failure). The band's stubs
-  are copied into the neighbour's memories by the routing rule, where they share
-  its write ports and its budget with its own stubs. Isolation holds for floods
-  whose stubs select only the flooded region's memories.
+- A flood of a region's edge band can change the tracks of the neighbouring region
+  (`flood_edge_band` in both builds, listed as a known failure). It truncates none
+  of the neighbour's own stubs while the neighbour holds at most 24 per memory,
+  and its copies form no pair as inner stubs, which `flood_band_own_stubs` checks
+  in both builds. The band's stubs are still the neighbour's data by the routing
+  rule, so seeds and tracks of the neighbour that reach into the band can change
+  (architecture manual, section "Edge bands"). Isolation holds for floods whose
+  stubs select only the flooded region's memories.
 - The default constants give match and fit quotas to seed types 0 to 3 only, so
   the efficiency and isolation figures come from those four types, and the floods
   of seed types 4 to 7 ask the arbiter for nothing.
