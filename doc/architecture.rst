@@ -666,9 +666,9 @@ band are still the neighbour's data by the routing rule, so a seed of the
 neighbour whose outer stub or match window reaches into the flooded band can
 change, and so can a track that uses those stubs. Such a seed also takes issue
 cycles, a seed buffer position and grants from the later seeds of its engine and
-region. A copy that arrives before a primary copy of its memory is also written at
-a lower address, which delays the issue cycles of the pairs on later inner stubs
-by up to 8 cycles. The neighbour's tracks stay the same when none of its pair or
+region. A copy that arrives before a primary copy of its memory takes a lower
+address, which delays the issue cycles of the pairs on later inner stubs by up to
+8 cycles. The neighbour's tracks stay the same when none of its pair or
 match windows reaches into the band and that delay truncates none of its pairs.
 
 Triplet engines
