@@ -422,18 +422,21 @@ Inner stub ``i`` and outer stub ``j`` form a compatible pair when
 A pair on a secondary inner stub is not formed, because its candidate is a guest
 unless the track crosses the region boundary between L1 and the inner layer, and
 such a track is also seeded in this region by its L1 and L2 stubs where it has
-both. The
-copies of a neighbour's stubs therefore take no issue cycles and no seed buffer
-positions from the pairs on the region's own inner stubs.
+both.
 
-The compatible pairs are ordered by ``(i, j)``. Pair ``k`` with inner address
-``i_k`` has the issue cycle
+The compatible pairs are ordered by ``(i, j)``. The inner stubs are fetched one
+per cycle in address order, skipping the secondary copies, so the inner stub at
+address ``i`` is fetched at its position ``p(i)``, the number of primary copies
+stored below it. Pair ``k`` with inner address ``i_k`` has the issue cycle
 
-* ``t_0 = i_0 + 1``
-* ``t_k = max(i_k + 1, t_(k-1) + 1)``
+* ``t_0 = p(i_0) + 1``
+* ``t_k = max(p(i_k) + 1, t_(k-1) + 1)``
 
 and is issued when ``t_k <= 47``. The issued pairs are therefore a prefix of the
 list. The others are counted as pair truncation.
+
+Where no compatible pair holds a secondary copy, the pairs and their issue cycles
+are the same as they would be without the neighbour's copies.
 
 Tracklet arithmetic
 -------------------
