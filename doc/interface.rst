@@ -415,19 +415,15 @@ Pairs and the issue deadline
 
 Inner stub ``i`` and outer stub ``j`` form a compatible pair when
 
-* stub ``i`` is a primary copy,
 * ``|phi_j - phi_i| <= pair_dphi[s]``, and
 * ``|z_j - z_i| <= pair_dz[s]``.
 
-A pair on a secondary inner stub is not formed, because its candidate is a guest
-unless the track crosses the region boundary between L1 and the inner layer, and
-such a track is also seeded in this region by its L1 and L2 stubs where it has
-both.
-
-The compatible pairs are ordered by ``(i, j)``. The inner stubs are fetched one
-per cycle in address order, skipping the secondary copies, so the inner stub at
-address ``i`` is fetched at its position ``p(i)``, the number of primary copies
-stored below it. Pair ``k`` with inner address ``i_k`` has the issue cycle
+The inner stubs are fetched one per cycle, first the primary copies in address
+order and then the secondary copies in address order. The fetch position
+``p(i)`` of the inner stub at address ``i`` is therefore the number of primary
+copies below it when it is primary, and the number of primary copies in the
+memory plus the number of secondary copies below it when it is secondary. The compatible pairs
+are ordered by ``(p(i), j)``, and pair ``k`` has the issue cycle
 
 * ``t_0 = p(i_0) + 1``
 * ``t_k = max(p(i_k) + 1, t_(k-1) + 1)``
@@ -435,8 +431,11 @@ stored below it. Pair ``k`` with inner address ``i_k`` has the issue cycle
 and is issued when ``t_k <= 47``. The issued pairs are therefore a prefix of the
 list. The others are counted as pair truncation.
 
-Where no compatible pair holds a secondary copy, the pairs and their issue cycles
-are the same as they would be without the neighbour's copies.
+A pair on a secondary inner stub is a guest unless the track crosses the region
+boundary between L1 and the inner layer, so these pairs come last. A
+neighbour's copies therefore delay no pair on the region's own inner stubs, and
+where none of those pairs holds a secondary outer stub, they get the same issue
+cycles and seed buffer positions as without the copies.
 
 Tracklet arithmetic
 -------------------
