@@ -14,9 +14,10 @@ module gct_router_mem
     input logic rst_ni,
     // verilator lint_on SYNCASYNCNET
 
-    // region of this memory, requests of one arrival cycle
+    // region of this memory, requests of one arrival cycle and their home flags
     input logic [ RegionW-1:0] region_i,
     input logic [NumLinks-1:0] req_i,
+    input logic [NumLinks-1:0] primary_i,
 
     // pipeline position of the count and write stages
     input logic count_valid_i,
@@ -40,6 +41,7 @@ module gct_router_mem
   localparam int unsigned GroupCountW = $clog2(GroupSize + 1);
   localparam int unsigned RankW = $clog2(PortLimit + 1);
   localparam int unsigned ReqCountW = $clog2(NumLinks + 1);
+  localparam int unsigned SecondaryW = $clog2(SecondaryLimit + 1);
   localparam int unsigned BankW = $clog2(MemBanks);
   localparam int unsigned SlotW = $clog2(MemRows) + 1;
   localparam int unsigned PickW = (NumLinks > 1) ? $clog2(NumLinks) : 1;
@@ -48,82 +50,115 @@ module gct_router_mem
     return (32'(value) > PortLimit) ? RankW'(PortLimit) : RankW'(value);
   endfunction
 
-  // rank stage 1: prefix counts inside groups of eight links
+  // rank stage 1: prefix counts inside groups of eight links, primary and secondary apart
   logic [NumLinks-1:0] req_q;
+  logic [NumLinks-1:0] primary_q;
   logic [NumLinks-1:0][RankW-1:0] local_rank_d, local_rank_q;
-  logic [NumGroups-1:0][GroupCountW-1:0] group_count_d, group_count_q;
+  logic [NumGroups-1:0][GroupCountW-1:0] group_primary_d, group_primary_q;
+  logic [NumGroups-1:0][GroupCountW-1:0] group_secondary_d, group_secondary_q;
 
   always_comb begin
     for (int g = 0; g < NumGroups; g++) begin
-      logic [GroupCountW-1:0] running;
-      running = '0;
+      logic [GroupCountW-1:0] primary_running;
+      logic [GroupCountW-1:0] secondary_running;
+      primary_running   = '0;
+      secondary_running = '0;
       for (int i = g * GroupSize; i < (g + 1) * GroupSize && i < NumLinks; i++) begin
-        local_rank_d[i] = sat_rank((ReqCountW + 1)'(running));
-        running = running + GroupCountW'(req_i[i]);
+        local_rank_d[i] =
+            sat_rank((ReqCountW + 1)'(primary_i[i] ? primary_running : secondary_running));
+        primary_running = primary_running + GroupCountW'(req_i[i] && primary_i[i]);
+        secondary_running = secondary_running + GroupCountW'(req_i[i] && !primary_i[i]);
       end
-      group_count_d[g] = running;
+      group_primary_d[g]   = primary_running;
+      group_secondary_d[g] = secondary_running;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      req_q         <= '0;
-      local_rank_q  <= '0;
-      group_count_q <= '0;
+      req_q             <= '0;
+      primary_q         <= '0;
+      local_rank_q      <= '0;
+      group_primary_q   <= '0;
+      group_secondary_q <= '0;
     end else begin
-      req_q         <= req_i;
-      local_rank_q  <= local_rank_d;
-      group_count_q <= group_count_d;
+      req_q             <= req_i;
+      primary_q         <= primary_i;
+      local_rank_q      <= local_rank_d;
+      group_primary_q   <= group_primary_d;
+      group_secondary_q <= group_secondary_d;
     end
   end
 
-  // rank stage 2: group offsets, one-hot rank vectors and the cycle total
+  // rank stage 2: group offsets, secondary ranks after the primary total, one-hot rank vectors
   logic [PortLimit-1:0][NumLinks-1:0] ranked_d, ranked_q;
+  logic [ReqCountW-1:0] primary_total;
   logic [ReqCountW-1:0] total;
   logic [RankW-1:0] accepted_d, accepted_q;
+  logic [RankW-1:0] primary_accepted_d, primary_accepted_q;
   logic [ReqCountW-1:0] port_refused_d, port_refused_q;
   logic [ReqCountW-1:0] total_q;
 
   always_comb begin
-    logic [ReqCountW-1:0] offset;
-    offset   = '0;
-    ranked_d = '0;
+    primary_total = '0;
+    for (int g = 0; g < NumGroups; g++) begin
+      primary_total = primary_total + ReqCountW'(group_primary_q[g]);
+    end
+  end
+
+  always_comb begin
+    logic [ReqCountW-1:0] primary_offset;
+    logic [ReqCountW-1:0] secondary_offset;
+    primary_offset   = '0;
+    secondary_offset = primary_total;
+    ranked_d         = '0;
     for (int g = 0; g < NumGroups; g++) begin
       for (int i = g * GroupSize; i < (g + 1) * GroupSize && i < NumLinks; i++) begin
         logic [RankW-1:0] rank;
-        rank = sat_rank((ReqCountW + 1)'(offset) + (ReqCountW + 1)'(local_rank_q[i]));
+        rank = sat_rank((ReqCountW + 1)'(primary_q[i] ? primary_offset : secondary_offset) +
+                        (ReqCountW + 1)'(local_rank_q[i]));
         for (int r = 0; r < PortLimit; r++) begin
           ranked_d[r][i] = req_q[i] && 32'(rank) == r;
         end
       end
-      offset = offset + ReqCountW'(group_count_q[g]);
+      primary_offset   = primary_offset + ReqCountW'(group_primary_q[g]);
+      secondary_offset = secondary_offset + ReqCountW'(group_secondary_q[g]);
     end
-    total = offset;
+    total = secondary_offset;
   end
 
-  assign accepted_d     = sat_rank((ReqCountW + 1)'(total));
-  assign port_refused_d = total - ReqCountW'(accepted_d);
+  assign accepted_d         = sat_rank((ReqCountW + 1)'(total));
+  assign primary_accepted_d = sat_rank((ReqCountW + 1)'(primary_total));
+  assign port_refused_d     = total - ReqCountW'(accepted_d);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ranked_q       <= '0;
-      accepted_q     <= '0;
-      port_refused_q <= '0;
-      total_q        <= '0;
+      ranked_q           <= '0;
+      accepted_q         <= '0;
+      primary_accepted_q <= '0;
+      port_refused_q     <= '0;
+      total_q            <= '0;
     end else begin
-      ranked_q       <= ranked_d;
-      accepted_q     <= accepted_d;
-      port_refused_q <= port_refused_d;
-      total_q        <= total;
+      ranked_q           <= ranked_d;
+      accepted_q         <= accepted_d;
+      primary_accepted_q <= primary_accepted_d;
+      port_refused_q     <= port_refused_d;
+      total_q            <= total;
     end
   end
 
   // count stage: running address, bank rotation and the budget
   // Rank r lands at address count + r, so bank b takes rank (b - count) mod 4 and every
-  // accepted copy of a cycle finds its bank free.
+  // stored copy of a cycle finds its bank free. The primary copies hold the low ranks, so
+  // the copies that the budget takes are always the first ranks of the cycle.
   logic [CountW-1:0] count_base;
-  logic [CountW-1:0] count_sum;
+  logic [CountW-1:0] room;
+  logic [CountW-1:0] secondary_reach;
+  logic [CountW-1:0] stored;
+  logic [CountW-1:0] secondary_stored;
   logic [CountW-1:0] count_d, count_q;
+  logic [SecondaryW-1:0] secondary_base;
+  logic [SecondaryW-1:0] secondary_d, secondary_q;
   logic [RankW-1:0] budget_refused_d, budget_refused_q;
   logic [PortLimit-1:0][PickW-1:0] rank_link;
   logic [MemBanks-1:0][PickW-1:0] pick_d, pick_q;
@@ -132,8 +167,8 @@ module gct_router_mem
   logic [ReqCountW-1:0] port_refused_c_q;
   logic [CountW-1:0] count_c_q;
 
-  assign count_base = count_first_i ? '0 : count_q;
-  assign count_sum  = count_base + CountW'(accepted_q);
+  assign count_base     = count_first_i ? '0 : count_q;
+  assign secondary_base = count_first_i ? '0 : secondary_q;
 
   always_comb begin
     for (int r = 0; r < PortLimit; r++) begin
@@ -144,20 +179,32 @@ module gct_router_mem
     end
   end
 
+  // stored copies, the least of the port, memory and secondary limits
   always_comb begin
-    if (32'(count_sum) > MemDepth) begin
-      count_d          = CountW'(MemDepth);
-      budget_refused_d = RankW'(count_sum - CountW'(MemDepth));
-    end else begin
-      count_d          = count_sum;
-      budget_refused_d = '0;
+    room = CountW'(MemDepth) - count_base;
+    secondary_reach = CountW'(primary_accepted_q) + CountW'(SecondaryLimit) - CountW'(secondary_base);
+    stored = CountW'(accepted_q);
+    if (secondary_reach < stored) begin
+      stored = secondary_reach;
     end
+    if (room < stored) begin
+      stored = room;
+    end
+    secondary_stored = (stored > CountW'(primary_accepted_q)) ?
+        stored - CountW'(primary_accepted_q) : '0;
+  end
+
+  assign count_d          = count_base + stored;
+  assign secondary_d      = secondary_base + SecondaryW'(secondary_stored);
+  assign budget_refused_d = RankW'(CountW'(accepted_q) - stored);
+
+  always_comb begin
     for (int b = 0; b < MemBanks; b++) begin
       logic [BankW-1:0] rank;
       logic [SlotW-1:0] row;
       rank = BankW'(b) - count_base[BankW-1:0];
       row  = SlotW'(count_base[CountW-1:BankW]) + SlotW'(BankW'(b) < count_base[BankW-1:0]);
-      enable_d[b] = count_valid_i && RankW'(rank) < accepted_q && 32'(row) < MemRows;
+      enable_d[b] = count_valid_i && CountW'(rank) < stored && 32'(row) < MemRows;
       pick_d[b]   = rank_link[rank];
       row_d[b]    = RowW'(row);
     end
@@ -166,6 +213,7 @@ module gct_router_mem
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       count_q          <= '0;
+      secondary_q      <= '0;
       count_c_q        <= '0;
       budget_refused_q <= '0;
       port_refused_c_q <= '0;
@@ -174,7 +222,8 @@ module gct_router_mem
       row_q            <= '0;
     end else begin
       if (count_valid_i) begin
-        count_q <= count_d;
+        count_q     <= count_d;
+        secondary_q <= secondary_d;
       end
       count_c_q        <= count_d;
       budget_refused_q <= count_valid_i ? budget_refused_d : '0;
@@ -245,6 +294,9 @@ module gct_router_mem
 
   // invariants
   logic [RankW-1:0] written;
+  logic at_limit;
+
+  assign at_limit = secondary_d == SecondaryW'(SecondaryLimit);
 
   always_comb begin
     written = '0;
@@ -254,13 +306,25 @@ module gct_router_mem
   end
 
   `GCT_ASSERT(count_within_budget, count_q <= CountW'(MemDepth))
+  `GCT_ASSERT(secondary_within_limit, secondary_q <= SecondaryW'(SecondaryLimit))
+  `GCT_ASSERT(secondary_within_count, CountW'(secondary_q) <= count_q)
   `GCT_ASSERT(
       accept_or_count,
       count_valid_i |-> ReqCountW'(written) + port_refused_q + ReqCountW'(budget_refused_d) == total_q)
   `GCT_ASSERT(written_is_count_step, count_valid_i |-> CountW'(written) == count_d - count_base)
+  `GCT_ASSERT(secondary_is_count_step,
+              count_valid_i |-> secondary_stored == CountW'(secondary_d - secondary_base))
+  `GCT_ASSERT(
+      primary_refused_when_full,
+      count_valid_i && stored < CountW'(primary_accepted_q) |-> count_d == CountW'(MemDepth))
+  `GCT_ASSERT(budget_refused_at_limit,
+              count_valid_i && budget_refused_d != '0 |-> count_d == CountW'(MemDepth) || at_limit)
+  `GCT_ASSERT(primary_within_accepted, primary_accepted_q <= accepted_q)
 
   for (genvar r = 0; r < PortLimit; r++) begin : gen_rank_check
     `GCT_ASSERT(one_link_per_rank, $onehot0(ranked_q[r]))
+    `GCT_ASSERT(primary_ranked_first,
+                ranked_d[r] != '0 |-> ((ranked_d[r] & primary_q) != '0) == (r < primary_total))
   end
 
 endmodule
