@@ -9,6 +9,7 @@ package gct_model_pkg;
   localparam int unsigned CauseFrame = 2;
   localparam int unsigned TypeSlots = 16;
   localparam int unsigned RegionPhiSpan = 1 << PhiLocalW;
+  localparam int unsigned SecondaryLimit = 8;
   localparam logic [31:0] CrcPoly = 32'h04C1_1DB7;
   localparam logic [31:0] CrcInit = 32'hFFFF_FFFF;
   localparam int unsigned CntMax = (1 << CntW) - 1;
@@ -721,33 +722,50 @@ package gct_model_pkg;
 
     // stubs must come in (arrival cycle, link) order
     function void route(stub_word_t words[$], origin_t origins[$], slot_out out);
-      int unsigned cycle_copies[NumMems];
-      int last_cycle[NumMems];
+      int unsigned secondary[NumMems];
+      int unsigned first;
 
-      foreach (last_cycle[m]) last_cycle[m] = -1;
+      foreach (secondary[m]) secondary[m] = 0;
 
-      foreach (words[index]) begin
-        int unsigned mems[$];
-        stub_t copies[$];
+      first = 0;
+      while (first < words.size()) begin
+        int unsigned last;
+        int unsigned rank[NumMems];
 
-        if (words[index].layer >= NumLayers) begin
-          out.unrouted++;
-          continue;
-        end
+        last = first;
+        while (last + 1 < words.size() && origins[last+1].cycle == origins[first].cycle) last++;
+        foreach (rank[m]) rank[m] = 0;
 
-        copies_of(words[index], origins[index], mems, copies);
-        foreach (mems[copy]) begin
-          int unsigned m;
-          m = mems[copy];
-          if (last_cycle[m] != int'(origins[index].cycle)) begin
-            last_cycle[m]   = int'(origins[index].cycle);
-            cycle_copies[m] = 0;
+        // primary copies of the cycle, then secondary
+        for (int pass = 0; pass < 2; pass++) begin
+          for (int unsigned index = first; index <= last; index++) begin
+            int unsigned mems[$];
+            stub_t copies[$];
+
+            if (words[index].layer >= NumLayers) begin
+              if (pass == 0) out.unrouted++;
+              continue;
+            end
+
+            copies_of(words[index], origins[index], mems, copies);
+            foreach (mems[copy]) begin
+              int unsigned m;
+              if (copies[copy].primary != (pass == 0)) continue;
+              m = mems[copy];
+              if (rank[m] >= PortLimit) out.port_trunc[m]++;
+              else if (out.mem[m].size() >= MemDepth) out.budget_trunc[m]++;
+              else if (!copies[copy].primary && secondary[m] >= SecondaryLimit)
+                out.budget_trunc[m]++;
+              else begin
+                out.mem[m].push_back(copies[copy]);
+                if (!copies[copy].primary) secondary[m]++;
+              end
+              rank[m]++;
+            end
           end
-          if (cycle_copies[m] >= PortLimit) out.port_trunc[m]++;
-          else if (out.mem[m].size() >= MemDepth) out.budget_trunc[m]++;
-          else out.mem[m].push_back(copies[copy]);
-          cycle_copies[m]++;
         end
+
+        first = last + 1;
       end
     endfunction
 
@@ -767,7 +785,7 @@ package gct_model_pkg;
       dz = longint'($signed(outer.z)) - longint'($signed(inner.z));
       dphi_max = longint'(bank[active].pair_dphi[stype]);
       dz_max = longint'(bank[active].pair_dz[stype]);
-      return mag(dphi) <= dphi_max && mag(dz) <= dz_max;
+      return inner.primary && mag(dphi) <= dphi_max && mag(dz) <= dz_max;
     endfunction
 
     function helix_t tracklet(int unsigned stype, stub_t a, stub_t b);

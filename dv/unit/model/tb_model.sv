@@ -294,6 +294,145 @@ module tb_model;
     check(out.words[0][76] && out.words[0][75] && out.words[0][74:71] == '0, "router flags");
   endtask
 
+  // region 1's l3 memory takes copies of region 0's upper edge band on links 0 to 2 and its own
+  // stubs on links 3 to 5
+  task automatic test_primary_rank();
+    gct_model model;
+    slot_in in;
+    slot_out out;
+    int unsigned order[6][2] = '{'{3, 2}, '{4, 2}, '{5, 2}, '{0, 2}, '{5, 3}, '{0, 3}};
+
+    model = new();
+    model.set_const(1'b0, test_consts());
+    in = new();
+    in.threshold = 1;
+    for (int unsigned link = 0; link < 6; link++) begin
+      int unsigned cycles[$];
+      stub_word_t stubs[$];
+      cycles.push_back(2);
+      if (link < 3) stubs.push_back(make_stub(2, 1000, 0, 16000 + link, 0));
+      else stubs.push_back(make_stub(2, 1000, 1, 4000 + link, 0));
+      if (link == 0) begin
+        cycles.push_back(3);
+        stubs.push_back(make_stub(2, 1000, 0, 16100, 0));
+      end
+      if (link == 5) begin
+        cycles.push_back(3);
+        stubs.push_back(make_stub(2, 1000, 1, 4100, 0));
+      end
+      make_frame(in, link, Tag, cycles, stubs, 20, 1'b0);
+    end
+    out = model.run_slot(in);
+
+    check(out.mem[12].size() == 6 && out.port_trunc[12] == 2 && out.budget_trunc[12] == 0,
+          "two copies of region 0 beyond rank 3 refused");
+    foreach (order[address]) begin
+      check(out.mem[12][address].origin == origin_of(order[address][0], order[address][1]) &&
+            out.mem[12][address].primary == (order[address][0] >= 3),
+            $sformatf("address %0d of region 1 l3", address));
+    end
+    check(out.mem[12][3].phi == -384, "secondary copy at rank 3");
+    check(out.mem[4].size() == 4 && out.port_trunc[4] == 0 && out.mem[4][1].origin == origin_of(
+          1, 2) && out.mem[4][1].primary, "home memory of region 0 keeps every stub");
+  endtask
+
+  // ten copies of region 0's edge band, then 25 stubs of region 1, into region 1's l3 memory
+  task automatic test_secondary_limit();
+    gct_model model;
+    slot_in in;
+    slot_out out;
+    header_word_t header;
+    int unsigned cycles[$];
+    stub_word_t stubs[$];
+
+    model = new();
+    model.set_const(1'b0, test_consts());
+    in = new();
+    in.threshold = 1;
+    for (int unsigned cycle = 0; cycle < 10; cycle++) begin
+      cycles.push_back(cycle);
+      stubs.push_back(make_stub(2, 1000, 0, 16000 + cycle, 0));
+    end
+    make_frame(in, 0, Tag, cycles, stubs, 60, 1'b0);
+    cycles = {};
+    stubs  = {};
+    for (int unsigned cycle = 12; cycle < 37; cycle++) begin
+      cycles.push_back(cycle);
+      stubs.push_back(make_stub(2, 1000, 1, 5000 + cycle, 0));
+    end
+    make_frame(in, 1, Tag, cycles, stubs, 60, 1'b0);
+    out = model.run_slot(in);
+
+    check(out.mem[12].size() == MemDepth && out.port_trunc[12] == 0, "memory full, no port loss");
+    check(out.budget_trunc[12] == 3, "two secondary copies past 8 and one stub past 32 refused");
+    check(out.mem[12][7].origin == origin_of(0, 7) && !out.mem[12][7].primary,
+          "eighth secondary copy stored");
+    check(out.mem[12][8].origin == origin_of(1, 12) && out.mem[12][8].primary,
+          "own stubs follow the eighth copy");
+    check(out.mem[12][MemDepth-1].origin == origin_of(1, 35), "24 own stubs stored");
+    check(out.mem[4].size() == 10 && out.budget_trunc[4] == 0, "no limit on primary copies");
+    header = out.words[0];
+    check(header.flags.router_budget && !header.flags.router_port, "budget flag alone");
+  endtask
+
+  // a copy that passes the pair windows forms no pair as the inner stub
+  task automatic test_secondary_pair();
+    gct_model model;
+    slot_in in;
+    slot_out out;
+    int unsigned cycles[$];
+    stub_word_t stubs[$];
+    int unsigned inner;
+    int unsigned outer;
+    seed3_t seed;
+
+    model = new();
+    model.set_const(1'b0, test_consts());
+    in = new();
+    in.threshold = 1;
+
+    // region 1: l3 copy of region 0 at -384, own l3 at 200 and l4 at 100
+    cycles = '{0, 1, 2};
+    stubs.push_back(make_stub(2, 1000, 0, 16000, 0));
+    stubs.push_back(make_stub(2, 1000, 1, 200, 0));
+    stubs.push_back(make_stub(3, 1360, 1, 100, 0));
+    make_frame(in, 0, Tag, cycles, stubs, 20, 1'b0);
+    out = model.run_slot(in);
+
+    check(out.mem[12].size() == 2 && !out.mem[12][0].primary && out.mem[12][1].primary &&
+          out.mem[13].size() == 1, "region 1 l3 and l4");
+    check(out.seeds[1][4].size() == 1 && out.seeds[1][4][0].inner_addr == 1 &&
+          out.seeds[1][4][0].outer_addr == 0, "type 4 seed of region 1 on its own l3 stub");
+    check(out.mem[4].size() == 2 && out.mem[4][0].primary && !out.mem[4][1].primary &&
+          out.mem[5].size() == 1 && !out.mem[5][0].primary, "region 0 l3 and l4");
+    check(out.seeds[0][4].size() == 1 && out.seeds[0][4][0].inner_addr == 0,
+          "type 4 seed of region 0 on a secondary outer stub");
+    check(out.pair_trunc[0][4] + out.pair_trunc[1][4] + out.sbuf_trunc[0][4] +
+          out.sbuf_trunc[1][4] == 0, "no pair or seed-buffer truncation");
+
+    // the pair stage of a type 8 triplet engine, with the region 0 stubs of the triplet test
+    model = new(BUILD_DISPLACED);
+    inner = model.seed_mem(0, 8, 1'b0);
+    outer = model.seed_mem(0, 8, 1'b1);
+    out = new();
+    out.mem[inner].push_back(stored_stub(1000, 5000, 1000));
+    out.mem[inner][0].primary = 1'b0;
+    out.mem[outer].push_back(stored_stub(1360, 5100, 1360));
+    out.mem[6].push_back(stored_stub(1720, 5400, 1720));
+    out.mem[6].push_back(stored_stub(1720, 5190, 1720));
+    out.mem[6].push_back(stored_stub(1720, 5210, 1720));
+    model.triplet_engine(0, 8, out);
+    check(out.seeds3[0][8].size() == 0 && out.pair_trunc[0][8] == 0,
+          "no triplet on a secondary inner stub");
+
+    out.mem[inner].push_back(stored_stub(1000, 5000, 1000));
+    model.triplet_engine(0, 8, out);
+    check(out.seeds3[0][8].size() == 1 && out.seeds[0][8].size() == 1, "one triplet seed");
+    seed = out.seeds3[0][8][0];
+    check(seed.inner_addr == 1 && seed.outer_addr == 0 && seed.third_addr == 1 &&
+          seed.par == helix5(-3469, 19512, 4095, 2, 276), "triplet on the primary inner stub");
+  endtask
+
   function automatic helix_t helix(int rinv, int phi0, int tanl, int z0);
     helix_t par;
     par.rinv = ParW'(rinv);
@@ -520,14 +659,20 @@ module tb_model;
   task automatic test_boundary();
     gct_model model;
     slot_out out;
-    int unsigned shares[NumSeedTypes] = '{0, 1, 0, 2, 2, 2, 2, 2};
+    int unsigned shares[NumSeedTypes] = '{0, 1, 0, 1, 1, 1, 1, 1};
 
     model = new();
     model.set_const(1'b0, test_consts());
 
-    // region 3 finds the chain through the copy of l1 and drops it as a guest
+    // region 3 seeds the chain on its own stubs and drops it as a guest for the copy of l1, and
+    // region 2 seeds it on l1 alone, because its copies of l2 to l6 form no pair
     out = model.run_slot(boundary_slot(1'b0));
-    check(out.guests[3] == 6 && out.merges[2] == 5 && out.merges[3] == 0, "quiet boundary guests");
+    check(out.guests[3] == 5 && out.merges[2] == 0 && out.merges[3] == 0, "quiet boundary guests");
+    check(out.seeds[3][1].size() == 0, "no pair on the copy of l1");
+    for (int unsigned stype = 2; stype < NumSeedTypes; stype++) begin
+      check(out.seeds[2][stype].size() == 0, $sformatf("no type %0d pair on region 2 copies",
+                                                       stype));
+    end
     check(out.lane[2][3].cid == cid(2, 1, 0) && valid_slots(out, 2) == 1 &&
           valid_slots(out, 3) == 0, "only region 2 fits the chain");
     check(out.sent.size() == 1 && out.sent[0].cid == cid(2, 1, 0) &&
@@ -555,7 +700,7 @@ module tb_model;
     foreach (out.outside[2][index]) begin
       check(!out.outside[2][index], $sformatf("region 2 candidate %0d inside", index));
     end
-    check(out.guests[3] == 5 && out.merges[2] == 5 && out.merges[3] == 0,
+    check(out.guests[3] == 5 && out.merges[2] == 0 && out.merges[3] == 0,
           "flooded boundary guests");
     check(out.lane[2][3].cid == cid(2, 1, 0) && out.lane[2][3].hit == 6'b111111, "region 2 thread");
     check(valid_slots(out, 2) == 1 && valid_slots(out, 3) == 0, "flooded, only region 2 fits");
@@ -1383,6 +1528,9 @@ module tb_model;
     test_route();
     test_link_checks();
     test_port_budget();
+    test_primary_rank();
+    test_secondary_limit();
+    test_secondary_pair();
     test_seed();
     test_minus_half();
     test_boundary();
