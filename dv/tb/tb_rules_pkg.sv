@@ -7,6 +7,7 @@ package tb_rules_pkg;
   localparam int unsigned Chi2LayerMax = (1 << Chi2LayerW) - 1;
   localparam int unsigned Chi2Max = (1 << Chi2W) - 1;
   localparam int unsigned CountMax = (1 << CntW) - 1;
+  localparam int unsigned SecondaryLimit = 8;
 
   typedef struct {
     longint phi;
@@ -236,77 +237,86 @@ package tb_rules_pkg;
       link_err = '0;
     endfunction
 
-    // copies of every stub of the passed links in (arrival cycle, link) order
+    // copies of every stub of the passed links in (arrival cycle, primary first, link) order
     function void route(tb_event event_item);
       int index_at[NumLinks][SlotCycles];
+      int unsigned secondary[NumMems];
       foreach (index_at[link, cycle]) index_at[link][cycle] = -1;
+      foreach (secondary[mem]) secondary[mem] = 0;
       foreach (event_item.stubs[index]) begin
         index_at[event_item.stubs[index].link][event_item.stubs[index].cycle] = index;
       end
       for (int unsigned cycle = 0; cycle < SlotCycles; cycle++) begin
         int unsigned rank[NumMems];
         foreach (rank[mem]) rank[mem] = 0;
-        for (int unsigned link = 0; link < NumLinks; link++) begin
-          stub_word_t word;
-          int unsigned home;
-          longint local_phi;
-          int unsigned regions[$];
-          longint phis[$];
-          bit primary[$];
-          int unsigned indices[$];
-          regions.delete();
-          phis.delete();
-          primary.delete();
-          indices.delete();
-          if (index_at[link][cycle] < 0 || link_err[link]) continue;
-          word = event_item.stubs[index_at[link][cycle]].word;
-          if (word.layer >= NumLayers) begin
-            unrouted++;
-            continue;
-          end
+        for (int pass = 0; pass < 2; pass++) begin
+          for (int unsigned link = 0; link < NumLinks; link++) begin
+            stub_word_t word;
+            int unsigned home;
+            longint local_phi;
+            int unsigned regions[$];
+            longint phis[$];
+            bit primary[$];
+            int unsigned indices[$];
+            regions.delete();
+            phis.delete();
+            primary.delete();
+            indices.delete();
+            if (index_at[link][cycle] < 0 || link_err[link]) continue;
+            word = event_item.stubs[index_at[link][cycle]].word;
+            if (word.layer >= NumLayers) begin
+              if (pass == 0) unrouted++;
+              continue;
+            end
 
-          // regions
-          home = word.phi[PhiW-1:PhiLocalW];
-          local_phi = longint'(word.phi[PhiLocalW-1:0]);
-          regions.push_back(home);
-          phis.push_back(local_phi);
-          primary.push_back(1'b1);
-          if (local_phi < longint'(bank.edge_band)) begin
-            regions.push_back((home + NumRegions - 1) % NumRegions);
-            phis.push_back(local_phi + (1 << PhiLocalW));
-            primary.push_back(1'b0);
-          end
-          if (local_phi >= (1 << PhiLocalW) - longint'(bank.edge_band)) begin
-            regions.push_back((home + 1) % NumRegions);
-            phis.push_back(local_phi - (1 << PhiLocalW));
-            primary.push_back(1'b0);
-          end
+            // regions
+            home = word.phi[PhiW-1:PhiLocalW];
+            local_phi = longint'(word.phi[PhiLocalW-1:0]);
+            regions.push_back(home);
+            phis.push_back(local_phi);
+            primary.push_back(1'b1);
+            if (local_phi < longint'(bank.edge_band)) begin
+              regions.push_back((home + NumRegions - 1) % NumRegions);
+              phis.push_back(local_phi + (1 << PhiLocalW));
+              primary.push_back(1'b0);
+            end
+            if (local_phi >= (1 << PhiLocalW) - longint'(bank.edge_band)) begin
+              regions.push_back((home + 1) % NumRegions);
+              phis.push_back(local_phi - (1 << PhiLocalW));
+              primary.push_back(1'b0);
+            end
 
-          // memories within a region
-          if (word.layer < 2) begin
-            if (longint'($signed(word.z)) < longint'(bank.z_band))
+            // memories within a region
+            if (word.layer < 2) begin
+              if (longint'($signed(word.z)) < longint'(bank.z_band))
+                indices.push_back(memory_index(word.layer, 0));
+              if (longint'($signed(word.z)) >= -longint'(bank.z_band))
+                indices.push_back(memory_index(word.layer, 1));
+            end else begin
               indices.push_back(memory_index(word.layer, 0));
-            if (longint'($signed(word.z)) >= -longint'(bank.z_band))
-              indices.push_back(memory_index(word.layer, 1));
-          end else begin
-            indices.push_back(memory_index(word.layer, 0));
-          end
+            end
 
-          foreach (regions[copy]) begin
-            foreach (indices[half]) begin
-              int unsigned mem;
-              rule_stub_t  item;
-              mem = MemsPerRegion * regions[copy] + indices[half];
-              item.phi = phis[copy];
-              item.z = longint'($signed(word.z));
-              item.r = longint'(word.r);
-              item.link = link;
-              item.cycle = cycle;
-              item.primary = primary[copy];
-              if (rank[mem] >= PortLimit) port_trunc[mem]++;
-              else if (stored[mem].size() >= MemDepth) budget_trunc[mem]++;
-              else stored[mem].push_back(item);
-              rank[mem]++;
+            foreach (regions[copy]) begin
+              if (primary[copy] != (pass == 0)) continue;
+              foreach (indices[half]) begin
+                int unsigned mem;
+                rule_stub_t  item;
+                mem = MemsPerRegion * regions[copy] + indices[half];
+                item.phi = phis[copy];
+                item.z = longint'($signed(word.z));
+                item.r = longint'(word.r);
+                item.link = link;
+                item.cycle = cycle;
+                item.primary = primary[copy];
+                if (rank[mem] >= PortLimit) port_trunc[mem]++;
+                else if (stored[mem].size() >= MemDepth) budget_trunc[mem]++;
+                else if (!item.primary && secondary[mem] >= SecondaryLimit) budget_trunc[mem]++;
+                else begin
+                  stored[mem].push_back(item);
+                  if (!item.primary) secondary[mem]++;
+                end
+                rank[mem]++;
+              end
             end
           end
         end
@@ -335,7 +345,7 @@ package tb_rules_pkg;
               rule_helix_t helix;
               a = stored[inner_mem][inner];
               b = stored[outer_mem][outer];
-              if (magnitude(
+              if (!a.primary || magnitude(
                       b.phi - a.phi
                   ) > longint'(bank.pair_dphi[stype]) || magnitude(
                       b.z - a.z
