@@ -11,7 +11,8 @@ from gen_consts import B_TESLA, PHI_UNIT, PROMPT_TYPES, PT_MIN_GEV, SEED_HALF, S
     SEED_PROJ, Z0_MAX_MM, Z_LSB_MM, build_displaced
 from fit5 import helix_fit5
 from gen_events import CONSTS, FLOOD_FACTOR, MEM_DEPTH, MEMS_PER_REGION, NUM_REGIONS, \
-    PORT_LIMIT, REGION_WIDTH, SEEDS_PER_ENGINE, helix_fit, memories, memory_index, seed_memories
+    PORT_LIMIT, REGION_WIDTH, SECONDARY_LIMIT, SEEDS_PER_ENGINE, helix_fit, memories, \
+    memory_index, seed_memories
 
 EFFICIENCY_TARGET = {"prompt": 0.98, "displaced": 0.90}
 LOW_PT_GEV = 5.0
@@ -397,17 +398,21 @@ def losses(args):
 
 def stored(event):
     """(stub, memory) pairs that the router stores, by its rule in closed form."""
-    per_cycle, per_memory, kept = {}, {}, set()
     stubs = event["stubs"]
-    for index in sorted(range(len(stubs)), key=lambda i: (stubs[i]["cycle"], stubs[i]["link"])):
-        stub = stubs[index]
-        for memory in memories(stub["word"]):
-            key = (memory, stub["cycle"])
-            per_cycle[key] = per_cycle.get(key, 0) + 1
-            if per_cycle[key] > PORT_LIMIT or per_memory.get(memory, 0) >= MEM_DEPTH:
-                continue
-            per_memory[memory] = per_memory.get(memory, 0) + 1
-            kept.add((index, memory))
+    copies = [(stub["cycle"], memory // MEMS_PER_REGION != field(stub["word"], 38, 3),
+               stub["link"], index, memory)
+              for index, stub in enumerate(stubs) for memory in memories(stub["word"])]
+    per_cycle, per_memory, secondary, kept = {}, {}, {}, set()
+    for cycle, neighbour, _, index, memory in sorted(copies):
+        key = (memory, cycle)
+        per_cycle[key] = per_cycle.get(key, 0) + 1
+        if per_cycle[key] > PORT_LIMIT or per_memory.get(memory, 0) >= MEM_DEPTH:
+            continue
+        if neighbour and secondary.get(memory, 0) >= SECONDARY_LIMIT:
+            continue
+        per_memory[memory] = per_memory.get(memory, 0) + 1
+        secondary[memory] = secondary.get(memory, 0) + neighbour
+        kept.add((index, memory))
     return kept
 
 
