@@ -827,11 +827,13 @@ package gct_model_pkg;
       stub_t outer[$];
       int unsigned issue;
       int unsigned pairs;
+      int unsigned position;
 
       inner = out.mem[seed_mem(region, stype, 1'b0)];
       outer = out.mem[seed_mem(region, stype, 1'b1)];
       pairs = 0;
       issue = 0;
+      position = 0;
 
       foreach (inner[i]) begin
         foreach (outer[j]) begin
@@ -841,7 +843,7 @@ package gct_model_pkg;
           b = outer[j];
           if (!pair_ok(stype, a, b)) continue;
 
-          issue = (pairs == 0 || i + 1 > issue + 1) ? i + 1 : issue + 1;
+          issue = (pairs == 0 || position + 1 > issue + 1) ? position + 1 : issue + 1;
           pairs++;
           if (issue > PairLastIssue) begin
             out.pair_trunc[region][stype]++;
@@ -855,6 +857,9 @@ package gct_model_pkg;
           if (out.seeds[region][stype].size() >= SeedsPerEngine) out.sbuf_trunc[region][stype]++;
           else out.seeds[region][stype].push_back(seed);
         end
+
+        // fetch skips the secondary copies
+        if (inner[i].primary) position++;
       end
     endfunction
 
@@ -1579,12 +1584,14 @@ package gct_model_pkg;
       stub_t third[$];
       int unsigned issue;
       int unsigned pairs;
+      int unsigned position;
 
       inner = out.mem[seed_mem(region, stype, 1'b0)];
       outer = out.mem[seed_mem(region, stype, 1'b1)];
       third = out.mem[region * MemsPerRegion + mem_of_layer(SeedLayers[stype].third, 1'b0)];
       pairs = 0;
       issue = 0;
+      position = 0;
 
       foreach (inner[i]) begin
         foreach (outer[j]) begin
@@ -1594,7 +1601,7 @@ package gct_model_pkg;
           int c;
           if (!pair_ok(stype, inner[i], outer[j])) continue;
 
-          issue = pairs == 0 ? i + 1 : (i + 1 > issue + 1 ? i + 1 : issue + 1);
+          issue = pairs == 0 ? position + 1 : (position + 1 > issue + 1 ? position + 1 : issue + 1);
           pairs++;
           if (issue > PairLastIssue) begin
             out.pair_trunc[region][stype]++;
@@ -1622,6 +1629,8 @@ package gct_model_pkg;
           out.seeds[region][stype].push_back(four);
           out.seeds3[region][stype].push_back(seed);
         end
+
+        if (inner[i].primary) position++;
       end
     endfunction
 

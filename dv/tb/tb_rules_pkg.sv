@@ -330,6 +330,7 @@ package tb_rules_pkg;
           int unsigned inner_mem;
           int unsigned outer_mem;
           longint last_issue;
+          longint position;
           bit any;
           bit plus;
           plus = SeedLayers[stype].half == HalfPlus;
@@ -337,6 +338,7 @@ package tb_rules_pkg;
           outer_mem = MemsPerRegion * region + memory_index(SeedLayers[stype].outer, plus);
           any = 1'b0;
           last_issue = 0;
+          position = 0;
           foreach (stored[inner_mem][inner]) begin
             foreach (stored[outer_mem][outer]) begin
               rule_stub_t a;
@@ -351,7 +353,7 @@ package tb_rules_pkg;
                       b.z - a.z
                   ) > longint'(bank.pair_dz[stype]))
                 continue;
-              issue = any && last_issue + 1 > inner + 1 ? last_issue + 1 : inner + 1;
+              issue = any && last_issue + 1 > position + 1 ? last_issue + 1 : position + 1;
               any = 1'b1;
               last_issue = issue;
               if (issue > PairLastIssue) begin
@@ -368,6 +370,9 @@ package tb_rules_pkg;
               seed_inner[region][stype].push_back(inner);
               seed_outer[region][stype].push_back(outer);
             end
+
+            // fetch skips the secondary copies
+            if (stored[inner_mem][inner].primary) position++;
           end
         end
       end
