@@ -433,6 +433,76 @@ module tb_model;
           seed.par == helix5(-3469, 19512, 4095, 2, 276), "triplet on the primary inner stub");
   endtask
 
+  // eight copies of region 0's edge band take addresses 0 to 7 of region 1's l3 memory, so the
+  // 47 pairs on the two own l3 stubs above them issue in cycles 1 to 47 and not 9 to 55
+  task automatic test_secondary_position();
+    gct_model model;
+    slot_in in;
+    slot_out out;
+    int unsigned cycles[$];
+    stub_word_t stubs[$];
+    int unsigned inner;
+    int unsigned outer;
+
+    model = new();
+    model.set_const(1'b0, test_consts());
+    in = new();
+    in.threshold = 1;
+    for (int unsigned cycle = 0; cycle < 8; cycle++) begin
+      cycles.push_back(cycle);
+      stubs.push_back(make_stub(2, 1000, 0, 16000 + cycle, 0));
+    end
+    make_frame(in, 0, Tag, cycles, stubs, 40, 1'b0);
+
+    // the second own l3 stub is 901 away from the last l4 stub, so it pairs with 23
+    cycles = '{8, 9};
+    stubs  = {};
+    stubs.push_back(make_stub(2, 1000, 1, 5000, 0));
+    stubs.push_back(make_stub(2, 1000, 1, 4329, 0));
+    make_frame(in, 1, Tag, cycles, stubs, 40, 1'b0);
+    cycles = {};
+    stubs  = {};
+    for (int unsigned cycle = 0; cycle < 24; cycle++) begin
+      cycles.push_back(cycle);
+      stubs.push_back(make_stub(3, 1360, 1, 5000 + 10 * cycle, 0));
+    end
+    make_frame(in, 2, Tag, cycles, stubs, 40, 1'b0);
+    out = model.run_slot(in);
+
+    check(out.mem[12].size() == 10 && out.mem[13].size() == 24, "region 1 l3 and l4");
+    for (int unsigned address = 0; address < 10; address++) begin
+      check(out.mem[12][address].primary == (address >= 8), $sformatf(
+            "address %0d of region 1 l3", address));
+    end
+    check(out.pair_trunc[1][4] == 0, $sformatf("pair truncation %0d", out.pair_trunc[1][4]));
+    check(out.seeds[1][4].size() == SeedsPerEngine && out.sbuf_trunc[1][4] == 31,
+          $sformatf("47 issued pairs, seed-buffer truncation %0d", out.sbuf_trunc[1][4]));
+
+    // the pair stage of a type 8 triplet engine, two primary inner stubs above eight copies
+    model = new(BUILD_DISPLACED);
+    inner = model.seed_mem(0, 8, 1'b0);
+    outer = model.seed_mem(0, 8, 1'b1);
+    out = new();
+    for (int unsigned address = 0; address < 8; address++) begin
+      out.mem[inner].push_back(stored_stub(1000, -384 + address, 1000, 0, address));
+      out.mem[inner][address].primary = 1'b0;
+    end
+    out.mem[inner].push_back(stored_stub(1000, 5000, 1000, 1, 8));
+    out.mem[inner].push_back(stored_stub(1000, 5001, 1000, 1, 9));
+    for (int unsigned index = 0; index < 23; index++) begin
+      out.mem[outer].push_back(stored_stub(1360, 5000 + index, 1360, 2, index));
+    end
+    model.triplet_engine(0, 8, out);
+    check(out.pair_trunc[0][8] == 0, $sformatf("46 triplet pairs, pair truncation %0d",
+                                               out.pair_trunc[0][8]));
+
+    out.mem[outer].push_back(stored_stub(1360, 5023, 1360, 2, 23));
+    out.pair_trunc[0][8] = 0;
+    model.triplet_engine(0, 8, out);
+    check(out.pair_trunc[0][8] == 1, $sformatf("48 triplet pairs, pair truncation %0d",
+                                               out.pair_trunc[0][8]));
+  endtask
+
   function automatic helix_t helix(int rinv, int phi0, int tanl, int z0);
     helix_t par;
     par.rinv = ParW'(rinv);
@@ -1531,6 +1601,7 @@ module tb_model;
     test_primary_rank();
     test_secondary_limit();
     test_secondary_pair();
+    test_secondary_position();
     test_seed();
     test_minus_half();
     test_boundary();
