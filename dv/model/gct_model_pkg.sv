@@ -785,7 +785,14 @@ package gct_model_pkg;
       dz = longint'($signed(outer.z)) - longint'($signed(inner.z));
       dphi_max = longint'(bank[active].pair_dphi[stype]);
       dz_max = longint'(bank[active].pair_dz[stype]);
-      return inner.primary && mag(dphi) <= dphi_max && mag(dz) <= dz_max;
+      return mag(dphi) <= dphi_max && mag(dz) <= dz_max;
+    endfunction
+
+    // inner addresses in fetch order, primary copies first
+    function void fetch_order(stub_t inner[$], output int unsigned order[$]);
+      order = {};
+      foreach (inner[i]) if (inner[i].primary) order.push_back(i);
+      foreach (inner[i]) if (!inner[i].primary) order.push_back(i);
     endfunction
 
     function helix_t tracklet(int unsigned stype, stub_t a, stub_t b);
@@ -825,17 +832,19 @@ package gct_model_pkg;
     function void seed_engine(int unsigned region, int unsigned stype, slot_out out);
       stub_t inner[$];
       stub_t outer[$];
+      int unsigned order[$];
       int unsigned issue;
       int unsigned pairs;
-      int unsigned position;
 
       inner = out.mem[seed_mem(region, stype, 1'b0)];
       outer = out.mem[seed_mem(region, stype, 1'b1)];
+      fetch_order(inner, order);
       pairs = 0;
       issue = 0;
-      position = 0;
 
-      foreach (inner[i]) begin
+      foreach (order[position]) begin
+        int unsigned i;
+        i = order[position];
         foreach (outer[j]) begin
           stub_t a, b;
           seed_t seed;
@@ -857,9 +866,6 @@ package gct_model_pkg;
           if (out.seeds[region][stype].size() >= SeedsPerEngine) out.sbuf_trunc[region][stype]++;
           else out.seeds[region][stype].push_back(seed);
         end
-
-        // fetch skips the secondary copies
-        if (inner[i].primary) position++;
       end
     endfunction
 
@@ -1582,18 +1588,20 @@ package gct_model_pkg;
       stub_t inner[$];
       stub_t outer[$];
       stub_t third[$];
+      int unsigned order[$];
       int unsigned issue;
       int unsigned pairs;
-      int unsigned position;
 
       inner = out.mem[seed_mem(region, stype, 1'b0)];
       outer = out.mem[seed_mem(region, stype, 1'b1)];
       third = out.mem[region * MemsPerRegion + mem_of_layer(SeedLayers[stype].third, 1'b0)];
+      fetch_order(inner, order);
       pairs = 0;
       issue = 0;
-      position = 0;
 
-      foreach (inner[i]) begin
+      foreach (order[position]) begin
+        int unsigned i;
+        i = order[position];
         foreach (outer[j]) begin
           helix_t pair;
           seed3_t seed;
@@ -1629,8 +1637,6 @@ package gct_model_pkg;
           out.seeds[region][stype].push_back(four);
           out.seeds3[region][stype].push_back(seed);
         end
-
-        if (inner[i].primary) position++;
       end
     endfunction
 

@@ -375,7 +375,7 @@ module tb_model;
     check(header.flags.router_budget && !header.flags.router_port, "budget flag alone");
   endtask
 
-  // a copy that passes the pair windows forms no pair as the inner stub
+  // a copy below an own stub in the inner memory is fetched after it, so its pair comes second
   task automatic test_secondary_pair();
     gct_model model;
     slot_in in;
@@ -384,7 +384,6 @@ module tb_model;
     stub_word_t stubs[$];
     int unsigned inner;
     int unsigned outer;
-    seed3_t seed;
 
     model = new();
     model.set_const(1'b0, test_consts());
@@ -401,12 +400,15 @@ module tb_model;
 
     check(out.mem[12].size() == 2 && !out.mem[12][0].primary && out.mem[12][1].primary &&
           out.mem[13].size() == 1, "region 1 l3 and l4");
-    check(out.seeds[1][4].size() == 1 && out.seeds[1][4][0].inner_addr == 1 &&
-          out.seeds[1][4][0].outer_addr == 0, "type 4 seed of region 1 on its own l3 stub");
+    check(out.seeds[1][4].size() == 2, "two type 4 seeds of region 1");
+    check(out.seeds[1][4][0].inner_addr == 1 && out.seeds[1][4][0].outer_addr == 0,
+          "own l3 stub seeds first");
+    check(out.seeds[1][4][1].inner_addr == 0 && out.seeds[1][4][1].outer_addr == 0,
+          "copy of region 0 seeds second");
     check(out.mem[4].size() == 2 && out.mem[4][0].primary && !out.mem[4][1].primary &&
           out.mem[5].size() == 1 && !out.mem[5][0].primary, "region 0 l3 and l4");
-    check(out.seeds[0][4].size() == 1 && out.seeds[0][4][0].inner_addr == 0,
-          "type 4 seed of region 0 on a secondary outer stub");
+    check(out.seeds[0][4].size() == 2 && out.seeds[0][4][0].inner_addr == 0 &&
+          out.seeds[0][4][1].inner_addr == 1, "type 4 seeds of region 0 in address order");
     check(out.pair_trunc[0][4] + out.pair_trunc[1][4] + out.sbuf_trunc[0][4] +
           out.sbuf_trunc[1][4] == 0, "no pair or seed-buffer truncation");
 
@@ -417,24 +419,26 @@ module tb_model;
     out = new();
     out.mem[inner].push_back(stored_stub(1000, 5000, 1000));
     out.mem[inner][0].primary = 1'b0;
+    out.mem[inner].push_back(stored_stub(1000, 5000, 1000));
     out.mem[outer].push_back(stored_stub(1360, 5100, 1360));
     out.mem[6].push_back(stored_stub(1720, 5400, 1720));
     out.mem[6].push_back(stored_stub(1720, 5190, 1720));
     out.mem[6].push_back(stored_stub(1720, 5210, 1720));
     model.triplet_engine(0, 8, out);
-    check(out.seeds3[0][8].size() == 0 && out.pair_trunc[0][8] == 0,
-          "no triplet on a secondary inner stub");
-
-    out.mem[inner].push_back(stored_stub(1000, 5000, 1000));
-    model.triplet_engine(0, 8, out);
-    check(out.seeds3[0][8].size() == 1 && out.seeds[0][8].size() == 1, "one triplet seed");
-    seed = out.seeds3[0][8][0];
-    check(seed.inner_addr == 1 && seed.outer_addr == 0 && seed.third_addr == 1 &&
-          seed.par == helix5(-3469, 19512, 4095, 2, 276), "triplet on the primary inner stub");
+    check(out.seeds3[0][8].size() == 2 && out.seeds[0][8].size() == 2 &&
+          out.pair_trunc[0][8] == 0, "two triplet seeds");
+    foreach (out.seeds3[0][8][index]) begin
+      seed3_t seed;
+      seed = out.seeds3[0][8][index];
+      check(seed.inner_addr == 1 - index && seed.outer_addr == 0 && seed.third_addr == 1 &&
+            seed.par == helix5(-3469, 19512, 4095, 2, 276), $sformatf(
+            "triplet %0d on inner address %0d", index, 1 - index));
+    end
   endtask
 
   // eight copies of region 0's edge band take addresses 0 to 7 of region 1's l3 memory, so the
-  // 47 pairs on the two own l3 stubs above them issue in cycles 1 to 47 and not 9 to 55
+  // 47 pairs on the two own l3 stubs above them issue in cycles 1 to 47 and the 192 pairs on
+  // the copies are truncated
   task automatic test_secondary_position();
     gct_model model;
     slot_in in;
@@ -454,17 +458,17 @@ module tb_model;
     end
     make_frame(in, 0, Tag, cycles, stubs, 40, 1'b0);
 
-    // the second own l3 stub is 901 away from the last l4 stub, so it pairs with 23
+    // the second own l3 stub is 901 away from the first l4 stub, so it pairs with 23
     cycles = '{8, 9};
     stubs  = {};
-    stubs.push_back(make_stub(2, 1000, 1, 5000, 0));
-    stubs.push_back(make_stub(2, 1000, 1, 4329, 0));
+    stubs.push_back(make_stub(2, 1000, 1, 100, 0));
+    stubs.push_back(make_stub(2, 1000, 1, 1001, 0));
     make_frame(in, 1, Tag, cycles, stubs, 40, 1'b0);
     cycles = {};
     stubs  = {};
     for (int unsigned cycle = 0; cycle < 24; cycle++) begin
       cycles.push_back(cycle);
-      stubs.push_back(make_stub(3, 1360, 1, 5000 + 10 * cycle, 0));
+      stubs.push_back(make_stub(3, 1360, 1, 100 + 10 * cycle, 0));
     end
     make_frame(in, 2, Tag, cycles, stubs, 40, 1'b0);
     out = model.run_slot(in);
@@ -474,11 +478,16 @@ module tb_model;
       check(out.mem[12][address].primary == (address >= 8), $sformatf(
             "address %0d of region 1 l3", address));
     end
-    check(out.pair_trunc[1][4] == 0, $sformatf("pair truncation %0d", out.pair_trunc[1][4]));
+    check(out.pair_trunc[1][4] == 192, $sformatf("pair truncation %0d", out.pair_trunc[1][4]));
     check(out.seeds[1][4].size() == SeedsPerEngine && out.sbuf_trunc[1][4] == 31,
           $sformatf("47 issued pairs, seed-buffer truncation %0d", out.sbuf_trunc[1][4]));
+    foreach (out.seeds[1][4][index]) begin
+      check(out.seeds[1][4][index].inner_addr == 8 && out.seeds[1][4][index].outer_addr == index,
+            $sformatf("seed %0d on the first own l3 stub", index));
+    end
 
-    // the pair stage of a type 8 triplet engine, two primary inner stubs above eight copies
+    // the pair stage of a type 8 triplet engine, two primary inner stubs above eight copies, so
+    // one pair on a copy issues in cycle 47
     model = new(BUILD_DISPLACED);
     inner = model.seed_mem(0, 8, 1'b0);
     outer = model.seed_mem(0, 8, 1'b1);
@@ -487,20 +496,20 @@ module tb_model;
       out.mem[inner].push_back(stored_stub(1000, -384 + address, 1000, 0, address));
       out.mem[inner][address].primary = 1'b0;
     end
-    out.mem[inner].push_back(stored_stub(1000, 5000, 1000, 1, 8));
-    out.mem[inner].push_back(stored_stub(1000, 5001, 1000, 1, 9));
+    out.mem[inner].push_back(stored_stub(1000, 100, 1000, 1, 8));
+    out.mem[inner].push_back(stored_stub(1000, 101, 1000, 1, 9));
     for (int unsigned index = 0; index < 23; index++) begin
-      out.mem[outer].push_back(stored_stub(1360, 5000 + index, 1360, 2, index));
+      out.mem[outer].push_back(stored_stub(1360, 100 + index, 1360, 2, index));
     end
     model.triplet_engine(0, 8, out);
-    check(out.pair_trunc[0][8] == 0, $sformatf("46 triplet pairs, pair truncation %0d",
-                                               out.pair_trunc[0][8]));
+    check(out.pair_trunc[0][8] == 183, $sformatf("230 triplet pairs, pair truncation %0d",
+                                                 out.pair_trunc[0][8]));
 
-    out.mem[outer].push_back(stored_stub(1360, 5023, 1360, 2, 23));
+    out.mem[outer].push_back(stored_stub(1360, 123, 1360, 2, 23));
     out.pair_trunc[0][8] = 0;
     model.triplet_engine(0, 8, out);
-    check(out.pair_trunc[0][8] == 1, $sformatf("48 triplet pairs, pair truncation %0d",
-                                               out.pair_trunc[0][8]));
+    check(out.pair_trunc[0][8] == 193, $sformatf("240 triplet pairs, pair truncation %0d",
+                                                 out.pair_trunc[0][8]));
   endtask
 
   function automatic helix_t helix(int rinv, int phi0, int tanl, int z0);
@@ -729,20 +738,14 @@ module tb_model;
   task automatic test_boundary();
     gct_model model;
     slot_out out;
-    int unsigned shares[NumSeedTypes] = '{0, 1, 0, 1, 1, 1, 1, 1};
+    int unsigned shares[NumSeedTypes] = '{0, 1, 0, 2, 2, 2, 2, 2};
 
     model = new();
     model.set_const(1'b0, test_consts());
 
-    // region 3 seeds the chain on its own stubs and drops it as a guest for the copy of l1, and
-    // region 2 seeds it on l1 alone, because its copies of l2 to l6 form no pair
+    // region 3 finds the chain through the copy of l1 and drops it as a guest
     out = model.run_slot(boundary_slot(1'b0));
-    check(out.guests[3] == 5 && out.merges[2] == 0 && out.merges[3] == 0, "quiet boundary guests");
-    check(out.seeds[3][1].size() == 0, "no pair on the copy of l1");
-    for (int unsigned stype = 2; stype < NumSeedTypes; stype++) begin
-      check(out.seeds[2][stype].size() == 0, $sformatf("no type %0d pair on region 2 copies",
-                                                       stype));
-    end
+    check(out.guests[3] == 6 && out.merges[2] == 5 && out.merges[3] == 0, "quiet boundary guests");
     check(out.lane[2][3].cid == cid(2, 1, 0) && valid_slots(out, 2) == 1 &&
           valid_slots(out, 3) == 0, "only region 2 fits the chain");
     check(out.sent.size() == 1 && out.sent[0].cid == cid(2, 1, 0) &&
@@ -770,7 +773,7 @@ module tb_model;
     foreach (out.outside[2][index]) begin
       check(!out.outside[2][index], $sformatf("region 2 candidate %0d inside", index));
     end
-    check(out.guests[3] == 5 && out.merges[2] == 0 && out.merges[3] == 0,
+    check(out.guests[3] == 5 && out.merges[2] == 5 && out.merges[3] == 0,
           "flooded boundary guests");
     check(out.lane[2][3].cid == cid(2, 1, 0) && out.lane[2][3].hit == 6'b111111, "region 2 thread");
     check(valid_slots(out, 2) == 1 && valid_slots(out, 3) == 0, "flooded, only region 2 fits");
