@@ -330,7 +330,7 @@ package tb_rules_pkg;
           int unsigned inner_mem;
           int unsigned outer_mem;
           longint last_issue;
-          longint position;
+          int unsigned fetched[$];
           bit any;
           bit plus;
           plus = SeedLayers[stype].half == HalfPlus;
@@ -338,8 +338,18 @@ package tb_rules_pkg;
           outer_mem = MemsPerRegion * region + memory_index(SeedLayers[stype].outer, plus);
           any = 1'b0;
           last_issue = 0;
-          position = 0;
-          foreach (stored[inner_mem][inner]) begin
+
+          // primary copies are fetched first
+          fetched.delete();
+          for (int pass = 0; pass < 2; pass++) begin
+            foreach (stored[inner_mem][address]) begin
+              if (stored[inner_mem][address].primary == (pass == 0)) fetched.push_back(address);
+            end
+          end
+
+          foreach (fetched[position]) begin
+            int unsigned inner;
+            inner = fetched[position];
             foreach (stored[outer_mem][outer]) begin
               rule_stub_t a;
               rule_stub_t b;
@@ -347,7 +357,7 @@ package tb_rules_pkg;
               rule_helix_t helix;
               a = stored[inner_mem][inner];
               b = stored[outer_mem][outer];
-              if (!a.primary || magnitude(
+              if (magnitude(
                       b.phi - a.phi
                   ) > longint'(bank.pair_dphi[stype]) || magnitude(
                       b.z - a.z
@@ -370,9 +380,6 @@ package tb_rules_pkg;
               seed_inner[region][stype].push_back(inner);
               seed_outer[region][stype].push_back(outer);
             end
-
-            // fetch skips the secondary copies
-            if (stored[inner_mem][inner].primary) position++;
           end
         end
       end
