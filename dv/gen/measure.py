@@ -109,15 +109,12 @@ def accepted(track, stubs, types=range(PROMPT_TYPES)):
         return False
     if abs(track.get("d0", 0.0)) > D0_RANGE_MM:
         return False
-    # some seed type finds it in the home region of its innermost stub, where it is no guest,
-    # and pairs only on an inner stub of that region
+    # some seed type finds it in the home region of its innermost stub, where it is no guest
     region = stubs[min(stubs)][3]
     for stype in types:
         halves = (0, 1) if SEED_HALF[stype] is None else (SEED_HALF[stype],)
         own = SEED_LAYERS[stype] + ((TRIPLET_THIRD[stype],) if stype in TRIPLET_THIRD else ())
         if not all(stored_in(stubs, layer, region, halves) for layer in own):
-            continue
-        if stubs[SEED_LAYERS[stype][0]][3] != region:
             continue
         projected = sum(stored_in(stubs, layer, region) for layer in SEED_PROJ[stype])
         if projected >= CONSTS["min_layers"]:
