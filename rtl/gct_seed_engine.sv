@@ -12,7 +12,7 @@ module gct_seed_engine
     // verilator lint_on SYNCASYNCNET
     input  logic                       start_i,
     input  logic                       bank_i,
-    input  seed_cuts_t [1:0]           cuts_i,
+    input  seed_cuts_t  [         1:0] cuts_i,
     input  const_wr_t                  const_wr_i,
     input  mem_stream_t                inner_i,
     input  mem_stream_t                outer_i,
@@ -121,12 +121,13 @@ module gct_seed_engine
   logic                         loading;
   logic        [    CountW-1:0] inner_count_q;
   logic        [    CountW-1:0] outer_count_q;
-  logic signed [PhiStoredW-1:0] inner_phi_q   [MemDepth];
-  logic signed [        ZW-1:0] inner_z_q     [MemDepth];
-  logic        [   RadiusW-1:0] inner_r_q     [MemDepth];
-  logic signed [PhiStoredW-1:0] outer_phi_q   [MemDepth];
-  logic signed [        ZW-1:0] outer_z_q     [MemDepth];
-  logic        [   RadiusW-1:0] outer_r_q     [MemDepth];
+  logic signed [PhiStoredW-1:0] inner_phi_q    [MemDepth];
+  logic signed [        ZW-1:0] inner_z_q      [MemDepth];
+  logic        [   RadiusW-1:0] inner_r_q      [MemDepth];
+  logic                         inner_primary_q[MemDepth];
+  logic signed [PhiStoredW-1:0] outer_phi_q    [MemDepth];
+  logic signed [        ZW-1:0] outer_z_q      [MemDepth];
+  logic        [   RadiusW-1:0] outer_r_q      [MemDepth];
 
   assign loading = active_q && cycle_q <= PhaseW'(LoadLast);
 
@@ -151,8 +152,9 @@ module gct_seed_engine
     for (int b = 0; b < MemBanks; b++) begin
       if (loading && inner_i.valid) begin
         inner_phi_q[{inner_i.row, BankW'(b)}] <= inner_i.entry[b].phi;
-        inner_z_q[{inner_i.row, BankW'(b)}]   <= inner_i.entry[b].z;
-        inner_r_q[{inner_i.row, BankW'(b)}]   <= inner_i.entry[b].r;
+        inner_z_q[{inner_i.row, BankW'(b)}] <= inner_i.entry[b].z;
+        inner_r_q[{inner_i.row, BankW'(b)}] <= inner_i.entry[b].r;
+        inner_primary_q[{inner_i.row, BankW'(b)}] <= inner_i.entry[b].primary;
       end
       if (loading && outer_i.valid) begin
         outer_phi_q[{outer_i.row, BankW'(b)}] <= outer_i.entry[b].phi;
@@ -165,19 +167,22 @@ module gct_seed_engine
   // inner stub fetch, one per cycle
   logic                         fetching;
   logic        [     AddrW-1:0] fetch_addr;
+  logic                         fetch_primary;
   logic                         probe_valid_q;
   logic        [     AddrW-1:0] probe_addr_q;
   logic signed [PhiStoredW-1:0] probe_phi_q;
   logic signed [        ZW-1:0] probe_z_q;
 
-  assign fetching   = active_q && cycle_q >= PhaseW'(FetchFirst) && cycle_q <= PhaseW'(FetchLast);
+  assign fetching = active_q && cycle_q >= PhaseW'(FetchFirst) && cycle_q <= PhaseW'(FetchLast);
   assign fetch_addr = AddrW'(cycle_q - PhaseW'(FetchFirst));
+  assign fetch_primary = inner_primary_q[fetch_addr];
 
+  // a secondary inner stub forms no pair
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       probe_valid_q <= 1'b0;
     end else begin
-      probe_valid_q <= fetching && CountW'(fetch_addr) < inner_count_q;
+      probe_valid_q <= fetching && CountW'(fetch_addr) < inner_count_q && fetch_primary;
     end
   end
 
@@ -414,6 +419,7 @@ module gct_seed_engine
   `GCT_ASSERT(no_issue_after_deadline,
               issue |-> cycle_q > PhaseW'(IssueBase) && cycle_q <= PhaseW'(IssueLast))
   `GCT_ASSERT(issued_within_total, issued_q <= total_q)
+  `GCT_ASSERT(pair_on_primary_inner, pair_valid_q |-> inner_primary_q[pair_inner_q])
   `GCT_ASSERT(queue_no_overflow, push |-> tail_q < PtrW'(MemDepth))
   `GCT_ASSERT(seed_write_after_hold, wr_valid_o |-> cycle_q > PhaseW'(PageHold))
   `GCT_ASSERT(calc_within_window, calc_valid |-> active_q && cycle_q < PhaseW'(DoneCycle))
