@@ -164,25 +164,48 @@ module gct_seed_engine
     end
   end
 
-  // inner stub fetch, one per cycle
+  // inner stub fetch, one primary copy per cycle in address order
   logic                         fetching;
+  logic        [  MemBanks-1:0] row_left;
+  logic        [  MemDepth-1:0] fetch_left_q;
+  logic        [  MemDepth-1:0] fetch_pick;
   logic        [     AddrW-1:0] fetch_addr;
-  logic                         fetch_primary;
+  logic                         fetch_valid;
   logic                         probe_valid_q;
   logic        [     AddrW-1:0] probe_addr_q;
   logic signed [PhiStoredW-1:0] probe_phi_q;
   logic signed [        ZW-1:0] probe_z_q;
 
   assign fetching = active_q && cycle_q >= PhaseW'(FetchFirst) && cycle_q <= PhaseW'(FetchLast);
-  assign fetch_addr = AddrW'(cycle_q - PhaseW'(FetchFirst));
-  assign fetch_primary = inner_primary_q[fetch_addr];
+  assign fetch_pick = fetch_left_q & ~(prefix_or(fetch_left_q) << 1);
+  assign fetch_addr = encode(fetch_pick);
+  assign fetch_valid = fetching && fetch_left_q != '0;
 
-  // a secondary inner stub forms no pair
+  always_comb begin
+    for (int b = 0; b < MemBanks; b++) begin
+      row_left[b] = inner_i.entry[b].primary && CountW'({inner_i.row, BankW'(b)}) < inner_i.count;
+    end
+  end
+
+  // The mask of primary copies still to fetch fills row by row during the load, so the
+  // n-th primary copy is probed in cycle FetchFirst + n and a secondary copy takes no cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fetch_left_q <= '0;
+    end else if (start_i) begin
+      fetch_left_q <= '0;
+    end else if (loading && inner_i.valid) begin
+      fetch_left_q[{inner_i.row, BankW'(0)}+:MemBanks] <= row_left;
+    end else if (fetching) begin
+      fetch_left_q <= fetch_left_q & ~fetch_pick;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       probe_valid_q <= 1'b0;
     end else begin
-      probe_valid_q <= fetching && CountW'(fetch_addr) < inner_count_q && fetch_primary;
+      probe_valid_q <= fetch_valid;
     end
   end
 
@@ -419,6 +442,11 @@ module gct_seed_engine
   `GCT_ASSERT(no_issue_after_deadline,
               issue |-> cycle_q > PhaseW'(IssueBase) && cycle_q <= PhaseW'(IssueLast))
   `GCT_ASSERT(issued_within_total, issued_q <= total_q)
+  `GCT_ASSERT(load_before_fetch, fetching |-> !inner_i.valid)
+  `GCT_ASSERT(fetch_primary_only,
+              fetch_valid |-> inner_primary_q[fetch_addr] && CountW'(fetch_addr) < inner_count_q)
+  `GCT_ASSERT(fetch_in_order, fetch_valid && probe_valid_q |-> fetch_addr > probe_addr_q)
+  `GCT_ASSERT(fetch_all_primary, active_q && cycle_q > PhaseW'(FetchLast) |-> fetch_left_q == '0)
   `GCT_ASSERT(pair_on_primary_inner, pair_valid_q |-> inner_primary_q[pair_inner_q])
   `GCT_ASSERT(queue_no_overflow, push |-> tail_q < PtrW'(MemDepth))
   `GCT_ASSERT(seed_write_after_hold, wr_valid_o |-> cycle_q > PhaseW'(PageHold))
