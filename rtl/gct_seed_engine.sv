@@ -124,6 +124,7 @@ module gct_seed_engine
   logic signed [PhiStoredW-1:0] inner_phi_q    [MemDepth];
   logic signed [        ZW-1:0] inner_z_q      [MemDepth];
   logic        [   RadiusW-1:0] inner_r_q      [MemDepth];
+  // read by the assertions only, so synthesis removes it
   logic                         inner_primary_q[MemDepth];
   logic signed [PhiStoredW-1:0] outer_phi_q    [MemDepth];
   logic signed [        ZW-1:0] outer_z_q      [MemDepth];
@@ -164,10 +165,15 @@ module gct_seed_engine
     end
   end
 
-  // inner stub fetch, one primary copy per cycle in address order
+  // inner stub fetch, one per cycle, primary copies first
   logic                         fetching;
-  logic        [  MemBanks-1:0] row_left;
+  logic        [  MemBanks-1:0] row_stored;
+  logic        [  MemBanks-1:0] row_primary;
+  logic        [  MemBanks-1:0] row_secondary;
   logic        [  MemDepth-1:0] fetch_left_q;
+  logic        [  MemDepth-1:0] secondary_left_q;
+  logic        [  MemDepth-1:0] primary_pick;
+  logic        [  MemDepth-1:0] secondary_pick;
   logic        [  MemDepth-1:0] fetch_pick;
   logic        [     AddrW-1:0] fetch_addr;
   logic                         fetch_valid;
@@ -177,27 +183,36 @@ module gct_seed_engine
   logic signed [        ZW-1:0] probe_z_q;
 
   assign fetching = active_q && cycle_q >= PhaseW'(FetchFirst) && cycle_q <= PhaseW'(FetchLast);
-  assign fetch_pick = fetch_left_q & ~(prefix_or(fetch_left_q) << 1);
+  assign primary_pick = fetch_left_q & ~(prefix_or(fetch_left_q) << 1);
+  assign secondary_pick = secondary_left_q & ~(prefix_or(secondary_left_q) << 1);
+  assign fetch_pick = fetch_left_q != '0 ? primary_pick : secondary_pick;
   assign fetch_addr = encode(fetch_pick);
-  assign fetch_valid = fetching && fetch_left_q != '0;
+  assign fetch_valid = fetching && (fetch_left_q | secondary_left_q) != '0;
 
   always_comb begin
     for (int b = 0; b < MemBanks; b++) begin
-      row_left[b] = inner_i.entry[b].primary && CountW'({inner_i.row, BankW'(b)}) < inner_i.count;
+      row_stored[b]    = CountW'({inner_i.row, BankW'(b)}) < inner_i.count;
+      row_primary[b]   = row_stored[b] && inner_i.entry[b].primary;
+      row_secondary[b] = row_stored[b] && !inner_i.entry[b].primary;
     end
   end
 
-  // The mask of primary copies still to fetch fills row by row during the load, so the
-  // n-th primary copy is probed in cycle FetchFirst + n and a secondary copy takes no cycle.
+  // The masks of the copies still to fetch fill row by row during the load, and the secondary
+  // mask is taken only once the primary one is empty. The n-th fetched copy is therefore
+  // probed in cycle FetchFirst + n. A copy is in one mask only, so the pick clears both.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fetch_left_q <= '0;
+      fetch_left_q     <= '0;
+      secondary_left_q <= '0;
     end else if (start_i) begin
-      fetch_left_q <= '0;
+      fetch_left_q     <= '0;
+      secondary_left_q <= '0;
     end else if (loading && inner_i.valid) begin
-      fetch_left_q[{inner_i.row, BankW'(0)}+:MemBanks] <= row_left;
+      fetch_left_q[{inner_i.row, BankW'(0)}+:MemBanks]     <= row_primary;
+      secondary_left_q[{inner_i.row, BankW'(0)}+:MemBanks] <= row_secondary;
     end else if (fetching) begin
-      fetch_left_q <= fetch_left_q & ~fetch_pick;
+      fetch_left_q     <= fetch_left_q & ~fetch_pick;
+      secondary_left_q <= secondary_left_q & ~fetch_pick;
     end
   end
 
@@ -434,6 +449,11 @@ module gct_seed_engine
   assign done_o       = active_q && cycle_q == PhaseW'(DoneCycle);
   assign pair_trunc_o = total_q - issued_q;
 
+  // fetch order, secondary copies after the primary ones
+  logic [AddrW:0] fetch_key;
+
+  assign fetch_key = {!inner_primary_q[fetch_addr], fetch_addr};
+
   `GCT_ASSERT_INIT(done_before_report, DoneCycle + 1 < ReportBy)
   `GCT_ASSERT_INIT(done_within_slot, DoneCycle < SlotCycles)
 
@@ -443,11 +463,12 @@ module gct_seed_engine
               issue |-> cycle_q > PhaseW'(IssueBase) && cycle_q <= PhaseW'(IssueLast))
   `GCT_ASSERT(issued_within_total, issued_q <= total_q)
   `GCT_ASSERT(load_before_fetch, fetching |-> !inner_i.valid)
-  `GCT_ASSERT(fetch_primary_only,
-              fetch_valid |-> inner_primary_q[fetch_addr] && CountW'(fetch_addr) < inner_count_q)
-  `GCT_ASSERT(fetch_in_order, fetch_valid && probe_valid_q |-> fetch_addr > probe_addr_q)
-  `GCT_ASSERT(fetch_all_primary, active_q && cycle_q > PhaseW'(FetchLast) |-> fetch_left_q == '0)
-  `GCT_ASSERT(pair_on_primary_inner, pair_valid_q |-> inner_primary_q[pair_inner_q])
+  `GCT_ASSERT(fetch_valid_copy, fetch_valid |-> CountW'(fetch_addr) < inner_count_q)
+  `GCT_ASSERT(fetch_primary_first,
+              fetch_valid |-> inner_primary_q[fetch_addr] == (fetch_left_q != '0))
+  `GCT_ASSERT(fetch_in_order, fetch_valid && probe_valid_q |-> fetch_key > $past(fetch_key))
+  `GCT_ASSERT(fetch_all,
+              active_q && cycle_q > PhaseW'(FetchLast) |-> (fetch_left_q | secondary_left_q) == '0)
   `GCT_ASSERT(queue_no_overflow, push |-> tail_q < PtrW'(MemDepth))
   `GCT_ASSERT(seed_write_after_hold, wr_valid_o |-> cycle_q > PhaseW'(PageHold))
   `GCT_ASSERT(calc_within_window, calc_valid |-> active_q && cycle_q < PhaseW'(DoneCycle))
