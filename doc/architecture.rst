@@ -288,11 +288,11 @@ that hold data.
      - 0
      - 
    * - Stub copies of the seeding engines (``gct_seed_engine``)
-     - Inner stubs with their primary bit and outer stubs of the pair loop
+     - Inner and outer stubs of the pair loop
      - 64
-     - 32 x 44 and 32 x 43
+     - 64 x 43
      - 2R, 4W
-     - 178,176
+     - 176,128
      - Flops
      - 0
      - 
