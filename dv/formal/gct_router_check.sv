@@ -3,15 +3,16 @@
 module gct_router_check
   import gct_pkg::*;
 #(
-    parameter  int unsigned NumLinks      = gct_pkg::NumLinks,
-    parameter  int unsigned NumRegions    = gct_pkg::NumRegions,
-    parameter  int unsigned MemsPerRegion = gct_pkg::MemsPerRegion,
-    localparam int unsigned NumMemories   = NumRegions * MemsPerRegion,
-    localparam int unsigned ConstBanks    = 2,
-    localparam int unsigned PageW         = $clog2(MemPages),
-    localparam int unsigned LinkIdxW      = (NumLinks > 1) ? $clog2(NumLinks) : 1,
-    localparam int unsigned MemIdxW       = (NumMemories > 1) ? $clog2(NumMemories) : 1,
-    localparam int unsigned PickW         = 1 + LinkIdxW + CycleW + MemIdxW
+    parameter  int unsigned NumLinks       = gct_pkg::NumLinks,
+    parameter  int unsigned NumRegions     = gct_pkg::NumRegions,
+    parameter  int unsigned MemsPerRegion  = gct_pkg::MemsPerRegion,
+    parameter  int unsigned SecondaryLimit = 8,
+    localparam int unsigned NumMemories    = NumRegions * MemsPerRegion,
+    localparam int unsigned ConstBanks     = 2,
+    localparam int unsigned PageW          = $clog2(MemPages),
+    localparam int unsigned LinkIdxW       = (NumLinks > 1) ? $clog2(NumLinks) : 1,
+    localparam int unsigned MemIdxW        = (NumMemories > 1) ? $clog2(NumMemories) : 1,
+    localparam int unsigned PickW          = 1 + LinkIdxW + CycleW + MemIdxW
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -133,8 +134,9 @@ module gct_router_check
 
   // destination memories of every stub, from the routing rules
   logic  [NumLinks-1:0][NumMemories-1:0] select;
+  logic  [NumLinks-1:0][NumMemories-1:0] select_primary;
   logic  [NumLinks-1:0]                  unrouted;
-  stub_t                                 stored   [NumLinks][NumMemories];
+  stub_t                                 stored         [NumLinks][NumMemories];
 
   always_comb begin
     for (int l = 0; l < NumLinks; l++) begin
@@ -183,6 +185,7 @@ module gct_router_check
         end
         select[l][m] = active_q && replay_valid_i[l] && (home_hit || below_hit || above_hit)
                        && index_hit;
+        select_primary[l][m] = select[l][m] && home_hit;
 
         if (home_hit) begin
           phi = PhiStoredW'(local_phi);
@@ -204,41 +207,59 @@ module gct_router_check
   end
 
   // copies offered, refused and accepted in the event being replayed
-  logic [ CopyW-1:0] offered_q    [NumMemories];
-  logic [ CopyW-1:0] port_q       [NumMemories];
-  logic [ CopyW-1:0] budget_q     [NumMemories];
-  logic [CountW-1:0] accepted_q   [NumMemories];
-  logic [ CopyW-1:0] offered_d    [NumMemories];
-  logic [ CopyW-1:0] port_d       [NumMemories];
-  logic [ CopyW-1:0] budget_d     [NumMemories];
-  logic [CountW-1:0] accepted_d   [NumMemories];
-  logic [CountW-1:0] accepted_base[NumMemories];
+  logic [ CopyW-1:0] offered_q     [NumMemories];
+  logic [ CopyW-1:0] port_q        [NumMemories];
+  logic [ CopyW-1:0] budget_q      [NumMemories];
+  logic [CountW-1:0] accepted_q    [NumMemories];
+  logic [CountW-1:0] secondary_q   [NumMemories];
+  logic [ CopyW-1:0] offered_d     [NumMemories];
+  logic [ CopyW-1:0] port_d        [NumMemories];
+  logic [ CopyW-1:0] budget_d      [NumMemories];
+  logic [CountW-1:0] accepted_d    [NumMemories];
+  logic [CountW-1:0] secondary_d   [NumMemories];
+  logic [CountW-1:0] accepted_base [NumMemories];
+  logic [CountW-1:0] secondary_base[NumMemories];
   logic [ CopyW-1:0] unrouted_q;
   logic [ CopyW-1:0] unrouted_d;
 
+  // primary copies take the ports and places ahead of the secondary ones of their cycle
   always_comb begin
     for (int m = 0; m < NumMemories; m++) begin
-      int unsigned copies;
-      int unsigned taken;
-      int unsigned total;
+      int unsigned primaries;
+      int unsigned secondaries;
+      int unsigned primary_taken;
+      int unsigned secondary_taken;
+      int unsigned primary_stored;
+      int unsigned secondary_stored;
+      int unsigned room;
+      int unsigned secondary_room;
 
-      copies = 0;
+      primaries   = 0;
+      secondaries = 0;
       for (int l = 0; l < NumLinks; l++) begin
-        copies += 32'(select[l][m]);
+        primaries += 32'(select_primary[l][m]);
+        secondaries += 32'(select[l][m] && !select_primary[l][m]);
       end
-      taken            = (copies > PortLimit) ? PortLimit : copies;
+      primary_taken = (primaries > PortLimit) ? PortLimit : primaries;
+      secondary_taken = (secondaries > PortLimit - primary_taken) ? PortLimit - primary_taken
+                                                                  : secondaries;
       accepted_base[m] = first ? '0 : accepted_q[m];
-      total            = 32'(accepted_base[m]) + taken;
+      secondary_base[m] = first ? '0 : secondary_q[m];
 
-      offered_d[m]     = (first ? '0 : offered_q[m]) + CopyW'(copies);
-      port_d[m]        = (first ? '0 : port_q[m]) + CopyW'(copies - taken);
-      if (total > MemDepth) begin
-        accepted_d[m] = CountW'(MemDepth);
-        budget_d[m]   = (first ? '0 : budget_q[m]) + CopyW'(total - MemDepth);
-      end else begin
-        accepted_d[m] = CountW'(total);
-        budget_d[m]   = first ? '0 : budget_q[m];
-      end
+      room = MemDepth - 32'(accepted_base[m]);
+      primary_stored = (primary_taken > room) ? room : primary_taken;
+      room = room - primary_stored;
+      secondary_room = SecondaryLimit - 32'(secondary_base[m]);
+      secondary_room = (secondary_room > room) ? room : secondary_room;
+      secondary_stored = (secondary_taken > secondary_room) ? secondary_room : secondary_taken;
+
+      offered_d[m] = (first ? '0 : offered_q[m]) + CopyW'(primaries + secondaries);
+      port_d[m] = (first ? '0 : port_q[m])
+                  + CopyW'(primaries + secondaries - primary_taken - secondary_taken);
+      budget_d[m] = (first ? '0 : budget_q[m]) + CopyW'(primary_taken + secondary_taken)
+                    - CopyW'(primary_stored + secondary_stored);
+      accepted_d[m] = accepted_base[m] + CountW'(primary_stored + secondary_stored);
+      secondary_d[m] = secondary_base[m] + CountW'(secondary_stored);
     end
     unrouted_d = (first ? '0 : unrouted_q) + CopyW'($countones(unrouted));
   end
@@ -247,17 +268,19 @@ module gct_router_check
     if (!rst_ni) begin
       unrouted_q <= '0;
       for (int m = 0; m < NumMemories; m++) begin
-        offered_q[m]  <= '0;
-        port_q[m]     <= '0;
-        budget_q[m]   <= '0;
-        accepted_q[m] <= '0;
+        offered_q[m]   <= '0;
+        port_q[m]      <= '0;
+        budget_q[m]    <= '0;
+        accepted_q[m]  <= '0;
+        secondary_q[m] <= '0;
       end
     end else if (active_q) begin
-      unrouted_q <= unrouted_d;
-      offered_q  <= offered_d;
-      port_q     <= port_d;
-      budget_q   <= budget_d;
-      accepted_q <= accepted_d;
+      unrouted_q  <= unrouted_d;
+      offered_q   <= offered_d;
+      port_q      <= port_d;
+      budget_q    <= budget_d;
+      accepted_q  <= accepted_d;
+      secondary_q <= secondary_d;
     end
   end
 
@@ -379,12 +402,13 @@ module gct_router_check
   logic                     follow_arrives;
   logic                     follow_hit;
   logic    [LinkCountW-1:0] follow_rank;
+  logic    [LinkCountW-1:0] follow_secondary_rank;
   logic    [    CountW-1:0] follow_addr;
   logic                     follow_accepted;
   logic    [  MemBanks-1:0] follow_match;
   logic    [  MemBanks-1:0] follow_origin;
   stub_t                    follow_stored;
-  mem_wr_t                  follow_write      [MemBanks];
+  mem_wr_t                  follow_write          [MemBanks];
 
   assign follow_out = (follow_q == FOLLOW_INPUT && !count_due_q) || follow_q == FOLLOW_CLOSE;
   assign follow_armed = follow_q != FOLLOW_IDLE && follow_offered_q && follow_accepted_q;
@@ -393,27 +417,47 @@ module gct_router_check
   // the followed link and memory are picked by loops, an index would make a memory
   always_comb begin
     logic [CountW-1:0] base;
+    logic [CountW-1:0] secondary_start;
+    logic              primary;
 
-    follow_hit    = 1'b0;
-    follow_rank   = '0;
-    follow_stored = '0;
-    base          = '0;
+    follow_hit            = 1'b0;
+    follow_rank           = '0;
+    follow_secondary_rank = '0;
+    follow_stored         = '0;
+    base                  = '0;
+    secondary_start       = '0;
+    primary               = 1'b0;
     for (int m = 0; m < NumMemories; m++) begin
       if (MemIdxW'(m) == follow_mem_q) begin
-        base = accepted_base[m];
+        base            = accepted_base[m];
+        secondary_start = secondary_base[m];
         for (int l = 0; l < NumLinks; l++) begin
           if (LinkIdxW'(l) == follow_link_q) begin
             follow_hit    = select[l][m];
             follow_stored = stored[l][m];
-          end else if (LinkIdxW'(l) < follow_link_q) begin
-            follow_rank += LinkCountW'(select[l][m]);
+            primary       = select_primary[l][m];
           end
         end
+        for (int l = 0; l < NumLinks; l++) begin
+          if (primary) begin
+            if (LinkIdxW'(l) < follow_link_q) begin
+              follow_rank += LinkCountW'(select_primary[l][m]);
+            end
+          end else begin
+            if (LinkIdxW'(l) < follow_link_q) begin
+              follow_secondary_rank += LinkCountW'(select[l][m] && !select_primary[l][m]);
+            end
+            follow_rank += LinkCountW'(select_primary[l][m]);
+          end
+        end
+        follow_rank += follow_secondary_rank;
       end
     end
     follow_addr = base + CountW'(follow_rank);
     follow_accepted = follow_hit && 32'(follow_rank) < PortLimit
-                      && 32'(base) + 32'(follow_rank) < MemDepth;
+                      && 32'(base) + 32'(follow_rank) < MemDepth
+                      && (primary
+                      || 32'(secondary_start) + 32'(follow_secondary_rank) < SecondaryLimit);
 
     for (int b = 0; b < MemBanks; b++) begin
       follow_write[b] = '0;
@@ -509,12 +553,21 @@ module gct_router_check
   `GCT_FORMAL_ASSERT(follow_written, follow_q == FOLLOW_CLOSE && mem_cnt_valid_o,
                      !follow_armed || follow_written_q || |follow_match)
 
+  logic follow_closed_refused;
+
+  assign follow_closed_refused = follow_q == FOLLOW_CLOSE && mem_cnt_valid_o && follow_offered_q
+                                 && !follow_accepted_q;
+
   `GCT_FORMAL_COVER(budget_refused, rpt_valid_o && rpt_budget_trunc_o[0] != '0)
+  `GCT_FORMAL_COVER(
+      secondary_refused,
+      rpt_valid_o && rpt_budget_trunc_o[0] != '0 && 32'(held_accepted_q[0]) < MemDepth)
   `GCT_FORMAL_COVER(
       follow_stored_last,
       |follow_match && follow_addr_q == CountW'(MemDepth - 1) && !follow_data_q.primary)
+  `GCT_FORMAL_COVER(follow_refused, follow_closed_refused)
   `GCT_FORMAL_COVER(
-      follow_refused,
-      follow_q == FOLLOW_CLOSE && mem_cnt_valid_o && follow_offered_q && !follow_accepted_q)
+      follow_secondary_refused,
+      follow_closed_refused && !follow_data_q.primary && 32'(follow_addr_q) < MemDepth)
 
 endmodule

@@ -3,15 +3,16 @@
 module gct_router_formal
   import gct_pkg::*;
 #(
-    parameter  int unsigned NumLinks      = 2,
-    parameter  int unsigned NumRegions    = 1,
-    parameter  int unsigned MemsPerRegion = 2,
-    localparam int unsigned NumMemories   = NumRegions * MemsPerRegion,
-    localparam int unsigned ConstBanks    = 2,
-    localparam int unsigned PageW         = $clog2(MemPages),
-    localparam int unsigned LinkIdxW      = (NumLinks > 1) ? $clog2(NumLinks) : 1,
-    localparam int unsigned MemIdxW       = (NumMemories > 1) ? $clog2(NumMemories) : 1,
-    localparam int unsigned PickW         = 1 + LinkIdxW + CycleW + MemIdxW
+    parameter  int unsigned NumLinks       = 2,
+    parameter  int unsigned NumRegions     = 1,
+    parameter  int unsigned MemsPerRegion  = 2,
+    parameter  int unsigned SecondaryLimit = 8,
+    localparam int unsigned NumMemories    = NumRegions * MemsPerRegion,
+    localparam int unsigned ConstBanks     = 2,
+    localparam int unsigned PageW          = $clog2(MemPages),
+    localparam int unsigned LinkIdxW       = (NumLinks > 1) ? $clog2(NumLinks) : 1,
+    localparam int unsigned MemIdxW        = (NumMemories > 1) ? $clog2(NumMemories) : 1,
+    localparam int unsigned PickW          = 1 + LinkIdxW + CycleW + MemIdxW
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -60,9 +61,10 @@ module gct_router_formal
   );
 
   gct_router_check #(
-      .NumLinks     (NumLinks),
-      .NumRegions   (NumRegions),
-      .MemsPerRegion(MemsPerRegion)
+      .NumLinks      (NumLinks),
+      .NumRegions    (NumRegions),
+      .MemsPerRegion (MemsPerRegion),
+      .SecondaryLimit(SecondaryLimit)
   ) u_check (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
@@ -241,6 +243,9 @@ module gct_router_formal
                        32'(u_check.offered_q[m]) == 32'(u_check.port_q[m])
                        + 32'(u_check.budget_q[m]) + 32'(u_check.accepted_q[m])
                        && 32'(u_check.accepted_q[m]) <= MemDepth)
+    `GCT_FORMAL_ASSERT(lemma_secondary, 1'b1,
+                       32'(u_check.secondary_q[m]) <= SecondaryLimit
+                       && u_check.secondary_q[m] <= u_check.accepted_q[m])
     `GCT_FORMAL_ASSERT(lemma_offered_bound, 1'b1,
                        32'(u_check.offered_q[m]) <= NumLinks * SlotCycles
                        && (!u_check.active_q || u_check.arrival_q == '0

@@ -158,6 +158,12 @@ module tb_router;
     return make_stub(layer, region, rnd_range(3000, 12000), rnd_range(-3000, 3000));
   endfunction
 
+  // one stub whose secondary copy lands in region 2, layer L3, from region 1 or region 3
+  function automatic stub_word_t neighbour_stub(int edge_band, bit from_below);
+    if (from_below) return make_stub(2, 1, rnd_range(LocalRange - edge_band, LocalRange - 1), 0);
+    return make_stub(2, 3, rnd_range(0, edge_band - 1), 0);
+  endfunction
+
   function automatic void plan_event(int e);
     int edge_band;
     int z_band;
@@ -239,6 +245,32 @@ module tb_router;
       8: begin
         ev_note[e] = "empty";
       end
+      9: begin
+        ev_note[e] = "secondary copies on low links, primary copies on high links";
+        for (int l = 0; l < 4; l++) put(e, 3, l, neighbour_stub(edge_band, 1'b1));
+        for (int l = 20; l < 23; l++) put(e, 3, l, plain_stub(2, 2));
+        for (int l = 0; l < 2; l++) put(e, 4, l, neighbour_stub(edge_band, 1'b0));
+        for (int l = 18; l < 24; l++) put(e, 4, l, plain_stub(2, 2));
+        for (int l = 4; l < 6; l++) put(e, 5, l, neighbour_stub(edge_band, l[0]));
+        for (int l = 10; l < 12; l++) put(e, 5, l, plain_stub(2, 2));
+      end
+      10: begin
+        ev_note[e] = "twelve secondary copies and then primary ones";
+        for (int c = 0; c < 12; c++) begin
+          put(e, c, (5 * c) % num_links, neighbour_stub(edge_band, c[0]));
+        end
+        for (int c = 12; c < 14; c++) put(e, c, 23, plain_stub(2, 2));
+        for (int l = 0; l < 3; l++) put(e, 14, l, neighbour_stub(edge_band, 1'b1));
+        put(e, 14, 7, plain_stub(2, 2));
+        for (int l = 0; l < 5; l++) put(e, 15, l, neighbour_stub(edge_band, 1'b0));
+      end
+      12: begin
+        ev_note[e] = "secondary limit and then the budget";
+        for (int c = 0; c < 16; c++) begin
+          for (int l = 0; l < 3; l++) put(e, c, l, neighbour_stub(edge_band, 1'b1));
+          for (int l = 12; l < 14; l++) put(e, c, l, plain_stub(2, 2));
+        end
+      end
       default: begin
         int density;
         density = (e % 3 == 0) ? 95 : (e % 3 == 1) ? 40 : 10;
@@ -251,12 +283,13 @@ module tb_router;
     endcase
   endfunction
 
-  // closed-form expectations
+  // closed-form expectations, the primary copies of a cycle ranked ahead of the secondary ones
   function automatic void model_event(int e);
     int edge_band;
     int z_band;
     int cycle_copies[NM];
     int accepted[NM];
+    int secondary[NM];
     edge_band = ev_edge[e];
     z_band = ev_band[e];
     exp_unrouted[e] = 0;
@@ -265,75 +298,80 @@ module tb_router;
       exp_port[e][m]   = 0;
       exp_budget[e][m] = 0;
       accepted[m]      = 0;
+      secondary[m]     = 0;
     end
     for (int c = 0; c < num_cycles; c++) begin
       for (int m = 0; m < num_mems; m++) cycle_copies[m] = 0;
-      for (int l = 0; l < num_links; l++) begin
-        stub_word_t w;
-        int k;
-        int u;
-        int regions[2];
-        int phis[2];
-        int nregions;
-        int halves[2];
-        int nhalves;
-        if (!st_valid[e][c][l]) continue;
-        w = st_stub[e][c][l];
-        if (w.layer >= 6) begin
-          exp_unrouted[e]++;
-          continue;
-        end
-        k = int'(w.phi[16:14]);
-        u = int'(w.phi[13:0]);
-        regions[0] = k;
-        phis[0]    = u;
-        nregions   = 1;
-        if (u < edge_band) begin
-          regions[nregions] = (k + 7) % 8;
-          phis[nregions]    = u + 16384;
-          nregions++;
-        end
-        if (u >= 16384 - edge_band) begin
-          regions[nregions] = (k + 1) % 8;
-          phis[nregions]    = u - 16384;
-          nregions++;
-        end
-        nhalves = 0;
-        if (w.layer < 2) begin
-          if (int'(w.z) < z_band) begin
-            halves[nhalves] = 2 * int'(w.layer);
-            nhalves++;
+      for (int pass = 0; pass < 2; pass++) begin
+        for (int l = 0; l < num_links; l++) begin
+          stub_word_t w;
+          int k;
+          int u;
+          int regions[2];
+          int phis[2];
+          int nregions;
+          int halves[2];
+          int nhalves;
+          if (!st_valid[e][c][l]) continue;
+          w = st_stub[e][c][l];
+          if (w.layer >= 6) begin
+            if (pass == 0) exp_unrouted[e]++;
+            continue;
           end
-          if (int'(w.z) >= -z_band) begin
-            halves[nhalves] = 2 * int'(w.layer) + 1;
-            nhalves++;
+          k = int'(w.phi[16:14]);
+          u = int'(w.phi[13:0]);
+          regions[0] = k;
+          phis[0]    = u;
+          nregions   = 1;
+          if (u < edge_band) begin
+            regions[nregions] = (k + 7) % 8;
+            phis[nregions]    = u + 16384;
+            nregions++;
           end
-        end else begin
-          halves[0] = int'(w.layer) + 2;
-          nhalves   = 1;
-        end
-        for (int i = 0; i < nregions; i++) begin
-          for (int h = 0; h < nhalves; h++) begin
-            int m;
-            stub_t d;
-            if (regions[i] >= NR) continue;
-            m              = 8 * regions[i] + halves[h];
-            d.phi          = PhiStoredW'(phis[i]);
-            d.z            = w.z;
-            d.r            = w.r;
-            d.bend         = w.bend;
-            d.origin.link  = LinkW'(l);
-            d.origin.cycle = CycleW'(c);
-            d.primary      = (i == 0);
-            if (cycle_copies[m] >= 4) begin
-              exp_port[e][m]++;
-            end else if (accepted[m] >= 32) begin
-              exp_budget[e][m]++;
-            end else begin
-              exp_data[e][m][accepted[m]] = d;
-              accepted[m]++;
+          if (u >= 16384 - edge_band) begin
+            regions[nregions] = (k + 1) % 8;
+            phis[nregions]    = u - 16384;
+            nregions++;
+          end
+          nhalves = 0;
+          if (w.layer < 2) begin
+            if (int'(w.z) < z_band) begin
+              halves[nhalves] = 2 * int'(w.layer);
+              nhalves++;
             end
-            cycle_copies[m]++;
+            if (int'(w.z) >= -z_band) begin
+              halves[nhalves] = 2 * int'(w.layer) + 1;
+              nhalves++;
+            end
+          end else begin
+            halves[0] = int'(w.layer) + 2;
+            nhalves   = 1;
+          end
+          for (int i = 0; i < nregions; i++) begin
+            if ((i == 0) != (pass == 0)) continue;
+            for (int h = 0; h < nhalves; h++) begin
+              int m;
+              stub_t d;
+              if (regions[i] >= NR) continue;
+              m              = 8 * regions[i] + halves[h];
+              d.phi          = PhiStoredW'(phis[i]);
+              d.z            = w.z;
+              d.r            = w.r;
+              d.bend         = w.bend;
+              d.origin.link  = LinkW'(l);
+              d.origin.cycle = CycleW'(c);
+              d.primary      = (i == 0);
+              if (cycle_copies[m] >= 4) begin
+                exp_port[e][m]++;
+              end else if (accepted[m] >= 32 || (!d.primary && secondary[m] >= 8)) begin
+                exp_budget[e][m]++;
+              end else begin
+                exp_data[e][m][accepted[m]] = d;
+                accepted[m]++;
+                if (!d.primary) secondary[m]++;
+              end
+              cycle_copies[m]++;
+            end
           end
         end
       end
