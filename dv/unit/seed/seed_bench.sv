@@ -36,6 +36,7 @@ module seed_bench
     KIND_EMPTY,
     KIND_INVALID,
     KIND_TRACK,
+    KIND_SECONDARY,
     NUM_KINDS
   } kind_e;
 
@@ -74,6 +75,7 @@ module seed_bench
   int                        gap_clamp_high;
   int                        track_seeds      [ NumTypes];
   int                        late_cut         [ NumTypes];
+  int                        secondary_passed;
   int                        model_checked;
 
   gct_model                  model;
@@ -122,7 +124,7 @@ module seed_bench
       pages[n][m].count = ($urandom_range(3, 0) == 0) ? MemDepth : rand_range(0, MemDepth);
       /*verilator unroll_disable*/
       for (int a = 0; a < MemDepth; a++) begin
-        pages[n][m].entry[a] = make_stub(
+        pages[n][m].entry[a] = any_stub(
             centre + rand_range(
                 -spread, spread
             ),
@@ -242,7 +244,7 @@ module seed_bench
       pages[n][m].count = rand_range(2, 4);
       /*verilator unroll_disable*/
       for (int a = 0; a < MemDepth; a++) begin
-        pages[n][m].entry[a] = make_stub(
+        pages[n][m].entry[a] = any_stub(
             pick_extreme(
                 -(1 << (PhiStoredW - 1)), (1 << (PhiStoredW - 1)) - 1
             ),
@@ -383,7 +385,7 @@ module seed_bench
         placed[m] = {};
         for (int k = rand_range(0, 6); k > 0; k--) begin
           placed[m].push_back(
-              make_stub(rand_range(-16000, 32000), rand_range(-16000, 16000), rand_range(0, 4095)));
+              any_stub(rand_range(-16000, 32000), rand_range(-16000, 16000), rand_range(0, 4095)));
         end
       end
       for (int t = 0; t < TracksMax; t++) begin
@@ -445,6 +447,54 @@ module seed_bench
     end
   endtask
 
+  // A secondary inner stub that meets the windows of 31 outer stubs sits below a primary one with
+  // a single partner. The secondary stub is fetched after every primary one, so the primary pair
+  // is issued first and in time, where the 31 pairs ahead of it in address order would push it
+  // past the deadline. The primary pair lies close, because a helix that saturates at its
+  // negative limit fails the cuts.
+  int above_secondary[NumEvents][NumEngines];
+
+  task automatic build_secondary(int n);
+    bit taken[NumMemories] = '{default: 1'b0};
+    for (int s = 0; s < NumSeedTypesMax; s++) begin
+      consts[n][s].pair_dphi = 500;
+      consts[n][s].pair_dz   = 500;
+      consts[n][s].rinv_max  = CutMax;
+      consts[n][s].z0_max    = CutMax;
+    end
+    for (int e = 0; e < NumEngines; e++) begin
+      above_secondary[n][e] = -1;
+    end
+    /*verilator unroll_disable*/
+    for (int turn = 0; turn < NumEngines; turn++) begin
+      int e;
+      int secondary_at;
+      int primary_at;
+      int partner;
+      e = (turn + n) % NumEngines;
+      if (!claim(taken, e)) begin
+        continue;
+      end
+      secondary_at = rand_range(16, 22);
+      primary_at   = rand_range(secondary_at + 1, 30);
+      partner      = rand_range(0, MemDepth - 1);
+      above_secondary[n][e] = primary_at;
+      pages[n][inner_memory(e)].count = rand_range(primary_at + 1, MemDepth);
+      pages[n][outer_memory(e)].count = MemDepth;
+      /*verilator unroll_disable*/
+      for (int a = 0; a < MemDepth; a++) begin
+        pages[n][inner_memory(e)].entry[a] = make_stub(-20000, 0, rand_range(0, 4095));
+        pages[n][outer_memory(e)].entry[a] =
+            make_stub(5000 + rand_range(-500, 500), rand_range(-500, 500), rand_range(0, 4095));
+      end
+      pages[n][inner_memory(e)].entry[secondary_at] = make_stub(5000, 0, rand_range(0, 4095));
+      pages[n][inner_memory(e)].entry[secondary_at].primary = 1'b0;
+      pages[n][inner_memory(e)].entry[primary_at] = make_stub(12000, 0, rand_range(0, 4095));
+      pages[n][outer_memory(e)].entry[partner] =
+          make_stub(12000 + rand_range(-20, 20), rand_range(-20, 20), rand_range(0, 4095));
+    end
+  endtask
+
   // kinds that need a reciprocal table of their own, the others keep the one in their bank
   function automatic bit own_recip(kind_e value);
     return value inside {KIND_EXTREME, KIND_CUT, KIND_GAP, KIND_TRACK};
@@ -464,16 +514,17 @@ module seed_bench
       return;
     end
     case (kind[n])
-      KIND_RANDOM:  build_random(n);
-      KIND_LATE:    build_late(n);
-      KIND_FAN:     build_fan(n);
-      KIND_EXTREME: build_extreme(n);
-      KIND_CUT:     build_cut(n);
-      KIND_GAP:     build_gap(n);
-      KIND_DENSE:   build_dense(n);
-      KIND_TRACK:   build_track(n);
-      KIND_EMPTY:   ;
-      default:      build_random(n);
+      KIND_RANDOM:    build_random(n);
+      KIND_LATE:      build_late(n);
+      KIND_FAN:       build_fan(n);
+      KIND_EXTREME:   build_extreme(n);
+      KIND_CUT:       build_cut(n);
+      KIND_GAP:       build_gap(n);
+      KIND_DENSE:     build_dense(n);
+      KIND_TRACK:     build_track(n);
+      KIND_SECONDARY: build_secondary(n);
+      KIND_EMPTY:     ;
+      default:        build_random(n);
     endcase
     if (!own_recip(kind[n])) begin
       for (int s = 0; s < NumSeedTypesMax; s++) begin
@@ -513,6 +564,15 @@ module seed_bench
 
       if (kind[n] == KIND_LATE && expected[n][e].pair_trunc > 0) begin
         late_cut[s]++;
+      end
+
+      // the primary pair above a secondary inner stub, seeded first
+      if (kind[n] == KIND_SECONDARY && above_secondary[n][e] >= 0) begin
+        if (expected[n][e].seeds == 0
+            || int'(expected[n][e].seed[0].inner_addr) != above_secondary[n][e]) begin
+          fail($sformatf("event %0d engine %0d: the primary pair is not the first seed", n, e));
+        end
+        secondary_passed++;
       end
 
       // a seed on the stubs of a track
@@ -810,6 +870,7 @@ module seed_bench
     gap_clamp_low = 0;
     gap_clamp_high = 0;
     model_checked = 0;
+    secondary_passed = 0;
     model = new();
     model_out = new();
     for (int s = 0; s < NumTypes; s++) begin
@@ -939,6 +1000,8 @@ module seed_bench
     $display("cut limits %0d on, %0d above, gap clamps %0d low, %0d high", cut_on_seen,
              cut_above_seen, gap_clamp_low, gap_clamp_high);
     $display("engine results equal to the model %0d", model_checked);
+    $display("primary pairs seeded ahead of a secondary inner stub below them %0d",
+             secondary_passed);
     for (int s = 0; s < NumTypes; s++) begin
       $display("type %0d: %0d seeds on track stubs, %0d engines with late pairs cut", s,
                track_seeds[s], late_cut[s]);
@@ -948,7 +1011,7 @@ module seed_bench
     end
     if (cut_on_seen == 0 || cut_above_seen == 0 || gap_clamp_low == 0 || gap_clamp_high == 0
         || saturated_seen == 0 || saturated_kinds != '1 || pair_trunc_total == 0
-        || sbuf_trunc_total == 0) begin
+        || sbuf_trunc_total == 0 || secondary_passed == 0) begin
       fail("a directed corner was not reached");
     end
     $display("PASS seed %0dx%0d, %0d events", NumRegions, NumTypes, NumEvents);

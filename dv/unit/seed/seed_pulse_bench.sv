@@ -34,6 +34,7 @@ module seed_pulse_bench
   page_t                     pages     [NumEvents] [    NumMemories];
   engine_result_t            expected  [NumEvents];
   int                        responses;
+  int                        secondaries;
   gct_model                  model;
   slot_out                   model_out;
 
@@ -44,9 +45,8 @@ module seed_pulse_bench
     int outer_address;
 
     target[n] = n % NumEngines;
-    inner_address = rand_range(0, MemDepth - 1);
+    inner_address = rand_range(n % 2, MemDepth - 1);
     outer_address = rand_range(0, MemDepth - 1);
-    inner_at[n] = inner_address;
     number_of[n] = EvtW'(n + 3);
     for (int s = 0; s < NumSeedTypesMax; s++) begin
       consts[n][s] = random_consts();
@@ -78,6 +78,19 @@ module seed_pulse_bench
         make_stub(1000, rand_range(-100, 100), rand_range(0, 4095));
     pages[n][outer_memory(target[n])].entry[outer_address] =
         make_stub(1000 + rand_range(-200, 200), rand_range(-100, 100), rand_range(0, 4095));
+
+    // Every other event makes the inner stub just below the pair a secondary copy, which is
+    // fetched after the pair's inner stub, so the pair issues one cycle earlier.
+    if (n % 2 == 1) begin
+      pages[n][inner_memory(target[n])].entry[inner_address-1].primary = 1'b0;
+      secondaries++;
+    end
+
+    // the pair issues after the primary inner stubs below it are fetched
+    inner_at[n] = 0;
+    for (int a = 0; a < inner_address; a++) begin
+      inner_at[n] += 32'(pages[n][inner_memory(target[n])].entry[a].primary);
+    end
 
     expected[n] = model_engine(
         model,
@@ -212,6 +225,7 @@ module seed_pulse_bench
     void'($value$plusargs("SEED=%d", run_seed));
     void'($urandom(Seed + 1000 * run_seed));
     responses = 0;
+    secondaries = 0;
     model = new();
     model_out = new();
 
@@ -262,6 +276,9 @@ module seed_pulse_bench
 
     if (responses != int'(NumEvents)) begin
       fail($sformatf("%0d responses for %0d events", responses, NumEvents));
+    end
+    if (secondaries == 0) begin
+      fail("no event with a secondary inner stub");
     end
     $display("PASS seed unit pulse %0dx%0d, %0d events", NumRegions, NumTypes, NumEvents);
     $finish;

@@ -119,10 +119,25 @@ package seed_tb_pkg;
         magnitude(longint'($signed(par.z0))) <= longint'(cfg.z0_max);
   endfunction
 
+  // inner addresses in fetch order, the primary copies ahead of the secondary ones
+  function automatic void fetch_order(page_t inner, output int order[MemDepth]);
+    int position;
+    position = 0;
+    for (int pass = 0; pass < 2; pass++) begin
+      for (int i = 0; i < inner.count; i++) begin
+        if (inner.entry[i].primary == (pass == 0)) begin
+          order[position] = i;
+          position++;
+        end
+      end
+    end
+  endfunction
+
   // one engine and one event, in closed form
   function automatic engine_result_t run_engine(page_t inner, page_t outer, type_consts_t cfg);
     engine_result_t result;
     int             issue_time;
+    int             order      [MemDepth];
     bit             first;
 
     result.pairs      = 0;
@@ -136,12 +151,16 @@ package seed_tb_pkg;
     end
     first = 1'b1;
     issue_time = 0;
+    fetch_order(inner, order);
 
-    for (int i = 0; i < inner.count; i++) begin
+    for (int position = 0; position < inner.count; position++) begin
+      int i;
+      i = order[position];
       for (int j = 0; j < outer.count; j++) begin
         if (compatible(inner.entry[i], outer.entry[j], cfg)) begin
           result.pairs++;
-          issue_time = first ? i + 1 : ((i + 1 > issue_time + 1) ? i + 1 : issue_time + 1);
+          issue_time = first ? position + 1
+              : ((position + 1 > issue_time + 1) ? position + 1 : issue_time + 1);
           first = 1'b0;
           if (issue_time <= PairLastIssue) begin
             helix_t par;
@@ -180,12 +199,22 @@ package seed_tb_pkg;
     return bits;
   endfunction
 
+  // a primary copy, the other fields random
   function automatic stub_t make_stub(longint phi, longint z, longint r);
     stub_t stub;
-    stub     = noise();
-    stub.phi = PhiStoredW'(phi);
-    stub.z   = ZW'(z);
-    stub.r   = RadiusW'(r);
+    stub         = noise();
+    stub.phi     = PhiStoredW'(phi);
+    stub.z       = ZW'(z);
+    stub.r       = RadiusW'(r);
+    stub.primary = 1'b1;
+    return stub;
+  endfunction
+
+  // a primary or secondary copy at random
+  function automatic stub_t any_stub(longint phi, longint z, longint r);
+    stub_t stub;
+    stub         = make_stub(phi, z, r);
+    stub.primary = 1'($urandom());
     return stub;
   endfunction
 

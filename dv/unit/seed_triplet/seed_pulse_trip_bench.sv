@@ -50,6 +50,7 @@ module seed_pulse_trip_bench
     stub.phi = PhiStoredW'(phi);
     stub.z = ZW'(z);
     stub.r = RadiusW'(r);
+    stub.primary = 1'b1;
     return stub;
   endfunction
 
@@ -85,16 +86,17 @@ module seed_pulse_trip_bench
   );
 
   // constants of each type and bank, as written before the first event
-  trip_cfg_t              cfg       [        2] [NumSeedTypesMax];
+  trip_cfg_t              cfg         [        2] [NumSeedTypesMax];
 
   // one event per engine, each with a single seed in that engine's memories
-  int unsigned            start_at  [NumEvents];
-  int unsigned            target    [NumEvents];
-  int unsigned            issue_at  [NumEvents];
-  logic        [EvtW-1:0] number_of [NumEvents];
-  page_t                  pages     [NumEvents] [    NumMemories];
-  seed3_t                 expected  [NumEvents];
+  int unsigned            start_at    [NumEvents];
+  int unsigned            target      [NumEvents];
+  int unsigned            issue_at    [NumEvents];
+  logic        [EvtW-1:0] number_of   [NumEvents];
+  page_t                  pages       [NumEvents] [    NumMemories];
+  seed3_t                 expected    [NumEvents];
   int                     responses;
+  int                     secondaries;
 
   function automatic int memory_of(int engine, int role);
     seed_layers_t layers;
@@ -162,9 +164,8 @@ module seed_pulse_trip_bench
     s = int'(target[n] % NumTypes);
     own = cfg[n%2][s];
     number_of[n] = EvtW'(n + 5);
-    inner_address = rand_range(0, MemDepth - 1);
+    inner_address = rand_range(n % 2, MemDepth - 1);
     outer_address = rand_range(0, MemDepth - 1);
-    issue_at[n] = inner_address + 1;
 
     // every memory holds noise beyond its count, and only the target's memories are filled
     for (int m = 0; m < NumMemories; m++) begin
@@ -187,6 +188,19 @@ module seed_pulse_trip_bench
         make_stub(1000, rand_range(-100, 100), DefaultConsts.radius[SeedLayers[s].inner]);
     outer.entry[outer_address] =
         make_stub(1000 + gap, rand_range(-100, 100), DefaultConsts.radius[SeedLayers[s].outer]);
+
+    // Every other event makes the inner stub just below the pair a secondary copy, which is
+    // fetched after the pair's inner stub, so the pair issues one cycle earlier.
+    if (n % 2 == 1) begin
+      inner.entry[inner_address-1].primary = 1'b0;
+      secondaries++;
+    end
+
+    // the pair issues after the primary inner stubs below it are fetched
+    issue_at[n] = 1;
+    for (int a = 0; a < inner_address; a++) begin
+      issue_at[n] += 32'(inner.entry[a].primary);
+    end
 
     if (is_triplet(target[n])) begin
       // The confirming stub lies on the pair line, away from the window edges. It is drawn again
@@ -428,6 +442,7 @@ module seed_pulse_trip_bench
     void'($value$plusargs("SEED=%d", run_seed));
     void'($urandom(Seed + 1000 * run_seed));
     responses = 0;
+    secondaries = 0;
 
     rst_n = 1'b0;
     win = '0;
@@ -459,6 +474,9 @@ module seed_pulse_trip_bench
 
     if (responses != int'(NumEvents)) begin
       fail($sformatf("%0d responses for %0d events", responses, NumEvents));
+    end
+    if (secondaries == 0) begin
+      fail("no event with a secondary inner stub");
     end
     $display("PASS seed unit pulse %0dx%0d, %0d events", NumRegions, NumTypes, NumEvents);
     $finish;

@@ -123,9 +123,25 @@ package seed_triplet_ref_pkg;
                                               trip_cfg_t cfg);
     ref_result_t result;
     int          last_issue;
+    int          order      [MemDepth];
+    int          fetched;
     result = '{default: 0};
     last_issue = 0;
-    for (int i = 0; i < inner.count; i++) begin
+
+    // inner addresses in fetch order, the primary copies ahead of the secondary ones
+    fetched = 0;
+    for (int pass = 0; pass < 2; pass++) begin
+      for (int i = 0; i < inner.count; i++) begin
+        if (inner.entry[i].primary == (pass == 0)) begin
+          order[fetched] = i;
+          fetched++;
+        end
+      end
+    end
+
+    for (int position = 0; position < inner.count; position++) begin
+      int i;
+      i = order[position];
       for (int j = 0; j < outer.count; j++) begin
         helix5_t par;
         longint  phi_w;
@@ -149,7 +165,7 @@ package seed_triplet_ref_pkg;
         end
 
         // issue recurrence
-        issue = i + 1;
+        issue = position + 1;
         if (result.cases.pairs > 0 && last_issue + 1 > issue) begin
           issue = last_issue + 1;
         end

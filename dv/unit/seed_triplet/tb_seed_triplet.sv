@@ -5,7 +5,7 @@ module tb_seed_triplet
 ;
 
   localparam int unsigned NumKinds = NumTripletTypes;
-  localparam int unsigned NumDirected = 15;
+  localparam int unsigned NumDirected = 16;
   localparam int unsigned NumRandom = 40;
   localparam int unsigned NumEvents = NumDirected + NumRandom;
   localparam int unsigned FirstStart = 10;
@@ -37,6 +37,7 @@ module tb_seed_triplet
     CASE_EMPTY,
     CASE_E3_SAT,
     CASE_PAIR_EDGE,
+    CASE_SECONDARY,
     CASE_RANDOM
   } case_e;
 
@@ -73,6 +74,7 @@ module tb_seed_triplet
     stub.phi = PhiStoredW'((phi > 32767) ? 32767 : (phi < -32768) ? -32768 : phi);
     stub.z = ZW'((z > 16383) ? 16383 : (z < -16384) ? -16384 : z);
     stub.r = RadiusW'((r > 4095) ? 4095 : (r < 0) ? 0 : r);
+    stub.primary = 1'b1;
     return stub;
   endfunction
 
@@ -124,6 +126,7 @@ module tb_seed_triplet
     for (int a = 0; a < MemDepth; a++) begin
       page.entry[a] =
           make_stub(rand_range(-32768, 32767), rand_range(-16384, 16383), rand_range(0, 4095));
+      page.entry[a].primary = 1'($urandom());
     end
     return page;
   endfunction
@@ -341,6 +344,27 @@ module tb_seed_triplet
         pages[n][kind][2].entry[rand_range(0, 31)] =
             third_at(n, kind, par, rand_range(-300, 300), rand_range(-300, 300));
       end
+      CASE_SECONDARY: begin
+        // A secondary inner stub below the pair meets the pair windows of the 31 other outer
+        // stubs. It is fetched after every primary one, so the pair is issued first and in time,
+        // where the 31 pairs ahead of it in address order would push it past the deadline.
+        int    secondary_at;
+        int    primary_at;
+        stub_t inner;
+        secondary_at = rand_range(16, 22);
+        primary_at = rand_range(secondary_at + 1, 30);
+        inner = pages[n][kind][0].entry[inner_addr];
+        pages[n][kind][0].entry[inner_addr] = make_stub(-30000, 0, radius_of(kind, 0));
+        pages[n][kind][0].entry[primary_at] = inner;
+        pages[n][kind][0].entry[secondary_at] = make_stub(30000, 0, radius_of(kind, 0));
+        pages[n][kind][0].entry[secondary_at].primary = 1'b0;
+        pages[n][kind][0].count = primary_at + 1;
+        cfg[n][kind].rinv_max = (1 << CutW) - 1;
+        cfg[n][kind].z0_max = (1 << CutW) - 1;
+        cfg[n][kind].d0_max = (1 << CutW) - 1;
+        pages[n][kind][2].entry[rand_range(0, 31)] =
+            third_at(n, kind, par, rand_range(-300, 300), rand_range(-300, 300));
+      end
       CASE_EMPTY: begin
         pages[n][kind][0].count = rand_range(0, 1) * 32;
         pages[n][kind][1].count = 32 - pages[n][kind][0].count;
@@ -386,6 +410,7 @@ module tb_seed_triplet
       z = rand_range(-6000, 6000);
       pages[n][kind][0].entry[inner_addr] =
           make_stub(phi, z, radius_of(kind, 0) + rand_range(-6, 6));
+      pages[n][kind][0].entry[inner_addr].primary = rand_range(0, 3) != 0;
       pages[n][kind][1].entry[outer_addr] = make_stub(
           phi + rand_range(
               -cfg[n][kind].pair_dphi, cfg[n][kind].pair_dphi
@@ -673,7 +698,8 @@ module tb_seed_triplet
         CASE_OVERFLOW,
         CASE_EMPTY,
         CASE_E3_SAT,
-        CASE_PAIR_EDGE
+        CASE_PAIR_EDGE,
+        CASE_SECONDARY
     };
 
     // events back to back, so that every drain overlaps the next window, with a few gaps
@@ -770,6 +796,10 @@ module tb_seed_triplet
     for (int k = 0; k < int'(NumKinds); k++) begin
       if (expected[10][k].pair_trunc == 0 || expected[11][k].sbuf_trunc == 0) begin
         fail($sformatf("kind %0d: deadline or overflow case truncates nothing", k));
+      end
+      if (expected[15][k].seeds == 0
+          || int'(expected[15][k].seed[0].seed.inner_addr) != pages[15][k][0].count - 1) begin
+        fail($sformatf("kind %0d: the pair above the secondary inner stub is not seeded first", k));
       end
     end
     $display("cases %p", reached);
