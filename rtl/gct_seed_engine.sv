@@ -12,7 +12,7 @@ module gct_seed_engine
     // verilator lint_on SYNCASYNCNET
     input  logic                       start_i,
     input  logic                       bank_i,
-    input  seed_cuts_t [1:0]           cuts_i,
+    input  seed_cuts_t  [         1:0] cuts_i,
     input  const_wr_t                  const_wr_i,
     input  mem_stream_t                inner_i,
     input  mem_stream_t                outer_i,
@@ -121,12 +121,14 @@ module gct_seed_engine
   logic                         loading;
   logic        [    CountW-1:0] inner_count_q;
   logic        [    CountW-1:0] outer_count_q;
-  logic signed [PhiStoredW-1:0] inner_phi_q   [MemDepth];
-  logic signed [        ZW-1:0] inner_z_q     [MemDepth];
-  logic        [   RadiusW-1:0] inner_r_q     [MemDepth];
-  logic signed [PhiStoredW-1:0] outer_phi_q   [MemDepth];
-  logic signed [        ZW-1:0] outer_z_q     [MemDepth];
-  logic        [   RadiusW-1:0] outer_r_q     [MemDepth];
+  logic signed [PhiStoredW-1:0] inner_phi_q    [MemDepth];
+  logic signed [        ZW-1:0] inner_z_q      [MemDepth];
+  logic        [   RadiusW-1:0] inner_r_q      [MemDepth];
+  // read by the assertions only, so synthesis removes it
+  logic                         inner_primary_q[MemDepth];
+  logic signed [PhiStoredW-1:0] outer_phi_q    [MemDepth];
+  logic signed [        ZW-1:0] outer_z_q      [MemDepth];
+  logic        [   RadiusW-1:0] outer_r_q      [MemDepth];
 
   assign loading = active_q && cycle_q <= PhaseW'(LoadLast);
 
@@ -151,8 +153,9 @@ module gct_seed_engine
     for (int b = 0; b < MemBanks; b++) begin
       if (loading && inner_i.valid) begin
         inner_phi_q[{inner_i.row, BankW'(b)}] <= inner_i.entry[b].phi;
-        inner_z_q[{inner_i.row, BankW'(b)}]   <= inner_i.entry[b].z;
-        inner_r_q[{inner_i.row, BankW'(b)}]   <= inner_i.entry[b].r;
+        inner_z_q[{inner_i.row, BankW'(b)}] <= inner_i.entry[b].z;
+        inner_r_q[{inner_i.row, BankW'(b)}] <= inner_i.entry[b].r;
+        inner_primary_q[{inner_i.row, BankW'(b)}] <= inner_i.entry[b].primary;
       end
       if (loading && outer_i.valid) begin
         outer_phi_q[{outer_i.row, BankW'(b)}] <= outer_i.entry[b].phi;
@@ -162,22 +165,62 @@ module gct_seed_engine
     end
   end
 
-  // inner stub fetch, one per cycle
+  // inner stub fetch, one per cycle, primary copies first
   logic                         fetching;
+  logic        [  MemBanks-1:0] row_stored;
+  logic        [  MemBanks-1:0] row_primary;
+  logic        [  MemBanks-1:0] row_secondary;
+  logic        [  MemDepth-1:0] fetch_left_q;
+  logic        [  MemDepth-1:0] secondary_left_q;
+  logic        [  MemDepth-1:0] primary_pick;
+  logic        [  MemDepth-1:0] secondary_pick;
+  logic        [  MemDepth-1:0] fetch_pick;
   logic        [     AddrW-1:0] fetch_addr;
+  logic                         fetch_valid;
   logic                         probe_valid_q;
   logic        [     AddrW-1:0] probe_addr_q;
   logic signed [PhiStoredW-1:0] probe_phi_q;
   logic signed [        ZW-1:0] probe_z_q;
 
-  assign fetching   = active_q && cycle_q >= PhaseW'(FetchFirst) && cycle_q <= PhaseW'(FetchLast);
-  assign fetch_addr = AddrW'(cycle_q - PhaseW'(FetchFirst));
+  assign fetching = active_q && cycle_q >= PhaseW'(FetchFirst) && cycle_q <= PhaseW'(FetchLast);
+  assign primary_pick = fetch_left_q & ~(prefix_or(fetch_left_q) << 1);
+  assign secondary_pick = secondary_left_q & ~(prefix_or(secondary_left_q) << 1);
+  assign fetch_pick = fetch_left_q != '0 ? primary_pick : secondary_pick;
+  assign fetch_addr = encode(fetch_pick);
+  assign fetch_valid = fetching && (fetch_left_q | secondary_left_q) != '0;
+
+  always_comb begin
+    for (int b = 0; b < MemBanks; b++) begin
+      row_stored[b]    = CountW'({inner_i.row, BankW'(b)}) < inner_i.count;
+      row_primary[b]   = row_stored[b] && inner_i.entry[b].primary;
+      row_secondary[b] = row_stored[b] && !inner_i.entry[b].primary;
+    end
+  end
+
+  // The masks of the copies still to fetch fill row by row during the load, and the secondary
+  // mask is taken only once the primary one is empty. The n-th fetched copy is therefore
+  // probed in cycle FetchFirst + n. A copy is in one mask only, so the pick clears both.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fetch_left_q     <= '0;
+      secondary_left_q <= '0;
+    end else if (start_i) begin
+      fetch_left_q     <= '0;
+      secondary_left_q <= '0;
+    end else if (loading && inner_i.valid) begin
+      fetch_left_q[{inner_i.row, BankW'(0)}+:MemBanks]     <= row_primary;
+      secondary_left_q[{inner_i.row, BankW'(0)}+:MemBanks] <= row_secondary;
+    end else if (fetching) begin
+      fetch_left_q     <= fetch_left_q & ~fetch_pick;
+      secondary_left_q <= secondary_left_q & ~fetch_pick;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       probe_valid_q <= 1'b0;
     end else begin
-      probe_valid_q <= fetching && CountW'(fetch_addr) < inner_count_q;
+      probe_valid_q <= fetch_valid;
     end
   end
 
@@ -406,6 +449,11 @@ module gct_seed_engine
   assign done_o       = active_q && cycle_q == PhaseW'(DoneCycle);
   assign pair_trunc_o = total_q - issued_q;
 
+  // fetch order, secondary copies after the primary ones
+  logic [AddrW:0] fetch_key;
+
+  assign fetch_key = {!inner_primary_q[fetch_addr], fetch_addr};
+
   `GCT_ASSERT_INIT(done_before_report, DoneCycle + 1 < ReportBy)
   `GCT_ASSERT_INIT(done_within_slot, DoneCycle < SlotCycles)
 
@@ -414,6 +462,13 @@ module gct_seed_engine
   `GCT_ASSERT(no_issue_after_deadline,
               issue |-> cycle_q > PhaseW'(IssueBase) && cycle_q <= PhaseW'(IssueLast))
   `GCT_ASSERT(issued_within_total, issued_q <= total_q)
+  `GCT_ASSERT(load_before_fetch, fetching |-> !inner_i.valid)
+  `GCT_ASSERT(fetch_valid_copy, fetch_valid |-> CountW'(fetch_addr) < inner_count_q)
+  `GCT_ASSERT(fetch_primary_first,
+              fetch_valid |-> inner_primary_q[fetch_addr] == (fetch_left_q != '0))
+  `GCT_ASSERT(fetch_in_order, fetch_valid && probe_valid_q |-> fetch_key > $past(fetch_key))
+  `GCT_ASSERT(fetch_all,
+              active_q && cycle_q > PhaseW'(FetchLast) |-> (fetch_left_q | secondary_left_q) == '0)
   `GCT_ASSERT(queue_no_overflow, push |-> tail_q < PtrW'(MemDepth))
   `GCT_ASSERT(seed_write_after_hold, wr_valid_o |-> cycle_q > PhaseW'(PageHold))
   `GCT_ASSERT(calc_within_window, calc_valid |-> active_q && cycle_q < PhaseW'(DoneCycle))

@@ -3,15 +3,16 @@
 module gct_router_formal
   import gct_pkg::*;
 #(
-    parameter  int unsigned NumLinks      = 2,
-    parameter  int unsigned NumRegions    = 1,
-    parameter  int unsigned MemsPerRegion = 2,
-    localparam int unsigned NumMemories   = NumRegions * MemsPerRegion,
-    localparam int unsigned ConstBanks    = 2,
-    localparam int unsigned PageW         = $clog2(MemPages),
-    localparam int unsigned LinkIdxW      = (NumLinks > 1) ? $clog2(NumLinks) : 1,
-    localparam int unsigned MemIdxW       = (NumMemories > 1) ? $clog2(NumMemories) : 1,
-    localparam int unsigned PickW         = 1 + LinkIdxW + CycleW + MemIdxW
+    parameter  int unsigned NumLinks       = 2,
+    parameter  int unsigned NumRegions     = 1,
+    parameter  int unsigned MemsPerRegion  = 2,
+    parameter  int unsigned SecondaryLimit = 8,
+    localparam int unsigned NumMemories    = NumRegions * MemsPerRegion,
+    localparam int unsigned ConstBanks     = 2,
+    localparam int unsigned PageW          = $clog2(MemPages),
+    localparam int unsigned LinkIdxW       = (NumLinks > 1) ? $clog2(NumLinks) : 1,
+    localparam int unsigned MemIdxW        = (NumMemories > 1) ? $clog2(NumMemories) : 1,
+    localparam int unsigned PickW          = 1 + LinkIdxW + CycleW + MemIdxW
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -60,9 +61,10 @@ module gct_router_formal
   );
 
   gct_router_check #(
-      .NumLinks     (NumLinks),
-      .NumRegions   (NumRegions),
-      .MemsPerRegion(MemsPerRegion)
+      .NumLinks      (NumLinks),
+      .NumRegions    (NumRegions),
+      .MemsPerRegion (MemsPerRegion),
+      .SecondaryLimit(SecondaryLimit)
   ) u_check (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
@@ -101,10 +103,11 @@ module gct_router_formal
   localparam int unsigned CopyW = $clog2(NumLinks * SlotCycles + 1);
   localparam int unsigned WriteCountW = $clog2(MemBanks + 1);
 
-  logic [CopyW-1:0] accepted_line[   CountStage] [NumMemories];
-  logic [CopyW-1:0] port_line    [   WriteStage] [NumMemories];
-  logic [CopyW-1:0] budget_line  [   WriteStage] [NumMemories];
-  logic [CopyW-1:0] unrouted_line[UnroutedStage];
+  logic [CopyW-1:0] accepted_line [   CountStage] [NumMemories];
+  logic [CopyW-1:0] secondary_line[   CountStage] [NumMemories];
+  logic [CopyW-1:0] port_line     [   WriteStage] [NumMemories];
+  logic [CopyW-1:0] budget_line   [   WriteStage] [NumMemories];
+  logic [CopyW-1:0] unrouted_line [UnroutedStage];
   logic             reload;
   logic [      1:0] ahead_q;
 
@@ -117,7 +120,8 @@ module gct_router_formal
       unrouted_line <= '{default: '0};
       for (int m = 0; m < NumMemories; m++) begin
         for (int k = 0; k < CountStage; k++) begin
-          accepted_line[k][m] <= '0;
+          accepted_line[k][m]  <= '0;
+          secondary_line[k][m] <= '0;
         end
         for (int k = 0; k < WriteStage; k++) begin
           port_line[k][m]   <= '0;
@@ -131,11 +135,13 @@ module gct_router_formal
         unrouted_line[k] <= unrouted_line[k-1];
       end
       for (int m = 0; m < NumMemories; m++) begin
-        accepted_line[0][m] <= CopyW'(u_check.accepted_q[m]);
-        port_line[0][m]     <= u_check.port_q[m];
-        budget_line[0][m]   <= u_check.budget_q[m];
+        accepted_line[0][m]  <= CopyW'(u_check.accepted_q[m]);
+        secondary_line[0][m] <= CopyW'(u_check.secondary_q[m]);
+        port_line[0][m]      <= u_check.port_q[m];
+        budget_line[0][m]    <= u_check.budget_q[m];
         for (int k = 1; k < CountStage; k++) begin
-          accepted_line[k][m] <= accepted_line[k-1][m];
+          accepted_line[k][m]  <= accepted_line[k-1][m];
+          secondary_line[k][m] <= secondary_line[k-1][m];
         end
         for (int k = 1; k < WriteStage; k++) begin
           port_line[k][m]   <= port_line[k-1][m];
@@ -233,6 +239,9 @@ module gct_router_formal
     `GCT_FORMAL_ASSERT(
         lemma_count, 1'b1,
         32'(u_router.gen_mem[m].u_mem.count_q) == 32'(accepted_line[CountStage-1][m]))
+    `GCT_FORMAL_ASSERT(
+        lemma_secondary_count, 1'b1,
+        32'(u_router.gen_mem[m].u_mem.secondary_q) == 32'(secondary_line[CountStage-1][m]))
     `GCT_FORMAL_ASSERT(lemma_refused, 1'b1,
                        32'(u_router.gen_mem[m].u_mem.port_acc_q) == 32'(port_line[WriteStage-1][m])
                        && 32'(u_router.gen_mem[m].u_mem.budget_acc_q)
@@ -241,6 +250,9 @@ module gct_router_formal
                        32'(u_check.offered_q[m]) == 32'(u_check.port_q[m])
                        + 32'(u_check.budget_q[m]) + 32'(u_check.accepted_q[m])
                        && 32'(u_check.accepted_q[m]) <= MemDepth)
+    `GCT_FORMAL_ASSERT(lemma_secondary, 1'b1,
+                       32'(u_check.secondary_q[m]) <= SecondaryLimit
+                       && u_check.secondary_q[m] <= u_check.accepted_q[m])
     `GCT_FORMAL_ASSERT(lemma_offered_bound, 1'b1,
                        32'(u_check.offered_q[m]) <= NumLinks * SlotCycles
                        && (!u_check.active_q || u_check.arrival_q == '0
