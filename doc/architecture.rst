@@ -655,21 +655,28 @@ event. A secondary copy therefore never takes a write port from a primary copy,
 and at most 8 secondary copies are stored per memory and event, which leaves at
 least 24 of the 32 places to the primary copies.
 
-A seeding engine forms no pair on a secondary inner stub (interface
-specification, section "Pairs and the issue deadline"). This includes the pair
-stage of a triplet engine, which is the seeding engine of its type. A secondary
-copy can still be the outer stub of a pair.
+A seeding engine fetches its inner stubs one per cycle, the primary copies in
+address order and then the secondary copies in address order, and the fetch
+position orders the pairs and gives their issue cycles (interface specification,
+section "Pairs and the issue deadline"). The load stream fills two masks, one of
+the primary and one of the secondary inner entries, and each fetch cycle takes
+the lowest set bit of the primary mask while it is not empty and of the secondary
+mask after that. The n-th fetched stub is thus probed n cycles after the first
+fetch, whatever its address, and the later stages keep their cycle numbers. The
+pair stage of a triplet engine is the seeding engine of its type and fetches in
+the same order. A neighbour's copies therefore delay no pair on the region's own
+inner stubs. Where none of those pairs holds a secondary outer stub, they get the
+same issue cycles and seed buffer positions as without the copies.
 
-A flood of a region's edge band therefore truncates none of the neighbour's own
-stubs while the neighbour holds at most 24 per memory and event. The stubs of the
-band are still the neighbour's data by the routing rule, so a seed of the
-neighbour whose outer stub or match window reaches into the flooded band can
-change, and so can a track that uses those stubs. Such a seed also takes issue
-cycles, a seed buffer position and grants from the later seeds of its engine and
-region. A copy that arrives before a primary copy of its memory takes a lower
-address, which delays the issue cycles of the pairs on later inner stubs by up to
-8 cycles. The neighbour's tracks stay the same when none of its pair or
-match windows reaches into the band and that delay truncates none of its pairs.
+A flood of a region's edge band truncates none of the neighbour's own stubs while
+the neighbour holds at most 24 per memory and event, and changes no track of the
+neighbour whose pairs and match windows stay clear of the band. The stubs of the
+band are still the neighbour's data by the routing rule, so a pair of the
+neighbour with an outer stub in the flooded band can change, as can a match
+window that reaches into the band and a track that uses its stubs. The seeds on
+the band's copies come after the region's own seeds, but they take the issue cycles and
+seed buffer positions that are left. Where the match quota of a seed type exceeds
+what its own seeds need, they also take quota and grants.
 
 Triplet engines
 ===============
