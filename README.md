@@ -34,8 +34,8 @@ flow is OpenROAD on ASAP7.
   cause.
 - Stub memories of four banks in two copies, with every bank on two
   `fakeregfile_32x46` register files in the ASAP7 build.
-- Seeding engines that form pairs only on primary inner stubs, with a pair issue
-  deadline and a fixed-point tracklet pipeline.
+- Seeding engines that fetch the primary inner stubs before the secondary ones,
+  with a pair issue deadline and a fixed-point tracklet pipeline.
 - 16 match engines behind a weighted deficit round-robin arbiter counted in passes,
   with per-requester quotas, two grants per cycle from ranks computed once per event,
   and grant counters per seed type (0x0F40 + 4 s, 32 bits, saturating) from which
@@ -128,9 +128,9 @@ These items of release 2.0 are open:
 - A flood of a region's edge band can change the tracks of the neighbouring region
   (`flood_edge_band` in both builds, listed as a known failure). It truncates none
   of the neighbour's own stubs while the neighbour holds at most 24 per memory,
-  and its copies form no pair as inner stubs, which `flood_band_own_stubs` checks
-  in both builds. The band's stubs are still the neighbour's data by the routing
-  rule, so seeds and tracks of the neighbour that reach into the band can change
+  and changes no track of the neighbour whose pairs and match windows stay clear
+  of the band, which `flood_band_own_stubs` checks in both builds. Pairs, match
+  windows and tracks of the neighbour that reach into the band can change
   (architecture manual, section "Edge bands"). Isolation holds for floods whose
   stubs select only the flooded region's memories.
 - The default constants give match and fit quotas to seed types 0 to 3 only, so
