@@ -540,7 +540,7 @@ results".
    * - ``flood_edge_band``
      - 12 events of 14 random tracks and pile-up, 560 stubs on links 0 to 7, run from reset alone and again with 1,024 stubs in the upper edge band of one region on links 8 to 23 from cycle 0, 128 for each of its memories. Every run is checked against the model, and the track words of every other region must be equal in both runs. Listed as a known failure (section "Known issues")
    * - ``flood_band_own_stubs``
-     - The flood of ``flood_edge_band`` in the upper edge band of region A, on events in which region A + 1 holds at most 24 of its own stubs in each memory and its tracks, stubs and windows stay clear of the band, run from reset alone and again with the flood. Every run is checked against the model. Region A + 1 must store every one of its own stubs, and the track words of every other region must be equal in both runs
+     - 12 events in which region A + 1 takes four tracks of seed types 0 to 3 and pile-up that forms no pair, all at local phi 8192 and above and outside its upper edge band, at most 24 of its own stubs per memory and four per memory and cycle, on links 16 to 23. They run from reset alone and again with the flood of ``flood_edge_band`` in the upper edge band of region A on links 0 to 15. Every run is checked against the model, the track words of every region but A must be equal in both runs, and A + 1 must send tracks
    * - ``grant_counters``
      - Grant counters at 0 after reset and refusing writes, three events of tracks and two saturated events on the default constants with at least 224 grants, a clear, then a swap while running to weights of 4, 4 and six 1 with match quotas of 31, after which three saturated events give every seed type 24 times its weight. The counters must equal the model's grants at every read
    * - ``apb_readback_saturated``
@@ -673,13 +673,13 @@ respond, at the cycle the specification gives. ``make unit-<name>`` runs one tes
      - 500 link frames with every failure cause, vote in every cycle, replay contents. Pulses at 24, 1 and 2 links
    * - Stub router
      - ``router``
-     - 40 events, every write, count and truncation report against a closed-form router
+     - 40 events, every write, count and truncation report against a closed-form router that stores copies in (arrival cycle, primary first, link) order under the limits of 4 per cycle, 32 per event and 8 secondary copies per event. Three directed events give secondary copies on low links with primary copies on high links of one memory in one cycle, twelve secondary copies into one memory followed by primary ones, and a mix in which the secondary limit and then the budget of 32 refuse copies
    * - Stub memories
      - ``stubmem``, ``stubmem_n1``, ``stubmem_n2``, ``stubmem_macro``
      - Pulses at 64, 1 and 2 memories through both streams, and at 2 memories with the banks on the models of the ASAP7 register files
    * - Seeding engines
-     - ``seed``, ``seed_types``, ``seed_pulse_1x1``, ``_1x2``, ``_2x1``, ``_8x2``, ``_8x8``
-     - 192 events at full size (8 regions, 8 seed types) with the deadline, range edges, cuts at their limits, tracks through every seed type and late pairs per memory, and 144 events of seed types 0 to 7 in one region, against the reference model. Both banks are loaded before the first event, and events start at the slot rate except for drawn gaps of 15 to 40 cycles. An event whose kind needs a reciprocal table of its own waits for its writes while filler events on every table of the other bank take the slots, which makes about 60 % of the events fillers. Pulses at 1x1, 1x2, 2x1, 8x2 and 8x8 regions and seed types, one event per slot
+     - ``seed``, ``seed_types``, ``seed_pulse_1x1``, ``_1x2``, ``_2x1``, ``_8x2``, ``_8x8``, ``seed_triplet``, ``seed_pulse_1x9``, ``_1x11``, ``_2x11``, ``_8x11``
+     - 192 events at full size (8 regions, 8 seed types) with the deadline, range edges, cuts at their limits, tracks through every seed type and late pairs per memory, and 144 events of seed types 0 to 7 in one region, against the reference model. Both banks are loaded before the first event, and events start at the slot rate except for drawn gaps of 15 to 40 cycles. An event whose kind needs a reciprocal table of its own waits for its writes while filler events on every table of the other bank take the slots, which makes about 60 % of the events fillers. Pulses at 1x1, 1x2, 2x1, 8x2 and 8x8 regions and seed types, one event per slot. Random pages hold primary and secondary copies, and the closed-form engines take the inner stubs in fetch order. In a directed case of ``seed``, ``seed_types`` and ``seed_triplet``, a secondary inner stub in the pair windows of 31 outer stubs lies below a primary inner stub with one partner, whose pair must be the first seed. Every other pulse event makes the inner stub below the single pair a secondary copy, which must not take a fetch cycle ahead of it. ``seed_triplet`` runs 56 events of the triplet engines of the displaced build, and its pulses run at 1x9, 1x11, 2x11 and 8x11
    * - Projection and match
      - ``arb``, ``arb_sat``, ``arb_n2``, ``arb_t11``, ``arb_swap``, ``match``, ``match_n1``, ``match_n2``, ``match_n16``, ``cand_buf``, ``cand_buf_t11``
      - Grant sequence against the closed-form loop and the reference model over 400 to 1,000 events at 64 requesters (88 in ``arb_t11``), with the passes granted per seed type checked in every event. ``arb_sat`` saturates every requester for 1,000 events on each of four weight sets (all 1, 2 on types 0 to 3, 4 on types 0 and 1, and 4, 3, 2 on types 0 to 2, the others 1). ``arb_swap`` swaps banks that lower a weight below the carried credit (four regions, two match engines). ``match`` runs 200 events at eight seed types against the reference model, and the pulse benches trace every match engine at 1, 2 and 16 engines. ``cand_buf`` writes two rows of one region in one cycle (a pass pair of one seed type, then the last pass of type 0 with the first of type 1 while the first queued row waits, then two rows of another region while the first drains), then 200 events of the rows of all eight regions at eight seed types, zero to two a cycle, in random order or grouped by region so that the queue fills, while every region reads the other page at random rows, out of range ones included. ``cand_buf_t11`` runs the same at eleven seed types
@@ -700,7 +700,7 @@ respond, at the cycle the specification gives. ``make unit-<name>`` runs one tes
      - Counters, the 32-bit grant counters, saturation, clear, readout records under long backpressure
    * - Reference model
      - ``model``
-     - Checks against hand-worked values, among them eight seed types, duplicate removal within a region on a flooded boundary chain, the link checks with a late and a second header, the weight check of code 4, the grant sequence of one region and of two regions with unused grants and a cut credit, and the grant counts, and the prediction of fit step 2 against the exact circle for ``|a| <= 0.31``
+     - Checks against hand-worked values, among them eight seed types, duplicate removal within a region on a flooded boundary chain, the link checks with a late and a second header, the weight check of code 4, the grant sequence of one region and of two regions with unused grants and a cut credit, and the grant counts, the prediction of fit step 2 against the exact circle for ``|a| <= 0.31``, and eight copies of a neighbour's edge band below a region's own inner stubs, whose pairs must still issue in cycles 1 to 47 in a pair engine and in the pair stage of a triplet engine
 
 The prompt build of the units that carry the records of the displaced build is
 compared with commit ``a16f740``, in which they took the prompt records only.
@@ -857,8 +857,8 @@ that have no eight-type counterpart are given in a table of their own.
      - 98.52 % ± 0.14 % (7,848 of 7,966 tracks in acceptance), met, and 0 of 7,966 boundary tracks sent by two regions. The chip was not run on these events at this commit
      - The 1,000 efficiency events
      - ``make meas-efficiency MEAS_ON=model MEAS_SIZE=full``, commit ``64705fb``
-   * - Efficiency, reference model alone, primary copies ranked first, at most 8 secondary copies per memory and event and no pair on a secondary inner stub
-     - FIGURE(efficiency ± error, tracks found of the tracks in acceptance). Target at least 98 %, FIGURE(met or missed)
+   * - Efficiency and boundary tracks, reference model alone, primary copies ranked first, at most 8 secondary copies per memory and event and secondary inner stubs fetched after the primary ones
+     - 98.51 % ± 0.14 % (7,847 of 7,966 tracks in acceptance), met, and 0 of 7,966 boundary tracks sent by two regions. The chip was not run on these events at this commit
      - The 1,000 efficiency events
      - ``make meas-efficiency MEAS_ON=model MEAS_SIZE=full``, commit FIGURE(commit)
    * - Boundary tracks sent by two regions
@@ -1258,6 +1258,8 @@ on a machine shared with other jobs. The rows of commit ``b2f4540`` are of the
 two-type build and were not run on the eight-type RTL. The link unpacker is
 unchanged since that commit, but the package constants that it imports have
 changed. The arbiter at two seed types was left out for lack of machine time.
+The router rows were measured at commit ``f7626c1`` in the same way, and the
+router's timing at commit ``a16f740`` is not known.
 
 .. csv-table:: Units alone at the slow corner
    :header-rows: 1
@@ -1279,18 +1281,9 @@ changed. The arbiter at two seed types was left out for lack of machine time.
    Monitor and readout (``gct_monitor``) | Full size | 144,327 | 17,959 | 0 | 19,066 | 787.5 | ``make -C syn timing-gct_monitor`` | ``a16f740``
    Kalman fitter (``gct_kf``) | ``NumLanes`` = 1 | 252,530 | 24,190 | 20 | 38,793 | 439.0 | ``make -C syn timing-gct_kf`` | ``a16f740``
    Output formatter (``gct_format``) | Full size | 207,681 | 35,506 | 18 | 33,210 | 869.0 | ``make -C syn timing-gct_format`` | ``a16f740``
-
-.. list-table:: Units not timed at this release
-   :header-rows: 1
-
-   * - Unit
-     - Parameters
-     - Reason
-     - Make target
-   * - Stub router (``gct_router``)
-     - Full size
-     - Not measured at this release, for lack of machine time
-     - ``make -C syn timing-gct_router``
+   Router memory slice (``gct_router_mem``) | One memory | 14,774 | 597 | 0 | 1,472 | 604.7 | ``make -C syn timing UNIT=gct_router_mem`` | ``f7626c1``
+   Stub router (``gct_router``) | Full size | 802,698 | 42,478 | 0 | 83,048 | 908.3 | ``make -C syn timing-gct_router`` | ``f7626c1``
+   Seeding engine (``gct_seed_engine``) | ``SeedType`` 0 | FIGURE(seed cells) | FIGURE(seed flops) | FIGURE(seed macros) | FIGURE(seed area) | FIGURE(seed slack) | ``make -C syn timing UNIT=gct_seed_engine`` | FIGURE(commit)
 
 .. csv-table:: Worst path of each run at commit ``a16f740``
    :header-rows: 1
@@ -2215,12 +2208,15 @@ assumed.
 
 The router proof follows one copy per event, picked freely by the solver by link,
 arrival cycle and memory. The copy must be written at the address given by its
-rank, with the stored fields of the routing rules, or be refused. Per memory and
-event, the written copies plus the port and budget truncation counts must equal
-the copies the rules select, and each count must match its closed form. The
-addresses of an event must be written once each, in order from 0. Writes and
-counts must carry the page of their own event, and the counts must be out before
-the seeding window of the event opens.
+rank, primary copies first, with the stored fields of the routing rules, or be
+refused. Per memory and event, the written copies plus the port and budget
+truncation counts must equal the copies the rules select, each count must match
+its closed form, and at most 8 secondary copies may be stored. The covers
+``secondary_refused`` and ``follow_secondary_refused`` reach a copy refused as
+budget truncation while the memory has room. The addresses of an event must be
+written once each, in order from 0. Writes and counts must carry the page of
+their own event, and the counts must be out before the seeding window of the
+event opens.
 
 The arbiter proof checks that each grant carries the next pending pass of its
 requester with the right seed mask, that grant ``g`` goes to engine
@@ -2241,15 +2237,16 @@ credit at least 2 above the new weight.
    :delim: |
 
    Proof | Size | Depth | Result | Make target
-   Router properties | 2 links, 1 region, memories L1 minus and L1 plus | Unbounded (induction length 8) | Pass (26 s) | ``make formal`` (``router_prove``)
-   Router covers | As above | 86 cycles | Pass (70 s) | ``make formal`` (``router_cover``)
+   Router properties | 2 links, 1 region, memories L1 minus and L1 plus | Unbounded (induction length 8) | Pass (28 s) | ``make formal-router_prove``
+   Router covers | As above | 86 cycles | Pass (271 s) | ``make formal-router_cover``
    Arbiter properties | 1 region, seed types 0 and 1 (2 requesters), 16 match engines | Unbounded (induction length 6) | Pass (13 s) | ``make formal`` (``arb_prove``)
    Arbiter covers | As above | 76 cycles | Pass (12 s) | ``make formal`` (``arb_cover``)
    Arbiter properties with carried credit | 1 region, seed types 0 and 1, 1 match engine | Unbounded (induction length 6) | Pass (17 s) | ``make formal`` (``arb_provecarry``)
    Arbiter covers with carried credit | As above | 100 cycles | Pass (70 s) | ``make formal`` (``arb_covercarry``)
 
-The results and times above are those of the ``make ci`` run at commit
-``a16f740`` on two cores (section "Run of ``make ci``"). ``make formal`` runs the six jobs two at a
+The router results and times above were measured at commit ``f7626c1``, one job
+at a time on a shared machine. The arbiter results and times are those of the
+``make ci`` run at commit ``a16f740`` on two cores (section "Run of ``make ci``"). ``make formal`` runs the six jobs two at a
 time and ends with the line ``N passed, M failed``. A job that fails, stays undecided, times out or does not
 build counts as failed. The rules are in ``dv/formal/formal.mk``. The covers of
 the formal tops are built only by the proofs, and the cover jobs must reach them.
@@ -2669,8 +2666,6 @@ and does not fail ``make test`` (section "Regression runs").
      - The arbiter proofs of ``make formal`` build one region with seed types 0 and 1, and the induction step did not finish at four or at eight requesters (section "Formal proofs"). At the 64 requesters of the build, the grant bound, the truncation counts and the grant counts are checked by the concurrent twins of the properties in simulation only. A run on a copy without the credit cut, which should fail, did not finish within 600 s. Router port truncation is covered by ``unit-router`` only
    * - Table copies at the units not laid out
      - Each unit keeps both banks of the tables that it reads in ``gct_table_copy`` instances, filled over the table write bus, with the gap and fit reciprocals in register files and APB read-back from the control unit's own RAM (architecture manual, section "Constant tables"). No unit with table copies has been laid out
-   * - Router timing not repeated at this release
-     - The router run of ``make -C syn timing-<unit>`` was not repeated at this release for lack of machine time, so the router's timing at commit ``a16f740`` is not known (section "Synthesis and timing")
    * - Register-file count of the ASAP7 build
      - The build needs 1,564 macros (section "Synthesis and timing"). A stub memory bank takes two ``fakeregfile_32x46``, because the 61-bit entry is not packed to the 46 bits of one macro (architecture manual, section "Memories"). Only one stub memory with its 16 macros is laid out, and no floorplan of the whole block has been tried
    * - Layout at eight seed types
@@ -2706,7 +2701,7 @@ and does not fail ``make test`` (section "Regression runs").
    * - Unit benches whose stimulus does not follow the seed
      - The router, stub memory and unpacker benches use their own generator, so their seeds change only the random initial values
    * - A flood of a region's edge band can change the neighbouring region's tracks
-     - ``flood_edge_band`` fails in both builds and is listed in ``dv/known_failures.txt``. On seed 1 the track words of the region above the flooded one differ in FIGURE(events of 12 that differ, prompt build, ``make tb-flood_edge_band SEED=1``, commit) of the 12 events in the prompt build and in FIGURE(events of 12 that differ, displaced build, ``make tb-flood_edge_band SEED=1 TB_BUILD=displaced``, commit) in the displaced build, and both runs equal the model. The flood truncates none of the neighbour's own stubs while it holds at most 24 per memory, and its copies form no pair as inner stubs, which ``flood_band_own_stubs`` checks. The stubs of the band are still the neighbour's data by the routing rule, so its seeds and tracks that reach into the band, and pairs whose issue cycles the copies delay, can change (architecture manual, section "Edge bands"). The requirement of isolation is therefore met for floods that select the flooded region's memories alone (``meas-isolation``, ``flood_boundary``), not for a flood of an edge band
+     - ``flood_edge_band`` fails in both builds and is listed in ``dv/known_failures.txt``. On seed 1 the track words of the region above the flooded one differ in FIGURE(events of 12 that differ, prompt build, ``make tb-flood_edge_band SEED=1``, commit) of the 12 events in the prompt build and in FIGURE(events of 12 that differ, displaced build, ``make tb-flood_edge_band SEED=1 TB_BUILD=displaced``, commit) in the displaced build, and both runs equal the model. The test places the neighbour's tracks anywhere in the region, so their pairs, match windows and stubs can reach into the flooded band. The flood truncates none of the neighbour's own stubs while it holds at most 24 per memory, and it changes no track of the neighbour whose pairs and match windows stay clear of the band, which ``flood_band_own_stubs`` checks in both builds. A pair of the neighbour with an outer stub in the band, a match window that reaches into it and a track that uses its stubs can still change, and the seeds on the band's copies take the issue cycles, seed buffer positions, quota and grants that the neighbour's own seeds leave (architecture manual, section "Edge bands"). The requirement of isolation is therefore met for floods that select the flooded region's memories alone (``meas-isolation``, ``flood_boundary``), not for a flood of an edge band
    * - ``isolation`` of the displaced build stops on its starting condition
      - The test asks that the arbiter state before the probe after the flood differ from that before the probe after the quiet event, so that the probe meets another grant order. With the grants divided between the regions, the model gives every region the same pointer and credit at both probes in the displaced build on seed 1, and the test fails before its comparison. It passes in the prompt build. The stimulus was not changed in time, and ``dtb-isolation`` is listed in ``dv/known_failures.txt``
    * - ``make spy-full-long`` fails its stimulus check
