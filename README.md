@@ -119,8 +119,7 @@ These items of release 2.0 are open:
 
 - The arbiter is proved at one region of two requesters and at two regions of two
   requesters each, not at full size.
-- The router was not timed at this release. No unit with table copies has been
-  laid out.
+- No unit with table copies has been laid out.
 - At eight seed types one stub memory, duplicate removal at one region and the
   link unpacker at two links are laid out without violations against the
   fast-corner minimum port delays. The formatter layout failed twice, once out of
@@ -233,6 +232,7 @@ keeps them marked as figures of the two-type build.
 | Efficiency, 60 % pile-up (target 98 %), 1,000 events, commit `a16f740` | 98.52 % ± 0.14 % (7,848 of 7,966 tracks in acceptance), met | `make meas-efficiency MEAS_SIZE=full` |
 | Boundary tracks sent by two regions, commit `a16f740`, guest rule by the innermost stub | 0 of 7,966 in the efficiency events, 0 of 3,147 in 200 events with a track across every region edge. That rule sends the tracks of `boundary_pileup`, `boundary_port_truncation` and `boundary_outside_band` twice | `meas-efficiency`, `meas-iso-base` with `measure.py duplicates` |
 | Efficiency and boundary tracks sent by two regions on the reference model alone, grants divided between the regions and guest rule by the position in L1, 1,000 events, commit `64705fb` | 98.52 % ± 0.14 % (7,848 of 7,966 tracks in acceptance), met, and 0 of 7,966 boundary tracks sent by two regions | `make meas-efficiency MEAS_ON=model MEAS_SIZE=full` |
+| Efficiency and boundary tracks sent by two regions on the reference model alone, primary copies ranked first, at most 8 secondary copies per memory and event and secondary inner stubs fetched last, 1,000 events, commit FIGURE(commit) | 98.51 % ± 0.14 % (7,847 of 7,966 tracks in acceptance), met, and 0 of 7,966 boundary tracks sent by two regions | `make meas-efficiency MEAS_ON=model MEAS_SIZE=full` |
 | Fit accuracy, RMS against truth of the chip over that of a double-precision fit (target 1.05), 500 events, commit `a16f740` | 1.012 for `rinv`, 1.015 for `phi0`, 1.000 for `tanl` and `z0` (3,983 tracks), met | `make meas-fit MEAS_SIZE=full` |
 | Isolation, each region flooded in turn at four times its budget with stubs that select only its own memories, 200 events each, commit `a16f740` | No track word of another region changed in any of the eight floods, met | `make meas-isolation MEAS_SIZE=full` |
 | Isolation, each seed type of region 5 flooded in turn at four times its quota, 200 events each, commit `a16f740` | No track word of another region changed in any of the eight floods, met | `make meas-isolation MEAS_SIZE=full` |
@@ -242,7 +242,7 @@ keeps them marked as figures of the two-type build.
 | Mutants (93 rows), commit `e9556fe` | 65 killed, 28 proved equivalent by eqy, none waived, no survivor | `make mutants` in `make ci` |
 | Timing at 450 MHz, ASAP7 slow corner, before placement, commit `a16f740` | Every unit timed meets it, with worst slack 111.3 ps for control (commit `8c698bd`, after its APB response decode was registered), 401.6 ps for the candidate buffer, 419.5 ps for the match unit with one engine, 439.0 ps for the Kalman lane, 568.1 ps for seeding (one region, eight seed types), 783.5 ps and 723.8 ps for the arbiter at 64 and 88 requesters (commit `7b75323`, grants divided between the regions), 787.5 ps for the monitor, 869.0 ps for the formatter, 889.4 ps for one admission lane, 1,053.7 ps for admission with duplicate removal and 1,287.4 ps for one stub memory | `make -C syn timing-<unit>` |
 | Timing of spy capture, the monitor with it and the readout unit, commit `dc907c7` | 429.2 ps, 483.9 ps and 539.6 ps of slack at 450 MHz | `make -C syn timing UNIT=<module>` |
-| Timing of the router at full size | Not measured at this release, for lack of machine time | `make -C syn timing-gct_router` |
+| Timing of the router at 450 MHz, ASAP7 slow corner, before placement, commit `f7626c1` | 908.3 ps of slack at full size and 604.7 ps for the slice of one memory (`gct_router_mem`), met | `make -C syn timing-gct_router`, `make -C syn timing UNIT=gct_router_mem` |
 | Whole design at full size | Not measured at this release. No run at eight seed types has mapped every class in the machine time available | `make synth` |
 | Register files and RAM macros of the ASAP7 build, commit `a16f740` | 1,564: 1,024 32x46 in the stub memory banks, 506 64x64 (the candidate buffers and one gap reciprocal table per seeding engine), 32 128x64 (four fit reciprocal tables per Kalman lane) and two 2048x39 RAMs for table read-back | `make -C syn macros` |
 | Layout of one stub memory with its 16 register files at 450 MHz, both corners, commit `f4be64d` | 3,339 cells, 1,913 µm² at 23 % utilization, worst setup slack 988.0 ps at WC, worst hold slack 7.5 ps at BC, no DRC or antenna violations | `make -C syn pnr UNIT=gct_stubmem NUM_CORES=2` |
