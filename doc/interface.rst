@@ -639,7 +639,8 @@ lower types. For each candidate:
 
 1. A candidate with an L1 hit is a guest when its L1 stub is a secondary copy. A
    candidate without one is a guest when its projection into L1 lies outside the
-   region. A guest is dropped and counted.
+   region, or when none of its stubs is a primary copy. A guest is dropped and
+   counted.
 2. Otherwise, if an admitted candidate of the region has the same hit mask and
    the same origin in every hit layer, the candidate is merged into it. It is
    dropped and counted.
@@ -936,7 +937,9 @@ A track is never removed by a track of another region. Across a region boundary
 duplicates are removed by ownership instead. A track belongs to the region that
 holds its position in L1, so the copy found by the other region is a guest and is
 dropped at admission. That position is the L1 stub itself where the candidate has
-one, and the projection into L1 where it has none. Both regions decide from their
+one, and the projection into L1 where it has none. A region never sends a track
+without one of its own stubs, so a track of the neighbour's stubs alone whose L1
+stub is missing is sent by neither region. Both regions decide from their
 own candidate alone, so a flood of one region cannot decide for the other. A
 boundary track is sent by both regions, or by neither, only when the two
 positions fall on opposite sides of the edge, which needs the projection of one
