@@ -345,10 +345,12 @@
     return event_item;
   endfunction
 
-  // the same words, and two stubs per cycle for every memory of the region on links 8 to 23, each
-  // in its upper edge band, L1 and L2 outside the z band so that each goes to one half
+  // the same words, and two stubs per cycle for every memory of the region on the 16 links from
+  // first_link, each in its upper edge band, L1 and L2 outside the z band so that each goes to one
+  // half
   function automatic tb_event edge_flooded_event(const_bank_t bank, tb_event base,
-                                                 int unsigned region);
+                                                 int unsigned region,
+                                                 int unsigned first_link = EdgeBaseLinks);
     tb_event event_item;
     int unsigned band;
     band = bank.edge_band;
@@ -366,7 +368,7 @@
           if (mem < 4 && mem % 2 == 0) z = -srange(int'(bank.z_band) + 1, 3000);
           else if (mem < 4) z = srange(int'(bank.z_band), 3000);
           else z = srange(-3000, 3000);
-          if (!event_item.add_stub(EdgeBaseLinks + 2 * mem + copy, at_cycle, gen.stub_word(
+          if (!event_item.add_stub(first_link + 2 * mem + copy, at_cycle, gen.stub_word(
                   layer, int'(bank.radius[layer]),
                   edge_phi(region, srange(RegionSpan - int'(band), RegionSpan - 1)), z)))
             fail("flood stub placed twice");
@@ -388,20 +390,14 @@
 
   // the same events from reset twice, the second time with the flood, and every region but the
   // flooded one compared between the runs
-  task automatic test_flood_edge_band();
-    tb_event quiet[$];
-    tb_event flooded[$];
+  task automatic edge_flood_compare(int unsigned region, tb_event quiet[$], tb_event flooded[$],
+                                    output int unsigned next_tracks,
+                                    output int unsigned next_differs,
+                                    output int unsigned others_differ);
     tb_rules_pkg::tb_port_event alone[$];
-    int unsigned region;
     int unsigned next;
-    int unsigned next_differs;
-    int unsigned others_differ;
 
-    region = urange(0, NumRegions - 1);
     next = (region + 1) % NumRegions;
-    repeat (EdgeFloodEvents) quiet.push_back(edge_base_event());
-    foreach (quiet[index]) flooded.push_back(edge_flooded_event(build_defaults(), quiet[index], region));
-
     corner_setup();
     start_run();
     send_all(quiet);
@@ -413,6 +409,7 @@
     send_all(flooded);
     corner_wait_outputs(flooded.size());
 
+    next_tracks = 0;
     next_differs = 0;
     others_differ = 0;
     foreach (quiet[index]) begin
@@ -424,6 +421,7 @@
         if (other == region) continue;
         edge_region_words(alone[index], other, quiet_words);
         edge_region_words(corner_tracks[index], other, flooded_words);
+        if (other == next) next_tracks += quiet_words.size();
         if (quiet_words == flooded_words) continue;
         $display("flood of region %0d: event %0d, region %0d sends %0d tracks alone and %0d flooded",
                  region, index, other, quiet_words.size(), flooded_words.size());
@@ -434,7 +432,236 @@
     end
     $display("flood of region %0d: region %0d differs in %0d of %0d events, other regions in %0d",
              region, next, next_differs, quiet.size(), others_differ);
+  endtask
+
+  task automatic test_flood_edge_band();
+    tb_event quiet[$];
+    tb_event flooded[$];
+    int unsigned region;
+    int unsigned next_tracks;
+    int unsigned next_differs;
+    int unsigned others_differ;
+
+    region = urange(0, NumRegions - 1);
+    repeat (EdgeFloodEvents) quiet.push_back(edge_base_event());
+    foreach (quiet[index]) flooded.push_back(edge_flooded_event(build_defaults(), quiet[index], region));
+    edge_flood_compare(region, quiet, flooded, next_tracks, next_differs, others_differ);
+    if (next_differs + others_differ > 0)
+      fail($sformatf("flood of region %0d changes region %0d in %0d of %0d events, others in %0d",
+                     region, (region + 1) % NumRegions, next_differs, quiet.size(), others_differ));
+  endtask
+
+  // flood of the upper edge band of one region, the own stubs of the next region away from its
+  // lower edge band
+
+  localparam int unsigned OwnFloodLinks = 16;
+  localparam int unsigned OwnFloodCycles = 64;
+  localparam int unsigned OwnTracks = 4;
+  localparam int unsigned OtherTracks = 10;
+  localparam int unsigned OwnMemLimit = 24;
+  localparam int OwnTrackLow = RegionSpan / 2;
+  localparam int OwnTrackHigh = 10400;
+  localparam int OwnPileupLow = 13400;
+  localparam int OwnPileupSpread = 300;
+
+  // pile-up z of each memory, apart by more than every pair_dz of the two memories of a seed type
+  localparam int OwnPileupZ[MemsPerRegion] = '{-3000, 8000, -10000, 3000, -5000, 0, 5000, -10000};
+
+  function automatic int unsigned own_layer(int unsigned mem);
+    return mem < 4 ? mem / 2 : mem - 2;
+  endfunction
+
+  // The pile-up forms no pair, and its phi is farther from the tracks than every pair window.
+  // Every engine therefore has at most 16 pairs, all issued wherever the neighbour's copies sit
+  // in its memories.
+  function automatic void own_check_windows(const_bank_t bank);
+    for (int unsigned stype = 0; stype < TbNumTypes; stype++) begin
+      int unsigned inner;
+      int unsigned outer;
+      int gap;
+      inner = mem_of_layer(SeedLayers[stype].inner, SeedLayers[stype].half == HalfPlus);
+      outer = mem_of_layer(SeedLayers[stype].outer, SeedLayers[stype].half == HalfPlus);
+      gap = OwnPileupZ[inner] - OwnPileupZ[outer];
+      if (gap < 0) gap = -gap;
+      if (gap <= int'(bank.pair_dz[stype]) + 2 * OwnPileupSpread)
+        fail($sformatf("pile-up of memories %0d and %0d pairs in seed type %0d", inner, outer,
+                       stype));
+      if (OwnPileupLow - OwnTrackHigh <= int'(bank.pair_dphi[stype]))
+        fail($sformatf("pile-up pairs with the tracks in seed type %0d", stype));
+    end
+  endfunction
+
+  // a track of seed types 0 to 3 in the region, every stub between the track bounds
+  function automatic void own_track_words(int unsigned region, output stub_word_t words[$]);
+    for (int attempt = 0; attempt < 5000; attempt++) begin
+      tb_event scratch;
+      bit kept;
+      scratch = new();
+      if (!gen.add_track(scratch, urange(0, 3), region, 0, 0.5)) continue;
+      kept = 1'b1;
+      foreach (scratch.stubs[index]) begin
+        int local_phi;
+        local_phi = int'(scratch.stubs[index].word.phi[PhiLocalW-1:0]);
+        if (scratch.stubs[index].word.phi[PhiW-1:PhiLocalW] != region || local_phi < OwnTrackLow ||
+            local_phi >= OwnTrackHigh)
+          kept = 1'b0;
+      end
+      if (!kept) continue;
+      words = {};
+      foreach (scratch.stubs[index]) words.push_back(scratch.stubs[index].word);
+      return;
+    end
+    fail($sformatf("no track of region %0d between local phi %0d and %0d", region, OwnTrackLow,
+                   OwnTrackHigh));
+  endfunction
+
+  function automatic void own_place(tb_event event_item, int unsigned at_cycle, stub_word_t word);
+    event_item.place_cycle = int'(at_cycle);
+    if (!event_item.place(word)) fail($sformatf("no free link in cycle %0d", at_cycle));
+    event_item.place_cycle = -1;
+  endfunction
+
+  // own copies of the next region at most 24 per memory and 4 per memory and cycle, none below
+  // local phi 8192 nor in the upper edge band, and nothing in the lower edge band of the region
+  // after it
+  function automatic void own_check_load(const_bank_t bank, tb_event event_item,
+                                         int unsigned region);
+    int unsigned next;
+    int unsigned after;
+    int unsigned total[MemsPerRegion];
+    int unsigned per_cycle[SlotCycles][MemsPerRegion];
+    next = (region + 1) % NumRegions;
+    after = (region + 2) % NumRegions;
+    foreach (event_item.stubs[index]) begin
+      stub_word_t word;
+      int unsigned home;
+      int local_phi;
+      int z;
+      word = event_item.stubs[index].word;
+      home = int'(word.phi[PhiW-1:PhiLocalW]);
+      local_phi = int'(word.phi[PhiLocalW-1:0]);
+      z = int'(word.z);
+      if (home == after && local_phi < int'(bank.edge_band))
+        fail($sformatf("stub in the lower edge band of region %0d", after));
+      if (home != next) continue;
+      if (local_phi < OwnTrackLow || local_phi >= RegionSpan - int'(bank.edge_band))
+        fail($sformatf("stub of region %0d at local phi %0d", next, local_phi));
+      for (int unsigned mem = 0; mem < MemsPerRegion; mem++) begin
+        if (own_layer(mem) != word.layer) continue;
+        if (mem < 4 && mem % 2 == 0 && z >= int'(bank.z_band)) continue;
+        if (mem < 4 && mem % 2 == 1 && z < -int'(bank.z_band)) continue;
+        total[mem]++;
+        per_cycle[event_item.stubs[index].cycle][mem]++;
+      end
+    end
+    for (int unsigned mem = 0; mem < MemsPerRegion; mem++) begin
+      if (total[mem] > OwnMemLimit)
+        fail($sformatf("%0d own stubs in memory %0d of region %0d", total[mem], mem, next));
+      for (int unsigned at_cycle = 0; at_cycle < SlotCycles; at_cycle++) begin
+        if (per_cycle[at_cycle][mem] > PortLimit)
+          fail($sformatf("%0d own stubs in memory %0d of region %0d in cycle %0d",
+                         per_cycle[at_cycle][mem], mem, next, at_cycle));
+      end
+    end
+  endfunction
+
+  // Links 16 to 23 carry 70 stubs each. Region A + 1 has four tracks, each in a cycle of its own
+  // from cycle 18 on, and pile-up in every cycle to 63, with three stubs in one memory every eighth
+  // cycle. The other regions take tracks and noise.
+  function automatic tb_event own_base_event(const_bank_t bank, int unsigned region);
+    tb_event event_item;
+    int unsigned next;
+    int unsigned after;
+    int unsigned band;
+    next = (region + 1) % NumRegions;
+    after = (region + 2) % NumRegions;
+    band = bank.edge_band;
+    event_item = new(random_tag());
+    for (int unsigned link = 0; link < NumLinks; link++) begin
+      for (int unsigned at_cycle = 0; at_cycle < SlotCycles; at_cycle++) begin
+        if (link < OwnFloodLinks || at_cycle >= EdgeBaseStubs) event_item.used[link][at_cycle] = 1'b1;
+      end
+    end
+
+    // tracks of A + 1
+    for (int unsigned track = 0; track < OwnTracks; track++) begin
+      stub_word_t words[$];
+      int unsigned links[$];
+      int unsigned at_cycle;
+      do at_cycle = urange(18 + 12 * track, 27 + 12 * track); while (at_cycle % 8 == 1);
+      own_track_words(next, words);
+      for (int unsigned link = OwnFloodLinks; link < NumLinks; link++) links.push_back(link);
+      links.shuffle();
+      foreach (words[index]) begin
+        if (!event_item.add_stub(links[index], at_cycle, words[index]))
+          fail("track stub placed twice");
+      end
+    end
+
+    // pile-up of A + 1
+    for (int unsigned at_cycle = 0; at_cycle < OwnFloodCycles; at_cycle++) begin
+      int unsigned mems[$];
+      if (at_cycle % 8 == 1) mems = '{at_cycle / 8, at_cycle / 8, at_cycle / 8, (at_cycle / 8 + 4) % 8};
+      else mems = '{at_cycle % 8, (at_cycle + 3) % 8};
+      foreach (mems[index]) begin
+        int unsigned layer;
+        layer = own_layer(mems[index]);
+        own_place(event_item, at_cycle, gen.stub_word(
+                  layer, int'(bank.radius[layer]) + srange(-8, 8),
+                  edge_phi(next, srange(OwnPileupLow, RegionSpan - int'(band) - 1)),
+                  OwnPileupZ[mems[index]] + srange(-OwnPileupSpread, OwnPileupSpread)));
+      end
+    end
+
+    // other regions
+    repeat (OtherTracks) begin
+      tb_event scratch;
+      int unsigned home;
+      scratch = new();
+      do home = urange(0, NumRegions - 1); while (home == next);
+      if (!gen.add_track(scratch, urange(0, TbNumTypes - 1), home)) fail("no chain could be placed");
+      foreach (scratch.stubs[index]) begin
+        if (!event_item.place(scratch.stubs[index].word)) fail("no free place for a chain stub");
+      end
+    end
+    for (int unsigned link = OwnFloodLinks; link < NumLinks; link++) begin
+      for (int unsigned at_cycle = 0; at_cycle < EdgeBaseStubs; at_cycle++) begin
+        stub_word_t word;
+        if (event_item.used[link][at_cycle]) continue;
+        do word = gen.noise_word();
+        while (word.phi[PhiW-1:PhiLocalW] == next ||
+               (word.phi[PhiW-1:PhiLocalW] == after && word.phi[PhiLocalW-1:0] < band));
+        void'(event_item.add_stub(link, at_cycle, word));
+      end
+    end
+
+    own_check_load(bank, event_item, region);
+    return event_item;
+  endfunction
+
+  // The flood of A's upper band rides on links 0 to 15, so the old rule ranks its copies ahead of
+  // A + 1's own stubs in the same cycle and fills A + 1's budget by cycle 16.
+  task automatic test_flood_band_own_stubs();
+    const_bank_t bank;
+    tb_event quiet[$];
+    tb_event flooded[$];
+    int unsigned region;
+    int unsigned next;
+    int unsigned next_tracks;
+    int unsigned next_differs;
+    int unsigned others_differ;
+
+    bank = build_defaults();
+    own_check_windows(bank);
+    region = urange(0, NumRegions - 1);
+    next = (region + 1) % NumRegions;
+    repeat (EdgeFloodEvents) quiet.push_back(own_base_event(bank, region));
+    foreach (quiet[index]) flooded.push_back(edge_flooded_event(bank, quiet[index], region, 0));
+    edge_flood_compare(region, quiet, flooded, next_tracks, next_differs, others_differ);
+    $display("flood of region %0d: region %0d sends %0d tracks in %0d events alone", region, next,
+             next_tracks, quiet.size());
     if (next_differs + others_differ > 0)
       fail($sformatf("flood of region %0d changes region %0d in %0d of %0d events, others in %0d",
                      region, next, next_differs, quiet.size(), others_differ));
+    if (next_tracks == 0) fail($sformatf("region %0d sends no track without the flood", next));
   endtask

@@ -1335,6 +1335,7 @@ module tb_top;
       "boundary_port_truncation": test_boundary_port_truncation();
       "boundary_outside_band": test_boundary_outside_band();
       "flood_edge_band": test_flood_edge_band();
+      "flood_band_own_stubs": test_flood_band_own_stubs();
       "grant_counters": test_grant_counters();
       "fairness": test_fairness();
       "fairness_quick": test_fairness_quick();
