@@ -388,6 +388,23 @@
     end
   endfunction
 
+  // tracks of a region in the model's result, by seed and stub origins
+  function automatic void edge_show_sent(gct_model_pkg::slot_out out, int unsigned region);
+    foreach (out.sent[index]) begin
+      fitted_t track;
+      string stubs;
+      track = out.sent[index];
+      if (track.cid.region != region) continue;
+      stubs = "";
+      for (int unsigned layer = 0; layer < NumLayers; layer++) begin
+        if (track.hit[layer])
+          stubs = {stubs, $sformatf(" L%0d %0d/%0d", layer + 1, track.origin[layer].link,
+                                    track.origin[layer].cycle)};
+      end
+      $display("  seed type %0d index %0d, link/cycle:%s", track.cid.stype, track.cid.index, stubs);
+    end
+  endfunction
+
   // the same events from reset twice, the second time with the flood, and every region but the
   // flooded one compared between the runs
   task automatic edge_flood_compare(int unsigned region, tb_event quiet[$], tb_event flooded[$],
@@ -396,16 +413,20 @@
                                     output int unsigned others_differ);
     tb_rules_pkg::tb_port_event alone[$];
     int unsigned next;
+    int unsigned quiet_first;
+    int unsigned flooded_first;
 
     next = (region + 1) % NumRegions;
     corner_setup();
     start_run();
+    quiet_first = sb.state.history.size();
     send_all(quiet);
     corner_wait_outputs(quiet.size());
     alone = corner_tracks;
 
     corner_setup();
     start_run();
+    flooded_first = sb.state.history.size();
     send_all(flooded);
     corner_wait_outputs(flooded.size());
 
@@ -425,6 +446,10 @@
         if (quiet_words == flooded_words) continue;
         $display("flood of region %0d: event %0d, region %0d sends %0d tracks alone and %0d flooded",
                  region, index, other, quiet_words.size(), flooded_words.size());
+        $display(" alone");
+        edge_show_sent(sb.state.history[quiet_first+index], other);
+        $display(" flooded");
+        edge_show_sent(sb.state.history[flooded_first+index], other);
         if (other == next) next_differs++;
         else other_differs = 1'b1;
       end
