@@ -497,8 +497,8 @@
   endfunction
 
   // The pile-up forms no pair, and its phi is farther from the tracks than every pair window.
-  // Every engine therefore has at most 16 pairs, all issued wherever the neighbour's copies sit
-  // in its memories.
+  // Every engine therefore has at most 16 pairs on own stubs, all issued wherever the neighbour's
+  // copies sit in its memories.
   function automatic void own_check_windows(const_bank_t bank);
     for (int unsigned stype = 0; stype < TbNumTypes; stype++) begin
       int unsigned inner;
@@ -664,8 +664,8 @@
     return event_item;
   endfunction
 
-  // The flood of A's upper band rides on links 0 to 15, so the old rule ranks its copies ahead of
-  // A + 1's own stubs in the same cycle and fills A + 1's budget by cycle 16.
+  // The flood of A's upper band rides on links 0 to 15, so that a ranking by link alone would put
+  // its copies ahead of A + 1's own stubs of the same cycle and fill A + 1's budget by cycle 16.
   task automatic test_flood_band_own_stubs();
     const_bank_t bank;
     tb_event quiet[$];
