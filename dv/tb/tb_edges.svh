@@ -315,6 +315,40 @@
     edge_run("boundary outside the band", events, chains);
   endtask
 
+  // a track with d0 near -3.5 mm from region 0 into region 7 between L1 and L2, its L1 stub 4 phi
+  // units inside region 0. The type 2 pair of region 7 assumes d0 = 0, so its projection into L1
+  // falls about 60 phi units short of the edge and misses the L1 copy.
+  function automatic edge_chain edge_displaced_pair_event(const_bank_t bank,
+                                                          output tb_event event_item);
+    longint local_phi[5] = '{16388, 16240, 16140, 16049, 15972};
+    int z[5] = '{-2742, -3822, -5070, -6600, -8200};
+    int unsigned links[5] = '{0, 22, 21, 22, 23};
+    int unsigned cycles[5] = '{54, 4, 68, 19, 29};
+    edge_chain chain;
+    chain = new();
+    chain.region = 0;
+    chain.other = NumRegions - 1;
+    event_item = new(random_tag());
+    for (int unsigned layer = 0; layer < 5; layer++) begin
+      void'(event_item.add_stub(links[layer], cycles[layer], gen.stub_word(
+          layer, int'(bank.radius[layer]), edge_phi(NumRegions - 1, local_phi[layer]), z[layer])));
+      chain.stubs.push_back(edge_origin(links[layer], cycles[layer]));
+    end
+    return chain;
+  endfunction
+
+  task automatic test_boundary_displaced_pair();
+    tb_event events[$];
+    edge_chain chains[$];
+    tb_event event_item;
+    if (TbBuild != BUILD_DISPLACED) fail("boundary_displaced_pair needs the displaced build");
+    corner_setup();
+    start_run();
+    chains.push_back(edge_displaced_pair_event(build_defaults(), event_item));
+    events.push_back(event_item);
+    edge_run("boundary displaced pair", events, chains);
+  endtask
+
   // flood of the upper edge band of one region
 
   // 14 chains and pile-up on links 0 to 7, 70 stubs on each from cycle 0

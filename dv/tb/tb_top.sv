@@ -1334,6 +1334,7 @@ module tb_top;
       "boundary_pileup": test_boundary_pileup();
       "boundary_port_truncation": test_boundary_port_truncation();
       "boundary_outside_band": test_boundary_outside_band();
+      "boundary_displaced_pair": test_boundary_displaced_pair();
       "flood_edge_band": test_flood_edge_band();
       "grant_counters": test_grant_counters();
       "fairness": test_fairness();
