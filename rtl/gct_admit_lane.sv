@@ -11,17 +11,17 @@ module gct_admit_lane
     input  logic                                       clk_i,
     input  logic                                       rst_ni,
     input  logic                                       clear_i,
-    input  logic      [   NumTypes-1:0][FitQuotaW-1:0] quota_i,
-    input  logic      [            1:0]                page_i,
+    input  logic     [    NumTypes-1:0][FitQuotaW-1:0] quota_i,
+    input  logic     [             1:0]                page_i,
     input  logic                                       row_valid_i,
-    input  logic      [      TypeW-1:0]                row_type_i,
-    input  cand_in_t  [   SeedsPerPass-1:0]                row_i,
+    input  logic     [       TypeW-1:0]                row_type_i,
+    input  cand_in_t [SeedsPerPass-1:0]                row_i,
     input  logic                                       fill_valid_i,
-    input  logic      [    ThreadW-1:0]                fill_slot_i,
+    input  logic     [     ThreadW-1:0]                fill_slot_i,
     output fit_in_t                                    fit_wr_o,
-    output logic      [AdmitCountW-1:0]                guest_o,
-    output logic      [AdmitCountW-1:0]                merge_o,
-    output logic      [   NumTypes-1:0][   SeedIdxW:0] trunc_o
+    output logic     [ AdmitCountW-1:0]                guest_o,
+    output logic     [ AdmitCountW-1:0]                merge_o,
+    output logic     [    NumTypes-1:0][   SeedIdxW:0] trunc_o
 );
 
   localparam int unsigned NumSlots = ThreadsPerLane;
@@ -44,9 +44,16 @@ module gct_admit_lane
     return key;
   endfunction
 
-  // the track belongs to the region that holds its L1 stub, or else its projection into L1
-  function automatic logic guest_of(logic l1_hit, logic l1_primary, logic outside);
-    return l1_hit ? !l1_primary : outside;
+  // the track belongs to the region that holds its L1 stub, or else its projection into L1,
+  // and a region takes no track without a primary stub
+  function automatic logic guest_of(logic [NumLayers-1:0] hit, stub_t [NumLayers-1:0] stub,
+                                    logic outside);
+    logic own;
+    own = 1'b0;
+    for (int l = 0; l < NumLayers; l++) begin
+      own = own || (hit[l] && stub[l].primary);
+    end
+    return hit[0] ? !stub[0].primary : outside || !own;
   endfunction
 
   // quotas of the event, then the first slot of every type and its quota cut to the slots
@@ -98,15 +105,15 @@ module gct_admit_lane
   merge_key_t [NumSlots-1:0] slot_key;
 
   // input register
-  logic                  in_valid_q;
-  logic      [TypeW-1:0] in_type_q;
-  cand_in_t  [Seeds-1:0]  in_row_q;
+  logic                      in_valid_q;
+  logic       [   TypeW-1:0] in_type_q;
+  cand_in_t   [   Seeds-1:0] in_row_q;
 
   // the candidates as the rules read them, without d0
   // verilator lint_off UNUSEDSIGNAL
   // the rules read neither the helix nor the canonical id
-  cand_t [NumSlots-1:0] slot_view;
-  cand_t [   Seeds-1:0] in_view;
+  cand_t      [NumSlots-1:0] slot_view;
+  cand_t      [   Seeds-1:0] in_view;
   // verilator lint_on UNUSEDSIGNAL
 
   if (FitD0) begin : g_view
@@ -180,9 +187,9 @@ module gct_admit_lane
 
   always_comb begin
     for (int k = 0; k < Seeds; k++) begin
-      in_key[k]   = key_of(in_view[k].hit, in_view[k].stub);
+      in_key[k] = key_of(in_view[k].hit, in_view[k].stub);
       in_guest[k] = in_valid_q && in_view[k].valid &&
-          guest_of(in_view[k].hit[0], in_view[k].stub[0].primary, in_view[k].outside);
+          guest_of(in_view[k].hit, in_view[k].stub, in_view[k].outside);
       in_live[k] = in_valid_q && in_view[k].valid && !in_guest[k];
     end
     for (int k = 0; k < Seeds; k++) begin
@@ -356,11 +363,11 @@ module gct_admit_lane
   end
 
   // fit input writes, every slot in order with its candidate or empty
-  logic                wr_en_q;
-  logic  [        1:0] wr_page_q;
-  logic  [ThreadW-1:0] wr_slot_q;
-  cand_in_t            wr_cand_q;
-  cand_in_t            fill_cand;
+  logic                   wr_en_q;
+  logic     [        1:0] wr_page_q;
+  logic     [ThreadW-1:0] wr_slot_q;
+  cand_in_t               wr_cand_q;
+  cand_in_t               fill_cand;
 
   always_comb begin
     fill_cand = '0;
