@@ -1283,7 +1283,7 @@ router's timing at commit ``a16f740`` is not known.
    Output formatter (``gct_format``) | Full size | 207,681 | 35,506 | 18 | 33,210 | 869.0 | ``make -C syn timing-gct_format`` | ``a16f740``
    Router memory slice (``gct_router_mem``) | One memory | 14,774 | 597 | 0 | 1,472 | 604.7 | ``make -C syn timing UNIT=gct_router_mem`` | ``f7626c1``
    Stub router (``gct_router``) | Full size | 802,698 | 42,478 | 0 | 83,048 | 908.3 | ``make -C syn timing-gct_router`` | ``f7626c1``
-   Seeding engine (``gct_seed_engine``) | ``SeedType`` 0 | FIGURE(seed cells) | FIGURE(seed flops) | FIGURE(seed macros) | FIGURE(seed area) | FIGURE(seed slack) | ``make -C syn timing UNIT=gct_seed_engine`` | FIGURE(commit)
+   Seeding engine (``gct_seed_engine``) | ``SeedType`` 0 | 45,779 | 5,101 | 1 | 6,185 | 350.2 | ``make -C syn timing UNIT=gct_seed_engine`` | ``89e4c80``
 
 .. csv-table:: Worst path of each run at commit ``a16f740``
    :header-rows: 1
@@ -2523,8 +2523,10 @@ and the two regions that ``PNR_PARAMS_gct_dup`` names were not tried. The link
 unpacker is laid out at two links. Its hold repair found 414 violating
 endpoints after clock tree synthesis and 154 after global routing, most of them
 at the data inputs of its register files, and inserted 650 and 218 buffers. The
-formatter (one lane) failed (section "Known issues"), and no other unit of the
-prompt build has been laid out at eight seed types.
+match lane, one of the 16 lanes of a match engine, is laid out with the input
+budget of a sub-module (section "Layout"), and its RTL has not changed since its
+commit. The formatter (one lane) failed (section "Known issues"), and no other
+unit of the prompt build has been laid out at eight seed types.
 
 .. csv-table:: Layout at eight seed types
    :header-rows: 1
@@ -2534,6 +2536,7 @@ prompt build has been laid out at eight seed types.
    Stub memory (``gct_stubmem``) | ``NumMems`` 1 | 3,339 | 16 | 1,913 | 23 % | 988.0 | 19.2 | 1,236.9 | 7.5 | 0 | 0 | 0:48 | ``f4be64db9030`` | ``make -C syn pnr UNIT=gct_stubmem NUM_CORES=2``
    Duplicate removal (``gct_dup``) | ``NumRegions`` 1 | 6,491 | 0 | 1,057 | 47 % | 1,178.6 | 21.9 | 1,354.6 | 15.4 | 0 | 0 | 0:12 | ``f4be64db9030`` | ``make -C syn pnr UNIT=gct_dup UNIT_PARAMS="NumRegions 1" NUM_CORES=2``
    Link unpacker (``gct_unpack``) | ``NumLinks`` 2 | 11,808 | 6 | 3,094 | 49 % | 574.5 | 10.4 | 1,164.8 | 3.2 | 0 | 0 | 0:58 | ``f4be64db9030`` | ``make -C syn pnr UNIT=gct_unpack NUM_CORES=2``
+   Match lane (``gct_match_lane``) | Default | 5,818 | 0 | 668 | 48 % | 943.2 | 18.7 | 1,435.2 | 10.6 | 0 | 0 | 0:10 | ``fdbb6105e64b`` | ``make -C syn pnr UNIT=gct_match_lane NUM_CORES=2``
 
 The displaced build is laid out by the modules that it adds. The slope stage
 ``gct_kf_slope`` keeps its copy of ``fit_recip`` in four register files

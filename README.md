@@ -120,8 +120,8 @@ These items of release 2.0 are open:
 - The arbiter is proved at one region of two requesters and at two regions of two
   requesters each, not at full size.
 - No unit with table copies has been laid out.
-- At eight seed types one stub memory, duplicate removal at one region and the
-  link unpacker at two links are laid out without violations against the
+- At eight seed types one stub memory, duplicate removal at one region, one match
+  lane and the link unpacker at two links are laid out without violations against the
   fast-corner minimum port delays. The formatter layout failed twice, once out of
   memory in detailed routing and once in detailed placement.
 - A flood of a region's edge band can change the tracks of the neighbouring region
@@ -243,12 +243,14 @@ keeps them marked as figures of the two-type build.
 | Timing at 450 MHz, ASAP7 slow corner, before placement, commit `a16f740` | Every unit timed meets it, with worst slack 111.3 ps for control (commit `8c698bd`, after its APB response decode was registered), 401.6 ps for the candidate buffer, 419.5 ps for the match unit with one engine, 439.0 ps for the Kalman lane, 568.1 ps for seeding (one region, eight seed types), 783.5 ps and 723.8 ps for the arbiter at 64 and 88 requesters (commit `7b75323`, grants divided between the regions), 787.5 ps for the monitor, 869.0 ps for the formatter, 889.4 ps for one admission lane, 1,053.7 ps for admission with duplicate removal and 1,287.4 ps for one stub memory | `make -C syn timing-<unit>` |
 | Timing of spy capture, the monitor with it and the readout unit, commit `dc907c7` | 429.2 ps, 483.9 ps and 539.6 ps of slack at 450 MHz | `make -C syn timing UNIT=<module>` |
 | Timing of the router at 450 MHz, ASAP7 slow corner, before placement, commit `f7626c1` | 908.3 ps of slack at full size and 604.7 ps for the slice of one memory (`gct_router_mem`), met | `make -C syn timing-gct_router`, `make -C syn timing UNIT=gct_router_mem` |
+| Timing of one seeding engine at 450 MHz, ASAP7 slow corner, before placement, commit `89e4c80`, with the inner stubs fetched primary copies first | 350.2 ps of slack, met | `make -C syn timing UNIT=gct_seed_engine` |
 | Whole design at full size | Not measured at this release. No run at eight seed types has mapped every class in the machine time available | `make synth` |
 | Register files and RAM macros of the ASAP7 build, commit `a16f740` | 1,564: 1,024 32x46 in the stub memory banks, 506 64x64 (the candidate buffers and one gap reciprocal table per seeding engine), 32 128x64 (four fit reciprocal tables per Kalman lane) and two 2048x39 RAMs for table read-back | `make -C syn macros` |
 | Layout of one stub memory with its 16 register files at 450 MHz, both corners, commit `f4be64d` | 3,339 cells, 1,913 µm² at 23 % utilization, worst setup slack 988.0 ps at WC, worst hold slack 7.5 ps at BC, no DRC or antenna violations | `make -C syn pnr UNIT=gct_stubmem NUM_CORES=2` |
 | Layout of duplicate removal at one region, both corners, commit `f4be64d` | 6,491 cells, 1,057 µm² at 47 % utilization, worst setup slack 1,178.6 ps at WC, worst hold slack 15.4 ps at BC, no DRC or antenna violations | `make -C syn pnr UNIT=gct_dup UNIT_PARAMS="NumRegions 1" NUM_CORES=2` |
 | Layout of the link unpacker at two links, both corners, commit `f4be64d` | 11,808 cells, 3,094 µm² at 49 % utilization, worst setup slack 574.5 ps at WC, worst hold slack 3.2 ps at BC, no DRC or antenna violations | `make -C syn pnr UNIT=gct_unpack NUM_CORES=2` |
 | Layout of the five-parameter slope stage of the displaced build, both corners, commit `3856fc3` | 9,277 cells and 4 register files, 2,299 µm² at 47 % utilization, worst setup slack 470.3 ps at WC, worst hold slack 6.1 ps at BC, no DRC or antenna violations | `make -C syn pnr UNIT=gct_kf_slope INPUT_MAX_SHARE=0.10 SYNTH_MEMORY_MAX_BITS=8192 NUM_CORES=2` |
+| Layout of one match lane (`gct_match_lane`, a sub-module of the match engine), both corners, commit `fdbb610` | 5,818 cells, 668 µm² at 48 % utilization, worst setup slack 943.2 ps at WC, worst hold slack 10.6 ps at BC, no DRC or antenna violations | `make -C syn pnr UNIT=gct_match_lane NUM_CORES=2` |
 | Layout of the formatter (one lane) | Failed twice, out of memory in detailed routing and in detailed placement (DPL-0036), on RTL of an earlier state of the formatter | `make -C syn pnr UNIT=gct_format` |
 | Layout of the other units | Not measured at eight seed types | `make -C syn pnr UNIT=<module>` |
 | Line and branch coverage of `rtl/` (target 90 % per file) | Not measured at eight seed types | `make coverage-run` |
