@@ -1072,6 +1072,13 @@ package gct_model_pkg;
       return 1'b1;
     endfunction
 
+    function bit has_primary(cand_t cand);
+      for (int unsigned layer = 0; layer < NumLayers; layer++) begin
+        if (cand.hit[layer] && cand.stub[layer].primary) return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
     function void admit(int unsigned region, slot_out out);
       int unsigned base[TypeSlots];
       int unsigned taken[TypeSlots];
@@ -1099,7 +1106,8 @@ package gct_model_pkg;
         cand  = cands[index];
         stype = cand.cid.stype;
 
-        guest = cand.hit[0] ? !cand.stub[0].primary : out.outside[region][index];
+        guest = cand.hit[0] ? !cand.stub[0].primary :
+            out.outside[region][index] || !has_primary(cand);
         if (guest) begin
           out.guests[region]++;
           continue;

@@ -491,6 +491,11 @@ package tb_rules_pkg;
       return phi_p < 0 || phi_p >= 4 * (1 << PhiLocalW);
     endfunction
 
+    function bit has_primary(rule_track_t cand);
+      foreach (cand.hit[layer]) if (cand.hit[layer] && cand.stub[layer].primary) return 1'b1;
+      return 1'b0;
+    endfunction
+
     // guests, merges and quotas, then the fit of a thread with zero covariance
     function void admit_and_fit();
       for (int unsigned region = 0; region < NumRegions; region++) begin
@@ -504,7 +509,7 @@ package tb_rules_pkg;
           bit merged;
           cand = cands[index];
           if (cand.region != region) continue;
-          guest = cand.hit[0] ? !cand.stub[0].primary : outside(cand);
+          guest = cand.hit[0] ? !cand.stub[0].primary : outside(cand) || !has_primary(cand);
           if (guest) begin
             guests[region]++;
             continue;

@@ -795,11 +795,13 @@ module tb_model;
     return cand;
   endfunction
 
-  // the l1 stub decides where there is one, the flag of the projection into l1 elsewhere
+  // the l1 stub decides where there is one, elsewhere the flag of the projection into l1 and
+  // a primary stub in some hit layer
   task automatic test_guest_rule();
     gct_model model;
     slot_out out;
     helix_t par;
+    cand_t cand;
 
     model = new();
     model.set_const(1'b0, test_consts());
@@ -831,16 +833,25 @@ module tb_model;
     out.outside[1].push_back(1'b1);
     out.cands[1].push_back(guest_cand(5, 0, 6'b111100, 6'b111100));
     out.outside[1].push_back(1'b0);
+    // a primary word in a layer without a hit does not count
+    cand = guest_cand(6, 1, 6'b110110, 6'b000000);
+    cand.stub[3].primary = 1'b1;
+    out.cands[1].push_back(cand);
+    out.outside[1].push_back(1'b0);
+    out.cands[1].push_back(guest_cand(7, 1, 6'b110110, 6'b100000));
+    out.outside[1].push_back(1'b0);
     model.admit(1, out);
 
-    check(out.guests[1] == 2 && out.merges[1] == 0, "two guests");
+    check(out.guests[1] == 3 && out.merges[1] == 0, "three guests");
     check(out.lane[1][0].cid == cid(1, 0, 0), "home l1 stub admitted");
     check(!out.lane[1][3].valid, "secondary l1 stub is a guest");
     check(!out.lane[1][6].valid, "projection outside is a guest");
     check(out.lane[1][7].cid == cid(1, 3, 0), "secondary l2 stub with the projection inside");
     check(out.lane[1][8].cid == cid(1, 4, 0), "home l1 stub decides over the flag");
     check(out.lane[1][9].cid == cid(1, 5, 0), "home l3 stub with the projection inside");
-    check(valid_slots(out, 1) == 4, "four threads");
+    check(!out.lane[1][10].valid, "no primary stub is a guest");
+    check(out.lane[1][11].cid == cid(1, 7, 1), "one primary stub with the projection inside");
+    check(valid_slots(out, 1) == 5, "five threads");
   endtask
 
   // the displaced build takes the d0 term into the projection into l1
