@@ -164,12 +164,33 @@ module admit_bench
     return origin;
   endfunction
 
+  function automatic int unsigned inner_of(cand_t cand);
+    for (int l = 0; l < NumLayers; l++) begin
+      if (cand.hit[l]) begin
+        return l;
+      end
+    end
+    return 0;
+  endfunction
+
   // a guest by the rule of admission, or a candidate of the region
   function automatic cand_t with_guest(cand_t cand, bit guest);
     if (cand.hit[0]) begin
       cand.stub[0].primary = !guest;
     end else begin
       cand.outside = guest;
+      if (!guest) begin
+        cand.stub[inner_of(cand)].primary = 1'b1;
+      end
+    end
+    return cand;
+  endfunction
+
+  // without an L1 stub, a guest with the projection inside
+  function automatic cand_t secondary_only(cand_t cand);
+    cand.outside = 1'b0;
+    for (int l = 0; l < NumLayers; l++) begin
+      cand.stub[l].primary = 1'b0;
     end
     return cand;
   endfunction
@@ -227,15 +248,6 @@ module admit_bench
     return hit;
   endfunction
 
-  function automatic int unsigned inner_of(cand_t cand);
-    for (int l = 0; l < NumLayers; l++) begin
-      if (cand.hit[l]) begin
-        return l;
-      end
-    end
-    return 0;
-  endfunction
-
   // a candidate whose stubs differ from cand in one way that must keep it from merging, or
   // in a way that must not
   function automatic cand_t near_twin(cand_t cand, int unsigned pos, int unsigned how);
@@ -279,11 +291,13 @@ module admit_bench
           near.stub[missing].origin = origin_of(5, missing);
         end
       end
-      // other primary bits of the outer stubs, and with an L1 stub the other outside flag,
-      // which neither the merge test nor the guest test reads
+      // other primary bits of the outer stubs where the innermost stub is an L1 stub or a
+      // primary copy, and with an L1 stub the other outside flag, none of which changes the
+      // outcome of the merge test or the guest test
       default: begin
         for (int l = 0; l < NumLayers; l++) begin
-          if (cand.hit[l] && l != inner_of(cand)) begin
+          if (cand.hit[l] && l != inner_of(cand) &&
+              (cand.hit[0] || cand.stub[inner_of(cand)].primary)) begin
             near.stub[l].primary = !near.stub[l].primary;
           end
         end
@@ -397,13 +411,15 @@ module admit_bench
       c = make_cand(r, 1, 6'b000011, 200 + r, 1'b1);
       c.outside = 1'b1;
       ev_cand[e][r][1] = c;
-      // no L1 stub: outside set, then every stub a secondary copy with outside clear, admitted
+      // no L1 stub and the outside flag set
       ev_cand[e][r][2] = make_cand(r, 2, 6'b111100, 300 + r, 1'b0);
-      c = make_cand(r, 3, 6'b110100, 400 + r, 1'b1);
-      c.stub[2].primary = 1'b0;
-      c.stub[4].primary = 1'b0;
-      c.stub[5].primary = 1'b0;
+      // no L1 stub, outside clear and every stub a secondary copy, then its twin with a
+      // primary L6 stub, which is admitted
+      c = secondary_only(make_cand(r, 3, 6'b110100, 400 + r, 1'b1));
       ev_cand[e][r][3] = c;
+      c = twin_of(c, 9);
+      c.stub[5].primary = 1'b1;
+      ev_cand[e][r][9] = c;
       // a guest and then its twin with the outside flag clear, which is admitted
       ev_cand[e][r][4] = make_cand(r, 4, 6'b001110, 500 + r, 1'b0);
       c = with_guest(twin_of(ev_cand[e][r][4], 5), 1'b0);
@@ -658,7 +674,7 @@ module admit_bench
           c = near_twin(c, p, $urandom_range(0, 4));
         end
         if ($urandom_range(0, 99) < guests) begin
-          c = with_guest(c, 1'b1);
+          c = (!c.hit[0] && $urandom_range(0, 1) == 1) ? secondary_only(c) : with_guest(c, 1'b1);
         end
         ev_cand[e][r][p] = c;
       end
