@@ -201,8 +201,10 @@ projection from bit 16 up is set, which is the case for a negative projection an
 for one at or above 65,536 quarter phi units. It stays clear for the seed types
 that do not project into L1. The candidate buffer stores it with the other fields
 of a position, and the Kalman fitter drops it. Admission reads the flag only for a
-candidate without an L1 hit, so with the L1 stub's primary bit the guest decision
-takes three bits of the candidate and nothing from another region.
+candidate without an L1 hit, and such a candidate is also a guest when none of
+its hit stubs is a primary copy. The guest decision therefore takes the hit mask,
+the primary bits of the hit stubs and the flag of the candidate, and nothing from
+another region.
 
 Memories
 ========
@@ -674,9 +676,11 @@ neighbour whose pairs and match windows stay clear of the band. The stubs of the
 band are still the neighbour's data by the routing rule, so a pair of the
 neighbour with an outer stub in the flooded band can change, as can a match
 window that reaches into the band and a track that uses its stubs. The seeds on
-the band's copies come after the region's own seeds, but they take the issue cycles and
-seed buffer positions that are left. Where the match quota of a seed type exceeds
-what its own seeds need, they also take quota and grants.
+the band's copies come after the region's own seeds, but they take the issue
+cycles and seed buffer positions that are left. Where the match quota of a seed
+type exceeds what its own seeds need, they also take quota and grants. A
+candidate made of the band's copies alone is a guest at admission, so the flood
+adds no track of the band's stubs alone to the neighbour.
 
 Triplet engines
 ===============

@@ -156,5 +156,5 @@ no review of their own.
      - Unit tests ``match``, ``cand_buf``, ``admit``, ``model``. Top-level tests ``boundary_pileup``, ``boundary_port_truncation``, ``boundary_outside_band``, both builds.
    * - Region A's upper edge band is flooded with 128 stubs for each of its memories. Their copies take the write ports and the budget of region A + 1's memories, whose own later stubs are truncated, and they form pairs and take seed buffer positions there. The tracks of A + 1 change.
      - High
-     - Within each arrival cycle the router ranks a memory's primary copies ahead of the secondary copies and stores at most 8 secondary copies per memory and event. The seeding engines fetch the secondary inner stubs after the primary ones, so the pairs on the copies come last. The flood then truncates none of A + 1's own stubs while A + 1 holds at most 24 per memory, and delays none of its pairs on its own inner stubs. A pair of A + 1 with an outer stub in the band, a match window that reaches into it and a track that uses its stubs can still change, and the seeds on the copies take what issue cycles, seed buffer positions, quota and grants A + 1's own seeds leave (architecture manual, section "Edge bands").
-     - Unit tests ``router``, ``seed``, ``seed_types``, ``seed_triplet``, ``model`` and the router proof. Top-level test ``flood_band_own_stubs``, both builds. Top-level test ``flood_edge_band``, both builds, which still fails and is listed as a known failure.
+     - Within each arrival cycle the router ranks a memory's primary copies ahead of the secondary copies and stores at most 8 secondary copies per memory and event. The seeding engines fetch the secondary inner stubs after the primary ones, so the pairs on the copies come last. The flood then truncates none of A + 1's own stubs while A + 1 holds at most 24 per memory, and delays none of its pairs on its own inner stubs. A pair of A + 1 with an outer stub in the band, a match window that reaches into it and a track that uses its stubs can still change, and the seeds on the copies take what issue cycles, seed buffer positions, quota and grants A + 1's own seeds leave (architecture manual, section "Edge bands"). A candidate without a primary stub is a guest at admission, so the copies alone make no track of A + 1.
+     - Unit tests ``router``, ``seed``, ``seed_types``, ``seed_triplet``, ``admit``, ``model`` and the router proof. Top-level test ``flood_band_own_stubs``, both builds. Top-level test ``flood_edge_band``, both builds, which still fails and is listed as a known failure.

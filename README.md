@@ -54,7 +54,8 @@ flow is OpenROAD on ASAP7.
 - Duplicate removal within each region, one row of comparators per lane. Boundary
   duplicates are removed by ownership. A track belongs to the region that holds its
   L1 stub, or its projection into L1 where the candidate has no L1 stub, and the
-  other region's copy is dropped at admission as a guest.
+  other region's copy is dropped at admission as a guest. A region sends no track
+  without a stub of its own.
 - Output ranking by pT with per-region and global caps.
 - Double-banked constant tables, copied at the units that read them, with swaps at
   event boundaries, saturating counters, and readout records on a second
@@ -110,6 +111,12 @@ top-level tests. These parts of release 3.0 are open:
   double-precision fit (target 1.05). The constants or the arithmetic of the
   displaced build must change before the targets can be met, and the full-size
   runs of `make measure MEAS_BUILD=displaced` were not made.
+- In the displaced build a boundary track can be sent by two regions. A pair seed
+  of type 2 assumes `d0 = 0`, so for a track of a few millimetres of `d0` its
+  projection into L1 can miss the copy of the L1 stub and still lie inside its
+  own region, while the other region keeps the track on its L1 stub. The reference
+  model sends 2 of 7,927 tracks in acceptance twice at full size, and
+  `boundary_displaced_pair` is listed as a known failure.
 - Flooding isolation and fairness at eleven seed types run only in their quick
   forms.
 - The triplet engine and four of the five stages of the five-parameter Kalman lane
