@@ -650,8 +650,11 @@ RMS ratios of 1.239, 1.206 and 1.174 for ``rinv``, ``phi0`` and ``d0`` (target
 1.05). At commit ``f08bfa7``, ``ONLY="dmeas-efficiency dmeas-fit" DISPLACED=1
 TB_SEEDS=1 PARALLEL=2 dv/run_tests.sh`` reports their bench steps as passed, so
 the chip equals the model on these events, and their measure steps with the same
-figures as known failures (section "Known issues"). The full-size runs of ``make
-measure MEAS_BUILD=displaced`` were not made.
+figures as known failures (section "Known issues"). At commit ``92f24ac``, after
+the edge-band rules of the router, the seeding engines and admission, the quick
+efficiency is 26 of 32 (81.25 %), with the chip equal to the model, and the fit
+ratios are unchanged. The full-size runs of ``make measure MEAS_BUILD=displaced``
+on the chip were not made.
 
 Unit tests
 ==========
@@ -857,10 +860,14 @@ that have no eight-type counterpart are given in a table of their own.
      - 98.52 % ± 0.14 % (7,848 of 7,966 tracks in acceptance), met, and 0 of 7,966 boundary tracks sent by two regions. The chip was not run on these events at this commit
      - The 1,000 efficiency events
      - ``make meas-efficiency MEAS_ON=model MEAS_SIZE=full``, commit ``64705fb``
-   * - Efficiency and boundary tracks, reference model alone, primary copies ranked first, at most 8 secondary copies per memory and event and secondary inner stubs fetched after the primary ones
+   * - Efficiency and boundary tracks, reference model alone, primary copies ranked first, at most 8 secondary copies per memory and event, secondary inner stubs fetched after the primary ones and candidates without a primary stub taken as guests
      - 98.51 % ± 0.14 % (7,847 of 7,966 tracks in acceptance), met, and 0 of 7,966 boundary tracks sent by two regions. The chip was not run on these events at this commit
      - The 1,000 efficiency events
-     - ``make meas-efficiency MEAS_ON=model MEAS_SIZE=full``, commit FIGURE(commit)
+     - ``make meas-efficiency MEAS_ON=model MEAS_SIZE=full``, commit ``3fb2459``
+   * - Efficiency and boundary tracks of the displaced build, reference model alone, the same rules
+     - 85.71 % ± 0.39 % (6,794 of 7,927 tracks in acceptance), missed (target 90 %), and 2 of 7,927 boundary tracks sent by two regions (section "Known issues"). Before the three rules above the same run gave 85.88 % (6,808) and the same 2 tracks sent twice
+     - The 1,000 efficiency events of the displaced build
+     - ``make meas-efficiency MEAS_ON=model MEAS_SIZE=full MEAS_BUILD=displaced``, commit ``3fb2459``
    * - Boundary tracks sent by two regions
      - 0 of 7,966 tracks in acceptance. No target
      - The 1,000 efficiency events
@@ -2654,7 +2661,7 @@ and does not fail ``make test`` (section "Regression runs").
    * - Issue
      - Reason or status
    * - The displaced build misses its efficiency and fit accuracy targets
-     - On the four quick events of seed 1 at commit ``f08bfa7`` the chip, equal to the reference model in the bench steps, finds 84.38 % of the tracks in acceptance against the 90 % target and gives RMS ratios of 1.239, 1.206 and 1.174 for ``rinv``, ``phi0`` and ``d0`` against 1.05, mostly on tracks of pair seeds (section "Displaced build"). Only the measure steps ``dmeas-efficiency.measure`` and ``dmeas-fit.measure`` are listed in ``dv/known_failures.txt``. The full-size runs were not made
+     - On the four quick events of seed 1 at commit ``f08bfa7`` the chip, equal to the reference model in the bench steps, finds 84.38 % of the tracks in acceptance (81.25 % at commit ``92f24ac``) against the 90 % target and gives RMS ratios of 1.239, 1.206 and 1.174 for ``rinv``, ``phi0`` and ``d0`` against 1.05, mostly on tracks of pair seeds (section "Displaced build"). Only the measure steps ``dmeas-efficiency.measure`` and ``dmeas-fit.measure`` are listed in ``dv/known_failures.txt``. The full-size runs were not made
    * - Prompt-build proofs of the formatter and the Kalman lane not passing at the head
      - ``dv/eqy/records/run.sh a16f740`` fails its formatter proof at commit ``f339bdf``, because spy capture added ports to the formatter after the gold commit, and the Kalman lane proof had not ended there (section "Unit tests"). The other five record proofs pass
    * - ``make seeds`` not run at eight seed types
@@ -2704,7 +2711,9 @@ and does not fail ``make test`` (section "Regression runs").
    * - Unit benches whose stimulus does not follow the seed
      - The router, stub memory and unpacker benches use their own generator, so their seeds change only the random initial values
    * - A flood of a region's edge band can change the neighbouring region's tracks
-     - ``flood_edge_band`` fails in both builds and is listed in ``dv/known_failures.txt``. On seed 1 the track words of the region above the flooded one differ in FIGURE(events of 12 that differ, prompt build, ``make tb-flood_edge_band SEED=1``, commit) of the 12 events in the prompt build and in FIGURE(events of 12 that differ, displaced build, ``make tb-flood_edge_band SEED=1 TB_BUILD=displaced``, commit) in the displaced build, and both runs equal the model. The test places the neighbour's tracks anywhere in the region, so their pairs, match windows and stubs can reach into the flooded band. The flood truncates none of the neighbour's own stubs while it holds at most 24 per memory, and it changes no track of the neighbour whose pairs and match windows stay clear of the band, which ``flood_band_own_stubs`` checks in both builds. A pair of the neighbour with an outer stub in the band, a match window that reaches into it and a track that uses its stubs can still change, and the seeds on the band's copies take the issue cycles, seed buffer positions, quota and grants that the neighbour's own seeds leave (architecture manual, section "Edge bands"). The requirement of isolation is therefore met for floods that select the flooded region's memories alone (``meas-isolation``, ``flood_boundary``), not for a flood of an edge band
+     - ``flood_edge_band`` is listed in ``dv/known_failures.txt``. At commit ``92f24ac`` it passes on seed 1 in both builds. On seeds 1 to 10 the track words of the region above the flooded one differ in 3 of the 120 events in the prompt build (one event each on seeds 3, 4 and 9) and in 2 of the 120 events in the displaced build (seed 3), and the chip equals the model in every run (``make tb-flood_edge_band SEED=<n>``, with ``TB_BUILD=displaced``). Before primary copies were ranked first, secondary copies limited and fetched last and candidates without a primary stub taken as guests, 10 of the 12 events of seed 1 differed in the prompt build and 11 in the displaced build. The test places the neighbour's tracks anywhere in the region, so their pairs, match windows and stubs can reach into the flooded band. The flood truncates none of the neighbour's own stubs while it holds at most 24 per memory, and it changes no track of the neighbour whose pairs and match windows stay clear of the band, which ``flood_band_own_stubs`` checks in both builds (seeds 1 to 10 pass in both). A pair of the neighbour with an outer stub in the band, a match window that reaches into it and a track that uses its stubs can still change, and the seeds on the band's copies take the issue cycles, seed buffer positions, quota and grants that the neighbour's own seeds leave (architecture manual, section "Edge bands"). The residual cases were not traced one by one. The requirement of isolation is therefore met for floods that select the flooded region's memories alone (``meas-isolation``, ``flood_boundary``), not for every flood of an edge band
+   * - A boundary track can be sent by two regions in the displaced build
+     - A pair seed of type 2 assumes ``d0 = 0``. For a track of a few millimetres of ``d0`` its projection into L1 misses the copy of the L1 stub by more than the L1 window (about 60 phi units at 3.5 mm against a window of 14) and still lies inside its own region, so the candidate is not a guest, while the other region keeps the track on its primary L1 stub. The reference model sends 2 of the 7,927 tracks in acceptance of the displaced efficiency events twice (``make meas-efficiency MEAS_ON=model MEAS_SIZE=full MEAS_BUILD=displaced``, commit ``3fb2459``). ``boundary_displaced_pair`` reproduces the first of them and is listed in ``dv/known_failures.txt``. A wider ownership window for the L1 stub of a candidate without an L1 hit, tried in a scratch copy of the model, removed both and left the efficiency unchanged. It is not built
    * - ``isolation`` of the displaced build stops on its starting condition
      - The test asks that the arbiter state before the probe after the flood differ from that before the probe after the quiet event, so that the probe meets another grant order. With the grants divided between the regions, the model gives every region the same pointer and credit at both probes in the displaced build on seed 1, and the test fails before its comparison. It passes in the prompt build. The stimulus was not changed in time, and ``dtb-isolation`` is listed in ``dv/known_failures.txt``
    * - ``make spy-full-long`` fails its stimulus check

@@ -106,7 +106,8 @@ top-level tests. These parts of release 3.0 are open:
 - The displaced build passes its ten top-level tests against the reference model
   on seed 1 (`make tb-<test> TB_BUILD=displaced`, commit `e59504f`), but
   misses its targets on the four quick events of `make test`: the chip, equal to
-  the model, finds 84.38 % of the tracks in acceptance (target 90 %) and gives RMS
+  the model, finds 81.25 % of the tracks in acceptance at commit `92f24ac` (target
+  90 %, 84.38 % before the edge-band rules) and gives RMS
   ratios of 1.239, 1.206 and 1.174 for `rinv`, `phi0` and `d0` against the
   double-precision fit (target 1.05). The constants or the arithmetic of the
   displaced build must change before the targets can be met, and the full-size
@@ -239,7 +240,8 @@ keeps them marked as figures of the two-type build.
 | Efficiency, 60 % pile-up (target 98 %), 1,000 events, commit `a16f740` | 98.52 % ± 0.14 % (7,848 of 7,966 tracks in acceptance), met | `make meas-efficiency MEAS_SIZE=full` |
 | Boundary tracks sent by two regions, commit `a16f740`, guest rule by the innermost stub | 0 of 7,966 in the efficiency events, 0 of 3,147 in 200 events with a track across every region edge. That rule sends the tracks of `boundary_pileup`, `boundary_port_truncation` and `boundary_outside_band` twice | `meas-efficiency`, `meas-iso-base` with `measure.py duplicates` |
 | Efficiency and boundary tracks sent by two regions on the reference model alone, grants divided between the regions and guest rule by the position in L1, 1,000 events, commit `64705fb` | 98.52 % ± 0.14 % (7,848 of 7,966 tracks in acceptance), met, and 0 of 7,966 boundary tracks sent by two regions | `make meas-efficiency MEAS_ON=model MEAS_SIZE=full` |
-| Efficiency and boundary tracks sent by two regions on the reference model alone, primary copies ranked first, at most 8 secondary copies per memory and event and secondary inner stubs fetched last, 1,000 events, commit FIGURE(commit) | 98.51 % ± 0.14 % (7,847 of 7,966 tracks in acceptance), met, and 0 of 7,966 boundary tracks sent by two regions | `make meas-efficiency MEAS_ON=model MEAS_SIZE=full` |
+| Efficiency and boundary tracks sent by two regions on the reference model alone, primary copies ranked first, at most 8 secondary copies per memory and event secondary inner stubs fetched last and candidates without a primary stub taken as guests, 1,000 events, commit `3fb2459` | 98.51 % ± 0.14 % (7,847 of 7,966 tracks in acceptance), met, and 0 of 7,966 boundary tracks sent by two regions | `make meas-efficiency MEAS_ON=model MEAS_SIZE=full` |
+| Efficiency and boundary tracks sent by two regions of the displaced build on the reference model alone, the same rules, 1,000 events, commit `3fb2459` | 85.71 % ± 0.39 % (6,794 of 7,927 tracks in acceptance), missed (target 90 %), and 2 of 7,927 boundary tracks sent by two regions | `make meas-efficiency MEAS_ON=model MEAS_SIZE=full MEAS_BUILD=displaced` |
 | Fit accuracy, RMS against truth of the chip over that of a double-precision fit (target 1.05), 500 events, commit `a16f740` | 1.012 for `rinv`, 1.015 for `phi0`, 1.000 for `tanl` and `z0` (3,983 tracks), met | `make meas-fit MEAS_SIZE=full` |
 | Isolation, each region flooded in turn at four times its budget with stubs that select only its own memories, 200 events each, commit `a16f740` | No track word of another region changed in any of the eight floods, met | `make meas-isolation MEAS_SIZE=full` |
 | Isolation, each seed type of region 5 flooded in turn at four times its quota, 200 events each, commit `a16f740` | No track word of another region changed in any of the eight floods, met | `make meas-isolation MEAS_SIZE=full` |
