@@ -1896,8 +1896,10 @@ candidate buffer had taken type parameters, which slang cannot black-box. Its
 proof file now builds them with one region and one engine, and proves M18 in 44 s
 (``MUTANT_IDS=M18 make mutants``), rejecting its negative control.
 
-In the CI run on a fresh clone of commit ``e9556fe`` (eight cores, 1,137 s), 65
-rows were killed and 28 proved equivalent. Eight rows of the arbiter and the
+In the CI run on a fresh clone of commit ``ee27f7c`` (eight cores, 1,381 s), 65
+rows were killed and 28 proved equivalent. The rows of the router, the seeding
+engine and the admission lane follow the lines that do their jobs after the
+edge-band rules, with the same faults. Eight rows of the arbiter and the
 constants check follow the lines that took over their jobs when the grants were
 divided between the regions (M13, M17, M31, M68, M69, M74, M75 and M76), with the
 same fault. M17 now changes only the wait counter of the assertion

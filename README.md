@@ -248,7 +248,7 @@ keeps them marked as figures of the two-type build.
 | Fairness, 1,000 saturated events for each of the weight sets 4, 4, 1, 1, 1, 1, 1, 1 (the most unequal set the constants check accepts), 4, 3, 2, 1, 1, 1, 1, 1, 2, 2, 2, 2, 1, 1, 1, 1 and all weights 1, grants divided between the regions, commit `8720d64` | Worst deviation of a share from its weight share 0.00 %, 0.00 %, 0.06 % and 0.00 % (target 5 %), met | `make fairness` |
 | Readout isolation, the same stimulus with TREADY of the readout stream always high and with random stalls of up to 5,792 cycles, 200 events, commit `a16f740` | Track stream bit-identical on seeds 1 and 2 (1,077 and 1,071 track words, 150 and 146 records dropped) | `make readout-long SEED=1` and `SEED=2` |
 | Formal proofs (router at 2 links, arbiter at one region of 2 requesters and at two regions of 2 requesters each, both with 16 and with 1 match engine, unbounded), commit `79ae433` | 10 of 10 passed | `make formal` |
-| Mutants (93 rows), commit `e9556fe` | 65 killed, 28 proved equivalent by eqy, none waived, no survivor | `make mutants` in `make ci` |
+| Mutants (93 rows), commit `ee27f7c` | 65 killed, 28 proved equivalent by eqy, none waived, no survivor | `make mutants` in `make ci` |
 | Timing at 450 MHz, ASAP7 slow corner, before placement, commit `a16f740` | Every unit timed meets it, with worst slack 111.3 ps for control (commit `8c698bd`, after its APB response decode was registered), 401.6 ps for the candidate buffer, 419.5 ps for the match unit with one engine, 439.0 ps for the Kalman lane, 568.1 ps for seeding (one region, eight seed types), 783.5 ps and 723.8 ps for the arbiter at 64 and 88 requesters (commit `7b75323`, grants divided between the regions), 787.5 ps for the monitor, 869.0 ps for the formatter, 889.4 ps for one admission lane, 1,053.7 ps for admission with duplicate removal and 1,287.4 ps for one stub memory | `make -C syn timing-<unit>` |
 | Timing of spy capture, the monitor with it and the readout unit, commit `dc907c7` | 429.2 ps, 483.9 ps and 539.6 ps of slack at 450 MHz | `make -C syn timing UNIT=<module>` |
 | Timing of the router at 450 MHz, ASAP7 slow corner, before placement, commit `f7626c1` | 908.3 ps of slack at full size and 604.7 ps for the slice of one memory (`gct_router_mem`), met | `make -C syn timing-gct_router`, `make -C syn timing UNIT=gct_router_mem` |
@@ -264,7 +264,7 @@ keeps them marked as figures of the two-type build.
 | Layout of the other units | Not measured at eight seed types | `make -C syn pnr UNIT=<module>` |
 | Line and branch coverage of `rtl/` (target 90 % per file) | Not measured at eight seed types | `make coverage-run` |
 | CI on a fresh clone (target 45 minutes on two cores), commit `e59504f` | 3,971 s on two cores (`taskset -c 0,1`), 7,893 s of CPU, 301 passed, 2 failed. The target is missed. The two failures, a bench fault of `ctrl_disp` and a proof file of M18 that could not be read, were mended without an RTL change | `.ci/run` |
-| CI on a fresh clone, all eight cores, commit `e9556fe` | 1,137 s, 7,772 s of CPU, 324 passed, 0 failed, with the measure steps of `dmeas-efficiency` and `dmeas-fit`, `flood_edge_band` of both builds and `isolation` of the displaced build failed as listed | `.ci/run` |
+| CI on a fresh clone, all eight cores, commit `ee27f7c` | 1,381 s, 9,234 s of CPU, 328 passed, 0 failed, with the measure steps of `dmeas-efficiency` and `dmeas-fit`, `isolation` and `boundary_displaced_pair` of the displaced build failed as listed | `.ci/run` |
 
 The verification report gives every figure with its conditions, and its
 known-issues list says what is missing or failing.
