@@ -134,9 +134,9 @@ Isolation and ownership
 =======================
 
 The faults below were found in the built block with match quotas on every seed
-type, with boundary tracks that lose their L1 stub, and with a flood placed in an
-edge band. The architecture was changed for each of them, and those changes had
-no review of their own.
+type, with boundary tracks that lose their L1 stub, with a flood placed in an
+edge band and with displaced boundary tracks. The architecture was changed for
+each of them but the last, and those changes had no review of their own.
 
 .. list-table::
    :header-rows: 1
@@ -157,4 +157,8 @@ no review of their own.
    * - Region A's upper edge band is flooded with 128 stubs for each of its memories. Their copies take the write ports and the budget of region A + 1's memories, whose own later stubs are truncated, and they form pairs and take seed buffer positions there. The tracks of A + 1 change.
      - High
      - Within each arrival cycle the router ranks a memory's primary copies ahead of the secondary copies and stores at most 8 secondary copies per memory and event. The seeding engines fetch the secondary inner stubs after the primary ones, so the pairs on the copies come last. The flood then truncates none of A + 1's own stubs while A + 1 holds at most 24 per memory, and delays none of its pairs on its own inner stubs. A pair of A + 1 with an outer stub in the band, a match window that reaches into it and a track that uses its stubs can still change, and the seeds on the copies take what issue cycles, seed buffer positions, quota and grants A + 1's own seeds leave (architecture manual, section "Edge bands"). A candidate without a primary stub is a guest at admission, so the copies alone make no track of A + 1.
-     - Unit tests ``router``, ``seed``, ``seed_types``, ``seed_triplet``, ``admit``, ``model`` and the router proof. Top-level test ``flood_band_own_stubs``, both builds. Top-level test ``flood_edge_band``, both builds, which still fails and is listed as a known failure.
+     - Unit tests ``router``, ``seed``, ``seed_types``, ``seed_triplet``, ``admit``, ``model`` and the router proof. Top-level test ``flood_band_own_stubs``, both builds. Top-level test ``flood_edge_band``, both builds, which still fails on some seeds and is listed as a known failure.
+   * - In the displaced build a track of ``d0`` = 3.5 mm crosses from region 0 at L1 into region 7. Region 7 seeds it as a pair of type 2, which assumes ``d0 = 0``, and its projection into L1 misses the copy of the L1 stub and lies inside region 7, while region 0 keeps the track on its primary L1 stub. Both regions send it.
+     - Medium
+     - None yet. A wider ownership window for the L1 stub of a candidate without an L1 hit removed both such tracks of the displaced efficiency events in a scratch copy of the model, and is not built. Listed as a known issue.
+     - Top-level test ``boundary_displaced_pair``, displaced build, listed as a known failure.
