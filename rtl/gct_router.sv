@@ -192,9 +192,8 @@ module gct_router
   logic [NumLinks-1:0][NumRegionsMax-1:0] region_mask_d, region_mask_q;
   logic [NumLinks-1:0][gct_pkg::MemsPerRegion-1:0] mem_mask_d, mem_mask_q;
   logic [NumLinks-1:0] unrouted_d, unrouted_q;
-  stub_t                             copy_d        [NumLinks];
+  stub_t                             copy_d [NumLinks];
   logic  [NumLinks-1:0][RegionW-1:0] home_d;
-  logic  [NumLinks-1:0][RegionW-1:0] home_region_q;
 
   always_comb begin
     for (int l = 0; l < NumLinks; l++) begin
@@ -258,12 +257,10 @@ module gct_router
       region_mask_q <= '0;
       mem_mask_q    <= '0;
       unrouted_q    <= '0;
-      home_region_q <= '0;
     end else begin
       region_mask_q <= region_mask_d;
       mem_mask_q    <= mem_mask_d;
       unrouted_q    <= unrouted_d;
-      home_region_q <= home_d;
     end
   end
 
@@ -294,7 +291,7 @@ module gct_router
 
     for (genvar l = 0; l < NumLinks; l++) begin : gen_req
       assign req[l]     = region_mask_q[l][Region] && mem_mask_q[l][Index];
-      assign primary[l] = home_region_q[l] == RegionW'(Region);
+      assign primary[l] = home_q[1][l] == RegionW'(Region);
     end
 
     gct_router_mem #(

@@ -170,7 +170,7 @@ module gct_seed_engine
   logic        [  MemBanks-1:0] row_stored;
   logic        [  MemBanks-1:0] row_primary;
   logic        [  MemBanks-1:0] row_secondary;
-  logic        [  MemDepth-1:0] fetch_left_q;
+  logic        [  MemDepth-1:0] primary_left_q;
   logic        [  MemDepth-1:0] secondary_left_q;
   logic        [  MemDepth-1:0] primary_pick;
   logic        [  MemDepth-1:0] secondary_pick;
@@ -183,11 +183,11 @@ module gct_seed_engine
   logic signed [        ZW-1:0] probe_z_q;
 
   assign fetching = active_q && cycle_q >= PhaseW'(FetchFirst) && cycle_q <= PhaseW'(FetchLast);
-  assign primary_pick = fetch_left_q & ~(prefix_or(fetch_left_q) << 1);
+  assign primary_pick = primary_left_q & ~(prefix_or(primary_left_q) << 1);
   assign secondary_pick = secondary_left_q & ~(prefix_or(secondary_left_q) << 1);
-  assign fetch_pick = fetch_left_q != '0 ? primary_pick : secondary_pick;
+  assign fetch_pick = primary_left_q != '0 ? primary_pick : secondary_pick;
   assign fetch_addr = encode(fetch_pick);
-  assign fetch_valid = fetching && (fetch_left_q | secondary_left_q) != '0;
+  assign fetch_valid = fetching && (primary_left_q | secondary_left_q) != '0;
 
   always_comb begin
     for (int b = 0; b < MemBanks; b++) begin
@@ -202,16 +202,16 @@ module gct_seed_engine
   // probed in cycle FetchFirst + n. A copy is in one mask only, so the pick clears both.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fetch_left_q     <= '0;
+      primary_left_q   <= '0;
       secondary_left_q <= '0;
     end else if (start_i) begin
-      fetch_left_q     <= '0;
+      primary_left_q   <= '0;
       secondary_left_q <= '0;
     end else if (loading && inner_i.valid) begin
-      fetch_left_q[{inner_i.row, BankW'(0)}+:MemBanks]     <= row_primary;
+      primary_left_q[{inner_i.row, BankW'(0)}+:MemBanks]   <= row_primary;
       secondary_left_q[{inner_i.row, BankW'(0)}+:MemBanks] <= row_secondary;
     end else if (fetching) begin
-      fetch_left_q     <= fetch_left_q & ~fetch_pick;
+      primary_left_q   <= primary_left_q & ~fetch_pick;
       secondary_left_q <= secondary_left_q & ~fetch_pick;
     end
   end
@@ -465,10 +465,11 @@ module gct_seed_engine
   `GCT_ASSERT(load_before_fetch, fetching |-> !inner_i.valid)
   `GCT_ASSERT(fetch_valid_copy, fetch_valid |-> CountW'(fetch_addr) < inner_count_q)
   `GCT_ASSERT(fetch_primary_first,
-              fetch_valid |-> inner_primary_q[fetch_addr] == (fetch_left_q != '0))
+              fetch_valid |-> inner_primary_q[fetch_addr] == (primary_left_q != '0))
   `GCT_ASSERT(fetch_in_order, fetch_valid && probe_valid_q |-> fetch_key > $past(fetch_key))
-  `GCT_ASSERT(fetch_all,
-              active_q && cycle_q > PhaseW'(FetchLast) |-> (fetch_left_q | secondary_left_q) == '0)
+  `GCT_ASSERT(
+      fetch_all,
+      active_q && cycle_q > PhaseW'(FetchLast) |-> (primary_left_q | secondary_left_q) == '0)
   `GCT_ASSERT(queue_no_overflow, push |-> tail_q < PtrW'(MemDepth))
   `GCT_ASSERT(seed_write_after_hold, wr_valid_o |-> cycle_q > PhaseW'(PageHold))
   `GCT_ASSERT(calc_within_window, calc_valid |-> active_q && cycle_q < PhaseW'(DoneCycle))

@@ -3,16 +3,15 @@
 module gct_router_check
   import gct_pkg::*;
 #(
-    parameter  int unsigned NumLinks       = gct_pkg::NumLinks,
-    parameter  int unsigned NumRegions     = gct_pkg::NumRegions,
-    parameter  int unsigned MemsPerRegion  = gct_pkg::MemsPerRegion,
-    parameter  int unsigned SecondaryLimit = 8,
-    localparam int unsigned NumMemories    = NumRegions * MemsPerRegion,
-    localparam int unsigned ConstBanks     = 2,
-    localparam int unsigned PageW          = $clog2(MemPages),
-    localparam int unsigned LinkIdxW       = (NumLinks > 1) ? $clog2(NumLinks) : 1,
-    localparam int unsigned MemIdxW        = (NumMemories > 1) ? $clog2(NumMemories) : 1,
-    localparam int unsigned PickW          = 1 + LinkIdxW + CycleW + MemIdxW
+    parameter  int unsigned NumLinks      = gct_pkg::NumLinks,
+    parameter  int unsigned NumRegions    = gct_pkg::NumRegions,
+    parameter  int unsigned MemsPerRegion = gct_pkg::MemsPerRegion,
+    localparam int unsigned NumMemories   = NumRegions * MemsPerRegion,
+    localparam int unsigned ConstBanks    = 2,
+    localparam int unsigned PageW         = $clog2(MemPages),
+    localparam int unsigned LinkIdxW      = (NumLinks > 1) ? $clog2(NumLinks) : 1,
+    localparam int unsigned MemIdxW       = (NumMemories > 1) ? $clog2(NumMemories) : 1,
+    localparam int unsigned PickW         = 1 + LinkIdxW + CycleW + MemIdxW
 ) (
     input logic clk_i,
     input logic rst_ni,

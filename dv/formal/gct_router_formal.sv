@@ -3,16 +3,15 @@
 module gct_router_formal
   import gct_pkg::*;
 #(
-    parameter  int unsigned NumLinks       = 2,
-    parameter  int unsigned NumRegions     = 1,
-    parameter  int unsigned MemsPerRegion  = 2,
-    parameter  int unsigned SecondaryLimit = 8,
-    localparam int unsigned NumMemories    = NumRegions * MemsPerRegion,
-    localparam int unsigned ConstBanks     = 2,
-    localparam int unsigned PageW          = $clog2(MemPages),
-    localparam int unsigned LinkIdxW       = (NumLinks > 1) ? $clog2(NumLinks) : 1,
-    localparam int unsigned MemIdxW        = (NumMemories > 1) ? $clog2(NumMemories) : 1,
-    localparam int unsigned PickW          = 1 + LinkIdxW + CycleW + MemIdxW
+    parameter  int unsigned NumLinks      = 2,
+    parameter  int unsigned NumRegions    = 1,
+    parameter  int unsigned MemsPerRegion = 2,
+    localparam int unsigned NumMemories   = NumRegions * MemsPerRegion,
+    localparam int unsigned ConstBanks    = 2,
+    localparam int unsigned PageW         = $clog2(MemPages),
+    localparam int unsigned LinkIdxW      = (NumLinks > 1) ? $clog2(NumLinks) : 1,
+    localparam int unsigned MemIdxW       = (NumMemories > 1) ? $clog2(NumMemories) : 1,
+    localparam int unsigned PickW         = 1 + LinkIdxW + CycleW + MemIdxW
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -61,10 +60,9 @@ module gct_router_formal
   );
 
   gct_router_check #(
-      .NumLinks      (NumLinks),
-      .NumRegions    (NumRegions),
-      .MemsPerRegion (MemsPerRegion),
-      .SecondaryLimit(SecondaryLimit)
+      .NumLinks     (NumLinks),
+      .NumRegions   (NumRegions),
+      .MemsPerRegion(MemsPerRegion)
   ) u_check (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),

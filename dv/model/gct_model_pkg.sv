@@ -9,7 +9,6 @@ package gct_model_pkg;
   localparam int unsigned CauseFrame = 2;
   localparam int unsigned TypeSlots = 16;
   localparam int unsigned RegionPhiSpan = 1 << PhiLocalW;
-  localparam int unsigned SecondaryLimit = 8;
   localparam logic [31:0] CrcPoly = 32'h04C1_1DB7;
   localparam logic [31:0] CrcInit = 32'hFFFF_FFFF;
   localparam int unsigned CntMax = (1 << CntW) - 1;

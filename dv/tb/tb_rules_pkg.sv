@@ -7,7 +7,6 @@ package tb_rules_pkg;
   localparam int unsigned Chi2LayerMax = (1 << Chi2LayerW) - 1;
   localparam int unsigned Chi2Max = (1 << Chi2W) - 1;
   localparam int unsigned CountMax = (1 << CntW) - 1;
-  localparam int unsigned SecondaryLimit = 8;
 
   typedef struct {
     longint phi;
