@@ -1032,11 +1032,12 @@ words but never alters, drops or reorders them.
 Readout
 =======
 
-After the output formatter has finished an event, the monitor writes a readout
-record of four 64-bit words into the readout FIFO (64 words), in cycle 729 of
-the event. A word counts against the 64 until the stream accepts it. If fewer
-than four words are free, the record is dropped whole and counted. The FIFO
-drains to the readout stream, which the DAQ may stall for any time. Nothing in
+After the output formatter has finished an event, the monitor takes a readout
+record of four 64-bit words in cycle 729 of the event and writes its four words
+into the readout FIFO (64 words) in cycles 730 to 733, so it is complete from
+cycle 734. A word counts against the 64 until the stream accepts it. If fewer than
+four words are free in cycle 729, the record is dropped whole and counted. The
+FIFO drains to the readout stream, which the DAQ may stall for any time. Nothing in
 the readout path affects the track path.
 
 .. list-table:: Readout record
@@ -1222,7 +1223,8 @@ the readout record.
 
 The readout stream sends readout records and spy segments whole and never mixes
 their words. Whenever the stream is between packets, a complete readout record in
-the FIFO goes first, and otherwise the next segment of a ready spy record. With
+the FIFO goes first, and otherwise the next segment of a ready spy record. A
+packet is chosen in the cycle before its first word is presented. With
 ``ro_tready_i`` held high, a slot adds at most one readout record of four words and
 a segment takes at most 64 cycles, so spy capture never fills the FIFO. Spy
 capture reads copies of the link words and of the output words, and nothing in it
@@ -1235,7 +1237,8 @@ Every register is 32 bits. Bits outside the listed fields read 0 and are not
 kept. Register and table accesses complete in the first cycle of the access
 phase. Table reads are served from a copy that only APB uses, so they keep this
 timing under any traffic. Every access from 0x0100 to 0x0FFF, mapped or not,
-takes two wait states. An access to an unmapped address, a write to a read-only
+takes two wait states. A counter read returns the value that the counter holds in
+the cycle before the access completes. An access to an unmapped address, a write to a read-only
 register and a write to a constant bank in use complete with ``pslverr_o`` and
 have no effect. Reads of unmapped addresses return 0. A read of
 ``COUNTER_CLEAR`` returns 0 without ``pslverr_o``.
