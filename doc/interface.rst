@@ -418,24 +418,28 @@ Inner stub ``i`` and outer stub ``j`` form a compatible pair when
 * ``|phi_j - phi_i| <= pair_dphi[s]``, and
 * ``|z_j - z_i| <= pair_dz[s]``.
 
-The inner stubs are fetched one per cycle, first the primary copies in address
-order and then the secondary copies in address order. The fetch position
-``p(i)`` of the inner stub at address ``i`` is therefore the number of primary
-copies below it when it is primary, and the number of primary copies in the
-memory plus the number of secondary copies below it when it is secondary. The compatible pairs
-are ordered by ``(p(i), j)``, and pair ``k`` has the issue cycle
+The inner stubs are visited one per cycle in three groups, each in address order:
 
-* ``t_0 = p(i_0) + 1``
-* ``t_k = max(p(i_k) + 1, t_(k-1) + 1)``
+1. every primary inner copy, with the primary outer copies,
+2. every secondary inner copy, with all outer copies,
+3. every primary inner copy that is compatible with a secondary outer copy, with
+   the secondary outer copies.
+
+Visit ``v`` counts from 0 across the groups, so group 2 starts at the number of
+primary inner copies and group 3 follows the last secondary one. Visit ``v`` forms
+the compatible pairs of its inner stub with the outer copies of its group. The
+pairs are ordered by ``(v, j)``, and pair ``k`` has the issue cycle
+
+* ``t_0 = v_0 + 1``
+* ``t_k = max(v_k + 1, t_(k-1) + 1)``
 
 and is issued when ``t_k <= 47``. The issued pairs are therefore a prefix of the
 list. The others are counted as pair truncation.
 
-A pair on a secondary inner stub is a guest unless the track crosses the region
-boundary between L1 and the inner layer, so these pairs come last. A
-neighbour's copies therefore delay no pair on the region's own inner stubs, and
-where none of those pairs holds a secondary outer stub, they get the same issue
-cycles and seed buffer positions as without the copies.
+Every pair of two primary copies comes before the pairs with a secondary copy, and
+its visit depends on the primary copies alone. The copies of a neighbour's edge
+band therefore change neither the issue cycles nor the seed buffer positions of
+the pairs on a region's own stubs.
 
 Tracklet arithmetic
 -------------------
@@ -485,7 +489,8 @@ where
    phi_w = sat(phi0_p - ((rinv_p * R) >>> 12), 18)
    z_w   = sat(z0 + ((tanl * R) >>> 9), 18)
 
-The confirming stub is the one in the window with the smallest
+A pair of two primary copies takes only the primary copies of the third memory,
+and every other pair takes all of them. The confirming stub is the one in the window with the smallest
 ``|(c.phi << 2) - phi_w|``, ties going to the lower address. A pair with no stub in
 the window gives no seed, and a pair never gives more than one. With ``c`` the
 confirming stub, the triplet helix is
@@ -521,8 +526,9 @@ in the ``d0`` line negates the product before the shift.
 
 A triplet passes the cuts when ``|rinv| <= rinv_max[s]``, ``|z0| <= z0_max[s]``
 and ``|d0| <= d0_max[s]``, with the corrected ``rinv``. Passing triplets enter the
-seed buffer by the rules of the pair types, in the issue order of their pairs. A
-triplet seed holds its helix with ``d0`` and the addresses of its three stubs. The
+seed buffer by the rules of the pair types, in the issue order of their pairs, so a
+triplet of three primary copies keeps its seed buffer position whatever copies of
+the neighbour's band the memories hold. A triplet seed holds its helix with ``d0`` and the addresses of its three stubs. The
 pair truncation of a triplet type counts its pairs as for a pair type, and its
 seed-buffer truncation counts the passing triplets beyond the sixteenth. A pair
 that finds no third stub, or whose triplet fails a cut, is not counted.
@@ -639,14 +645,27 @@ lower types. For each candidate:
 
 1. A candidate with an L1 hit is a guest when its L1 stub is a secondary copy. A
    candidate without one is a guest when its projection into L1 lies outside the
-   region, or when none of its stubs is a primary copy. A guest is dropped and
-   counted.
-2. Otherwise, if an admitted candidate of the region has the same hit mask and
+   region, and when none of its stubs is a primary copy while the router refused
+   a copy for some memory of the region in the event (port or budget truncation).
+2. Otherwise the candidate is a guest when it shares at least two stubs with a
+   guest of rule 1 of the region whose L1 position ranks higher.
+3. Otherwise, if an admitted candidate of the region has the same hit mask and
    the same origin in every hit layer, the candidate is merged into it. It is
    dropped and counted.
-3. Otherwise, if type ``s`` has admitted fewer than ``fit_quota[r][s]``
+4. Otherwise, if type ``s`` has admitted fewer than ``fit_quota[r][s]``
    candidates, the candidate is admitted into the next slot of type ``s``.
-4. Otherwise it is counted as fit truncation of requester ``(r, s)``.
+5. Otherwise it is counted as fit truncation of requester ``(r, s)``.
+
+A guest is dropped and counted. The L1 position of a candidate ranks 2 when it has
+an L1 hit, 1 when it is of a triplet type without one, and 0 when it is of a pair
+type without one. Two candidates share a stub when both have a hit in the same
+layer with the same origin. Rule 2 compares a candidate with the guests of rule 1
+of the whole event, before and after it in canonical order. A guest after it that
+meets rule 2 empties the slot of an admitted candidate, which is then counted as a
+guest. The slot is not taken again, and no later candidate is merged into it. Of
+the guests of rule 1 with rank 1 or 2, the first 8 of the event in canonical order
+are compared with the candidates after them, and the others only with the
+candidates before them.
 
 Slots that receive no candidate are empty for the event.
 
@@ -935,15 +954,24 @@ depend on any order. Removed tracks are counted per region of ``A``.
 
 A track is never removed by a track of another region. Across a region boundary
 duplicates are removed by ownership instead. A track belongs to the region that
-holds its position in L1, so the copy found by the other region is a guest and is
-dropped at admission. That position is the L1 stub itself where the candidate has
-one, and the projection into L1 where it has none. A region never sends a track
-without one of its own stubs, so a track of the neighbour's stubs alone whose L1
-stub is missing is sent by neither region. Both regions decide from their
-own candidate alone, so a flood of one region cannot decide for the other. A
-boundary track is sent by both regions, or by neither, only when the two
-positions fall on opposite sides of the edge, which needs the projection of one
-copy to cross the edge that the other copy's L1 stub, or projection, does not.
+holds its position in L1, and the candidates of the other region are guests,
+dropped at admission. That position is the L1 stub where a candidate has one, and
+its projection into L1 where it has none. A region holds copies of the stubs in
+the neighbour's edge band and forms from them the candidates that the neighbour
+forms, with the same arithmetic 16384 phi units apart, so the two regions decide
+every such candidate in opposite ways. Rule 2 of admission makes the candidates of
+one track agree: where one of them holds the L1 stub, or a triplet's projection,
+the candidates with a less exact position follow it. A track of the neighbour's
+stubs alone is taken only while the router refused no copy for the region, so that
+a flood of the neighbour's band makes no track of its stubs alone. Each region
+decides from its own memories, so a flood of one region decides nothing for the
+other.
+
+The two regions see different stubs when a stub of the track lies outside the
+other region's edge band or the router refused its copy, and the track can then be
+sent twice or lost. It can also be sent twice or lost when two of its candidates
+with L1 positions of the same rank fall on opposite sides of the edge, or when the
+guest that rule 2 needs comes after 8 other guests of rank 1 or 2.
 
 Output
 ======
@@ -1642,6 +1670,9 @@ Capacities
    * - Fit candidates per region
      - 12, split by the fit quotas
      - Fit truncation per requester
+   * - Guests of rank 1 or 2 compared with later candidates, per region
+     - 8
+     - Not counted
    * - Tracks per region
      - ``region_cap``
      - Region-cap drops
