@@ -17,12 +17,16 @@ module admit_bench
   localparam int unsigned NumPos = Types * SeedsPerEngine;
   localparam int unsigned NumRows = NumPos / SeedsPerPass;
   localparam int unsigned NumSlots = ThreadsPerLane;
-  localparam int unsigned NumDirected = 12;
+  localparam int unsigned NumDirected = 19;
   localparam int unsigned NumEvents = NumDirected + NumRandom;
   localparam int unsigned NarrowMax = 63;
-  // the quotas of an event go out on the table write bus in the slot before its window
-  localparam int unsigned FirstStart = 100;
+  // The quotas of an event go out on the table write bus in the slot before its window. The
+  // router reports an event about two and a half slots before its admission starts, as in the
+  // schedule, so the reports of the next two events arrive while it waits.
   localparam int unsigned LoadLead = EventGap - 1;
+  localparam int unsigned RefusalLead = 2 * EventGap + EventGap / 2 + 10;
+  localparam int unsigned FirstStart = RefusalLead + 20;
+  localparam int unsigned NumMemories = gct_pkg::NumRegions * MemsPerRegion;
   localparam int unsigned ReadDeadline = 48;
   localparam int unsigned WriteDeadline = 80;
   localparam int unsigned RunEnd = FirstStart + EventGap * NumEvents + WriteDeadline + 4;
@@ -62,6 +66,10 @@ module admit_bench
   logic        [AdmitCountW-1:0] rpt_guest [Regions];
   logic        [AdmitCountW-1:0] rpt_merge [Regions];
   logic        [     SeedIdxW:0] rpt_trunc [Regions] [Types];
+  logic                          rtr_valid;
+  logic        [       EvtW-1:0] rtr_event;
+  logic        [     TruncW-1:0] rtr_port  [NumMemories];
+  logic        [     TruncW-1:0] rtr_budget[NumMemories];
 
   function automatic cand5_t widen(cand_t cand, logic [D0W-1:0] d0);
     cand5_t wide;
@@ -77,18 +85,22 @@ module admit_bench
         .cand_in_t (cand5_t),
         .fit_in_t  (fit5_wr_t)
     ) u_dut (
-        .clk_i          (clk),
-        .rst_ni         (rst_n),
-        .win_admit_i    (win),
-        .const_wr_i     (const_wr),
-        .cb_rd_o        (cb_rd),
-        .cb_rd_data_i   (cb_rd_data),
-        .fit_wr_o       (fit_wr),
-        .rpt_valid_o    (rpt_valid),
-        .rpt_event_o    (rpt_event),
-        .rpt_guest_o    (rpt_guest),
-        .rpt_merge_o    (rpt_merge),
-        .rpt_fit_trunc_o(rpt_trunc)
+        .clk_i             (clk),
+        .rst_ni            (rst_n),
+        .win_admit_i       (win),
+        .const_wr_i        (const_wr),
+        .rtr_rpt_valid_i   (rtr_valid),
+        .rtr_rpt_event_i   (rtr_event),
+        .rtr_port_trunc_i  (rtr_port),
+        .rtr_budget_trunc_i(rtr_budget),
+        .cb_rd_o           (cb_rd),
+        .cb_rd_data_i      (cb_rd_data),
+        .fit_wr_o          (fit_wr),
+        .rpt_valid_o       (rpt_valid),
+        .rpt_event_o       (rpt_event),
+        .rpt_guest_o       (rpt_guest),
+        .rpt_merge_o       (rpt_merge),
+        .rpt_fit_trunc_o   (rpt_trunc)
     );
   end else begin : g_dut
     cand_row_t rd_data[Regions];
@@ -112,18 +124,22 @@ module admit_bench
         .NumRegions(Regions),
         .NumTypes  (Types)
     ) u_dut (
-        .clk_i          (clk),
-        .rst_ni         (rst_n),
-        .win_admit_i    (win),
-        .const_wr_i     (const_wr),
-        .cb_rd_o        (cb_rd),
-        .cb_rd_data_i   (rd_data),
-        .fit_wr_o       (wr),
-        .rpt_valid_o    (rpt_valid),
-        .rpt_event_o    (rpt_event),
-        .rpt_guest_o    (rpt_guest),
-        .rpt_merge_o    (rpt_merge),
-        .rpt_fit_trunc_o(rpt_trunc)
+        .clk_i             (clk),
+        .rst_ni            (rst_n),
+        .win_admit_i       (win),
+        .const_wr_i        (const_wr),
+        .rtr_rpt_valid_i   (rtr_valid),
+        .rtr_rpt_event_i   (rtr_event),
+        .rtr_port_trunc_i  (rtr_port),
+        .rtr_budget_trunc_i(rtr_budget),
+        .cb_rd_o           (cb_rd),
+        .cb_rd_data_i      (rd_data),
+        .fit_wr_o          (wr),
+        .rpt_valid_o       (rpt_valid),
+        .rpt_event_o       (rpt_event),
+        .rpt_guest_o       (rpt_guest),
+        .rpt_merge_o       (rpt_merge),
+        .rpt_fit_trunc_o   (rpt_trunc)
     );
   end
 
@@ -133,6 +149,9 @@ module admit_bench
   logic ev_bank[NumEvents];
   logic [NumSeedTypesMax-1:0][FitQuotaW-1:0] ev_quota[NumEvents][Regions];
   string ev_name[NumEvents];
+  bit ev_refused[NumEvents][Regions];
+  logic [TruncW-1:0] ev_port[NumEvents][NumMemories];
+  logic [TruncW-1:0] ev_budget[NumEvents][NumMemories];
 
   cand_t exp_slot[NumEvents][Regions][NumSlots];
   int unsigned exp_guest[NumEvents][Regions];
@@ -238,6 +257,16 @@ module admit_bench
     return twin;
   endfunction
 
+  // the stubs of base in the given layers, where both hit them
+  function automatic cand_t sharing(cand_t cand, cand_t base, logic [NumLayers-1:0] layers);
+    for (int l = 0; l < NumLayers; l++) begin
+      if (layers[l] && cand.hit[l] && base.hit[l]) begin
+        cand.stub[l].origin = base.stub[l].origin;
+      end
+    end
+    return cand;
+  endfunction
+
   function automatic logic [NumLayers-1:0] random_hit();
     logic [NumLayers-1:0] hit;
     do begin
@@ -289,6 +318,30 @@ module admit_bench
       3: begin
         if (missing < NumLayers) begin
           near.stub[missing].origin = origin_of(5, missing);
+        end
+      end
+      // the L1 hit taken away or added, which changes the rank and keeps the other stubs
+      5: begin
+        if (cand.hit[0] && $countones(cand.hit) > 2) begin
+          near.hit[0]  = 1'b0;
+          near.stub[0] = '0;
+        end else if (!cand.hit[0]) begin
+          near.hit[0]          = 1'b1;
+          near.stub[0].origin  = origin_of(9, 0);
+          near.stub[0].primary = 1'($urandom_range(0, 1));
+        end
+      end
+      // the two innermost hit layers kept, the others from another track
+      6: begin
+        int unsigned kept;
+        kept = 0;
+        for (int l = 0; l < NumLayers; l++) begin
+          if (cand.hit[l]) begin
+            if (kept >= 2) begin
+              near.stub[l].origin = origin_of(11, l);
+            end
+            kept++;
+          end
         end
       end
       // other primary bits of the outer stubs where the innermost stub is an L1 stub or a
@@ -364,6 +417,7 @@ module admit_bench
         out.outside[r].push_back(ev_cand[e][r][p].outside);
       end
     end
+    out.refused[r] = ev_refused[e][r];
     model.admit(r, out);
     for (int k = 0; k < n_slots; k++) begin
       exp_slot[e][r][k] = out.lane[r][k];
@@ -379,10 +433,42 @@ module admit_bench
     return exp_guest[e][r] > NarrowMax || exp_merge[e][r] > NarrowMax;
   endfunction
 
+  // router refusals of a region in one memory, port truncation, budget truncation or both
+  task automatic refuse_in(int unsigned e, int unsigned r, int unsigned index, bit port,
+                           bit budget);
+    int unsigned m;
+    m = r * MemsPerRegion + index;
+    if (port) begin
+      ev_port[e][m] = TruncW'($urandom_range(1, 2 ** TruncW - 1));
+    end
+    if (budget) begin
+      ev_budget[e][m] = TruncW'($urandom_range(1, 2 ** TruncW - 1));
+    end
+    ev_refused[e][r] = ev_refused[e][r] || port || budget;
+  endtask
+
+  task automatic set_refusal(int unsigned e, int unsigned r, bit on);
+    ev_refused[e][r] = 1'b0;
+    for (int i = 0; i < MemsPerRegion; i++) begin
+      ev_port[e][r*MemsPerRegion+i]   = '0;
+      ev_budget[e][r*MemsPerRegion+i] = '0;
+    end
+    if (on) begin
+      int unsigned kind;
+      kind = $urandom_range(0, 2);
+      refuse_in(e, r, $urandom_range(0, MemsPerRegion - 1), kind != 1, kind != 0);
+      if ($urandom_range(0, 2) == 0) begin
+        refuse_in(e, r, $urandom_range(0, MemsPerRegion - 1), $urandom_range(0, 1) == 1,
+                  $urandom_range(0, 1) == 1);
+      end
+    end
+  endtask
+
   task automatic clear_event(int unsigned e, string name);
     ev_name[e] = name;
     ev_bank[e] = 1'($urandom_range(0, 1));
     for (int r = 0; r < n_regions; r++) begin
+      set_refusal(e, r, $urandom_range(0, 1) == 1);
       ev_quota[e][r] = even_quota();
       for (int p = 0; p < n_pos; p++) begin
         ev_cand[e][r][p] = '0;
@@ -401,6 +487,7 @@ module admit_bench
     clear_event(e, "guests");
     for (int r = 0; r < n_regions; r++) begin
       cand_t c;
+      set_refusal(e, r, 1'b1);
       ev_quota[e][r] = '0;
       ev_quota[e][r][0] = 4'd6;
       for (int s = 1; s < 7 && s < n_types; s++) begin
@@ -413,8 +500,8 @@ module admit_bench
       ev_cand[e][r][1] = c;
       // no L1 stub and the outside flag set
       ev_cand[e][r][2] = make_cand(r, 2, 6'b111100, 300 + r, 1'b0);
-      // no L1 stub, outside clear and every stub a secondary copy, then its twin with a
-      // primary L6 stub, which is admitted
+      // no L1 stub, outside clear and every stub a secondary copy in a region with a refusal,
+      // then its twin with a primary L6 stub, which is admitted
       c = secondary_only(make_cand(r, 3, 6'b110100, 400 + r, 1'b1));
       ev_cand[e][r][3] = c;
       c = twin_of(c, 9);
@@ -655,6 +742,331 @@ module admit_bench
         end
       end
     end
+
+    e = 12;
+    clear_event(e, "refusals by region");
+    for (int r = 0; r < n_regions; r++) begin
+      cand_t c;
+      cand_t g;
+      // no refusal in regions 0, 2 and 4, whose neighbours have them
+      set_refusal(e, r, 1'b0);
+      case (r)
+        1: refuse_in(e, r, 0, 1'b1, 1'b0);
+        3: refuse_in(e, r, 7, 1'b0, 1'b1);
+        5: refuse_in(e, r, 3, 1'b1, 1'b1);
+        6: refuse_in(e, r, 2, 1'b1, 1'b0);
+        7: refuse_in(e, r, 5, 1'b0, 1'b1);
+        default: ;
+      endcase
+      ev_quota[e][r] = '0;
+      ev_quota[e][r][2] = 4'd6;
+      ev_quota[e][r][3] = 4'd2;
+      ev_quota[e][r][4] = 4'd2;
+      ev_quota[e][r][5] = 4'd2;
+      // every stub a secondary copy, then its twin with a primary L5 stub
+      c = secondary_only(make_cand(r, pos_of(2, 0, 0), 6'b011110, 100, 1'b1));
+      ev_cand[e][r][pos_of(2, 0, 0)] = c;
+      c = twin_of(c, pos_of(2, 0, 1));
+      c.stub[4].primary = 1'b1;
+      ev_cand[e][r][pos_of(2, 0, 1)] = c;
+      // the same, followed by an L1 guest that shares two stubs with it, and by a third one
+      // that shares two stubs with the guest
+      c = secondary_only(make_cand(r, pos_of(2, 1, 0), 6'b111100, 110, 1'b1));
+      ev_cand[e][r][pos_of(2, 1, 0)] = c;
+      g = sharing(make_cand(r, pos_of(2, 1, 1), 6'b001101, 111, 1'b0), c, 6'b001100);
+      ev_cand[e][r][pos_of(2, 1, 1)] = g;
+      c = secondary_only(make_cand(r, pos_of(2, 1, 2), 6'b011100, 112, 1'b1));
+      ev_cand[e][r][pos_of(2, 1, 2)] = sharing(c, g, 6'b001100);
+      // the outside flag set, a primary stub, and a secondary-only candidate in a later type
+      c = secondary_only(make_cand(r, pos_of(3, 0, 0), 6'b011010, 120, 1'b1));
+      c.outside = 1'b1;
+      ev_cand[e][r][pos_of(3, 0, 0)] = c;
+      ev_cand[e][r][pos_of(4, 0, 0)] = make_cand(r, pos_of(4, 0, 0), 6'b011110, 130, 1'b1);
+      ev_cand[e][r][pos_of(5, 0, 0)] =
+          secondary_only(make_cand(r, pos_of(5, 0, 0), 6'b110110, 140, 1'b1));
+    end
+
+    e = 13;
+    clear_event(e, "guests of rank 2 after the candidates they take out");
+    for (int r = 0; r < n_regions; r++) begin
+      cand_t a;
+      cand_t b;
+      cand_t g;
+      int unsigned p;
+      ev_quota[e][r] = '0;
+      ev_quota[e][r][0] = 4'd1;
+      ev_quota[e][r][2] = 4'd6;
+      ev_quota[e][r][3] = 4'd2;
+      ev_quota[e][r][4] = 4'd1;
+      ev_quota[e][r][5] = 4'd1;
+      ev_quota[e][r][6] = 4'd1;
+      // same row: admitted, merged into it, the guest, and a twin after the guest
+      a = make_cand(r, pos_of(2, 0, 0), 6'b011110, 200, 1'b1);
+      ev_cand[e][r][pos_of(2, 0, 0)] = a;
+      ev_cand[e][r][pos_of(2, 0, 1)] = twin_of(a, pos_of(2, 0, 1));
+      g = sharing(make_cand(r, pos_of(2, 0, 2), 6'b000111, 201, 1'b0), a, 6'b000110);
+      ev_cand[e][r][pos_of(2, 0, 2)] = g;
+      ev_cand[e][r][pos_of(2, 0, 3)] = twin_of(a, pos_of(2, 0, 3));
+      // the last position of a row and the first of the next, then a candidate that is admitted
+      a = make_cand(r, pos_of(2, 1, 3), 6'b111010, 210, 1'b1);
+      ev_cand[e][r][pos_of(2, 1, 3)] = a;
+      ev_cand[e][r][pos_of(2, 2, 0)] =
+          sharing(make_cand(r, pos_of(2, 2, 0), 6'b011011, 211, 1'b0), a, 6'b011000);
+      ev_cand[e][r][pos_of(2, 2, 1)] = make_cand(r, pos_of(2, 2, 1), 6'b111010, 212, 1'b1);
+      // one guest that takes out two candidates ahead of it in its row, and not the one between
+      a = make_cand(r, pos_of(2, 3, 0), 6'b001110, 230, 1'b1);
+      b = make_cand(r, pos_of(2, 3, 1), 6'b110100, 231, 1'b1);
+      ev_cand[e][r][pos_of(2, 3, 0)] = a;
+      ev_cand[e][r][pos_of(2, 3, 1)] = b;
+      ev_cand[e][r][pos_of(2, 3, 2)] = make_cand(r, pos_of(2, 3, 2), 6'b110110, 232, 1'b1);
+      g = sharing(make_cand(r, pos_of(2, 3, 3), 6'b111111, 233, 1'b0), a, 6'b001010);
+      ev_cand[e][r][pos_of(2, 3, 3)] = sharing(g, b, 6'b110000);
+      // rows apart: two candidates with a stub each of the guest's two, merged twins of the first
+      // ahead of the guest and a twin after it, the guest in the first or the last row of its type
+      p = (r % 2 == 1) ? pos_of(5, 0, 0) : pos_of(5, 3, 3);
+      a = make_cand(r, pos_of(3, 0, 0), 6'b011110, 220, 1'b1);
+      g = sharing(make_cand(r, p, 6'b001111, 222, 1'b0), a, 6'b000110);
+      b = sharing(make_cand(r, pos_of(3, 0, 1), 6'b111100, 221, 1'b1), g, 6'b001100);
+      ev_cand[e][r][pos_of(3, 0, 0)] = a;
+      ev_cand[e][r][pos_of(3, 0, 1)] = b;
+      ev_cand[e][r][p] = g;
+      ev_cand[e][r][pos_of(4, 0, 0)] = twin_of(a, pos_of(4, 0, 0));
+      ev_cand[e][r][pos_of(6, 0, 0)] = twin_of(a, pos_of(6, 0, 0));
+    end
+
+    e = 14;
+    clear_event(e, "guests of rank 2 ahead of the candidates they decide");
+    for (int r = 0; r < n_regions; r++) begin
+      cand_t g;
+      cand_t c;
+      ev_quota[e][r] = '0;
+      ev_quota[e][r][0] = 4'd2;
+      ev_quota[e][r][2] = 4'd4;
+      ev_quota[e][r][3] = 4'd2;
+      ev_quota[e][r][4] = 4'd2;
+      ev_quota[e][r][5] = 4'd1;
+      ev_quota[e][r][7] = 4'd1;
+      // same row: the guest, a candidate of rank 0, one of rank 2, and a twin of the first
+      g = make_cand(r, pos_of(2, 0, 0), 6'b001111, 300, 1'b0);
+      ev_cand[e][r][pos_of(2, 0, 0)] = g;
+      c = sharing(make_cand(r, pos_of(2, 0, 1), 6'b011110, 301, 1'b1), g, 6'b000110);
+      ev_cand[e][r][pos_of(2, 0, 1)] = c;
+      ev_cand[e][r][pos_of(2, 0, 2)] =
+          sharing(make_cand(r, pos_of(2, 0, 2), 6'b000111, 302, 1'b1), g, 6'b000110);
+      ev_cand[e][r][pos_of(2, 0, 3)] = twin_of(c, pos_of(2, 0, 3));
+      // the last position of a row and the first of the next
+      g = make_cand(r, pos_of(2, 1, 3), 6'b110011, 310, 1'b0);
+      ev_cand[e][r][pos_of(2, 1, 3)] = g;
+      ev_cand[e][r][pos_of(2, 2, 0)] =
+          sharing(make_cand(r, pos_of(2, 2, 0), 6'b110010, 311, 1'b1), g, 6'b110000);
+      // rows apart, through the kept guests, with one that shares a single stub
+      g = make_cand(r, pos_of(0, 0, 0), 6'b001111, 320, 1'b0);
+      ev_cand[e][r][pos_of(0, 0, 0)] = g;
+      ev_cand[e][r][pos_of(0, 0, 1)] = make_cand(r, pos_of(0, 0, 1), 6'b000111, 321, 1'b1);
+      ev_cand[e][r][pos_of(4, 2, 2)] =
+          sharing(make_cand(r, pos_of(4, 2, 2), 6'b111100, 322, 1'b1), g, 6'b001100);
+      ev_cand[e][r][pos_of(7, 3, 3)] =
+          sharing(make_cand(r, pos_of(7, 3, 3), 6'b111100, 323, 1'b1), g, 6'b000100);
+    end
+
+    e = 15;
+    clear_event(e, "guests that decide nothing");
+    for (int r = 0; r < n_regions; r++) begin
+      cand_t g;
+      cand_t c;
+      ev_quota[e][r] = '0;
+      ev_quota[e][r][2] = 4'd6;
+      ev_quota[e][r][3] = 4'd3;
+      ev_quota[e][r][4] = 4'd3;
+      g = make_cand(r, pos_of(2, 0, 0), 6'b000111, 400, 1'b0);
+      ev_cand[e][r][pos_of(2, 0, 0)] = g;
+      // one stub shared
+      ev_cand[e][r][pos_of(2, 0, 1)] =
+          sharing(make_cand(r, pos_of(2, 0, 1), 6'b011110, 401, 1'b1), g, 6'b000010);
+      // the origin of the guest's L2 stub also in L3, which is no shared stub
+      c = sharing(make_cand(r, pos_of(2, 0, 2), 6'b011110, 402, 1'b1), g, 6'b000010);
+      c.stub[2].origin = g.stub[1].origin;
+      ev_cand[e][r][pos_of(2, 0, 2)] = c;
+      // a stored word with the guest's origin in a layer without a hit
+      c = sharing(make_cand(r, pos_of(2, 0, 3), 6'b111100, 403, 1'b1), g, 6'b000100);
+      c.stub[1].origin = g.stub[1].origin;
+      ev_cand[e][r][pos_of(2, 0, 3)] = c;
+      // the same rank
+      ev_cand[e][r][pos_of(2, 1, 0)] =
+          sharing(make_cand(r, pos_of(2, 1, 0), 6'b001111, 404, 1'b1), g, 6'b000110);
+      // a guest of rank 0, a candidate of rank 2 after it and one of rank 0 in a later type
+      g = make_cand(r, pos_of(2, 1, 1), 6'b011110, 405, 1'b0);
+      ev_cand[e][r][pos_of(2, 1, 1)] = g;
+      ev_cand[e][r][pos_of(2, 1, 2)] =
+          sharing(make_cand(r, pos_of(2, 1, 2), 6'b001111, 406, 1'b1), g, 6'b000110);
+      ev_cand[e][r][pos_of(3, 0, 0)] =
+          sharing(make_cand(r, pos_of(3, 0, 0), 6'b111100, 407, 1'b1), g, 6'b011000);
+      // an L1 guest between two guests of rule 1 it shares two stubs with, each counted once
+      c = make_cand(r, pos_of(3, 0, 1), 6'b011100, 408, 1'b0);
+      ev_cand[e][r][pos_of(3, 0, 1)] = c;
+      g = sharing(make_cand(r, pos_of(3, 1, 0), 6'b001101, 409, 1'b0), c, 6'b001100);
+      ev_cand[e][r][pos_of(3, 1, 0)] = g;
+      ev_cand[e][r][pos_of(3, 1, 1)] =
+          sharing(make_cand(r, pos_of(3, 1, 1), 6'b101100, 410, 1'b0), g, 6'b001100);
+      // a candidate of rank 2 ahead of an L1 guest
+      c = make_cand(r, pos_of(4, 0, 0), 6'b000111, 411, 1'b1);
+      ev_cand[e][r][pos_of(4, 0, 0)] = c;
+      ev_cand[e][r][pos_of(4, 0, 1)] =
+          sharing(make_cand(r, pos_of(4, 0, 1), 6'b001111, 412, 1'b0), c, 6'b000110);
+    end
+
+    e = 16;
+    clear_event(e, "the ninth guest of rank 2");
+    for (int r = 0; r < n_regions; r++) begin
+      cand_t g[9];
+      cand_t c;
+      int unsigned p;
+      int unsigned n;
+      ev_quota[e][r] = '0;
+      ev_quota[e][r][2] = 4'd6;
+      ev_quota[e][r][3] = 4'd2;
+      ev_quota[e][r][4] = 4'd2;
+      ev_quota[e][r][5] = 4'd2;
+      // a guest of rank 0 after the second, which takes no place among the kept guests, and the
+      // row boundaries at another place in every region
+      p = pos_of(2, 0, r % 3);
+      n = 0;
+      for (int i = 0; i < 11; i++) begin
+        if (i == 2) begin
+          ev_cand[e][r][p+i] = make_cand(r, p + i, 6'b011110, 502, 1'b0);
+        end else if (i != 9) begin
+          g[n] = make_cand(r, p + i, 6'b001111, 500 + i, 1'b0);
+          ev_cand[e][r][p+i] = g[n];
+          n++;
+        end
+      end
+      // ahead of the ninth, taken out by it, then its twin, which is admitted
+      c = sharing(make_cand(r, p + 9, 6'b011110, 509, 1'b1), g[8], 6'b000110);
+      ev_cand[e][r][p+9] = c;
+      ev_cand[e][r][p+11] = twin_of(c, p + 11);
+      // after the eighth, after the first, after the guest of rank 0
+      ev_cand[e][r][p+12] = sharing(make_cand(r, p + 12, 6'b111100, 512, 1'b1), g[7], 6'b001100);
+      ev_cand[e][r][p+13] = sharing(make_cand(r, p + 13, 6'b011110, 513, 1'b1), g[0], 6'b000110);
+      ev_cand[e][r][pos_of(3, 0, 0)] = sharing(
+          make_cand(r, pos_of(3, 0, 0), 6'b011110, 514, 1'b1), ev_cand[e][r][p+2], 6'b000110);
+      // after the ninth, and after the fifth rows apart
+      ev_cand[e][r][pos_of(3, 0, 1)] =
+          sharing(make_cand(r, pos_of(3, 0, 1), 6'b111100, 515, 1'b1), g[8], 6'b001100);
+      ev_cand[e][r][pos_of(4, 1, 0)] =
+          sharing(make_cand(r, pos_of(4, 1, 0), 6'b111100, 516, 1'b1), g[4], 6'b001100);
+    end
+
+    e = 17;
+    if (n_types > NumSeedTypes) begin
+      clear_event(e, "ranks of the triplet types");
+      for (int r = 0; r < n_regions; r++) begin
+        cand_t g;
+        cand_t c;
+        ev_quota[e][r] = '0;
+        ev_quota[e][r][4] = 4'd2;
+        ev_quota[e][r][8] = 4'd4;
+        ev_quota[e][r][9] = 4'd3;
+        ev_quota[e][r][10] = 4'd3;
+        // rank 2 over rank 1, the guest after and ahead
+        c = make_cand(r, pos_of(8, 0, 0), 6'b111100, 600, 1'b1);
+        ev_cand[e][r][pos_of(8, 0, 0)] = c;
+        ev_cand[e][r][pos_of(8, 0, 1)] =
+            sharing(make_cand(r, pos_of(8, 0, 1), 6'b011101, 601, 1'b0), c, 6'b011000);
+        g = make_cand(r, pos_of(8, 1, 0), 6'b001101, 610, 1'b0);
+        ev_cand[e][r][pos_of(8, 1, 0)] = g;
+        ev_cand[e][r][pos_of(9, 0, 0)] =
+            sharing(make_cand(r, pos_of(9, 0, 0), 6'b101100, 611, 1'b1), g, 6'b001100);
+        // rank 1 over rank 0, the guest after
+        c = make_cand(r, pos_of(4, 0, 0), 6'b111100, 620, 1'b1);
+        ev_cand[e][r][pos_of(4, 0, 0)] = c;
+        ev_cand[e][r][pos_of(9, 1, 0)] =
+            sharing(make_cand(r, pos_of(9, 1, 0), 6'b111010, 621, 1'b0), c, 6'b110000);
+        // a guest of rank 1 and candidates of rank 1 and 2 after it
+        g = make_cand(r, pos_of(10, 0, 0), 6'b111100, 630, 1'b0);
+        ev_cand[e][r][pos_of(10, 0, 0)] = g;
+        ev_cand[e][r][pos_of(10, 0, 1)] =
+            sharing(make_cand(r, pos_of(10, 0, 1), 6'b111010, 631, 1'b1), g, 6'b110000);
+        ev_cand[e][r][pos_of(10, 0, 2)] =
+            sharing(make_cand(r, pos_of(10, 0, 2), 6'b110011, 632, 1'b1), g, 6'b110000);
+        // a pair-type candidate, its triplet-type twin merged into it, then an L1 guest
+        c = make_cand(r, pos_of(4, 1, 0), 6'b111100, 640, 1'b1);
+        ev_cand[e][r][pos_of(4, 1, 0)] = c;
+        ev_cand[e][r][pos_of(8, 2, 0)] = twin_of(c, pos_of(8, 2, 0));
+        ev_cand[e][r][pos_of(9, 2, 0)] =
+            sharing(make_cand(r, pos_of(9, 2, 0), 6'b001101, 641, 1'b0), c, 6'b001100);
+      end
+    end else begin
+      clear_event(e, "guests of the types seeded in L1");
+      for (int r = 0; r < n_regions; r++) begin
+        cand_t g;
+        cand_t c;
+        ev_quota[e][r] = even_quota();
+        // guests of types 0 and 1 with a candidate of rank 2 between them that shares two stubs
+        // with both, and candidates of rank 0 of later types, one of them without a primary stub
+        g = make_cand(r, pos_of(0, 0, 0), 6'b011011, 650, 1'b0);
+        ev_cand[e][r][pos_of(0, 0, 0)] = g;
+        c = sharing(make_cand(r, pos_of(0, 1, 0), 6'b000011, 651, 1'b1), g, 6'b000011);
+        ev_cand[e][r][pos_of(0, 1, 0)] = c;
+        c = sharing(make_cand(r, pos_of(1, 3, 3), 6'b110011, 652, 1'b0), c, 6'b000011);
+        ev_cand[e][r][pos_of(1, 3, 3)] = c;
+        ev_cand[e][r][pos_of(2, 0, 0)] =
+            sharing(make_cand(r, pos_of(2, 0, 0), 6'b011010, 653, 1'b1), g, 6'b011000);
+        ev_cand[e][r][pos_of(3, 0, 0)] =
+            sharing(make_cand(r, pos_of(3, 0, 0), 6'b110110, 654, 1'b1), c, 6'b110000);
+        c = secondary_only(make_cand(r, pos_of(4, 0, 0), 6'b011010, 655, 1'b1));
+        ev_cand[e][r][pos_of(4, 0, 0)] = sharing(c, g, 6'b011000);
+      end
+    end
+
+    e = 18;
+    clear_event(e, "emptied slots followed by candidates with the same stubs");
+    for (int r = 0; r < n_regions; r++) begin
+      cand_t g;
+      cand_t c;
+      ev_quota[e][r] = '0;
+      ev_quota[e][r][2] = 4'd6;
+      ev_quota[e][r][3] = 4'd2;
+      ev_quota[e][r][4] = 4'd1;
+      ev_quota[e][r][5] = 4'd3;
+      // eight guests of rank 2 that fill the kept guests
+      for (int i = 0; i < 8; i++) begin
+        ev_cand[e][r][pos_of(0, 0, 0)+i] = make_cand(r, pos_of(0, 0, 0) + i, 6'b000111, 700 + i,
+                                                     1'b0);
+      end
+      // in one row
+      c = make_cand(r, pos_of(2, 0, 0), 6'b011110, 710, 1'b1);
+      ev_cand[e][r][pos_of(2, 0, 0)] = c;
+      ev_cand[e][r][pos_of(2, 0, 1)] =
+          sharing(make_cand(r, pos_of(2, 0, 1), 6'b000111, 711, 1'b0), c, 6'b000110);
+      ev_cand[e][r][pos_of(2, 0, 2)] = twin_of(c, pos_of(2, 0, 2));
+      // taken out in its own row, its twin in the next
+      c = make_cand(r, pos_of(2, 1, 0), 6'b111100, 720, 1'b1);
+      ev_cand[e][r][pos_of(2, 1, 0)] = c;
+      ev_cand[e][r][pos_of(2, 1, 2)] =
+          sharing(make_cand(r, pos_of(2, 1, 2), 6'b001101, 721, 1'b0), c, 6'b001100);
+      ev_cand[e][r][pos_of(2, 2, 0)] = twin_of(c, pos_of(2, 2, 0));
+      // taken out by the next row, its twin after the guest in that row
+      c = make_cand(r, pos_of(2, 2, 3), 6'b110110, 730, 1'b1);
+      ev_cand[e][r][pos_of(2, 2, 3)] = c;
+      ev_cand[e][r][pos_of(2, 3, 0)] =
+          sharing(make_cand(r, pos_of(2, 3, 0), 6'b110011, 731, 1'b0), c, 6'b110000);
+      ev_cand[e][r][pos_of(2, 3, 1)] = twin_of(c, pos_of(2, 3, 1));
+      // rows apart, its twin in the row after the guest, then a candidate that finds the quota
+      // of its type taken
+      c = make_cand(r, pos_of(3, 0, 0), 6'b011110, 740, 1'b1);
+      ev_cand[e][r][pos_of(3, 0, 0)] = c;
+      ev_cand[e][r][pos_of(3, 2, 0)] =
+          sharing(make_cand(r, pos_of(3, 2, 0), 6'b001111, 741, 1'b0), c, 6'b001100);
+      ev_cand[e][r][pos_of(3, 3, 0)] = twin_of(c, pos_of(3, 3, 0));
+      ev_cand[e][r][pos_of(3, 3, 1)] = make_cand(r, pos_of(3, 3, 1), 6'b011110, 742, 1'b1);
+      // a type with a quota of one, whose slot is emptied and written empty
+      c = make_cand(r, pos_of(4, 0, 0), 6'b111100, 750, 1'b1);
+      ev_cand[e][r][pos_of(4, 0, 0)] = c;
+      ev_cand[e][r][pos_of(4, 0, 1)] =
+          sharing(make_cand(r, pos_of(4, 0, 1), 6'b001101, 751, 1'b0), c, 6'b001100);
+      ev_cand[e][r][pos_of(4, 0, 2)] = make_cand(r, pos_of(4, 0, 2), 6'b111100, 752, 1'b1);
+      ev_cand[e][r][pos_of(5, 0, 0)] = make_cand(r, pos_of(5, 0, 0), 6'b111100, 753, 1'b1);
+    end
   endtask
 
   // random events: a pool of stub sets per region, near twins, guests and quotas
@@ -671,7 +1083,7 @@ module admit_bench
         cand_t c;
         c = twin_of(sets[$urandom_range(0, pool-1)], p);
         if ($urandom_range(0, 99) < nears) begin
-          c = near_twin(c, p, $urandom_range(0, 4));
+          c = near_twin(c, p, $urandom_range(0, 6));
         end
         if ($urandom_range(0, 99) < guests) begin
           c = (!c.hit[0] && $urandom_range(0, 1) == 1) ? secondary_only(c) : with_guest(c, 1'b1);
@@ -889,6 +1301,12 @@ module admit_bench
     end
 
     win = '0;
+    rtr_valid = 1'b0;
+    rtr_event = '0;
+    for (int m = 0; m < NumMemories; m++) begin
+      rtr_port[m]   = '0;
+      rtr_budget[m] = '0;
+    end
     cfg[0] = DefaultConsts;
     cfg[1] = DefaultConsts;
     for (int r = 0; r < n_regions; r++) begin
@@ -959,6 +1377,24 @@ module admit_bench
         end
         reported[e-1]++;
         check_report(e - 1);
+      end
+
+      // router reports, with other counts between them
+      rtr_valid = 1'b0;
+      rtr_event = EvtW'($urandom());
+      for (int m = 0; m < NumMemories; m++) begin
+        rtr_port[m]   = TruncW'($urandom());
+        rtr_budget[m] = TruncW'($urandom());
+      end
+      for (int i = 0; i < n_events; i++) begin
+        if (cycle == start_cycle[i] - RefusalLead) begin
+          rtr_valid = 1'b1;
+          rtr_event = EvtW'(i);
+          for (int m = 0; m < NumMemories; m++) begin
+            rtr_port[m]   = ev_port[i][m];
+            rtr_budget[m] = ev_budget[i][m];
+          end
+        end
       end
 
       // event checks at the deadline
