@@ -8,6 +8,7 @@ package gct_model_pkg;
   localparam int unsigned CauseCrc = 1;
   localparam int unsigned CauseFrame = 2;
   localparam int unsigned TypeSlots = 16;
+  localparam int unsigned GuestsCompared = 8;
   localparam int unsigned RegionPhiSpan = 1 << PhiLocalW;
   localparam logic [31:0] CrcPoly = 32'h04C1_1DB7;
   localparam logic [31:0] CrcInit = 32'hFFFF_FFFF;
@@ -396,6 +397,7 @@ package gct_model_pkg;
     int unsigned                 link_fail   [          NumLinks] [     NumCauses];
     int unsigned                 port_trunc  [           NumMems];
     int unsigned                 budget_trunc[           NumMems];
+    bit                          refused     [        NumRegions];
     int unsigned                 pair_trunc  [        NumRegions] [     TypeSlots];
     int unsigned                 sbuf_trunc  [        NumRegions] [     TypeSlots];
     int unsigned                 match_trunc [        NumRegions] [     TypeSlots];
@@ -452,6 +454,7 @@ package gct_model_pkg;
           match_trunc[region][stype] = 0;
           fit_trunc[region][stype]   = 0;
         end
+        refused[region] = 1'b0;
         guests[region] = 0;
         merges[region] = 0;
         dup_removed[region] = 0;
@@ -730,37 +733,52 @@ package gct_model_pkg;
       while (first < words.size()) begin
         int unsigned last;
         int unsigned rank[NumMems];
+        int unsigned mems[2][$];
+        stub_t copies[2][$];
 
         last = first;
         while (last + 1 < words.size() && origins[last+1].cycle == origins[first].cycle) last++;
         foreach (rank[m]) rank[m] = 0;
+        foreach (mems[group]) begin
+          mems[group] = {};
+          copies[group] = {};
+        end
 
-        // primary copies of the cycle, then secondary
-        for (int pass = 0; pass < 2; pass++) begin
-          for (int unsigned index = first; index <= last; index++) begin
-            int unsigned mems[$];
-            stub_t copies[$];
+        // copies of the cycle, primary then secondary, each group by link
+        for (int unsigned index = first; index <= last; index++) begin
+          int unsigned stub_mems[$];
+          stub_t stub_copies[$];
+          if (words[index].layer >= NumLayers) begin
+            out.unrouted++;
+            continue;
+          end
+          copies_of(words[index], origins[index], stub_mems, stub_copies);
+          foreach (stub_mems[copy]) begin
+            int unsigned group;
+            group = stub_copies[copy].primary ? 0 : 1;
+            mems[group].push_back(stub_mems[copy]);
+            copies[group].push_back(stub_copies[copy]);
+          end
+        end
 
-            if (words[index].layer >= NumLayers) begin
-              if (pass == 0) out.unrouted++;
-              continue;
+        foreach (mems[group]) begin
+          foreach (mems[group][copy]) begin
+            int unsigned m;
+            stub_t stub;
+            m = mems[group][copy];
+            stub = copies[group][copy];
+            if (rank[m] >= PortLimit) begin
+              out.port_trunc[m]++;
+              out.refused[m/MemsPerRegion] = 1'b1;
+            end else if (out.mem[m].size() >= MemDepth ||
+                         (!stub.primary && secondary[m] >= SecondaryLimit)) begin
+              out.budget_trunc[m]++;
+              out.refused[m/MemsPerRegion] = 1'b1;
+            end else begin
+              out.mem[m].push_back(stub);
+              if (!stub.primary) secondary[m]++;
             end
-
-            copies_of(words[index], origins[index], mems, copies);
-            foreach (mems[copy]) begin
-              int unsigned m;
-              if (copies[copy].primary != (pass == 0)) continue;
-              m = mems[copy];
-              if (rank[m] >= PortLimit) out.port_trunc[m]++;
-              else if (out.mem[m].size() >= MemDepth) out.budget_trunc[m]++;
-              else if (!copies[copy].primary && secondary[m] >= SecondaryLimit)
-                out.budget_trunc[m]++;
-              else begin
-                out.mem[m].push_back(copies[copy]);
-                if (!copies[copy].primary) secondary[m]++;
-              end
-              rank[m]++;
-            end
+            rank[m]++;
           end
         end
 
@@ -787,11 +805,41 @@ package gct_model_pkg;
       return mag(dphi) <= dphi_max && mag(dz) <= dz_max;
     endfunction
 
-    // inner addresses in fetch order, primary copies first
-    function void fetch_order(stub_t inner[$], output int unsigned order[$]);
-      order = {};
-      foreach (inner[i]) if (inner[i].primary) order.push_back(i);
-      foreach (inner[i]) if (!inner[i].primary) order.push_back(i);
+    // compatible pairs in (visit, outer address) order, groups of primary inner copies with
+    // primary outer copies, secondary inner copies with every outer copy, and primary inner copies
+    // with the secondary outer copies they pair with. A primary inner copy without such a pair
+    // takes no visit of the last group.
+    function void pair_order(int unsigned stype, stub_t inner[$], stub_t outer[$],
+                             output int unsigned visits[$], output int unsigned inner_addr[$],
+                             output int unsigned outer_addr[$]);
+      int unsigned visit;
+
+      visits = {};
+      inner_addr = {};
+      outer_addr = {};
+      visit = 0;
+      for (int group = 0; group < 3; group++) begin
+        foreach (inner[i]) begin
+          bit paired;
+          if (inner[i].primary != (group != 1)) continue;
+          paired = 1'b0;
+          foreach (outer[j]) begin
+            if (group == 0 && !outer[j].primary) continue;
+            if (group == 2 && outer[j].primary) continue;
+            if (!pair_ok(stype, inner[i], outer[j])) continue;
+            visits.push_back(visit);
+            inner_addr.push_back(i);
+            outer_addr.push_back(j);
+            paired = 1'b1;
+          end
+          if (group < 2 || paired) visit++;
+        end
+      end
+    endfunction
+
+    // issue cycle of pair k from its visit and the cycle of pair k - 1
+    function int unsigned issue_cycle(int unsigned k, int unsigned visit, int unsigned last);
+      return (k == 0 || visit + 1 > last + 1) ? visit + 1 : last + 1;
     endfunction
 
     function helix_t tracklet(int unsigned stype, stub_t a, stub_t b);
@@ -831,40 +879,30 @@ package gct_model_pkg;
     function void seed_engine(int unsigned region, int unsigned stype, slot_out out);
       stub_t inner[$];
       stub_t outer[$];
-      int unsigned order[$];
+      int unsigned visits[$];
+      int unsigned inner_addr[$];
+      int unsigned outer_addr[$];
       int unsigned issue;
-      int unsigned pairs;
 
       inner = out.mem[seed_mem(region, stype, 1'b0)];
       outer = out.mem[seed_mem(region, stype, 1'b1)];
-      fetch_order(inner, order);
-      pairs = 0;
+      pair_order(stype, inner, outer, visits, inner_addr, outer_addr);
       issue = 0;
 
-      foreach (order[position]) begin
-        int unsigned i;
-        i = order[position];
-        foreach (outer[j]) begin
-          stub_t a, b;
-          seed_t seed;
-          a = inner[i];
-          b = outer[j];
-          if (!pair_ok(stype, a, b)) continue;
-
-          issue = (pairs == 0 || position + 1 > issue + 1) ? position + 1 : issue + 1;
-          pairs++;
-          if (issue > PairLastIssue) begin
-            out.pair_trunc[region][stype]++;
-            continue;
-          end
-
-          seed.par = tracklet(stype, a, b);
-          seed.inner_addr = AddrW'(i);
-          seed.outer_addr = AddrW'(j);
-          if (!seed_cut(stype, seed.par)) continue;
-          if (out.seeds[region][stype].size() >= SeedsPerEngine) out.sbuf_trunc[region][stype]++;
-          else out.seeds[region][stype].push_back(seed);
+      foreach (visits[k]) begin
+        seed_t seed;
+        issue = issue_cycle(k, visits[k], issue);
+        if (issue > PairLastIssue) begin
+          out.pair_trunc[region][stype]++;
+          continue;
         end
+
+        seed.par = tracklet(stype, inner[inner_addr[k]], outer[outer_addr[k]]);
+        seed.inner_addr = AddrW'(inner_addr[k]);
+        seed.outer_addr = AddrW'(outer_addr[k]);
+        if (!seed_cut(stype, seed.par)) continue;
+        if (out.seeds[region][stype].size() >= SeedsPerEngine) out.sbuf_trunc[region][stype]++;
+        else out.seeds[region][stype].push_back(seed);
       end
     endfunction
 
@@ -1078,10 +1116,35 @@ package gct_model_pkg;
       return 1'b0;
     endfunction
 
+    function int unsigned common_stubs(cand_t a, cand_t b);
+      int unsigned count;
+      count = 0;
+      for (int unsigned layer = 0; layer < NumLayers; layer++) begin
+        if (a.hit[layer] && b.hit[layer] && a.stub[layer].origin == b.stub[layer].origin) count++;
+      end
+      return count;
+    endfunction
+
+    // rank of the position in l1
+    function int unsigned l1_rank(cand_t cand);
+      if (cand.hit[0]) return 2;
+      return SeedLayers[cand.cid.stype].triplet ? 1 : 0;
+    endfunction
+
+    function bit l1_guest(int unsigned region, int unsigned index, slot_out out);
+      cand_t cand;
+      cand = out.cands[region][index];
+      if (cand.hit[0]) return !cand.stub[0].primary;
+      return out.outside[region][index] || (!has_primary(cand) && out.refused[region]);
+    endfunction
+
     function void admit(int unsigned region, slot_out out);
       int unsigned base[TypeSlots];
       int unsigned taken[TypeSlots];
       cand_t admitted[$];
+      int unsigned slots[$];
+      cand_t kept[$];
+      int unsigned ranked_guests;
       cand_t cands[$];
 
       foreach (taken[stype]) taken[stype] = 0;
@@ -1095,19 +1158,43 @@ package gct_model_pkg;
       if (out.outside[region].size() != cands.size())
         $fatal(1, "region %0d: %0d outside flags for %0d candidates", region,
                out.outside[region].size(), cands.size());
+      ranked_guests = 0;
 
       foreach (cands[index]) begin
         cand_t cand;
         int unsigned stype;
-        bit guest;
+        int unsigned cand_rank;
+        bit outranked;
         bit merged;
 
-        cand  = cands[index];
-        stype = cand.cid.stype;
+        cand      = cands[index];
+        stype     = cand.cid.stype;
+        cand_rank = l1_rank(cand);
 
-        guest = cand.hit[0] ? !cand.stub[0].primary :
-            out.outside[region][index] || !has_primary(cand);
-        if (guest) begin
+        // a guest also empties the slots of the lower ranked candidates it shares two stubs with,
+        // and the first 8 guests of rank 1 or 2 are kept for the candidates after them
+        if (l1_guest(region, index, out)) begin
+          out.guests[region]++;
+          if (cand_rank == 0) continue;
+          for (int other = admitted.size() - 1; other >= 0; other--) begin
+            if (l1_rank(admitted[other]) >= cand_rank || common_stubs(admitted[other], cand) < 2)
+              continue;
+            out.lane[region][slots[other]] = '0;
+            out.guests[region]++;
+            admitted.delete(other);
+            slots.delete(other);
+          end
+          if (ranked_guests < GuestsCompared) kept.push_back(cand);
+          ranked_guests++;
+          continue;
+        end
+
+        outranked = 1'b0;
+        foreach (kept[guest]) begin
+          if (l1_rank(kept[guest]) > cand_rank && common_stubs(kept[guest], cand) >= 2)
+            outranked = 1'b1;
+        end
+        if (outranked) begin
           out.guests[region]++;
           continue;
         end
@@ -1124,6 +1211,7 @@ package gct_model_pkg;
           continue;
         end
         out.lane[region][base[stype]+taken[stype]] = cand;
+        slots.push_back(base[stype] + taken[stype]);
         taken[stype]++;
         admitted.push_back(cand);
       end
@@ -1545,8 +1633,10 @@ package gct_model_pkg;
           mag(longint'($signed(par.d0))) <= longint'(disp[active].d0_max[stype]);
     endfunction
 
-    // address of the confirming stub in the third memory, -1 when the window is empty
-    function int triplet_confirm(int unsigned stype, helix_t pair, stub_t third[$]);
+    // address of the confirming stub in the third memory, -1 when the window is empty. A pair of
+    // two primary copies looks at the primary third copies alone.
+    function int triplet_confirm(int unsigned stype, helix_t pair, stub_t third[$],
+                                 bit primary_only = 1'b0);
       longint radius, phi_w, z_w, best_dphi;
       int best;
 
@@ -1559,6 +1649,7 @@ package gct_model_pkg;
       best_dphi = 0;
       foreach (third[address]) begin
         longint dphi, dz;
+        if (primary_only && !third[address].primary) continue;
         dphi = mag((longint'($signed(third[address].phi)) <<< 2) - phi_w);
         dz   = mag((longint'($signed(third[address].z)) <<< 3) - z_w);
         if (dphi > longint'(disp[active].trip_dphi[stype])) continue;
@@ -1595,55 +1686,51 @@ package gct_model_pkg;
       stub_t inner[$];
       stub_t outer[$];
       stub_t third[$];
-      int unsigned order[$];
+      int unsigned visits[$];
+      int unsigned inner_addr[$];
+      int unsigned outer_addr[$];
       int unsigned issue;
-      int unsigned pairs;
 
       inner = out.mem[seed_mem(region, stype, 1'b0)];
       outer = out.mem[seed_mem(region, stype, 1'b1)];
       third = out.mem[region * MemsPerRegion + mem_of_layer(SeedLayers[stype].third, 1'b0)];
-      fetch_order(inner, order);
-      pairs = 0;
+      pair_order(stype, inner, outer, visits, inner_addr, outer_addr);
       issue = 0;
 
-      foreach (order[position]) begin
-        int unsigned i;
-        i = order[position];
-        foreach (outer[j]) begin
-          helix_t pair;
-          seed3_t seed;
-          seed_t four;
-          int c;
-          if (!pair_ok(stype, inner[i], outer[j])) continue;
-
-          issue = pairs == 0 ? position + 1 : (position + 1 > issue + 1 ? position + 1 : issue + 1);
-          pairs++;
-          if (issue > PairLastIssue) begin
-            out.pair_trunc[region][stype]++;
-            continue;
-          end
-
-          pair = tracklet(stype, inner[i], outer[j]);
-          c = triplet_confirm(stype, pair, third);
-          if (c < 0) continue;
-
-          seed.par = triplet_helix(stype, pair, third[c]);
-          seed.inner_addr = AddrW'(i);
-          seed.outer_addr = AddrW'(j);
-          seed.third_addr = AddrW'(c);
-          if (!triplet_cut(stype, seed.par)) continue;
-          if (out.seeds[region][stype].size() >= SeedsPerEngine) begin
-            out.sbuf_trunc[region][stype]++;
-            continue;
-          end
-
-          four.par = '{rinv: seed.par.rinv, phi0: seed.par.phi0, tanl: seed.par.tanl,
-                       z0: seed.par.z0};
-          four.inner_addr = seed.inner_addr;
-          four.outer_addr = seed.outer_addr;
-          out.seeds[region][stype].push_back(four);
-          out.seeds3[region][stype].push_back(seed);
+      foreach (visits[k]) begin
+        stub_t a, b;
+        helix_t pair;
+        seed3_t seed;
+        seed_t four;
+        int c;
+        issue = issue_cycle(k, visits[k], issue);
+        if (issue > PairLastIssue) begin
+          out.pair_trunc[region][stype]++;
+          continue;
         end
+
+        a = inner[inner_addr[k]];
+        b = outer[outer_addr[k]];
+        pair = tracklet(stype, a, b);
+        c = triplet_confirm(stype, pair, third, a.primary && b.primary);
+        if (c < 0) continue;
+
+        seed.par = triplet_helix(stype, pair, third[c]);
+        seed.inner_addr = AddrW'(inner_addr[k]);
+        seed.outer_addr = AddrW'(outer_addr[k]);
+        seed.third_addr = AddrW'(c);
+        if (!triplet_cut(stype, seed.par)) continue;
+        if (out.seeds[region][stype].size() >= SeedsPerEngine) begin
+          out.sbuf_trunc[region][stype]++;
+          continue;
+        end
+
+        four.par = '{rinv: seed.par.rinv, phi0: seed.par.phi0, tanl: seed.par.tanl,
+                     z0: seed.par.z0};
+        four.inner_addr = seed.inner_addr;
+        four.outer_addr = seed.outer_addr;
+        out.seeds[region][stype].push_back(four);
+        out.seeds3[region][stype].push_back(seed);
       end
     endfunction
 

@@ -407,8 +407,10 @@ module tb_model;
           "copy of region 0 seeds second");
     check(out.mem[4].size() == 2 && out.mem[4][0].primary && !out.mem[4][1].primary &&
           out.mem[5].size() == 1 && !out.mem[5][0].primary, "region 0 l3 and l4");
-    check(out.seeds[0][4].size() == 2 && out.seeds[0][4][0].inner_addr == 0 &&
-          out.seeds[0][4][1].inner_addr == 1, "type 4 seeds of region 0 in address order");
+    // region 0 visits its own l3 stub with primary l4 copies (none), then the copy with the l4
+    // copy, and its own stub with the l4 copy last
+    check(out.seeds[0][4].size() == 2 && out.seeds[0][4][0].inner_addr == 1 &&
+          out.seeds[0][4][1].inner_addr == 0, "type 4 seeds of region 0 in visit order");
     check(out.pair_trunc[0][4] + out.pair_trunc[1][4] + out.sbuf_trunc[0][4] +
           out.sbuf_trunc[1][4] == 0, "no pair or seed-buffer truncation");
 
@@ -510,6 +512,137 @@ module tb_model;
     model.triplet_engine(0, 8, out);
     check(out.pair_trunc[0][8] == 193, $sformatf("240 triplet pairs, pair truncation %0d",
                                                  out.pair_trunc[0][8]));
+  endtask
+
+  // an own l3 stub of region 1 visited last in group 1 pairs with 16 own l4 stubs and an l4
+  // copy at address 0, so its pairs issue in cycles 32 to 47 with the copy as without it, and
+  // the pair on the copy, visited in group 3, misses the deadline
+  task automatic test_visit_own();
+    gct_model model;
+    slot_out out;
+    slot_out alone;
+    int unsigned inner;
+    int unsigned outer;
+
+    model = new();
+    model.set_const(1'b0, test_consts());
+    inner = model.seed_mem(1, 4, 1'b0);
+    outer = model.seed_mem(1, 4, 1'b1);
+    out = new();
+    alone = new();
+    for (int unsigned address = 0; address < 31; address++) begin
+      out.mem[inner].push_back(stored_stub(1000, 5000 + address, 0, 0, address));
+    end
+    out.mem[inner].push_back(stored_stub(1000, 100, 0, 1, 0));
+    alone.mem[inner] = out.mem[inner];
+    out.mem[outer].push_back(stored_stub(1360, -300, 0, 2, 0));
+    out.mem[outer][0].primary = 1'b0;
+    for (int unsigned index = 0; index < 16; index++) begin
+      out.mem[outer].push_back(stored_stub(1360, 100 + index, 0, 3, index));
+      alone.mem[outer].push_back(stored_stub(1360, 100 + index, 0, 3, index));
+    end
+    model.seed_engine(1, 4, out);
+    model.seed_engine(1, 4, alone);
+
+    check(alone.pair_trunc[1][4] == 0 && alone.seeds[1][4].size() == 16,
+          "16 own pairs issued by cycle 47 without the copy");
+    check(out.pair_trunc[1][4] == 1 && out.sbuf_trunc[1][4] == 0 &&
+          out.seeds[1][4].size() == 16, "the pair on the copy truncated in cycle 48");
+    check(out.seeds[1][4][0].par == helix(0, 400, 0, 0) &&
+          out.seeds[1][4][1].par == helix(-46, 388, 0, 0), "first two own seeds");
+    foreach (out.seeds[1][4][index]) begin
+      check(out.seeds[1][4][index].inner_addr == 31 &&
+            out.seeds[1][4][index].outer_addr == index + 1 &&
+            out.seeds[1][4][index].par == alone.seeds[1][4][index].par, $sformatf(
+            "own seed %0d keeps its position", index));
+    end
+  endtask
+
+  // 24 own l3 stubs and 8 copies at every fourth address of region 1, one l4 copy. The copy at
+  // address 31 and the own stubs at addresses 1, 2, 5, 6 to 29, 30 pair with it, so the copy's
+  // pair takes visit 31 and the own stubs visits 32 to 47, the last in cycle 48.
+  task automatic test_visit_groups();
+    gct_model model;
+    slot_out out;
+    int unsigned inner;
+    int unsigned outer;
+    int unsigned expected[$];
+
+    model = new();
+    model.set_const(1'b0, test_consts());
+    inner = model.seed_mem(1, 4, 1'b0);
+    outer = model.seed_mem(1, 4, 1'b1);
+    out = new();
+    for (int unsigned address = 0; address < MemDepth; address++) begin
+      bit copy;
+      int phi;
+      copy = address % 4 == 3;
+      if (address == 31 || (!copy && address % 4 != 0)) phi = -300 + int'(address);
+      else phi = (copy ? 16000 : 5000) + int'(address);
+      out.mem[inner].push_back(stored_stub(1000, phi, 0, 0, address));
+      out.mem[inner][address].primary = !copy;
+    end
+    out.mem[outer].push_back(stored_stub(1360, -300, 0, 1, 0));
+    out.mem[outer][0].primary = 1'b0;
+    model.seed_engine(1, 4, out);
+
+    expected = '{31, 1, 2, 5, 6, 9, 10, 13, 14, 17, 18, 21, 22, 25, 26, 29};
+    check(out.pair_trunc[1][4] == 1 && out.sbuf_trunc[1][4] == 0 &&
+          out.seeds[1][4].size() == 16, "17 pairs, the own stub at address 30 truncated");
+    check(out.seeds[1][4][0].par == helix(1410, -732, 0, 0) &&
+          out.seeds[1][4][1].par == helix(45, -1186, 0, 0), "seeds of the copy and of address 1");
+    foreach (expected[index]) begin
+      check(out.seeds[1][4][index].inner_addr == expected[index] &&
+            out.seeds[1][4][index].outer_addr == 0, $sformatf(
+            "seed %0d on inner address %0d", index, expected[index]));
+    end
+  endtask
+
+  // the type 8 pair of test_triplet, whose window centre 20800 takes l5 stubs at 5190 and 5210
+  task automatic test_triplet_primary();
+    gct_model model;
+    slot_out out;
+    int unsigned inner;
+    int unsigned outer;
+    int unsigned third;
+
+    model = new(BUILD_DISPLACED);
+    inner = model.seed_mem(0, 8, 1'b0);
+    outer = model.seed_mem(0, 8, 1'b1);
+    third = mem_of_layer(LayerW'(4), 1'b0);
+
+    // a pair of two primary copies and a copy alone in the window
+    out = new();
+    out.mem[inner].push_back(stored_stub(1000, 5000, 1000));
+    out.mem[outer].push_back(stored_stub(1360, 5100, 1360));
+    out.mem[third].push_back(stored_stub(1720, 5400, 1720));
+    out.mem[third].push_back(stored_stub(1720, 5190, 1720));
+    out.mem[third][1].primary = 1'b0;
+    model.triplet_engine(0, 8, out);
+    check(out.seeds3[0][8].size() == 0 && out.seeds[0][8].size() == 0 &&
+          out.pair_trunc[0][8] == 0 && out.sbuf_trunc[0][8] == 0,
+          "a primary pair takes no third copy");
+
+    // a primary stub at 5210 ties with the copy and confirms the pair, e3 = 40
+    out.mem[third].push_back(stored_stub(1720, 5210, 1720));
+    model.triplet_engine(0, 8, out);
+    check(out.seeds3[0][8].size() == 1 && out.seeds3[0][8][0].third_addr == 2 &&
+          out.seeds3[0][8][0].par == helix5(-5640, 18261, 4095, 2, -277),
+          "the primary stub of the tie confirms a primary pair");
+
+    // a pair on an inner copy takes the copy at the lower address of the tie
+    out = new();
+    out.mem[inner].push_back(stored_stub(1000, 5000, 1000));
+    out.mem[inner][0].primary = 1'b0;
+    out.mem[outer].push_back(stored_stub(1360, 5100, 1360));
+    out.mem[third].push_back(stored_stub(1720, 5400, 1720));
+    out.mem[third].push_back(stored_stub(1720, 5190, 1720));
+    out.mem[third][1].primary = 1'b0;
+    out.mem[third].push_back(stored_stub(1720, 5210, 1720));
+    model.triplet_engine(0, 8, out);
+    check(out.seeds3[0][8].size() == 1 && out.seeds3[0][8][0].third_addr == 1 &&
+          out.seeds3[0][8][0].par == helix5(-3469, 19512, 4095, 2, 276),
+          "a pair with a copy takes every third stub");
   endtask
 
   function automatic helix_t helix(int rinv, int phi0, int tanl, int z0);
@@ -780,6 +913,192 @@ module tb_model;
     check(out.sent.size() == 1 && out.sent[0].cid == cid(2, 1, 0), "flooded boundary sent once");
   endtask
 
+  // the chain of boundary_slot without its l1 stub, so region 2 holds copies of the other five
+  // alone. With refuse, five l6 stubs of region 2 far from the chain arrive in one cycle.
+  function automatic slot_in copies_slot(bit refuse);
+    slot_in in;
+    int unsigned radius[NumLayers] = '{460, 710, 1000, 1360, 1720, 2160};
+    int unsigned local_phi[NumLayers] = '{16300, 61, 229, 437, 646, 900};
+    int z[NumLayers] = '{337, 520, 732, 996, 1260, 1582};
+
+    in = new();
+    in.threshold = 1;
+    for (int unsigned layer = 1; layer < NumLayers; layer++) begin
+      int unsigned cycles[$];
+      stub_word_t stubs[$];
+      cycles = '{10};
+      stubs.push_back(make_stub(layer, radius[layer], 3, local_phi[layer], z[layer]));
+      make_frame(in, layer, Tag, cycles, stubs, 20, 1'b0);
+    end
+    if (refuse) begin
+      for (int unsigned link = 8; link < 13; link++) begin
+        int unsigned cycles[$];
+        stub_word_t stubs[$];
+        cycles = '{3};
+        stubs.push_back(make_stub(5, 2160, 2, 8000 + 100 * (link - 8), 0));
+        make_frame(in, link, Tag, cycles, stubs, 20, 1'b0);
+      end
+    end
+    return in;
+  endfunction
+
+  // region 2 forms region 3's five candidates 65536 quarter units up, inside its own l1
+  task automatic test_boundary_copies();
+    gct_model model;
+    slot_out out;
+
+    model = new();
+    model.set_const(1'b0, test_consts());
+
+    out = model.run_slot(copies_slot(1'b0));
+    check(!out.refused[2] && !out.refused[3], "no copy refused");
+    check(out.mem[16].size() + out.mem[17].size() == 0 && out.mem[19].size() == 1 &&
+          !out.mem[19][0].primary, "region 2 holds a copy of l2 and no l1 stub");
+    check(out.cands[2].size() == 5 && out.cands[3].size() == 5, "five candidates in each region");
+    foreach (out.cands[2][index]) begin
+      check(out.cands[2][index].hit == 6'b111110 && !model.has_primary(out.cands[2][index]) &&
+            !out.outside[2][index], $sformatf("region 2 candidate %0d of copies alone", index));
+    end
+    check(out.guests[3] == 5 && out.guests[2] == 0 && out.merges[2] == 4,
+          "region 3 projects outside, region 2 takes the copies");
+    check(out.lane[2][7].cid == cid(2, 3, 0) && valid_slots(out, 2) == 1 &&
+          valid_slots(out, 3) == 0, "type 3 of region 2 fits the chain");
+    check(out.sent.size() == 1 && out.sent[0].cid == cid(2, 3, 0) &&
+          out.sent[0].hit == 6'b111110, "the chain without l1 sent once");
+
+    out = model.run_slot(copies_slot(1'b1));
+    check(out.port_trunc[23] == 1 && out.refused[2] && !out.refused[3],
+          "an l6 stub of region 2 refused at its port");
+    check(out.cands[2].size() == 5 && out.guests[2] == 5 && out.merges[2] == 0 &&
+          valid_slots(out, 2) == 0, "after the refused copy the copies alone are guests");
+    check(out.guests[3] == 5 && out.sent.size() == 0, "the chain without l1 sent by neither");
+  endtask
+
+  // candidate of region 1 whose hit layers hold the primary stubs of one track
+  function automatic cand_t track_cand(int unsigned stype, int unsigned index,
+                                       bit [NumLayers-1:0] hit, int unsigned track);
+    cand_t cand;
+    cand = '0;
+    cand.valid = 1'b1;
+    cand.cid = cid(1, stype, index);
+    cand.hit = hit;
+    for (int unsigned layer = 0; layer < NumLayers; layer++) begin
+      if (!hit[layer]) continue;
+      cand.stub[layer].origin = origin_of(track, layer);
+      cand.stub[layer].primary = 1'b1;
+    end
+    return cand;
+  endfunction
+
+  // the same candidate with its l1 stub a secondary copy of another track
+  function automatic cand_t l1_copy(cand_t cand, int unsigned track);
+    cand.stub[0].origin = origin_of(track, 0);
+    cand.stub[0].primary = 1'b0;
+    return cand;
+  endfunction
+
+  function automatic void add_cand(slot_out out, cand_t cand, bit outside = 1'b0);
+    out.cands[1].push_back(cand);
+    out.outside[1].push_back(outside);
+  endfunction
+
+  // guests of rule 1 with a higher rank of the l1 position against candidates that share two
+  // stubs with them, with one slot per seed type in region 1
+  task automatic test_outranked();
+    gct_model model;
+    const_bank_t consts;
+    slot_out out;
+    cand_t cand;
+
+    model = new(BUILD_DISPLACED);
+    consts = model.bank[0];
+    for (int unsigned stype = 0; stype < NumSeedTypesDisplaced; stype++) begin
+      consts.fit_quota[1][stype] = FitQuotaW'(1);
+    end
+    model.set_const(1'b0, consts);
+
+    // guest before the candidates, rank 2 over 0, and equal ranks 2 and 0 not applied
+    out = new();
+    add_cand(out, l1_copy(track_cand(0, 0, 6'b000111, 1), 1));
+    add_cand(out, track_cand(2, 0, 6'b001110, 1));
+    cand = track_cand(3, 0, 6'b001110, 1);
+    cand.stub[2].origin = origin_of(2, 2);
+    add_cand(out, cand);
+    cand = track_cand(4, 0, 6'b001111, 1);
+    cand.stub[0].origin = origin_of(3, 0);
+    add_cand(out, cand);
+    add_cand(out, track_cand(5, 0, 6'b011000, 4), 1'b1);
+    add_cand(out, track_cand(6, 0, 6'b111000, 4));
+    model.admit(1, out);
+    check(out.guests[1] == 3 && out.merges[1] == 0, "two guests of rule 1 and one of rule 2");
+    check(!out.lane[1][2].valid, "l2 and l3 shared with a secondary l1 stub, rank 2 over 0");
+    check(out.lane[1][3].cid == cid(1, 3, 0), "one stub shared is not enough");
+    check(out.lane[1][4].cid == cid(1, 4, 0), "primary l1 stub, equal ranks of 2");
+    check(out.lane[1][6].cid == cid(1, 6, 0), "projection outside, equal ranks of 0");
+    check(valid_slots(out, 1) == 3, "three threads before the guest");
+
+    // guest after the candidate empties its slot, which is not taken again, and the merge into
+    // it stays a merge
+    out = new();
+    add_cand(out, track_cand(2, 0, 6'b001110, 1));
+    add_cand(out, track_cand(2, 1, 6'b001110, 1));
+    add_cand(out, l1_copy(track_cand(5, 0, 6'b011101, 1), 5));
+    add_cand(out, track_cand(2, 2, 6'b001110, 6));
+    add_cand(out, track_cand(6, 0, 6'b110000, 7));
+    model.admit(1, out);
+    check(out.guests[1] == 2 && out.merges[1] == 1, "the emptied candidate counted as a guest");
+    check(!out.lane[1][2].valid && !out.lane[1][5].valid, "slot of type 2 emptied");
+    check(out.fit_trunc[1][2] == 1, "the emptied slot not taken again");
+    check(out.lane[1][6].cid == cid(1, 6, 0) && valid_slots(out, 1) == 1, "type 6 admitted");
+
+    // ranks 1 over 0 and 2 over 1 after the candidate, 2 over 1 before it, equal ranks of 1
+    out = new();
+    add_cand(out, track_cand(4, 0, 6'b011100, 1));
+    cand = track_cand(7, 0, 6'b101001, 11);
+    add_cand(out, l1_copy(cand, 10));
+    add_cand(out, track_cand(8, 0, 6'b011100, 1), 1'b1);
+    cand = track_cand(9, 0, 6'b111000, 1);
+    cand.stub[5].origin = origin_of(2, 5);
+    add_cand(out, cand);
+    cand = track_cand(9, 1, 6'b111000, 11);
+    cand.stub[4].origin = origin_of(12, 4);
+    add_cand(out, cand);
+    cand = track_cand(10, 0, 6'b110101, 9);
+    cand.stub[4].origin = origin_of(1, 4);
+    cand.stub[5].origin = origin_of(2, 5);
+    add_cand(out, l1_copy(cand, 8));
+    add_cand(out, track_cand(9, 2, 6'b111000, 13));
+    add_cand(out, track_cand(10, 1, 6'b110100, 14));
+    model.admit(1, out);
+    check(out.guests[1] == 6 && out.merges[1] == 0,
+          "three guests of rule 1, one of rule 2 and two emptied");
+    check(!out.lane[1][4].valid, "type 8 projecting outside empties type 4, rank 1 over 0");
+    check(!out.lane[1][9].valid, "type 10 with a secondary l1 stub empties type 9, rank 2 over 1");
+    check(out.fit_trunc[1][9] == 1, "the third type 9 candidate finds its slot emptied");
+    check(out.lane[1][10].cid == cid(1, 10, 1) && valid_slots(out, 1) == 1, "type 10 admitted");
+
+    // seven rank 2 guests, a rank 0 guest that is not counted, and the eighth and ninth
+    out = new();
+    for (int unsigned index = 0; index < 7; index++) begin
+      add_cand(out, l1_copy(track_cand(0, index, 6'b000011, 20 + index), 20 + index));
+    end
+    add_cand(out, track_cand(2, 0, 6'b001110, 40), 1'b1);
+    add_cand(out, track_cand(2, 1, 6'b001110, 30));
+    add_cand(out, l1_copy(track_cand(3, 0, 6'b000111, 27), 27));
+    add_cand(out, l1_copy(track_cand(3, 1, 6'b000111, 30), 31));
+    cand = track_cand(4, 0, 6'b001110, 27);
+    cand.stub[3].origin = origin_of(28, 3);
+    add_cand(out, cand);
+    add_cand(out, track_cand(5, 0, 6'b001110, 30));
+    model.admit(1, out);
+    check(out.guests[1] == 12 && out.merges[1] == 0,
+          "ten guests of rule 1, one emptied and one of rule 2");
+    check(!out.lane[1][2].valid && !out.lane[1][4].valid,
+          "the ninth guest empties type 2 and the eighth decides type 4");
+    check(out.lane[1][5].cid == cid(1, 5, 0) && valid_slots(out, 1) == 1,
+          "the ninth guest not compared with type 5, which is not merged into the emptied slot");
+  endtask
+
   function automatic cand_t guest_cand(int unsigned stype, int unsigned index,
                                        bit [NumLayers-1:0] hit, bit [NumLayers-1:0] primary);
     cand_t cand;
@@ -789,19 +1108,22 @@ module tb_model;
     cand.hit = hit;
     for (int unsigned layer = 0; layer < NumLayers; layer++) begin
       if (!hit[layer]) continue;
-      cand.stub[layer].origin = origin_of(layer, 10 * index + layer);
+      cand.stub[layer].origin = origin_of(stype, 10 * index + layer);
       cand.stub[layer].primary = primary[layer];
     end
     return cand;
   endfunction
 
-  // the l1 stub decides where there is one, elsewhere the flag of the projection into l1 and
-  // a primary stub in some hit layer
+  // the l1 stub decides where there is one, elsewhere the flag of the projection into l1 and,
+  // while the router refused a copy of the region, a primary stub in some hit layer. No two
+  // candidates share a stub, so rule 2 stays out of it.
   task automatic test_guest_rule();
     gct_model model;
     slot_out out;
     helix_t par;
     cand_t cand;
+    cand_t cands[$];
+    bit outside[$];
 
     model = new();
     model.set_const(1'b0, test_consts());
@@ -821,6 +1143,7 @@ module tb_model;
     check(!model.outside_of(3, par), "curved into the region");
 
     out = new();
+    out.refused[1] = 1'b1;
     out.cands[1].push_back(guest_cand(0, 0, 6'b001111, 6'b001111));
     out.outside[1].push_back(1'b0);
     out.cands[1].push_back(guest_cand(1, 0, 6'b011011, 6'b011010));
@@ -849,9 +1172,20 @@ module tb_model;
     check(out.lane[1][7].cid == cid(1, 3, 0), "secondary l2 stub with the projection inside");
     check(out.lane[1][8].cid == cid(1, 4, 0), "home l1 stub decides over the flag");
     check(out.lane[1][9].cid == cid(1, 5, 0), "home l3 stub with the projection inside");
-    check(!out.lane[1][10].valid, "no primary stub is a guest");
+    check(!out.lane[1][10].valid, "no primary stub after a refused copy is a guest");
     check(out.lane[1][11].cid == cid(1, 7, 1), "one primary stub with the projection inside");
     check(valid_slots(out, 1) == 5, "five threads");
+
+    // the same candidates in an event in which only region 0 lost a copy
+    cands = out.cands[1];
+    outside = out.outside[1];
+    out = new();
+    out.refused[0] = 1'b1;
+    out.cands[1] = cands;
+    out.outside[1] = outside;
+    model.admit(1, out);
+    check(out.guests[1] == 2 && out.lane[1][10].cid == cid(1, 6, 1) && valid_slots(out, 1) == 6,
+          "no primary stub is taken while the region lost no copy");
   endtask
 
   // the displaced build takes the d0 term into the projection into l1
@@ -1616,10 +1950,14 @@ module tb_model;
     test_secondary_limit();
     test_secondary_pair();
     test_secondary_position();
+    test_visit_own();
+    test_visit_groups();
     test_seed();
     test_minus_half();
     test_boundary();
+    test_boundary_copies();
     test_guest_rule();
+    test_outranked();
     test_guest_d0();
     test_grant();
     test_grant_counts();
@@ -1630,6 +1968,7 @@ module tb_model;
     test_arc();
     test_triplet();
     test_triplet_limits();
+    test_triplet_primary();
     test_fit5_steps();
     test_fit5();
     $display("PASS model unit test, %0d checks", checks);
