@@ -152,6 +152,9 @@ unit one cycle after the drop.
    * - Seeding engines
      - Match unit
      - Seed counts of both pages, two read ports of four seeds
+   * - Router
+     - Admission
+     - Refusal bit of each region and event, from the truncation report
    * - Match unit
      - Admission
      - One candidate read port per region, a row of four positions per read
@@ -201,10 +204,7 @@ projection from bit 16 up is set, which is the case for a negative projection an
 for one at or above 65,536 quarter phi units. It stays clear for the seed types
 that do not project into L1. The candidate buffer stores it with the other fields
 of a position, and the Kalman fitter drops it. Admission reads the flag only for a
-candidate without an L1 hit, and such a candidate is also a guest when none of
-its hit stubs is a primary copy. The guest decision therefore takes the hit mask,
-the primary bits of the hit stubs and the flag of the candidate, and nothing from
-another region.
+candidate without an L1 hit (section "Edge bands").
 
 Memories
 ========
@@ -657,30 +657,109 @@ event. A secondary copy therefore never takes a write port from a primary copy,
 and at most 8 secondary copies are stored per memory and event, which leaves at
 least 24 of the 32 places to the primary copies.
 
-A seeding engine fetches its inner stubs one per cycle, the primary copies in
-address order and then the secondary copies in address order, and the fetch
-position orders the pairs and gives their issue cycles (interface specification,
-section "Pairs and the issue deadline"). The load stream fills two masks, one of
-the primary and one of the secondary inner entries, and each fetch cycle takes
-the lowest set bit of the primary mask while it is not empty and of the secondary
-mask after that. The n-th fetched stub is thus probed n cycles after the first
-fetch, whatever its address, and the later stages keep their cycle numbers. The
-pair stage of a triplet engine is the seeding engine of its type and fetches in
-the same order. A neighbour's copies therefore delay no pair on the region's own
-inner stubs. Where none of those pairs holds a secondary outer stub, they get the
-same issue cycles and seed buffer positions as without the copies.
+A seeding engine visits its inner stubs one per cycle in three groups, each in
+address order (interface specification, section "Pairs and the issue deadline").
+Visit ``v`` counts from 0 across the groups and the pairs are ordered by
+``(v, j)``, so the pairs of the first group are a prefix of the pair list.
+
+.. list-table:: Visit groups of a seeding engine
+   :header-rows: 1
+
+   * - Group
+     - Inner stubs visited
+     - Outer stubs compared
+   * - 1
+     - Every primary copy
+     - Primary copies
+   * - 2
+     - Every secondary copy
+     - All
+   * - 3
+     - Every primary copy with a compatible secondary outer copy
+     - Secondary copies
+
+The visit number of a pair of two primary copies depends on the primary inner
+copies alone. These pairs therefore keep their issue cycles, their pair truncation
+and their seed buffer positions whatever copies of the band the inner and outer
+memories hold, and the seeds on the copies take the positions behind them.
+
+The load stream fills one mask of the primary and one of the secondary inner
+entries, and the outer entries are loaded with their primary flags. In groups 1
+and 2 each visit takes the lowest set bit of the primary mask while it is not
+empty, and of the secondary mask after that, and compares the stub with all 32
+outer entries. A visit of group 1 queues its hits on the primary outer entries
+and keeps its hits on the secondary outer entries in a store indexed by the inner
+address. A memory holds at most 8 secondary copies, so the store has 8 bits per
+inner address, one for each secondary outer copy in address order, and the load
+records the outer address of each of them. Group 3 needs no second fetch. After
+the last visit of group 2 the engine pushes the non-empty entries of the store in
+inner address order, one per cycle, each in the cycle in which a fetch of that
+visit would have pushed its hits. Visit ``n`` thus reaches the queue ``n`` cycles
+after visit 0, and the later stages keep their cycle numbers. Every issued pair
+carries a flag that it was formed in group 1, for the triplet engine (section
+"Triplet engines").
+
+A track belongs to the region that holds its position in L1 (interface
+specification, sections "Admission" and "Duplicate removal"). Admission takes
+that decision from the region's own data: the primary bits of a candidate's
+stubs, its outside flag and one refusal bit per region and event. The refusal bit
+is set when the router's truncation report of the event gives a port or budget
+truncation for any memory of the region, and it is kept for every event in flight
+until that event's admission. A candidate without an L1 hit and without a primary
+stub is a guest only while the bit is set. The region that holds the L1 position
+of a track of the neighbour's stubs alone therefore takes it while its memories
+hold every copy sent to them, and a flood that the router truncates adds no track
+of the band's stubs alone.
+
+Rule 2 of admission makes the candidates of one track follow the one with the
+most exact L1 position, which ranks 2 with an L1 hit, 1 for a triplet type
+without one and 0 for a pair type without one. Each lane keeps the first 8 guests
+of rule 1 of rank 1 or 2 of the event in canonical order, with their rank, hit
+mask and origins, and compares every later candidate with them, including the
+later positions of the same row. A guest of rule 1 is also compared with the
+candidates admitted before it. A slot whose candidate shares at least two stubs
+with a guest of higher rank is emptied. The emptied slot is counted as a guest, is
+no longer a merge target and is not taken again, and its fit input write is that
+of an empty slot. The outcome equals the rule applied one position at a time.
 
 A flood of a region's edge band truncates none of the neighbour's own stubs while
-the neighbour holds at most 24 per memory and event, and changes no track of the
-neighbour whose pairs and match windows stay clear of the band. The stubs of the
-band are still the neighbour's data by the routing rule, so a pair of the
-neighbour with an outer stub in the flooded band can change, as can a match
-window that reaches into the band and a track that uses its stubs. The seeds on
-the band's copies come after the region's own seeds, but they take the issue
-cycles and seed buffer positions that are left. Where the match quota of a seed
-type exceeds what its own seeds need, they also take quota and grants. A
-candidate made of the band's copies alone is a guest at admission, so the flood
-adds no track of the band's stubs alone to the neighbour.
+the neighbour holds at most 24 per memory and event, and it changes none of the
+neighbour's pairs of two primary copies, their triplets or their seed buffer
+positions. The stubs of the band are still the neighbour's data by the routing
+rule, so a track of the neighbour whose pairs, triplet windows or match windows
+reach into the band, or that uses its stubs, can change. The seeds on the copies
+can take the match quota that the neighbour's own seeds leave. The default match
+quotas of a region need at most 14 passes, which is its whole share of the
+grants, so the copies take no grant from the region's own seeds. With quotas above
+the grants the seeds on the copies can take grants from them.
+
+The candidates that the copies add to the neighbour also reach tracks away from
+the band:
+
+* a track that shares two stubs with an added guest of higher rank becomes a guest
+  by rule 2, and one that shares two stubs with the track of an added home
+  candidate can be removed by it in duplicate removal,
+* the tracks of added home candidates take places under the region cap and the 64
+  tracks of the event,
+* added guests of rank 1 or 2 can take the 8 kept places, so that a later guest of
+  another boundary track is no longer compared with the candidates after it,
+* the refusal bit, which a flood beyond the router's limits sets, also makes
+  guests of the region's candidates of its other neighbour's stubs alone.
+
+The two regions decide a boundary track alike when they hold the same stubs and
+candidates of it. They can still disagree, and the track is then sent twice or
+lost, when
+
+* a stub of the track lies outside the other region's edge band, or the router
+  refused its copy,
+* one region truncates a seed or candidate of the track that the other keeps,
+* two candidates of the track with L1 positions of the same rank fall on opposite
+  sides of the edge,
+* the guest that rule 2 needs comes after 8 other guests of rank 1 or 2 of its
+  region, or
+* the candidates of the track in the region that holds its L1 position have no L1
+  hit and no primary stub, and the refusal bit of that region is set, in which
+  case the track is lost.
 
 Triplet engines
 ===============
@@ -691,12 +770,17 @@ triplet engine contains the pair engine of its own type (``gct_seed_engine``),
 which loads the outer page, orders and issues the pairs under the issue deadline
 and computes the pair helix exactly as for a pair type. Because its type is a
 triplet type, the pair engine applies no cut and admits nothing, and it hands every
-issued pair on with its helix and addresses. The triplet engine loads the page of
-its third memory into a second register file of 32 entries (phi, z and r) in the
-same eight cycles as the outer page.
+issued pair on with its helix, its addresses and the flag of a pair of two primary
+copies. The triplet engine loads the page of its third memory into a second
+register file of 32 entries (phi, z, r and the primary flag) in the same eight
+cycles as the outer page.
 
 Every issued pair then passes the stages below, one pair per cycle. The window
-test compares the pair with all 32 third entries at once. Both signs of each
+test compares the pair with all 32 third entries at once, and for a pair of two
+primary copies it takes only the entries with the primary flag. Such a pair and
+its triplet are therefore independent of the copies of the band as well, and a
+track that crosses the edge between the outer and the third layer is not confirmed
+by its third stub in the region of its inner and outer stubs. Both signs of each
 difference are formed side by side, so the window test and the phi distance need
 one subtraction each. A tree of four-way, four-way and two-way stages picks the
 in-window entry with the smallest phi distance, the lower address winning a tie,
@@ -765,10 +849,12 @@ the third layer. Their reset values are ``DefaultTripConsts`` of the default
 constant set, which also holds the ``z0_max`` defaults of the triplet types in the
 displaced build.
 
-One triplet engine of type 8 synthesized alone (``make -C syn timing
-UNIT=gct_seed_triplet``) has 81,933 cells, 9,018 flops and the register file of
-its gap reciprocals, in 11,105 µm². Its worst setup slack at the slow corner is
-212 ps, on a path from an input, and 671 ps between registers.
+Before its window test took the primary flags, one triplet engine of type 8
+synthesized alone (``make -C syn timing UNIT=gct_seed_triplet``) had 81,933
+cells, 9,018 flops and the register file of its gap reciprocals, in 11,105 µm².
+Its worst setup slack at the slow corner was 212 ps, on a path from an input, and
+671 ps between registers. With the flags it has TBD_FIGURE cells and TBD_FIGURE ps
+of worst setup slack.
 
 Constant tables
 ===============

@@ -92,7 +92,7 @@ that none exists yet.
      - Unit tests ``ctrl_swap`` and ``model`` (accepted and refused weight sets at the edges) and ``arb_sat``. Top-level tests ``const_check``, ``grant_counters`` (weights 4, 4 and six 1 granted exactly in every event) and ``fairness_quick``. Fairness measurement ``make fairness``.
    * - A track crosses from region A into region B with all six stubs in the edge band and its L1 stub primary in A. A flood of region B truncates B's copy of the L1 stub, so B's seed-type-2 candidate (L2 to L6) becomes home, shares five stubs with A's track and removes it with a smaller chi-square. Region A's output changes.
      - High
-     - A track is removed only by a track of its own region. Boundary duplicates are removed by ownership, through the guest rule at admission, which takes the track's position in L1 from the L1 stub or from the projection into L1, so both regions decide from their own candidate.
+     - A track is removed only by a track of its own region. Boundary duplicates are removed by ownership, through the guest rule at admission, which takes the track's position in L1 from the L1 stub or from the projection into L1, so each region decides from its own candidates.
      - Unit tests ``dup`` (boundary copies) and ``model`` (the flooded boundary chain). Top-level test ``flood_boundary`` (region A's words equal with and without the flood). ``meas-isolation`` and ``meas-efficiency``.
    * - With back-to-back saturated events every Kalman lane reads its copy of the fit reciprocal table in every cycle, so an APB read of that table must either wait as long as traffic runs or take the port and change a fit.
      - High
@@ -135,8 +135,12 @@ Isolation and ownership
 
 The faults below were found in the built block with match quotas on every seed
 type, with boundary tracks that lose their L1 stub, with a flood placed in an
-edge band and with displaced boundary tracks. The architecture was changed for
-each of them but the last, and those changes had no review of their own.
+edge band and with displaced boundary tracks. The last three rows were found
+after the fixes of the first three had been built, with a flood ahead of a
+region's interior track, a boundary track without its L1 stub and a displaced
+boundary track at the other edge. The architecture was changed for each of them,
+and the fix of the last row also covers the fourth. Those changes had no review of
+their own.
 
 .. list-table::
    :header-rows: 1
@@ -144,7 +148,7 @@ each of them but the last, and those changes had no review of their own.
 
    * - Failing case
      - Severity
-     - Fix or reason for none
+     - Fix
      - Covered by
    * - Match quota 8 for seed types 4 to 7 in every region, which the constants check accepts. A flood of region A asks for its full quotas, the event needs more than 112 passes, and the shared grant limit cuts requesters of other regions.
      - High
@@ -152,13 +156,25 @@ each of them but the last, and those changes had no review of their own.
      - Unit tests ``arb``, ``arb_n2``, ``arb_sat``, ``arb_swap``, ``arb_t11``, ``model``. Proofs of ``make formal`` at one and two regions. Top-level test ``quota_flood``, both builds.
    * - A track crosses from region 7 into region 0 between L1 and L2. Region 0 seeds it from L2 and L3, misses the copy of the L1 stub in its windows, and its candidate has a home innermost stub, so both regions send the track. The same follows when port truncation refuses the copy of the L1 stub, or when the L1 stub lies outside the neighbour's edge band.
      - High
-     - The guest rule takes the track's position in L1, from the L1 stub where the candidate has one and from the projection into L1 otherwise, so both regions decide from their own candidate.
+     - The guest rule takes the track's position in L1, from the L1 stub where the candidate has one and from the projection into L1 otherwise, so each region decides from its own candidates.
      - Unit tests ``match``, ``cand_buf``, ``admit``, ``model``. Top-level tests ``boundary_pileup``, ``boundary_port_truncation``, ``boundary_outside_band``, both builds.
    * - Region A's upper edge band is flooded with 128 stubs for each of its memories. Their copies take the write ports and the budget of region A + 1's memories, whose own later stubs are truncated, and they form pairs and take seed buffer positions there. The tracks of A + 1 change.
      - High
-     - Within each arrival cycle the router ranks a memory's primary copies ahead of the secondary copies and stores at most 8 secondary copies per memory and event. The seeding engines fetch the secondary inner stubs after the primary ones, so the pairs on the copies come last. The flood then truncates none of A + 1's own stubs while A + 1 holds at most 24 per memory, and delays none of its pairs on its own inner stubs. A pair of A + 1 with an outer stub in the band, a match window that reaches into it and a track that uses its stubs can still change, and the seeds on the copies take what issue cycles, seed buffer positions, quota and grants A + 1's own seeds leave (architecture manual, section "Edge bands"). A candidate without a primary stub is a guest at admission, so the copies alone make no track of A + 1.
-     - Unit tests ``router``, ``seed``, ``seed_types``, ``seed_triplet``, ``admit``, ``model`` and the router proof. Top-level test ``flood_band_own_stubs``, both builds. Top-level test ``flood_edge_band``, both builds, which still fails on some seeds and is listed as a known failure.
+     - Within each arrival cycle the router ranks a memory's primary copies ahead of the secondary copies and stores at most 8 secondary copies per memory and event. The flood then truncates none of A + 1's own stubs while A + 1 holds at most 24 per memory. The seeding engines form the pairs of two primary copies ahead of every pair with a copy, as given for the interior track below, and a candidate without an L1 hit and without a primary stub is a guest while the router refused a copy for its region, so the copies alone make no track of A + 1. What the flood can still change is listed in the architecture manual, section "Edge bands".
+     - Unit tests ``router``, ``seed``, ``seed_types``, ``seed_triplet``, ``admit``, ``model`` and the router proof. Top-level tests ``flood_band_own_stubs``, ``flood_band_interior`` and ``flood_edge_band``, both builds. The results of ``flood_edge_band`` are given in the verification report, section "Known issues".
    * - In the displaced build a track of ``d0`` = 3.5 mm crosses from region 0 at L1 into region 7. Region 7 seeds it as a pair of type 2, which assumes ``d0 = 0``, and its projection into L1 misses the copy of the L1 stub and lies inside region 7, while region 0 keeps the track on its primary L1 stub. Both regions send it.
      - Medium
-     - None yet. A wider ownership window for the L1 stub of a candidate without an L1 hit removed both such tracks of the displaced efficiency events in a scratch copy of the model, and is not built. Listed as a known issue.
-     - Top-level test ``boundary_displaced_pair``, displaced build, listed as a known failure.
+     - Rule 2 of admission, as for the displaced track at the other edge in the last row. Where region 7 also forms a candidate of the track that holds the copy of the L1 stub, or a triplet candidate whose projection into L1 lies in region 0, that candidate is a guest of rule 1 of rank 2 or 1, and the pair candidate of type 2, which shares at least two stubs with it, becomes a guest as well.
+     - Unit tests ``admit``, ``model``. Top-level tests ``boundary_displaced_pair`` and ``boundary_displaced_l1``, displaced build.
+   * - Region 2 holds two L2 stubs at local phi 20 and 40, in its lower edge band, at lower addresses than the L2 stub of a track at local phi 8000 with hits in L2 to L6, and region 1's upper edge band is flooded with 128 L3 stubs, of which region 2 stores 8 copies. The seeding engine of type 3 fetches the primary inner stubs first, each with all outer copies, so the two edge stubs form 16 pairs with the copies, which take the issue cycles and the 16 seed buffer positions ahead of the track's pair. The prompt build loses the track, and the displaced build sends it as a triplet of type 8 instead of the pair of type 3.
+     - High
+     - The seeding engines visit the primary inner copies with the primary outer copies first, then the secondary inner copies with all outer copies, and last the primary inner copies with the secondary outer copies, from hits kept in the first group. The pairs of two primary copies keep their issue cycles and seed buffer positions whatever copies the memories hold, and a triplet engine confirms them with primary third copies only (architecture manual, section "Edge bands").
+     - Unit tests ``seed``, ``seed_triplet``, ``model``. Top-level tests ``flood_band_interior`` and ``flood_edge_band``, both builds.
+   * - A track crosses from region 7 into region 0 inward of L2 and has no L1 stub. Its L2 to L6 stubs lie in region 7 at local phi 16323 to 15656, inside its upper edge band, so region 0 holds copies of all of them, and its projection into L1 lies in region 0. Region 7 takes its candidates as guests because the projection lies outside region 7, and region 0 takes its own as guests because none of their stubs is a primary copy. The track is lost in both builds.
+     - Medium
+     - A candidate without an L1 hit and without a primary stub is a guest only when the router refused a copy for some memory of its region in the event. Admission takes one refusal bit per region and event from the router's truncation report, so region 0 keeps the track while the router refuses no copy for it, and a flood beyond the router's limits still adds no track of the band's stubs alone.
+     - Unit tests ``admit``, ``model``. Top-level test ``boundary_no_l1``, both builds.
+   * - In the displaced build a track has its L1 stub in region 7 at local phi 16351 and its L2 to L6 stubs in region 0 at local phi 181 to 1101. Region 7 sends it from its primary L1 stub as a triplet of type 8. Region 0 seeds it as a pair of type 3, which assumes ``d0 = 0``, so the pair's projection into L1 misses the copy of the L1 stub and lies inside region 0, and region 0 sends the track too. The two tracks share L2 to L5.
+     - Medium
+     - Rule 2 of admission. A candidate that rule 1 leaves home is a guest when it shares at least two stubs with a guest of rule 1 of its region whose L1 position ranks higher, 2 with an L1 hit, 1 for a triplet type without one and 0 for a pair type without one. Where region 0 also forms a candidate of the track that holds the copy of the L1 stub, or a triplet candidate whose projection into L1 lies in region 7, that candidate is a guest of rule 1 of rank 2 or 1, and the pair candidate, which shares at least two stubs with it, becomes a guest. A lane keeps the first 8 guests of rank 1 or 2 of the event for the candidates after them, and a later guest empties the slot of an admitted candidate, which is then counted as a guest and not taken again.
+     - Unit tests ``admit``, ``model``. Top-level tests ``boundary_displaced_l1`` and ``boundary_displaced_pair``, displaced build.
