@@ -7,6 +7,13 @@ package tb_rules_pkg;
   localparam int unsigned Chi2LayerMax = (1 << Chi2LayerW) - 1;
   localparam int unsigned Chi2Max = (1 << Chi2W) - 1;
   localparam int unsigned CountMax = (1 << CntW) - 1;
+  localparam int unsigned GuestsCompared = 8;
+
+  typedef enum {
+    OUTER_PRIMARY,
+    OUTER_ALL,
+    OUTER_SECONDARY
+  } outer_group_e;
 
   typedef struct {
     longint phi;
@@ -322,6 +329,11 @@ package tb_rules_pkg;
       end
     endfunction
 
+    function bit compatible(int unsigned stype, rule_stub_t inner, rule_stub_t outer);
+      return magnitude(outer.phi - inner.phi) <= longint'(bank.pair_dphi[stype]) &&
+          magnitude(outer.z - inner.z) <= longint'(bank.pair_dz[stype]);
+    endfunction
+
     // compatible pairs, the issue deadline, the tracklet, the cuts and the seed buffer
     function void seed();
       for (int unsigned region = 0; region < NumRegions; region++) begin
@@ -329,7 +341,8 @@ package tb_rules_pkg;
           int unsigned inner_mem;
           int unsigned outer_mem;
           longint last_issue;
-          int unsigned fetched[$];
+          int unsigned visits[$];
+          outer_group_e groups[$];
           bit any;
           bit plus;
           plus = SeedLayers[stype].half == HalfPlus;
@@ -338,17 +351,40 @@ package tb_rules_pkg;
           any = 1'b0;
           last_issue = 0;
 
-          // primary copies are fetched first
-          fetched.delete();
-          for (int pass = 0; pass < 2; pass++) begin
-            foreach (stored[inner_mem][address]) begin
-              if (stored[inner_mem][address].primary == (pass == 0)) fetched.push_back(address);
-            end
+          // primary inner copies with the primary outer copies
+          visits.delete();
+          groups.delete();
+          foreach (stored[inner_mem][address]) begin
+            if (!stored[inner_mem][address].primary) continue;
+            visits.push_back(address);
+            groups.push_back(OUTER_PRIMARY);
           end
 
-          foreach (fetched[position]) begin
+          // secondary inner copies with every outer copy
+          foreach (stored[inner_mem][address]) begin
+            if (stored[inner_mem][address].primary) continue;
+            visits.push_back(address);
+            groups.push_back(OUTER_ALL);
+          end
+
+          // primary inner copies again, where they pair with a secondary outer copy
+          foreach (stored[inner_mem][address]) begin
+            bit found;
+            if (!stored[inner_mem][address].primary) continue;
+            found = 1'b0;
+            foreach (stored[outer_mem][outer]) begin
+              rule_stub_t b;
+              b = stored[outer_mem][outer];
+              if (!b.primary && compatible(stype, stored[inner_mem][address], b)) found = 1'b1;
+            end
+            if (!found) continue;
+            visits.push_back(address);
+            groups.push_back(OUTER_SECONDARY);
+          end
+
+          foreach (visits[visit]) begin
             int unsigned inner;
-            inner = fetched[position];
+            inner = visits[visit];
             foreach (stored[outer_mem][outer]) begin
               rule_stub_t a;
               rule_stub_t b;
@@ -356,13 +392,10 @@ package tb_rules_pkg;
               rule_helix_t helix;
               a = stored[inner_mem][inner];
               b = stored[outer_mem][outer];
-              if (magnitude(
-                      b.phi - a.phi
-                  ) > longint'(bank.pair_dphi[stype]) || magnitude(
-                      b.z - a.z
-                  ) > longint'(bank.pair_dz[stype]))
-                continue;
-              issue = any && last_issue + 1 > position + 1 ? last_issue + 1 : position + 1;
+              if (groups[visit] == OUTER_PRIMARY && !b.primary) continue;
+              if (groups[visit] == OUTER_SECONDARY && b.primary) continue;
+              if (!compatible(stype, a, b)) continue;
+              issue = any && last_issue + 1 > visit + 1 ? last_issue + 1 : visit + 1;
               any = 1'b1;
               last_issue = issue;
               if (issue > PairLastIssue) begin
@@ -495,36 +528,106 @@ package tb_rules_pkg;
       return 1'b0;
     endfunction
 
+    function bit refused(int unsigned region);
+      for (int unsigned index = 0; index < MemsPerRegion; index++) begin
+        int unsigned mem;
+        mem = MemsPerRegion * region + index;
+        if (port_trunc[mem] != 0 || budget_trunc[mem] != 0) return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+    // position in L1 from the L1 stub, a triplet's projection, or a pair's projection
+    function int unsigned l1_rank(rule_track_t cand);
+      if (cand.hit[0]) return 2;
+      return SeedLayers[cand.stype].triplet ? 1 : 0;
+    endfunction
+
     // guests, merges and quotas, then the fit of a thread with zero covariance
     function void admit_and_fit();
       for (int unsigned region = 0; region < NumRegions; region++) begin
+        rule_track_t members[$];
+        bit first_rule[$];
+        bit compared_later[$];
+        int unsigned rank[$];
         rule_track_t admitted[$];
+        int emptied_at[$];
         int unsigned taken[NumSeedTypes];
+        int unsigned forward;
+        bit refusal;
+        members.delete();
+        first_rule.delete();
+        compared_later.delete();
+        rank.delete();
         admitted.delete();
+        emptied_at.delete();
         foreach (taken[stype]) taken[stype] = 0;
-        foreach (cands[index]) begin
+        foreach (cands[index]) if (cands[index].region == region) members.push_back(cands[index]);
+
+        // rule 1 over the whole event, and the guests that later candidates are compared with
+        refusal = refused(region);
+        forward = 0;
+        foreach (members[position]) begin
           rule_track_t cand;
           bit guest;
+          cand = members[position];
+          if (cand.hit[0]) guest = !cand.stub[0].primary;
+          else guest = outside(cand) || (!has_primary(cand) && refusal);
+          first_rule.push_back(guest);
+          rank.push_back(l1_rank(cand));
+          compared_later.push_back(
+              first_rule[position] && rank[position] > 0 && forward < GuestsCompared);
+          if (compared_later[position]) forward++;
+        end
+
+        foreach (members[position]) begin
+          rule_track_t cand;
+          int later;
+          bit earlier;
           bit merged;
-          cand = cands[index];
-          if (cand.region != region) continue;
-          guest = cand.hit[0] ? !cand.stub[0].primary : outside(cand) || !has_primary(cand);
-          if (guest) begin
+          cand = members[position];
+          if (first_rule[position]) begin
             guests[region]++;
             continue;
           end
+
+          // rule 2, with the first later guest that empties the slot
+          earlier = 1'b0;
+          later   = -1;
+          foreach (members[other]) begin
+            if (!first_rule[other] || rank[other] <= rank[position]) continue;
+            if (shared_stubs(members[other], cand) < 2) continue;
+            if (other < position && compared_later[other]) earlier = 1'b1;
+            if (other > position && later < 0) later = other;
+          end
+          if (earlier) begin
+            guests[region]++;
+            continue;
+          end
+
+          // Rule 2 with a later guest is not known at the candidate's turn, so the candidate is
+          // merged or takes its slot as usual and is counted as a guest. A slot emptied by an
+          // earlier guest takes no merge.
           merged = 1'b0;
-          foreach (admitted[other]) if (same_stubs(admitted[other], cand)) merged = 1'b1;
+          foreach (admitted[other]) begin
+            bit live;
+            live = emptied_at[other] < 0 || emptied_at[other] > position;
+            if (live && same_stubs(admitted[other], cand)) merged = 1'b1;
+          end
           if (merged) begin
-            merges[region]++;
+            if (later >= 0) guests[region]++;
+            else merges[region]++;
             continue;
           end
           if (taken[cand.stype] >= bank.fit_quota[region][cand.stype]) begin
-            fit_trunc[region][cand.stype]++;
+            if (later >= 0) guests[region]++;
+            else fit_trunc[region][cand.stype]++;
             continue;
           end
           taken[cand.stype]++;
+          if (later >= 0) guests[region]++;
           admitted.push_back(cand);
+          emptied_at.push_back(later);
         end
 
         foreach (admitted[index]) begin
@@ -532,6 +635,7 @@ package tb_rules_pkg;
           int unsigned total;
           longint x[4];
           longint p[4][4];
+          if (emptied_at[index] >= 0) continue;
           track = admitted[index];
           foreach (p[i, j]) p[i][j] = 0;
           for (int unsigned k = 0; k < 4; k++) begin
