@@ -7,8 +7,8 @@ import sys
 
 import numpy as np
 
-from gen_consts import B_TESLA, PHI_UNIT, PROMPT_TYPES, PT_MIN_GEV, SEED_HALF, SEED_LAYERS, \
-    SEED_PROJ, Z0_MAX_MM, Z_LSB_MM, build_displaced
+from gen_consts import B_TESLA, PHI_UNIT, PROMPT_TYPES, PT_MIN_GEV, RADIUS_MM, SEED_HALF, \
+    SEED_LAYERS, SEED_PROJ, Z0_MAX_MM, Z_LSB_MM, build_displaced
 from fit5 import helix_fit5
 from gen_events import CONSTS, FLOOD_FACTOR, MEM_DEPTH, MEMS_PER_REGION, NUM_REGIONS, \
     PORT_LIMIT, REGION_WIDTH, SECONDARY_LIMIT, SEEDS_PER_ENGINE, helix_fit, memories, \
@@ -101,6 +101,22 @@ def stored_in(stubs, layer, region, halves=(0, 1)):
                                   for half in (halves if layer < 2 else (0,)))
 
 
+def l1_region(stubs, layers):
+    """Region of the L1 stub, or else of the projection into L1 from the seed stubs."""
+    if 0 in stubs:
+        return stubs[0][3]
+    if not all(layer in stubs for layer in layers):
+        return None
+    # a pair projects along a line in (r, phi), and a triplet adds the d0 term in 1/r
+    def terms(radius):
+        return [1.0, radius, 1.0 / radius][:len(layers)]
+
+    phi = np.unwrap([stubs[layer][0] for layer in layers])
+    coeff = np.linalg.solve([terms(RADIUS_MM[layer]) for layer in layers], phi)
+    projected = float(np.dot(terms(RADIUS_MM[0]), coeff)) % (2.0 * math.pi)
+    return int(projected // REGION_WIDTH) % NUM_REGIONS
+
+
 def accepted(track, stubs, types=range(PROMPT_TYPES)):
     pt = 0.3 * B_TESLA / (abs(track["rinv"]) * 1000.0)
     if pt < PT_MIN_GEV or abs(math.asinh(track["tanl"])) > ETA_MAX:
@@ -109,12 +125,12 @@ def accepted(track, stubs, types=range(PROMPT_TYPES)):
         return False
     if abs(track.get("d0", 0.0)) > D0_RANGE_MM:
         return False
-    # some seed type finds it in the home region of its innermost stub, where it is no guest
-    region = stubs[min(stubs)][3]
+    # some seed type finds it in the region that holds its position in L1, where it is no guest
     for stype in types:
         halves = (0, 1) if SEED_HALF[stype] is None else (SEED_HALF[stype],)
         own = SEED_LAYERS[stype] + ((TRIPLET_THIRD[stype],) if stype in TRIPLET_THIRD else ())
-        if not all(stored_in(stubs, layer, region, halves) for layer in own):
+        region = l1_region(stubs, own)
+        if region is None or not all(stored_in(stubs, layer, region, halves) for layer in own):
             continue
         projected = sum(stored_in(stubs, layer, region) for layer in SEED_PROJ[stype])
         if projected >= CONSTS["min_layers"]:
