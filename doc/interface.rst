@@ -662,7 +662,7 @@ type without one. Two candidates share a stub when both have a hit in the same
 layer with the same origin. Rule 2 compares a candidate with the guests of rule 1
 of the whole event, before and after it in canonical order. A guest after it that
 meets rule 2 empties the slot of an admitted candidate, which is then counted as a
-guest. The slot is not taken again, and no later candidate is merged into it. Of
+guest, while a merged or truncated candidate keeps its count. The slot is not taken again, and no later candidate is merged into it. Of
 the guests of rule 1 with rank 1 or 2, the first 8 of the event in canonical order
 are compared with the candidates after them, and the others only with the
 candidates before them.

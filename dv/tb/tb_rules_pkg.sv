@@ -605,9 +605,8 @@ package tb_rules_pkg;
             continue;
           end
 
-          // Rule 2 with a later guest is not known at the candidate's turn, so the candidate is
-          // merged or takes its slot as usual and is counted as a guest. A slot emptied by an
-          // earlier guest takes no merge.
+          // A later guest empties an admitted candidate's slot, which is then counted as a guest.
+          // A merged or truncated candidate keeps its count, and an emptied slot takes no merge.
           merged = 1'b0;
           foreach (admitted[other]) begin
             bit live;
@@ -615,13 +614,11 @@ package tb_rules_pkg;
             if (live && same_stubs(admitted[other], cand)) merged = 1'b1;
           end
           if (merged) begin
-            if (later >= 0) guests[region]++;
-            else merges[region]++;
+            merges[region]++;
             continue;
           end
           if (taken[cand.stype] >= bank.fit_quota[region][cand.stype]) begin
-            if (later >= 0) guests[region]++;
-            else fit_trunc[region][cand.stype]++;
+            fit_trunc[region][cand.stype]++;
             continue;
           end
           taken[cand.stype]++;
