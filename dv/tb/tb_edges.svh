@@ -211,10 +211,12 @@
     return null;
   endfunction
 
-  // the words of one event against the rule that a track is sent once, each word's stubs taken
-  // from the model's candidate of the same canonical id
-  function automatic void edge_check_once(string name, int unsigned index,
-                                          gct_model_pkg::slot_out out, edge_chain chain);
+  // the first breach in the words of one event of the rule that a track is sent once, each word's
+  // stubs taken from the model's candidate of the same canonical id, and with exact set, of the
+  // rule that exactly one word holds three stubs of the chain
+  function automatic string edge_once_error(string name, int unsigned index,
+                                            gct_model_pkg::slot_out out, edge_chain chain,
+                                            bit exact = 1'b0);
     tb_rules_pkg::tb_port_event seen;
     origin_t stubs[MaxTracks][$];
     cid_t cids[MaxTracks];
@@ -236,8 +238,8 @@
         found = 1'b1;
       end
       if (!found)
-        fail($sformatf("%s event %0d: track %0d has id %03h, which the model never matched", name,
-                       index, word, track.cid));
+        return $sformatf("%s event %0d: track %0d has id %03h, which the model never matched", name,
+                         index, word, track.cid);
       if (edge_shared(stubs[word], chain.stubs) >= 3) holding++;
     end
 
@@ -246,12 +248,23 @@
         int unsigned shared;
         shared = edge_shared(stubs[word], stubs[other]);
         if (shared >= 2)
-          fail($sformatf("%s event %0d: tracks %03h and %03h share %0d stubs", name, index,
-                         cids[word], cids[other], shared));
+          return $sformatf("%s event %0d: tracks %03h and %03h share %0d stubs", name, index,
+                           cids[word], cids[other], shared);
       end
     end
     if (holding == 0)
-      fail($sformatf("%s event %0d: no track holds three stubs of the chain", name, index));
+      return $sformatf("%s event %0d: no track holds three stubs of the chain", name, index);
+    if (exact && holding > 1)
+      return $sformatf("%s event %0d: %0d tracks hold three stubs of the chain", name, index,
+                       holding);
+    return "";
+  endfunction
+
+  function automatic void edge_check_once(string name, int unsigned index,
+                                          gct_model_pkg::slot_out out, edge_chain chain);
+    string error;
+    error = edge_once_error(name, index, out, chain);
+    if (error != "") fail(error);
   endfunction
 
   // sends the events and checks each against the rule, the model comparing every word meanwhile
@@ -723,4 +736,406 @@
       fail($sformatf("flood of region %0d changes region %0d in %0d of %0d events, others in %0d",
                      region, next, next_differs, quiet.size(), others_differ));
     if (next_tracks == 0) fail($sformatf("region %0d sends no track without the flood", next));
+  endtask
+
+  // flood of the edge band beside an interior track, and tracks across an edge whose owner holds
+  // only copies of the neighbour's stubs or whose L1 stub the pair types cannot reach
+
+  localparam int unsigned InteriorRegion = 2;
+  localparam longint InteriorPairPhi[2] = '{20, 40};
+  localparam longint InteriorTrackPhi = 8000;
+  localparam int unsigned InteriorFloodStubs = 128;
+  localparam int unsigned InteriorFloodLink = 8;
+  localparam int unsigned InteriorFloodLinks = 16;
+  localparam int InteriorFloodLow = 16324;
+  localparam int InteriorFloodZLow = 900;
+  localparam int InteriorFloodZHigh = 1100;
+  localparam int InteriorPairZ = 710;
+  localparam logic [CidW-1:0] InteriorCid = 11'h230;
+  localparam logic [NumLayers-1:0] InteriorHits = 6'b111110;
+  localparam int unsigned NoL1Events = 12;
+  localparam int unsigned DisplacedL1Events = 128;
+  localparam int DisplacedL1Reach = 150;
+  localparam int unsigned BandMargin = 16;
+  localparam real PhiPerRadian = real'(NumRegions * RegionSpan) / (2.0 * 3.141592653589793);
+
+  function automatic void edge_show_words(logic [TrackW-1:0] words[$]);
+    foreach (words[index]) begin
+      track_word_t track;
+      track = words[index];
+      $display("  track %03h hits %06b rinv %0d phi0 %0d d0 %0d", track.cid, track.hit,
+               longint'(track.rinv), longint'(track.phi0), longint'(track.d0));
+    end
+  endfunction
+
+  function automatic void edge_event_words(tb_rules_pkg::tb_port_event seen,
+                                           output logic [TrackW-1:0] words[$]);
+    words = {};
+    for (int unsigned word = 1; word < seen.words.size(); word++) words.push_back(seen.words[word]);
+  endfunction
+
+  // each event against the rule that exactly one word holds three stubs of the chain and no two
+  // words share two stubs, every breach shown before the test fails
+  task automatic edge_run_exact(string name, tb_event events[$], edge_chain chains[$]);
+    int unsigned first;
+    int unsigned failed;
+    first = sb.state.history.size();
+    send_all(events);
+    corner_wait_outputs(events.size());
+    failed = 0;
+    foreach (events[index]) begin
+      string error;
+      logic [TrackW-1:0] words[$];
+      error = edge_once_error(name, index, sb.state.history[first+index], chains[index], 1'b1);
+      if (error == "") continue;
+      $display("%s", error);
+      edge_event_words(corner_tracks[index], words);
+      edge_show_words(words);
+      failed++;
+    end
+    if (failed > 0)
+      fail($sformatf("%s: %0d of %0d events break the rule that a track is sent once", name,
+                     failed, events.size()));
+    $display("%s: %0d events, each track sent once", name, events.size());
+  endtask
+
+  // the trailer one cycle after the last stub, where frame_of puts the trailer of a link without
+  // stubs after cycle 0
+  function automatic void interior_trailers(tb_event event_item);
+    for (int unsigned link = 0; link < NumLinks; link++) begin
+      int unsigned last;
+      last = 0;
+      foreach (event_item.stubs[index]) begin
+        if (event_item.stubs[index].link == link && event_item.stubs[index].cycle > last)
+          last = event_item.stubs[index].cycle;
+      end
+      event_item.trailer_delay[link] = last >= 1 ? 1 : 0;
+    end
+  endfunction
+
+  // two L2 stubs in the lower edge band of region 2 and a radial track at local phi 8000, z = r
+  function automatic tb_event interior_event(const_bank_t bank);
+    tb_event event_item;
+    event_item = new(random_tag());
+    foreach (InteriorPairPhi[index]) begin
+      void'(event_item.add_stub(index, 0, gen.stub_word(
+          1, int'(bank.radius[1]), edge_phi(InteriorRegion, InteriorPairPhi[index]),
+          InteriorPairZ)));
+    end
+    for (int unsigned layer = 1; layer < NumLayers; layer++) begin
+      void'(event_item.add_stub(2 + layer, 2, gen.stub_word(
+          layer, int'(bank.radius[layer]), edge_phi(InteriorRegion, InteriorTrackPhi),
+          int'(bank.radius[layer]))));
+    end
+    interior_trailers(event_item);
+    return event_item;
+  endfunction
+
+  // the same words and 128 L3 stubs in the upper edge band of region 1, 16 per cycle from cycle 0
+  function automatic tb_event interior_flooded_event(const_bank_t bank, tb_event base);
+    tb_event event_item;
+    event_item = new(base.tag);
+    foreach (base.stubs[index]) begin
+      void'(event_item.add_stub(base.stubs[index].link, base.stubs[index].cycle,
+                                base.stubs[index].word));
+    end
+    for (int unsigned stub = 0; stub < InteriorFloodStubs; stub++) begin
+      if (!event_item.add_stub(InteriorFloodLink + stub % InteriorFloodLinks,
+                               stub / InteriorFloodLinks, gen.stub_word(
+              2, int'(bank.radius[2]),
+              edge_phi(InteriorRegion - 1, srange(InteriorFloodLow, RegionSpan - 1)),
+              srange(InteriorFloodZLow, InteriorFloodZHigh))))
+        fail("flood stub placed twice");
+    end
+    interior_trailers(event_item);
+    return event_item;
+  endfunction
+
+  task automatic interior_run(tb_event event_item, output logic [TrackW-1:0] words[$],
+                              output gct_model_pkg::slot_out out);
+    tb_event events[$];
+    int unsigned first;
+    corner_setup();
+    trk_sink.set_mode(SINK_HIGH);
+    ro_sink.set_mode(SINK_HIGH);
+    start_run();
+    first = sb.state.history.size();
+    events.push_back(event_item);
+    send_all(events);
+    corner_wait_outputs(1);
+    edge_region_words(corner_tracks[0], InteriorRegion, words);
+    out = sb.state.history[first];
+  endtask
+
+  task automatic test_flood_band_interior();
+    const_bank_t bank;
+    tb_event quiet;
+    tb_event flooded;
+    logic [TrackW-1:0] quiet_words[$];
+    logic [TrackW-1:0] flooded_words[$];
+    gct_model_pkg::slot_out quiet_out;
+    gct_model_pkg::slot_out flooded_out;
+    string problems[$];
+
+    bank = build_defaults();
+    quiet = interior_event(bank);
+    flooded = interior_flooded_event(bank, quiet);
+    interior_run(quiet, quiet_words, quiet_out);
+    interior_run(flooded, flooded_words, flooded_out);
+    $display("region %0d alone, %0d tracks", InteriorRegion, quiet_words.size());
+    edge_show_words(quiet_words);
+    edge_show_sent(quiet_out, InteriorRegion);
+    $display("region %0d beside the flood, %0d tracks", InteriorRegion, flooded_words.size());
+    edge_show_words(flooded_words);
+    edge_show_sent(flooded_out, InteriorRegion);
+
+    if (quiet_words.size() != 1) begin
+      problems.push_back($sformatf("region %0d sends %0d tracks alone, expected 1", InteriorRegion,
+                                   quiet_words.size()));
+    end else begin
+      track_word_t track;
+      track = quiet_words[0];
+      if (track.cid != InteriorCid || track.hit != InteriorHits || track.rinv != 0)
+        problems.push_back($sformatf(
+            "region %0d sends track %03h hits %06b rinv %0d alone, expected %03h hits %06b rinv 0",
+            InteriorRegion, track.cid, track.hit, longint'(track.rinv), InteriorCid, InteriorHits));
+    end
+    if (flooded_words != quiet_words)
+      problems.push_back($sformatf("region %0d sends other words beside the flood",
+                                   InteriorRegion));
+    foreach (problems[index]) $display("%s", problems[index]);
+    if (problems.size() > 0) fail(problems[0]);
+  endtask
+
+  // azimuth in phi units at a radius in r units of a helix with curvature in 1/mm and d0 in mm,
+  // to first order in d0
+  function automatic real edge_helix_phi(real phi0, real curvature, real d0, int unsigned radius);
+    real r_mm;
+    r_mm = real'(radius) / 2.0;
+    return phi0 - ($asin(curvature * r_mm / 2.0) + d0 / r_mm) * PhiPerRadian;
+  endfunction
+
+  function automatic longint edge_round(real value);
+    return longint'($rtoi($floor(value + 0.5)));
+  endfunction
+
+  function automatic int edge_helix_z(real z0, real tanl, int unsigned radius);
+    return int'(edge_round((z0 + tanl * real'(radius) / 2.0) * 8.0));
+  endfunction
+
+  function automatic void edge_place(tb_event event_item, edge_chain chain, stub_word_t word);
+    if (!event_item.place(word)) fail("no free place for a chain stub");
+    chain.stubs.push_back(edge_origin(event_item.stubs[$].link, event_item.stubs[$].cycle));
+  endfunction
+
+  // L2 to L6 in the upper edge band of region 7 and no L1 stub, the L1 projection in region 0
+  function automatic edge_chain no_l1_fixed_event(const_bank_t bank, output tb_event event_item);
+    longint local_phi[NumLayers-1] = '{16323, 16190, 16024, 15859, 15656};
+    int z[NumLayers-1] = '{-4225, -5818, -7796, -9774, -12193};
+    int unsigned links[NumLayers-1] = '{3, 4, 10, 12, 18};
+    int unsigned cycles[NumLayers-1] = '{4, 4, 42, 45, 51};
+    edge_chain chain;
+    chain = new();
+    chain.region = 0;
+    chain.other = NumRegions - 1;
+    event_item = new(random_tag());
+    foreach (local_phi[index]) begin
+      void'(event_item.add_stub(links[index], cycles[index], gen.stub_word(
+          index + 1, int'(bank.radius[index+1]), edge_phi(NumRegions - 1, local_phi[index]),
+          z[index])));
+      chain.stubs.push_back(edge_origin(links[index], cycles[index]));
+    end
+    return chain;
+  endfunction
+
+  // A track across a region boundary between L1 and L2 without its L1 stub, L2 to L6 in the edge
+  // band of the far region and the L1 projection at least 24 phi units inside the owner, so both
+  // regions hold every stub. The owner must form a candidate of three stubs that projects inside.
+  function automatic edge_chain no_l1_random_event(const_bank_t bank, output tb_event event_item);
+    int unsigned band;
+    band = bank.edge_band;
+    for (int attempt = 0; attempt < 2000; attempt++) begin
+      edge_chain chain;
+      gct_model_pkg::slot_out out;
+      int unsigned owner;
+      int side;
+      longint boundary;
+      real curvature;
+      real spread;
+      real offset;
+      real phi0;
+      real z0;
+      real tanl;
+      longint phi[NumLayers];
+      bit kept;
+      bit formed;
+
+      // side 1 puts the owner above the boundary, so the track turns to lower phi
+      owner = urange(0, NumRegions - 1);
+      side = urange(0, 1) == 0 ? -1 : 1;
+      boundary = longint'(owner + (side < 0 ? 1 : 0)) * RegionSpan;
+      curvature = real'(side) * (4.0 + real'(urange(0, 9000)) / 1000.0) * 1.0e-5;
+      spread = real'(side) * (edge_helix_phi(0.0, curvature, 0.0, bank.radius[0]) -
+                              edge_helix_phi(0.0, curvature, 0.0, bank.radius[1]));
+      offset = spread * (0.15 + real'(urange(0, 700)) / 1000.0);
+      if (offset < 24.0 || spread - offset < 8.0) continue;
+      phi0 = real'(boundary) + real'(side) * offset -
+          edge_helix_phi(0.0, curvature, 0.0, bank.radius[0]);
+      kept = 1'b1;
+      for (int unsigned layer = 1; layer < NumLayers; layer++) begin
+        longint depth;
+        phi[layer] = edge_round(edge_helix_phi(phi0, curvature, 0.0, bank.radius[layer]));
+        depth = (boundary - phi[layer]) * side;
+        if (depth < 8 || depth > longint'(band - BandMargin)) kept = 1'b0;
+      end
+      if (!kept) continue;
+
+      z0 = real'(srange(-400, 400)) / 8.0;
+      tanl = real'(srange(-1500, 1500)) / 1000.0;
+      chain = new();
+      chain.region = owner;
+      chain.other = side > 0 ? (owner + NumRegions - 1) % NumRegions : (owner + 1) % NumRegions;
+      event_item = new(random_tag());
+      for (int unsigned layer = 1; layer < NumLayers; layer++) begin
+        edge_place(event_item, chain, gen.stub_word(layer, int'(bank.radius[layer]),
+                                                    edge_phi(0, phi[layer]),
+                                                    edge_helix_z(z0, tanl, bank.radius[layer])));
+      end
+
+      out = preview_event(event_item, bank);
+      formed = 1'b0;
+      foreach (out.cands[owner][index]) begin
+        origin_t stubs[$];
+        edge_cand_stubs(out.cands[owner][index], stubs);
+        if (!out.outside[owner][index] && edge_shared(stubs, chain.stubs) >= 3) formed = 1'b1;
+      end
+      if (formed) return chain;
+    end
+    fail("no track without its L1 stub forms a candidate of its owner region");
+    return null;
+  endfunction
+
+  task automatic test_boundary_no_l1();
+    const_bank_t bank;
+    tb_event events[$];
+    edge_chain chains[$];
+    tb_event event_item;
+    bank = build_defaults();
+    corner_setup();
+    start_run();
+    chains.push_back(no_l1_fixed_event(bank, event_item));
+    events.push_back(event_item);
+    repeat (NoL1Events) begin
+      chains.push_back(no_l1_random_event(bank, event_item));
+      events.push_back(event_item);
+    end
+    edge_run_exact("boundary without L1", events, chains);
+  endtask
+
+  // L1 in region 7 33 phi units below the boundary, L2 to L6 in region 0, d0 near 3 mm
+  function automatic edge_chain displaced_l1_fixed_event(const_bank_t bank,
+                                                         output tb_event event_item);
+    longint phi[NumLayers] = '{131039, 181, 385, 616, 837, 1101};
+    int z[NumLayers] = '{18, 98, 192, 308, 424, 567};
+    int unsigned links[NumLayers] = '{23, 19, 19, 6, 3, 12};
+    int unsigned cycles[NumLayers] = '{3, 3, 4, 2, 4, 4};
+    edge_chain chain;
+    chain = new();
+    chain.region = NumRegions - 1;
+    chain.other = 0;
+    event_item = new(random_tag());
+    for (int unsigned layer = 0; layer < NumLayers; layer++) begin
+      void'(event_item.add_stub(links[layer], cycles[layer], gen.stub_word(
+          layer, int'(bank.radius[layer]), phi[layer], z[layer])));
+      chain.stubs.push_back(edge_origin(links[layer], cycles[layer]));
+    end
+    return chain;
+  endfunction
+
+  // A track with |d0| of 1 to 8 mm whose L1 stub lies within 150 phi units of a region boundary and
+  // whose other stubs stay in the edge band of both regions. The model must send it at least once,
+  // and sends gives the number of its tracks that hold three stubs of the chain.
+  function automatic edge_chain displaced_l1_event(const_bank_t bank, output tb_event event_item,
+                                                   output int unsigned sends,
+                                                   output bit crossing);
+    int unsigned band;
+    band = bank.edge_band;
+    for (int attempt = 0; attempt < 5000; attempt++) begin
+      edge_chain chain;
+      gct_model_pkg::slot_out out;
+      longint boundary;
+      longint inner;
+      longint home;
+      real d0;
+      real curvature;
+      real phi0;
+      real z0;
+      real tanl;
+      longint phi[NumLayers];
+      bit kept;
+
+      boundary = longint'(urange(0, NumRegions - 1)) * RegionSpan;
+      inner = longint'(srange(-DisplacedL1Reach, DisplacedL1Reach));
+      d0 = (urange(0, 1) == 0 ? -1.0 : 1.0) * (1.0 + real'(urange(0, 7000)) / 1000.0);
+      curvature = (real'(urange(0, 8000)) / 1000.0 - 4.0) * 1.0e-4;
+      phi0 = real'(boundary + inner) - edge_helix_phi(0.0, curvature, d0, bank.radius[0]);
+      kept = 1'b1;
+      crossing = 1'b0;
+      for (int unsigned layer = 0; layer < NumLayers; layer++) begin
+        phi[layer] = edge_round(edge_helix_phi(phi0, curvature, d0, bank.radius[layer]));
+        if (phi[layer] - boundary < -longint'(band - BandMargin) ||
+            phi[layer] - boundary > longint'(band - BandMargin))
+          kept = 1'b0;
+        if ((phi[layer] >= boundary) != (inner >= 0)) crossing = 1'b1;
+      end
+      if (!kept) continue;
+
+      z0 = real'(srange(-480, 480)) / 8.0;
+      tanl = real'(srange(-1200, 1200)) / 1000.0;
+      home = edge_phi(0, phi[0]) / RegionSpan;
+      chain = new();
+      chain.region = int'(home);
+      chain.other = inner >= 0 ? (int'(home) + NumRegions - 1) % NumRegions :
+          (int'(home) + 1) % NumRegions;
+      event_item = new(random_tag());
+      for (int unsigned layer = 0; layer < NumLayers; layer++) begin
+        edge_place(event_item, chain, gen.stub_word(layer, int'(bank.radius[layer]),
+                                                    edge_phi(0, phi[layer]),
+                                                    edge_helix_z(z0, tanl, bank.radius[layer])));
+      end
+
+      out = preview_event(event_item, bank);
+      sends = edge_sends(out, chain);
+      if (sends > 0) return chain;
+    end
+    fail("no displaced track with its L1 stub near a region boundary is sent by the model");
+    return null;
+  endfunction
+
+  task automatic test_boundary_displaced_l1();
+    const_bank_t bank;
+    tb_event events[$];
+    edge_chain chains[$];
+    tb_event event_item;
+    int unsigned crossings;
+    int unsigned twice;
+    if (TbBuild != BUILD_DISPLACED) fail("boundary_displaced_l1 needs the displaced build");
+    bank = build_defaults();
+    corner_setup();
+    start_run();
+    chains.push_back(displaced_l1_fixed_event(bank, event_item));
+    events.push_back(event_item);
+    crossings = 0;
+    twice = 0;
+    repeat (DisplacedL1Events) begin
+      int unsigned sends;
+      bit crossing;
+      chains.push_back(displaced_l1_event(bank, event_item, sends, crossing));
+      events.push_back(event_item);
+      crossings += crossing;
+      twice += sends > 1;
+    end
+    $display("%0d displaced tracks, %0d across the edge, %0d sent more than once by the model",
+             DisplacedL1Events, crossings, twice);
+    edge_run_exact("boundary displaced L1", events, chains);
   endtask
