@@ -230,6 +230,10 @@ module gct_seed
             .wr_valid_o  (wr_valid[Engine]),
             .wr_index_o  (wr_index[Engine]),
             .wr_seed_o   (pair_seed[Engine]),
+            // verilator lint_off PINCONNECTEMPTY
+            // a pair type confirms no third stub
+            .wr_primary_o(),
+            // verilator lint_on PINCONNECTEMPTY
             .done_o      (done[Engine]),
             .pair_trunc_o(pair_trunc[Engine]),
             .sbuf_trunc_o(sbuf_trunc[Engine])

@@ -19,6 +19,8 @@ module gct_seed_engine
     output logic                       wr_valid_o,
     output logic        [SeedIdxW-1:0] wr_index_o,
     output seed_t                      wr_seed_o,
+    // pair of two primary copies
+    output logic                       wr_primary_o,
     output logic                       done_o,
     output logic        [  TruncW-1:0] pair_trunc_o,
     output logic        [  TruncW-1:0] sbuf_trunc_o
@@ -28,13 +30,16 @@ module gct_seed_engine
   localparam int unsigned BankW = $clog2(MemBanks);
   localparam int unsigned PtrW = AddrW + 1;
   localparam int unsigned DiffW = PhiStoredW + 2;
+  localparam int unsigned RankW = $clog2(SecondaryLimit);
 
   // cycles after the window start
   localparam int unsigned LoadLast = MemReadLatency + MemRows - 1;
   localparam int unsigned FetchFirst = LoadLast + 1;
   localparam int unsigned FetchLast = FetchFirst + MemDepth - 1;
+  localparam int unsigned ProbeFirst = FetchFirst + 1;
   localparam int unsigned IssueBase = FetchFirst + 2;
   localparam int unsigned IssueLast = IssueBase + PairLastIssue;
+  localparam int unsigned ReplayLast = IssueLast - 2;
   localparam int unsigned CalcLatency = 8;
   localparam int unsigned DoneCycle = IssueLast + CalcLatency + 3;
   localparam int unsigned ReportBy = WinMatch - WinSeed - ReadLatency;
@@ -105,17 +110,23 @@ module gct_seed_engine
   end
 
   // constants of this seed type
-  logic [ WindowW-1:0] pair_dphi;
-  logic [ WindowW-1:0] pair_dz;
+  // The pair windows are registered, because the window test and the stored masks behind it
+  // leave no room for the input delay. The bank of an event is not written while its engines
+  // read it, and the first probe comes ten cycles after the bank is taken.
+  logic [ WindowW-1:0] pair_dphi_q;
+  logic [ WindowW-1:0] pair_dz_q;
   logic [GapBaseW-1:0] gap_base;
   logic [    CutW-1:0] rinv_max;
   logic [    CutW-1:0] z0_max;
 
-  assign pair_dphi = cuts_i[bank_q].pair_dphi;
-  assign pair_dz   = cuts_i[bank_q].pair_dz;
-  assign gap_base  = cuts_i[bank_q].gap_base;
-  assign rinv_max  = cuts_i[bank_q].rinv_max;
-  assign z0_max    = cuts_i[bank_q].z0_max;
+  always_ff @(posedge clk_i) begin
+    pair_dphi_q <= cuts_i[bank_q].pair_dphi;
+    pair_dz_q   <= cuts_i[bank_q].pair_dz;
+  end
+
+  assign gap_base = cuts_i[bank_q].gap_base;
+  assign rinv_max = cuts_i[bank_q].rinv_max;
+  assign z0_max   = cuts_i[bank_q].z0_max;
 
   // page load
   logic                         loading;
@@ -165,6 +176,52 @@ module gct_seed_engine
     end
   end
 
+  // outer copy kinds and secondary ranks
+  // The rank of a secondary outer copy counts the secondary copies below it, so the router's
+  // limit of eight a memory lets a hit on them be kept in eight bits.
+  logic [MemBanks-1:0] outer_stored;
+  logic [MemBanks-1:0] outer_row_secondary;
+  logic [  CountW-1:0] outer_row_rank      [MemBanks];
+  logic [  CountW-1:0] secondary_seen_q;
+  logic [MemDepth-1:0] outer_primary_q;
+  logic [MemDepth-1:0] outer_secondary_q;
+  logic [   RankW-1:0] outer_rank_q        [MemDepth];
+
+  always_comb begin
+    for (int b = 0; b < MemBanks; b++) begin
+      outer_stored[b]        = CountW'({outer_i.row, BankW'(b)}) < outer_i.count;
+      outer_row_secondary[b] = outer_stored[b] && !outer_i.entry[b].primary;
+    end
+    outer_row_rank[0] = secondary_seen_q;
+    for (int b = 1; b < MemBanks; b++) begin
+      outer_row_rank[b] = outer_row_rank[b-1] + CountW'(outer_row_secondary[b-1]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      secondary_seen_q  <= '0;
+      outer_primary_q   <= '0;
+      outer_secondary_q <= '0;
+    end else if (start_i) begin
+      secondary_seen_q  <= '0;
+      outer_primary_q   <= '0;
+      outer_secondary_q <= '0;
+    end else if (loading && outer_i.valid) begin
+      secondary_seen_q <= outer_row_rank[MemBanks-1] + CountW'(outer_row_secondary[MemBanks-1]);
+      outer_primary_q[{outer_i.row, BankW'(0)}+:MemBanks] <= outer_stored & ~outer_row_secondary;
+      outer_secondary_q[{outer_i.row, BankW'(0)}+:MemBanks] <= outer_row_secondary;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int b = 0; b < MemBanks; b++) begin
+      if (loading && outer_i.valid) begin
+        outer_rank_q[{outer_i.row, BankW'(b)}] <= outer_row_rank[b][RankW-1:0];
+      end
+    end
+  end
+
   // inner stub fetch, one per cycle, primary copies first
   logic                         fetching;
   logic        [  MemBanks-1:0] row_stored;
@@ -178,6 +235,7 @@ module gct_seed_engine
   logic        [     AddrW-1:0] fetch_addr;
   logic                         fetch_valid;
   logic                         probe_valid_q;
+  logic                         probe_primary_q;
   logic        [     AddrW-1:0] probe_addr_q;
   logic signed [PhiStoredW-1:0] probe_phi_q;
   logic signed [        ZW-1:0] probe_z_q;
@@ -218,9 +276,11 @@ module gct_seed_engine
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      probe_valid_q <= 1'b0;
+      probe_valid_q   <= 1'b0;
+      probe_primary_q <= 1'b0;
     end else begin
-      probe_valid_q <= fetch_valid;
+      probe_valid_q   <= fetch_valid;
+      probe_primary_q <= primary_left_q != '0;
     end
   end
 
@@ -231,29 +291,103 @@ module gct_seed_engine
   end
 
   // compare against every outer entry
-  logic [MemDepth-1:0] hit;
-  logic [MemDepth-1:0] mask_q;
-  logic [AddrW-1:0]    mask_addr_q;
+  logic [      MemDepth-1:0] hit;
+  logic [SecondaryLimit-1:0] hit_secondary;
+  logic                      store;
+
+  assign store = probe_valid_q && probe_primary_q;
 
   always_comb begin
     for (int j = 0; j < MemDepth; j++) begin
       hit[j] = probe_valid_q && CountW'(j) < outer_count_q &&
-          in_window(DiffW'(outer_phi_q[j]) - DiffW'(probe_phi_q), pair_dphi) &&
-          in_window(DiffW'(outer_z_q[j]) - DiffW'(probe_z_q), pair_dz);
+          in_window(DiffW'(outer_phi_q[j]) - DiffW'(probe_phi_q), pair_dphi_q) &&
+          in_window(DiffW'(outer_z_q[j]) - DiffW'(probe_z_q), pair_dz_q);
+    end
+    for (int k = 0; k < SecondaryLimit; k++) begin
+      logic [MemDepth-1:0] at_rank;
+      for (int j = 0; j < MemDepth; j++) begin
+        at_rank[j] = outer_secondary_q[j] && outer_rank_q[j] == RankW'(k);
+      end
+      hit_secondary[k] = (hit & at_rank) != '0;
+    end
+  end
+
+  // hits of the primary inner copies on the secondary outer copies
+  // A stored mask is written from the probe itself rather than from its registered hit, so the
+  // last primary copy is in place for a replay that follows its probe directly, which happens
+  // when there is no secondary inner copy.
+  logic [SecondaryLimit-1:0] stored_q      [MemDepth];
+  logic [      MemDepth-1:0] stored_left_q;
+
+  always_ff @(posedge clk_i) begin
+    if (store) begin
+      stored_q[probe_addr_q] <= hit_secondary;
+    end
+  end
+
+  // replay of the stored masks, one visit per cycle straight after the last probe
+  logic                      replay;
+  logic [      MemDepth-1:0] replay_pick;
+  logic [         AddrW-1:0] replay_addr;
+  logic [SecondaryLimit-1:0] replay_stored;
+  logic [      MemDepth-1:0] replay_mask;
+
+  assign replay = active_q && cycle_q >= PhaseW'(ProbeFirst) && cycle_q <= PhaseW'(ReplayLast) &&
+      !probe_valid_q && stored_left_q != '0;
+  assign replay_pick = stored_left_q & ~(prefix_or(stored_left_q) << 1);
+  assign replay_addr = encode(replay_pick);
+
+  always_comb begin
+    replay_stored = '0;
+    for (int a = 0; a < MemDepth; a++) begin
+      replay_stored = replay_stored | (replay_pick[a] ? stored_q[a] : '0);
+    end
+    for (int j = 0; j < MemDepth; j++) begin
+      replay_mask[j] = outer_secondary_q[j] && replay_stored[outer_rank_q[j]];
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      mask_q <= '0;
+      stored_left_q <= '0;
+    end else if (start_i) begin
+      stored_left_q <= '0;
     end else begin
-      mask_q <= hit;
+      if (replay) begin
+        stored_left_q <= stored_left_q & ~replay_pick;
+      end
+      if (store) begin
+        stored_left_q[probe_addr_q] <= hit_secondary != '0;
+      end
+    end
+  end
+
+  // visit masks
+  // A probe of a primary copy keeps its full hit for the pair total, and its queue entry takes
+  // the primary outer copies only.
+  logic [MemDepth-1:0] mask_q;
+  logic [   AddrW-1:0] mask_addr_q;
+  logic                mask_primary_q;
+  logic                mask_probe_q;
+  logic [MemDepth-1:0] queue_mask;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mask_q         <= '0;
+      mask_primary_q <= 1'b0;
+      mask_probe_q   <= 1'b0;
+    end else begin
+      mask_q         <= replay ? replay_mask : hit;
+      mask_primary_q <= store;
+      mask_probe_q   <= probe_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    mask_addr_q <= probe_addr_q;
+    mask_addr_q <= replay ? replay_addr : probe_addr_q;
   end
+
+  assign queue_mask = mask_primary_q ? mask_q & outer_primary_q : mask_q;
 
   // compatible pair total
   logic [   AddrW:0] pop_q;
@@ -264,7 +398,7 @@ module gct_seed_engine
       pop_q   <= '0;
       total_q <= '0;
     end else begin
-      pop_q <= popcount(mask_q);
+      pop_q <= mask_probe_q ? popcount(mask_q) : '0;
       if (start_i) begin
         total_q <= '0;
       end else begin
@@ -275,11 +409,16 @@ module gct_seed_engine
 
   // mask queue
   // Only non-empty masks are queued, so the head always holds an issuable pair and the
-  // issue cycles follow the deadline recurrence with no bubble between inner stubs.
-  logic [MemDepth-1:0] queue_mask_q[MemDepth];
-  logic [   AddrW-1:0] queue_addr_q[MemDepth];
+  // issue cycles follow the deadline recurrence with no bubble between visits. A mask that
+  // finds the queue full is dropped, because the 32 entries ahead of it take the issue slots
+  // up to the deadline.
+  logic [MemDepth-1:0] queue_mask_q   [MemDepth];
+  logic [   AddrW-1:0] queue_addr_q   [MemDepth];
+  logic                queue_primary_q[MemDepth];
   logic [    PtrW-1:0] head_q;
   logic [    PtrW-1:0] tail_q;
+  logic                offer;
+  logic                full;
   logic                push;
   logic                issue;
   logic [MemDepth-1:0] head_mask;
@@ -287,7 +426,9 @@ module gct_seed_engine
   logic [MemDepth-1:0] pick;
   logic [MemDepth-1:0] rest;
 
-  assign push      = |mask_q;
+  assign offer     = queue_mask != '0;
+  assign full      = tail_q == {~head_q[AddrW], head_q[AddrW-1:0]};
+  assign push      = offer && !full;
   assign head_mask = queue_mask_q[head_q[AddrW-1:0]];
   assign below     = prefix_or(head_mask) << 1;
   assign pick      = head_mask & ~below;
@@ -316,8 +457,9 @@ module gct_seed_engine
       queue_mask_q[head_q[AddrW-1:0]] <= rest;
     end
     if (push) begin
-      queue_mask_q[tail_q[AddrW-1:0]] <= mask_q;
-      queue_addr_q[tail_q[AddrW-1:0]] <= mask_addr_q;
+      queue_mask_q[tail_q[AddrW-1:0]]    <= queue_mask;
+      queue_addr_q[tail_q[AddrW-1:0]]    <= mask_addr_q;
+      queue_primary_q[tail_q[AddrW-1:0]] <= mask_primary_q;
     end
   end
 
@@ -325,6 +467,7 @@ module gct_seed_engine
   logic              pair_valid_q;
   logic [ AddrW-1:0] pair_inner_q;
   logic [ AddrW-1:0] pair_outer_q;
+  logic              pair_primary_q;
   logic [TruncW-1:0] issued_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -342,8 +485,9 @@ module gct_seed_engine
   end
 
   always_ff @(posedge clk_i) begin
-    pair_inner_q <= queue_addr_q[head_q[AddrW-1:0]];
-    pair_outer_q <= encode(pick);
+    pair_inner_q   <= queue_addr_q[head_q[AddrW-1:0]];
+    pair_outer_q   <= encode(pick);
+    pair_primary_q <= queue_primary_q[head_q[AddrW-1:0]];
   end
 
   // operand read
@@ -356,6 +500,7 @@ module gct_seed_engine
   logic signed [PhiStoredW-1:0] operand_outer_phi_q;
   logic signed [        ZW-1:0] operand_outer_z_q;
   logic        [   RadiusW-1:0] operand_outer_r_q;
+  logic                         operand_primary_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -374,6 +519,7 @@ module gct_seed_engine
     operand_outer_phi_q  <= outer_phi_q[pair_outer_q];
     operand_outer_z_q    <= outer_z_q[pair_outer_q];
     operand_outer_r_q    <= outer_r_q[pair_outer_q];
+    operand_primary_q    <= pair_primary_q;
   end
 
   // tracklet pipeline
@@ -407,6 +553,22 @@ module gct_seed_engine
       .pass_o      (calc_pass),
       .seed_o      (calc_seed)
   );
+
+  // primary flag alongside the tracklet pipeline, with a valid copy for the assertions
+  logic [CalcLatency-1:0] calc_primary_q;
+  logic [CalcLatency-1:0] calc_step_q;
+
+  always_ff @(posedge clk_i) begin
+    calc_primary_q <= {calc_primary_q[CalcLatency-2:0], operand_primary_q};
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      calc_step_q <= '0;
+    end else begin
+      calc_step_q <= {calc_step_q[CalcLatency-2:0], operand_valid_q};
+    end
+  end
 
   // seed buffer admission
   // The pair part of a triplet engine hands on every issued pair uncut, because the cuts of a
@@ -446,6 +608,7 @@ module gct_seed_engine
   end
 
   assign wr_seed_o    = calc_seed;
+  assign wr_primary_o = calc_primary_q[CalcLatency-1];
   assign done_o       = active_q && cycle_q == PhaseW'(DoneCycle);
   assign pair_trunc_o = total_q - issued_q;
 
@@ -454,15 +617,54 @@ module gct_seed_engine
 
   assign fetch_key = {!inner_primary_q[fetch_addr], fetch_addr};
 
+  // visits in a row from the first probe, and every compatible pair queued, dropped or left
+  // in a stored mask
+  logic [PhaseW-1:0] visit_q;
+  logic [TruncW-1:0] hit_pairs_q;
+  logic [TruncW-1:0] offered_pairs_q;
+  logic [TruncW-1:0] stored_pairs;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      visit_q         <= '0;
+      hit_pairs_q     <= '0;
+      offered_pairs_q <= '0;
+    end else if (start_i) begin
+      visit_q         <= '0;
+      hit_pairs_q     <= '0;
+      offered_pairs_q <= '0;
+    end else begin
+      visit_q         <= visit_q + PhaseW'(probe_valid_q || replay);
+      hit_pairs_q     <= hit_pairs_q + TruncW'(popcount(hit));
+      offered_pairs_q <= offered_pairs_q + TruncW'(popcount(queue_mask));
+    end
+  end
+
+  always_comb begin
+    stored_pairs = '0;
+    for (int a = 0; a < MemDepth; a++) begin
+      for (int k = 0; k < SecondaryLimit; k++) begin
+        stored_pairs = stored_pairs + TruncW'(stored_left_q[a] && stored_q[a][k]);
+      end
+    end
+  end
+
   `GCT_ASSERT_INIT(done_before_report, DoneCycle + 1 < ReportBy)
   `GCT_ASSERT_INIT(done_within_slot, DoneCycle < SlotCycles)
+  `GCT_ASSERT_INIT(ranks_cover_limit, SecondaryLimit == 2 ** RankW)
 
   `GCT_ASSERT(start_when_idle, start_i |-> !active_q)
+  `GCT_ASSERT(
+      windows_held,
+      probe_valid_q |-> pair_dphi_q == cuts_i[bank_q].pair_dphi && pair_dz_q == cuts_i[bank_q].pair_dz)
   `GCT_ASSERT(one_pair_per_cycle, !start_i |=> issued_q - $past(issued_q) <= TruncW'(1))
   `GCT_ASSERT(no_issue_after_deadline,
               issue |-> cycle_q > PhaseW'(IssueBase) && cycle_q <= PhaseW'(IssueLast))
   `GCT_ASSERT(issued_within_total, issued_q <= total_q)
   `GCT_ASSERT(load_before_fetch, fetching |-> !inner_i.valid)
+  `GCT_ASSERT(outer_rows_in_order,
+              loading && outer_i.valid |-> 32'(outer_i.row) + MemReadLatency == 32'(cycle_q))
+  `GCT_ASSERT(secondary_within_limit, secondary_seen_q <= CountW'(SecondaryLimit))
   `GCT_ASSERT(fetch_valid_copy, fetch_valid |-> CountW'(fetch_addr) < inner_count_q)
   `GCT_ASSERT(fetch_primary_first,
               fetch_valid |-> inner_primary_q[fetch_addr] == (primary_left_q != '0))
@@ -470,7 +672,27 @@ module gct_seed_engine
   `GCT_ASSERT(
       fetch_all,
       active_q && cycle_q > PhaseW'(FetchLast) |-> (primary_left_q | secondary_left_q) == '0)
-  `GCT_ASSERT(queue_no_overflow, push |-> tail_q < PtrW'(MemDepth))
+  `GCT_ASSERT(probe_group_flag, probe_valid_q |-> probe_primary_q == inner_primary_q[probe_addr_q])
+  `GCT_ASSERT(visits_in_a_row,
+              probe_valid_q || replay |-> 32'(cycle_q) == ProbeFirst + 32'(visit_q))
+  `GCT_ASSERT(replay_after_probes, replay |-> (primary_left_q | secondary_left_q) == '0 && !store)
+  `GCT_ASSERT(no_probe_after_replay, probe_valid_q |-> !$past(replay))
+  `GCT_ASSERT(replay_in_order, replay && $past(replay) |-> replay_addr > $past(replay_addr))
+  `GCT_ASSERT(replay_primary_inner, replay |-> inner_primary_q[replay_addr])
+  `GCT_ASSERT(replay_secondary_outer,
+              replay |-> replay_mask != '0 && (replay_mask & outer_primary_q) == '0)
+  `GCT_ASSERT(
+      replay_left_too_late,
+      active_q && 32'(cycle_q) == ReplayLast + 1 && stored_left_q != '0 |-> 32'(visit_q) >= PairLastIssue)
+  `GCT_ASSERT(queue_full_too_late,
+              offer && full |-> 32'(cycle_q) + MemDepth > IssueLast && visit_q > PhaseW'(MemDepth))
+  `GCT_ASSERT(queue_head_not_empty, issue |-> head_mask != '0)
+  `GCT_ASSERT(pair_total_exact, done_o |-> total_q == hit_pairs_q)
+  `GCT_ASSERT(every_pair_offered, done_o |-> offered_pairs_q + stored_pairs == hit_pairs_q)
+  `GCT_ASSERT(
+      primary_pair_flag,
+      pair_valid_q |-> pair_primary_q == (inner_primary_q[pair_inner_q] && outer_primary_q[pair_outer_q]))
+  `GCT_ASSERT(calc_in_step, calc_valid == calc_step_q[CalcLatency-1])
   `GCT_ASSERT(seed_write_after_hold, wr_valid_o |-> cycle_q > PhaseW'(PageHold))
   `GCT_ASSERT(calc_within_window, calc_valid |-> active_q && cycle_q < PhaseW'(DoneCycle))
 

@@ -89,6 +89,7 @@ module gct_seed_triplet
   // Its seed index and truncation count stay open, because the triplet stage admits the seeds.
   logic               pair_valid;
   seed_t              pair_seed;
+  logic               pair_primary;
   logic               pair_done;
   logic  [TruncW-1:0] pair_trunc;
 
@@ -107,6 +108,7 @@ module gct_seed_triplet
       // verilator lint_off PINCONNECTEMPTY
       .wr_index_o  (),
       .wr_seed_o   (pair_seed),
+      .wr_primary_o(pair_primary),
       .done_o      (pair_done),
       .pair_trunc_o(pair_trunc),
       .sbuf_trunc_o()
@@ -118,9 +120,10 @@ module gct_seed_triplet
   logic                         third_write;
   logic        [     LoadW-1:0] load_cycle_q;
   logic        [    CountW-1:0] third_count_q;
-  logic signed [PhiStoredW-1:0] third_phi_q   [MemDepth];
-  logic signed [        ZW-1:0] third_z_q     [MemDepth];
-  logic        [   RadiusW-1:0] third_r_q     [MemDepth];
+  logic signed [PhiStoredW-1:0] third_phi_q     [MemDepth];
+  logic signed [        ZW-1:0] third_z_q       [MemDepth];
+  logic        [   RadiusW-1:0] third_r_q       [MemDepth];
+  logic        [  MemDepth-1:0] third_primary_q;
 
   assign loading     = load_cycle_q != '0;
   assign third_write = loading && third_i.valid;
@@ -149,8 +152,9 @@ module gct_seed_triplet
     for (int b = 0; b < MemBanks; b++) begin
       if (third_write) begin
         third_phi_q[{third_i.row, BankW'(b)}] <= third_i.entry[b].phi;
-        third_z_q[{third_i.row, BankW'(b)}]   <= third_i.entry[b].z;
-        third_r_q[{third_i.row, BankW'(b)}]   <= third_i.entry[b].r;
+        third_z_q[{third_i.row, BankW'(b)}] <= third_i.entry[b].z;
+        third_r_q[{third_i.row, BankW'(b)}] <= third_i.entry[b].r;
+        third_primary_q[{third_i.row, BankW'(b)}] <= third_i.entry[b].primary;
       end
     end
   end
@@ -161,7 +165,8 @@ module gct_seed_triplet
   logic  [CarryDepth-1:0] carry_valid_q;
   logic  [CarryDepth-1:0] carry_bank_q;
   logic  [CarryDepth-1:0] carry_page_q;
-  seed_t                  carry_seed_q  [CarryDepth];
+  logic  [ProjStages-1:0] carry_primary_q;
+  seed_t                  carry_seed_q    [CarryDepth];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -174,6 +179,7 @@ module gct_seed_triplet
   always_ff @(posedge clk_i) begin
     carry_bank_q    <= {carry_bank_q[CarryDepth-2:0], bank_q};
     carry_page_q    <= {carry_page_q[CarryDepth-2:0], page_q};
+    carry_primary_q <= {carry_primary_q[ProjStages-2:0], pair_primary};
     carry_seed_q[0] <= pair_seed;
     for (int k = 1; k < CarryDepth; k++) begin
       carry_seed_q[k] <= carry_seed_q[k-1];
@@ -208,16 +214,20 @@ module gct_seed_triplet
 
   // window test against every third entry
   // Both signs of each difference are formed side by side, so the window test and the
-  // distance need no negation after the subtraction.
+  // distance need no negation after the subtraction. A pair of two primary copies sees the
+  // primary third copies only.
   logic [WindowW-1:0] trip_dphi;
   logic [WindowW-1:0] trip_dz;
+  logic [MemDepth-1:0] third_seen;
   logic [MemDepth-1:0] hit;
   logic [WindowW-1:0] offset[MemDepth];
   logic [MemDepth-1:0] hit_q;
   logic [WindowW-1:0] offset_q[MemDepth];
 
   assign trip_dphi = trip_cuts_i[carry_bank_q[1]].trip_dphi;
-  assign trip_dz   = trip_cuts_i[carry_bank_q[1]].trip_dz;
+  assign trip_dz = trip_cuts_i[carry_bank_q[1]].trip_dz;
+
+  assign third_seen = carry_primary_q[1] ? third_primary_q : '1;
 
   always_comb begin
     for (int j = 0; j < MemDepth; j++) begin
@@ -231,7 +241,7 @@ module gct_seed_triplet
       down_z = DiffW'(z_w_q) - (DiffW'(third_z_q[j]) <<< ZScale);
       hit[j] = CountW'(j) < third_count_q && up_phi <= $signed(DiffW'(trip_dphi)) &&
           down_phi <= $signed(DiffW'(trip_dphi)) && up_z <= $signed(DiffW'(trip_dz)) &&
-          down_z <= $signed(DiffW'(trip_dz));
+          down_z <= $signed(DiffW'(trip_dz)) && third_seen[j];
       offset[j] = up_phi[DiffW-1] ? down_phi[WindowW-1:0] : up_phi[WindowW-1:0];
     end
   end
@@ -369,5 +379,7 @@ module gct_seed_triplet
   `GCT_ASSERT(third_load_after_reads,
               third_write |-> carry_valid_q[ProjStages:0] == '0 && !pair_valid)
   `GCT_ASSERT(seed_count_in_range, seed_count_q <= (SeedIdxW + 1)'(SeedsPerEngine))
+  `GCT_ASSERT(primary_pair_primary_third,
+              carry_valid_q[1] && carry_primary_q[1] |-> (hit & ~third_primary_q) == '0)
 
 endmodule

@@ -21,6 +21,8 @@ module seed_bench
   localparam int RecipUnit = 1024;
   localparam int CutMax = (1 << CutW) - 1;
   localparam int WindowMax = (1 << WindowW) - 1;
+  // a pair issued at deadline time t is counted in cycle W + SeedLatency + t
+  localparam int unsigned SeedLatency = 23;
   // the tables of bank 0 go out before the first event, one write per cycle
   localparam int unsigned MaxCycles =
       NumEvents * (SlotCycles + 40) + 2 * GapEntries * NumTypes + 400;
@@ -37,6 +39,9 @@ module seed_bench
     KIND_INVALID,
     KIND_TRACK,
     KIND_SECONDARY,
+    KIND_BAND,
+    KIND_REPLAY,
+    KIND_FULL,
     NUM_KINDS
   } kind_e;
 
@@ -77,6 +82,11 @@ module seed_bench
   int                        late_cut         [ NumTypes];
   int                        secondary_passed;
   int                        model_checked;
+  int                        timing_checked;
+  int                        band_checked;
+  int                        band_ahead;
+  int                        replay_seen      [        3];
+  int                        queue_full_seen;
 
   gct_model                  model;
   slot_out                   model_out;
@@ -135,6 +145,7 @@ module seed_bench
                 -100, 100)
         );
       end
+      pages[n][m] = limit_secondary(pages[n][m]);
     end
   endtask
 
@@ -495,6 +506,158 @@ module seed_bench
     end
   endtask
 
+  // Every memory holds the region's own primary copies and up to eight copies of the
+  // neighbour's band among them, all near one phi, so many band pairs fall between own ones in
+  // address order.
+  task automatic build_band(int n);
+    for (int s = 0; s < NumSeedTypesMax; s++) begin
+      consts[n][s].pair_dphi = rand_range(300, 1500);
+      consts[n][s].pair_dz   = rand_range(500, 3000);
+      consts[n][s].rinv_max  = ($urandom_range(1, 0) == 0) ? CutMax : rand_range(20000, 90000);
+      consts[n][s].z0_max    = CutMax;
+    end
+    /*verilator unroll_disable*/
+    for (int r = 0; r < NumRegions; r++) begin
+      int centre;
+      centre = rand_range(-4000, 20000);
+      /*verilator unroll_disable*/
+      for (int m = r * MemsPerRegion; m < (r + 1) * MemsPerRegion; m++) begin
+        int own;
+        int band;
+        own = rand_range(4, 24);
+        band = rand_range(1, SecondaryLimit);
+        pages[n][m].count = own + band;
+        /*verilator unroll_disable*/
+        for (int a = 0; a < own + band; a++) begin
+          pages[n][m].entry[a] = make_stub(centre + rand_range(-2000, 2000),
+                                           rand_range(-2000, 2000), rand_range(0, 4095));
+        end
+        while (band > 0) begin
+          int a;
+          a = rand_range(0, own + band - 1);
+          if (pages[n][m].entry[a].primary) begin
+            pages[n][m].entry[a].primary = 1'b0;
+            band--;
+          end
+        end
+      end
+    end
+  endtask
+
+  // Only primary inner copies pair, and only with secondary outer copies, so every pair is
+  // issued by the replay of the stored masks. With no secondary inner copy the first replay
+  // follows the probe of the last primary copy, whose mask it replays, directly.
+  int replay_class[NumEvents][NumEngines];
+  int replay_first[NumEvents][NumEngines];
+
+  task automatic build_replay(int n);
+    bit taken[NumMemories] = '{default: 1'b0};
+    for (int s = 0; s < NumSeedTypesMax; s++) begin
+      consts[n][s].pair_dphi = 500;
+      consts[n][s].pair_dz   = 500;
+      consts[n][s].rinv_max  = CutMax;
+      consts[n][s].z0_max    = CutMax;
+    end
+    for (int e = 0; e < NumEngines; e++) begin
+      replay_class[n][e] = -1;
+    end
+    /*verilator unroll_disable*/
+    for (int turn = 0; turn < NumEngines; turn++) begin
+      int e;
+      int secondaries;
+      int primaries;
+      int outers;
+      int last_primary;
+      e = (turn + n) % NumEngines;
+      if (!claim(taken, e)) begin
+        continue;
+      end
+      replay_class[n][e] = (turn + n) % 3;
+      case (replay_class[n][e])
+        0: secondaries = 0;
+        1: secondaries = 1;
+        default: secondaries = rand_range(2, SecondaryLimit);
+      endcase
+      primaries = rand_range(1, MemDepth - secondaries);
+      outers = rand_range(SecondaryLimit, MemDepth);
+      pages[n][inner_memory(e)].count = primaries + secondaries;
+      pages[n][outer_memory(e)].count = outers;
+      /*verilator unroll_disable*/
+      for (int a = 0; a < MemDepth; a++) begin
+        pages[n][inner_memory(e)].entry[a] = make_stub(-20000, 0, rand_range(0, 4095));
+        pages[n][outer_memory(e)].entry[a] = make_stub(20000, 0, rand_range(0, 4095));
+      end
+      for (int k = secondaries; k > 0;) begin
+        int a;
+        a = rand_range(0, primaries + secondaries - 1);
+        if (pages[n][inner_memory(e)].entry[a].primary) begin
+          pages[n][inner_memory(e)].entry[a].primary = 1'b0;
+          k--;
+        end
+      end
+      for (int k = rand_range(1, SecondaryLimit); k > 0;) begin
+        int a;
+        a = rand_range(0, outers - 1);
+        if (pages[n][outer_memory(e)].entry[a].primary) begin
+          pages[n][outer_memory(e)].entry[a] =
+              make_stub(5000 + rand_range(-200, 200), rand_range(-200, 200), rand_range(0, 4095));
+          pages[n][outer_memory(e)].entry[a].primary = 1'b0;
+          k--;
+        end
+      end
+
+      // the last primary copy pairs, and at times a few below it
+      last_primary = 0;
+      for (int a = 0; a < primaries + secondaries; a++) begin
+        if (pages[n][inner_memory(e)].entry[a].primary) begin
+          last_primary = a;
+          if ($urandom_range(3, 0) == 0) begin
+            pages[n][inner_memory(e)].entry[a].phi = PhiStoredW'(5000);
+          end
+        end
+      end
+      pages[n][inner_memory(e)].entry[last_primary].phi = PhiStoredW'(5000);
+      replay_first[n][e] = primaries + secondaries + 1;
+    end
+  endtask
+
+  // Every pair is compatible, with 24 primary and 8 secondary outer copies, so 32 visits with
+  // 24 pairs each fill the queue before the replays.
+  task automatic build_full(int n);
+    bit taken[NumMemories] = '{default: 1'b0};
+    for (int s = 0; s < NumSeedTypesMax; s++) begin
+      consts[n][s].pair_dphi = WindowMax;
+      consts[n][s].pair_dz   = WindowMax;
+      consts[n][s].rinv_max  = CutMax;
+      consts[n][s].z0_max    = CutMax;
+    end
+    /*verilator unroll_disable*/
+    for (int turn = 0; turn < NumEngines; turn++) begin
+      int e;
+      e = (turn + n) % NumEngines;
+      if (!claim(taken, e)) begin
+        continue;
+      end
+      pages[n][inner_memory(e)].count = MemDepth;
+      pages[n][outer_memory(e)].count = MemDepth;
+      /*verilator unroll_disable*/
+      for (int a = 0; a < MemDepth; a++) begin
+        pages[n][inner_memory(e)].entry[a] =
+            make_stub(1000 + rand_range(-100, 100), rand_range(-100, 100), rand_range(0, 4095));
+        pages[n][outer_memory(e)].entry[a] =
+            make_stub(1000 + rand_range(-100, 100), rand_range(-100, 100), rand_range(0, 4095));
+      end
+      for (int k = SecondaryLimit; k > 0;) begin
+        int a;
+        a = rand_range(0, MemDepth - 1);
+        if (pages[n][outer_memory(e)].entry[a].primary) begin
+          pages[n][outer_memory(e)].entry[a].primary = 1'b0;
+          k--;
+        end
+      end
+    end
+  endtask
+
   // kinds that need a reciprocal table of their own, the others keep the one in their bank
   function automatic bit own_recip(kind_e value);
     return value inside {KIND_EXTREME, KIND_CUT, KIND_GAP, KIND_TRACK};
@@ -523,6 +686,9 @@ module seed_bench
       KIND_DENSE:     build_dense(n);
       KIND_TRACK:     build_track(n);
       KIND_SECONDARY: build_secondary(n);
+      KIND_BAND:      build_band(n);
+      KIND_REPLAY:    build_replay(n);
+      KIND_FULL:      build_full(n);
       KIND_EMPTY:     ;
       default:        build_random(n);
     endcase
@@ -533,6 +699,46 @@ module seed_bench
         end
       end
     end
+  endtask
+
+  // The pairs of two primary copies come first, so the engine without the band copies gives
+  // the same first seeds at the same issue times, up to the moved addresses.
+  task automatic check_band(int n, int e, page_t inner, page_t outer, type_consts_t cfg);
+    engine_result_t own;
+    int             inner_moved[MemDepth];
+    int             outer_moved[MemDepth];
+    int             last_own;
+    bit             ahead;
+    own = run_engine(primary_only(inner, inner_moved), primary_only(outer, outer_moved), cfg);
+    for (int k = 0; k < own.seeds; k++) begin
+      seed_t seed;
+      seed = expected[n][e].seed[k];
+      if (k >= expected[n][e].seeds || inner_moved[seed.inner_addr] != int'(own.seed[k].inner_addr)
+          || outer_moved[seed.outer_addr] != int'(own.seed[k].outer_addr)
+          || seed.par != own.seed[k].par || expected[n][e].issue[k] != own.issue[k]) begin
+        fail($sformatf("event %0d engine %0d: own seed %0d moved by the band copies", n, e, k));
+      end
+    end
+    band_checked++;
+
+    // a band pair on an inner copy below the last own seed, which an address order would
+    // have issued ahead of it
+    last_own = -1;
+    for (int k = 0; k < own.seeds; k++) begin
+      for (int a = 0; a < inner.count; a++) begin
+        if (inner_moved[a] == int'(own.seed[k].inner_addr)) begin
+          last_own = (a > last_own) ? a : last_own;
+        end
+      end
+    end
+    ahead = 1'b0;
+    for (int i = 0; i < last_own; i++) begin
+      for (int j = 0; j < outer.count; j++) begin
+        ahead |= inner.entry[i].primary && !outer.entry[j].primary &&
+            compatible(inner.entry[i], outer.entry[j], cfg);
+      end
+    end
+    band_ahead += ahead ? 1 : 0;
   endtask
 
   task automatic expect_event(int n);
@@ -558,8 +764,26 @@ module seed_bench
         end
         model_checked++;
       end
+      if (kind[n] == KIND_BAND) begin
+        check_band(n, e, inner, outer, cfg);
+      end
+      queue_full_seen += (expected[n][e].full_visits > 0) ? 1 : 0;
       if (!valid_of[n]) begin
         continue;
+      end
+
+      // the first replay in the cycle after the last probe
+      if (kind[n] == KIND_REPLAY && replay_class[n][e] >= 0) begin
+        if (expected[n][e].seeds == 0 || expected[n][e].issue[0] != replay_first[n][e]
+            || outer.entry[expected[n][e].seed[0].outer_addr].primary) begin
+          fail($sformatf(
+               "event %0d engine %0d: the first replayed pair is not issued at %0d",
+               n,
+               e,
+               replay_first[n][e]
+               ));
+        end
+        replay_seen[replay_class[n][e]]++;
       end
 
       if (kind[n] == KIND_LATE && expected[n][e].pair_trunc > 0) begin
@@ -713,6 +937,31 @@ module seed_bench
     for (int n = 0; n < NumEvents; n++) begin
       if (valid_of[n] && c == int'(start_at[n] + ReportBy) && !reported[n]) begin
         fail($sformatf("event %0d not reported by cycle %0d", n, c));
+      end
+    end
+
+    // seed counts while the engines write, one more in the cycle of every seed's issue time
+    for (int n = 0; n < NumEvents; n++) begin
+      if (!valid_of[n] || c <= int'(start_at[n]) || c >= int'(start_at[n] + ReportBy)) begin
+        continue;
+      end
+      for (int e = 0; e < NumEngines; e++) begin
+        int want;
+        want = 0;
+        for (int k = 0; k < expected[n][e].seeds; k++) begin
+          want += (c >= int'(start_at[n] + SeedLatency) + expected[n][e].issue[k]) ? 1 : 0;
+        end
+        if (int'(count[number_of[n][0]][e/NumTypes][e%NumTypes]) != want) begin
+          fail($sformatf(
+               "event %0d engine %0d count %0d in cycle %0d of the window, expected %0d",
+               n,
+               e,
+               count[number_of[n][0]][e/NumTypes][e%NumTypes],
+               c - int'(start_at[n]),
+               want
+               ));
+        end
+        timing_checked++;
       end
     end
 
@@ -871,6 +1120,11 @@ module seed_bench
     gap_clamp_high = 0;
     model_checked = 0;
     secondary_passed = 0;
+    timing_checked = 0;
+    band_checked = 0;
+    band_ahead = 0;
+    replay_seen = '{default: 0};
+    queue_full_seen = 0;
     model = new();
     model_out = new();
     for (int s = 0; s < NumTypes; s++) begin
@@ -1002,6 +1256,11 @@ module seed_bench
     $display("engine results equal to the model %0d", model_checked);
     $display("primary pairs seeded ahead of a secondary inner stub below them %0d",
              secondary_passed);
+    $display("seed counts checked in the write cycles %0d", timing_checked);
+    $display("band engines %0d, with a band pair below an own seed %0d", band_checked, band_ahead);
+    $display("replays after 0, 1 and several secondary inner copies %0d, %0d, %0d", replay_seen[0],
+             replay_seen[1], replay_seen[2]);
+    $display("engines whose queue is full at a visit %0d", queue_full_seen);
     for (int s = 0; s < NumTypes; s++) begin
       $display("type %0d: %0d seeds on track stubs, %0d engines with late pairs cut", s,
                track_seeds[s], late_cut[s]);
@@ -1011,7 +1270,9 @@ module seed_bench
     end
     if (cut_on_seen == 0 || cut_above_seen == 0 || gap_clamp_low == 0 || gap_clamp_high == 0
         || saturated_seen == 0 || saturated_kinds != '1 || pair_trunc_total == 0
-        || sbuf_trunc_total == 0 || secondary_passed == 0) begin
+        || sbuf_trunc_total == 0 || secondary_passed == 0 || band_ahead == 0
+        || replay_seen[0] == 0 || replay_seen[1] == 0 || replay_seen[2] == 0
+        || queue_full_seen == 0) begin
       fail("a directed corner was not reached");
     end
     $display("PASS seed %0dx%0d, %0d events", NumRegions, NumTypes, NumEvents);

@@ -35,6 +35,7 @@ module seed_pulse_bench
   engine_result_t            expected  [NumEvents];
   int                        responses;
   int                        secondaries;
+  int                        replays;
   gct_model                  model;
   slot_out                   model_out;
 
@@ -80,16 +81,26 @@ module seed_pulse_bench
         make_stub(1000 + rand_range(-200, 200), rand_range(-100, 100), rand_range(0, 4095));
 
     // Every other event makes the inner stub just below the pair a secondary copy, which is
-    // fetched after the pair's inner stub, so the pair issues one cycle earlier.
+    // fetched after the pair's inner stub, so the pair issues one cycle earlier. In every other
+    // pair of events the outer stub is a secondary copy, so the pair is issued by the replay
+    // that follows the fetch of every inner stub.
     if (n % 2 == 1) begin
       pages[n][inner_memory(target[n])].entry[inner_address-1].primary = 1'b0;
       secondaries++;
     end
+    if (n % 4 >= 2) begin
+      pages[n][outer_memory(target[n])].entry[outer_address].primary = 1'b0;
+      replays++;
+    end
 
-    // the pair issues after the primary inner stubs below it are fetched
+    // the pair issues after the primary inner stubs below it are fetched, or after every inner
+    // stub for a replay
     inner_at[n] = 0;
     for (int a = 0; a < inner_address; a++) begin
       inner_at[n] += 32'(pages[n][inner_memory(target[n])].entry[a].primary);
+    end
+    if (n % 4 >= 2) begin
+      inner_at[n] = inner_address + 1;
     end
 
     expected[n] = model_engine(
@@ -226,6 +237,7 @@ module seed_pulse_bench
     void'($urandom(Seed + 1000 * run_seed));
     responses = 0;
     secondaries = 0;
+    replays = 0;
     model = new();
     model_out = new();
 
@@ -277,8 +289,8 @@ module seed_pulse_bench
     if (responses != int'(NumEvents)) begin
       fail($sformatf("%0d responses for %0d events", responses, NumEvents));
     end
-    if (secondaries == 0) begin
-      fail("no event with a secondary inner stub");
+    if (secondaries == 0 || replays == 0) begin
+      fail("no event with a secondary inner stub or no replayed pair");
     end
     $display("PASS seed unit pulse %0dx%0d, %0d events", NumRegions, NumTypes, NumEvents);
     $finish;

@@ -28,10 +28,26 @@ package seed_tb_pkg;
     int    passed;
     int    seeds;
     seed_t seed[SeedsPerEngine];
+    int    issue[SeedsPerEngine];
     int    pair_trunc;
     int    sbuf_trunc;
     bit    [7:0] saturated;
+    int    replays;
+    int    full_visits;
   } engine_result_t;
+
+  // visit groups: primary inner copies with the primary outer copies, secondary inner copies
+  // with all, primary inner copies with the secondary outer copies
+  typedef enum int {
+    GROUP_PRIMARY,
+    GROUP_SECONDARY,
+    GROUP_REPLAY
+  } group_e;
+
+  typedef struct {
+    int     inner;
+    group_e group;
+  } visit_t;
 
   function automatic longint sat_par(longint value);
     if (value > ParMax) begin
@@ -119,25 +135,50 @@ package seed_tb_pkg;
         magnitude(longint'($signed(par.z0))) <= longint'(cfg.z0_max);
   endfunction
 
-  // inner addresses in fetch order, the primary copies ahead of the secondary ones
-  function automatic void fetch_order(page_t inner, output int order[MemDepth]);
-    int position;
-    position = 0;
-    for (int pass = 0; pass < 2; pass++) begin
-      for (int i = 0; i < inner.count; i++) begin
-        if (inner.entry[i].primary == (pass == 0)) begin
-          order[position] = i;
-          position++;
-        end
+  function automatic bit group_takes(group_e group, stub_t outer);
+    case (group)
+      GROUP_PRIMARY: return outer.primary;
+      GROUP_REPLAY:  return !outer.primary;
+      default:       return 1'b1;
+    endcase
+  endfunction
+
+  // visits in order, the third group holding the primary inner copies that are compatible with
+  // a secondary outer copy
+  function automatic void visit_order(page_t inner, page_t outer, type_consts_t cfg,
+                                      output visit_t visits[$]);
+    visits = {};
+    for (int i = 0; i < inner.count; i++) begin
+      if (inner.entry[i].primary) begin
+        visits.push_back(visit_t'{inner: i, group: GROUP_PRIMARY});
+      end
+    end
+    for (int i = 0; i < inner.count; i++) begin
+      if (!inner.entry[i].primary) begin
+        visits.push_back(visit_t'{inner: i, group: GROUP_SECONDARY});
+      end
+    end
+    for (int i = 0; i < inner.count; i++) begin
+      bit found;
+      found = 1'b0;
+      for (int j = 0; j < outer.count; j++) begin
+        found |= !outer.entry[j].primary && compatible(inner.entry[i], outer.entry[j], cfg);
+      end
+      if (inner.entry[i].primary && found) begin
+        visits.push_back(visit_t'{inner: i, group: GROUP_REPLAY});
       end
     end
   endfunction
 
   // one engine and one event, in closed form
+  // The queue of the engine holds 32 visits. A visit whose mask is pushed in the cycle of visit
+  // v stays until its last pair is issued, so the visits u < v with t_last(u) >= v are still
+  // there when visit v pushes, and the push of visit v finds the queue full when 32 of them are.
   function automatic engine_result_t run_engine(page_t inner, page_t outer, type_consts_t cfg);
     engine_result_t result;
     int             issue_time;
-    int             order      [MemDepth];
+    visit_t         visits     [$];
+    int             last_issue [$];
     bit             first;
 
     result.pairs      = 0;
@@ -149,15 +190,32 @@ package seed_tb_pkg;
     for (int k = 0; k < SeedsPerEngine; k++) begin
       result.seed[k] = '0;
     end
+    result.replays    = 0;
+    result.full_visits = 0;
+    for (int k = 0; k < SeedsPerEngine; k++) begin
+      result.issue[k] = 0;
+    end
     first = 1'b1;
     issue_time = 0;
-    fetch_order(inner, order);
+    visit_order(inner, outer, cfg, visits);
 
-    for (int position = 0; position < inner.count; position++) begin
+    foreach (visits[position]) begin
       int i;
-      i = order[position];
+      int queued;
+      int pairs_before;
+      i = visits[position].inner;
+      result.replays += (visits[position].group == GROUP_REPLAY) ? 1 : 0;
+      queued = 0;
+      foreach (last_issue[u]) begin
+        queued += (last_issue[u] >= position) ? 1 : 0;
+      end
+      pairs_before = result.pairs;
       for (int j = 0; j < outer.count; j++) begin
-        if (compatible(inner.entry[i], outer.entry[j], cfg)) begin
+        if (group_takes(
+                visits[position].group, outer.entry[j]
+            ) && compatible(
+                inner.entry[i], outer.entry[j], cfg
+            )) begin
           result.pairs++;
           issue_time = first ? position + 1
               : ((position + 1 > issue_time + 1) ? position + 1 : issue_time + 1);
@@ -173,6 +231,7 @@ package seed_tb_pkg;
                 result.seed[result.seeds].par        = par;
                 result.seed[result.seeds].inner_addr = AddrW'(i);
                 result.seed[result.seeds].outer_addr = AddrW'(j);
+                result.issue[result.seeds]           = issue_time;
                 result.seeds++;
               end else begin
                 result.sbuf_trunc++;
@@ -181,9 +240,49 @@ package seed_tb_pkg;
           end
         end
       end
+      if (result.pairs > pairs_before && position < PairLastIssue) begin
+        if (queued >= MemDepth) begin
+          result.full_visits++;
+        end else begin
+          last_issue.push_back(issue_time);
+        end
+      end
     end
     result.pair_trunc = result.pairs - result.issued;
     return result;
+  endfunction
+
+  // The router stores at most eight secondary copies a memory, so any further one of a
+  // random page is made primary.
+  function automatic page_t limit_secondary(page_t page);
+    int secondaries;
+    secondaries = 0;
+    for (int a = 0; a < page.count; a++) begin
+      if (!page.entry[a].primary) begin
+        secondaries++;
+        page.entry[a].primary = secondaries > SecondaryLimit;
+      end
+    end
+    return page;
+  endfunction
+
+  // the page without its secondary copies, and the new address of every address, -1 for a
+  // secondary copy
+  function automatic page_t primary_only(page_t page, output int moved[MemDepth]);
+    page_t own;
+    own.count = 0;
+    for (int a = 0; a < MemDepth; a++) begin
+      own.entry[a] = page.entry[a];
+      moved[a] = -1;
+    end
+    for (int a = 0; a < page.count; a++) begin
+      if (page.entry[a].primary) begin
+        own.entry[own.count] = page.entry[a];
+        moved[a] = own.count;
+        own.count++;
+      end
+    end
+    return own;
   endfunction
 
   // stimulus helpers

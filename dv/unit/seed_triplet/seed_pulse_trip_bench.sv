@@ -97,6 +97,7 @@ module seed_pulse_trip_bench
   seed3_t                 expected    [NumEvents];
   int                     responses;
   int                     secondaries;
+  int                     replays;
 
   function automatic int memory_of(int engine, int role);
     seed_layers_t layers;
@@ -190,16 +191,26 @@ module seed_pulse_trip_bench
         make_stub(1000 + gap, rand_range(-100, 100), DefaultConsts.radius[SeedLayers[s].outer]);
 
     // Every other event makes the inner stub just below the pair a secondary copy, which is
-    // fetched after the pair's inner stub, so the pair issues one cycle earlier.
+    // fetched after the pair's inner stub, so the pair issues one cycle earlier. In every other
+    // pair of events the outer stub is a secondary copy, so the pair is issued by the replay
+    // that follows the fetch of every inner stub.
     if (n % 2 == 1) begin
       inner.entry[inner_address-1].primary = 1'b0;
       secondaries++;
     end
+    if (n % 4 >= 2) begin
+      outer.entry[outer_address].primary = 1'b0;
+      replays++;
+    end
 
-    // the pair issues after the primary inner stubs below it are fetched
+    // the pair issues after the primary inner stubs below it are fetched, or after every inner
+    // stub for a replay
     issue_at[n] = 1;
     for (int a = 0; a < inner_address; a++) begin
       issue_at[n] += 32'(inner.entry[a].primary);
+    end
+    if (n % 4 >= 2) begin
+      issue_at[n] = inner_address + 2;
     end
 
     if (is_triplet(target[n])) begin
@@ -443,6 +454,7 @@ module seed_pulse_trip_bench
     void'($urandom(Seed + 1000 * run_seed));
     responses = 0;
     secondaries = 0;
+    replays = 0;
 
     rst_n = 1'b0;
     win = '0;
@@ -475,8 +487,8 @@ module seed_pulse_trip_bench
     if (responses != int'(NumEvents)) begin
       fail($sformatf("%0d responses for %0d events", responses, NumEvents));
     end
-    if (secondaries == 0) begin
-      fail("no event with a secondary inner stub");
+    if (secondaries == 0 || replays == 0) begin
+      fail("no event with a secondary inner stub or no replayed pair");
     end
     $display("PASS seed unit pulse %0dx%0d, %0d events", NumRegions, NumTypes, NumEvents);
     $finish;

@@ -52,6 +52,7 @@ package seed_triplet_ref_pkg;
     int e3_sat;
     int d0_cut_edge_in;
     int d0_cut_edge_out;
+    int third_secondary_skipped;
   } ref_cases_t;
 
   typedef struct {
@@ -118,28 +119,49 @@ package seed_triplet_ref_pkg;
     return sat(longint'($signed(par.z0)) + ((longint'($signed(par.tanl)) * cfg.radius) >>> 9));
   endfunction
 
+  function automatic bit pair_fits(stub_t inner, stub_t outer, trip_cfg_t cfg);
+    return magnitude(phi_of(outer) - phi_of(inner)) <= cfg.pair_dphi &&
+        magnitude(z_of(outer) - z_of(inner)) <= cfg.pair_dz;
+  endfunction
+
   // the whole engine for one event
   function automatic ref_result_t run_triplet(page_t inner, page_t outer, page_t third,
                                               trip_cfg_t cfg);
     ref_result_t result;
     int          last_issue;
-    int          order      [MemDepth];
-    int          fetched;
+    int          order      [$];
+    int          group      [$];
     result = '{default: 0};
     last_issue = 0;
 
-    // inner addresses in fetch order, the primary copies ahead of the secondary ones
-    fetched = 0;
-    for (int pass = 0; pass < 2; pass++) begin
-      for (int i = 0; i < inner.count; i++) begin
-        if (inner.entry[i].primary == (pass == 0)) begin
-          order[fetched] = i;
-          fetched++;
-        end
+    // visits: the primary inner copies with the primary outer copies, the secondary inner
+    // copies with all, then the primary inner copies that pair with a secondary outer copy, with
+    // the secondary outer copies
+    for (int i = 0; i < inner.count; i++) begin
+      if (inner.entry[i].primary) begin
+        order.push_back(i);
+        group.push_back(1);
+      end
+    end
+    for (int i = 0; i < inner.count; i++) begin
+      if (!inner.entry[i].primary) begin
+        order.push_back(i);
+        group.push_back(2);
+      end
+    end
+    for (int i = 0; i < inner.count; i++) begin
+      bit found;
+      found = 1'b0;
+      for (int j = 0; j < outer.count; j++) begin
+        found |= !outer.entry[j].primary && pair_fits(inner.entry[i], outer.entry[j], cfg);
+      end
+      if (inner.entry[i].primary && found) begin
+        order.push_back(i);
+        group.push_back(3);
       end
     end
 
-    for (int position = 0; position < inner.count; position++) begin
+    foreach (order[position]) begin
       int i;
       i = order[position];
       for (int j = 0; j < outer.count; j++) begin
@@ -151,8 +173,14 @@ package seed_triplet_ref_pkg;
         int      issue;
         longint  pair_phi;
         longint  pair_z;
+        bit      primary_pair;
+        if ((group[position] == 1 && !outer.entry[j].primary)
+            || (group[position] == 3 && outer.entry[j].primary)) begin
+          continue;
+        end
+        primary_pair = group[position] == 1;
         pair_phi = magnitude(phi_of(outer.entry[j]) - phi_of(inner.entry[i]));
-        pair_z   = magnitude(z_of(outer.entry[j]) - z_of(inner.entry[i]));
+        pair_z = magnitude(z_of(outer.entry[j]) - z_of(inner.entry[i]));
         if ((pair_phi == cfg.pair_dphi + 1 && pair_z <= cfg.pair_dz)
             || (pair_z == cfg.pair_dz + 1 && pair_phi <= cfg.pair_dphi)) begin
           result.cases.pair_edge_out++;
@@ -176,7 +204,7 @@ package seed_triplet_ref_pkg;
         end
         result.cases.issued++;
 
-        // third layer
+        // third layer, the primary copies only for a pair of two primary copies
         par = pair_helix(inner.entry[i], outer.entry[j], cfg);
         phi_w = phi_window(par, cfg);
         z_w = z_window(par, cfg);
@@ -191,6 +219,10 @@ package seed_triplet_ref_pkg;
           z_offset = magnitude((z_of(third.entry[c]) <<< 3) - z_w);
           phi_in = phi_offset <= cfg.trip_dphi;
           z_in = z_offset <= cfg.trip_dz;
+          if (primary_pair && !third.entry[c].primary) begin
+            result.cases.third_secondary_skipped += (phi_in && z_in) ? 1 : 0;
+            continue;
+          end
           if (phi_offset == cfg.trip_dphi && z_in) begin
             result.cases.phi_edge_in++;
           end

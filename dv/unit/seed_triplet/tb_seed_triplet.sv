@@ -5,7 +5,7 @@ module tb_seed_triplet
 ;
 
   localparam int unsigned NumKinds = NumTripletTypes;
-  localparam int unsigned NumDirected = 16;
+  localparam int unsigned NumDirected = 19;
   localparam int unsigned NumRandom = 40;
   localparam int unsigned NumEvents = NumDirected + NumRandom;
   localparam int unsigned FirstStart = 10;
@@ -38,6 +38,9 @@ module tb_seed_triplet
     CASE_E3_SAT,
     CASE_PAIR_EDGE,
     CASE_SECONDARY,
+    CASE_THIRD_SECONDARY,
+    CASE_THIRD_REPLAY,
+    CASE_BAND,
     CASE_RANDOM
   } case_e;
 
@@ -51,13 +54,14 @@ module tb_seed_triplet
   end
 
   // stimulus of every event and kind
-  int unsigned start_at[NumEvents];
-  logic        page_of [NumEvents];
-  case_e       case_of [NumEvents];
-  page_t       pages   [NumEvents] [NumKinds] [3];
-  trip_cfg_t   cfg     [NumEvents] [NumKinds];
-  ref_result_t expected[NumEvents] [NumKinds];
+  int unsigned start_at  [NumEvents];
+  logic        page_of   [NumEvents];
+  case_e       case_of   [NumEvents];
+  page_t       pages     [NumEvents] [NumKinds] [3];
+  trip_cfg_t   cfg       [NumEvents] [NumKinds];
+  ref_result_t expected  [NumEvents] [NumKinds];
   ref_cases_t  reached;
+  int          third_only[NumEvents] [NumKinds];
 
   task automatic fail(string what);
     $display("FAIL %s", what);
@@ -130,6 +134,51 @@ module tb_seed_triplet
     end
     return page;
   endfunction
+
+  // The router stores at most eight secondary copies a memory, so any further one of a
+  // random page is made primary.
+  function automatic page_t limit_secondary(page_t page);
+    int secondaries;
+    secondaries = 0;
+    for (int a = 0; a < page.count; a++) begin
+      if (!page.entry[a].primary) begin
+        secondaries++;
+        page.entry[a].primary = secondaries > SecondaryLimit;
+      end
+    end
+    return page;
+  endfunction
+
+  // the page without its secondary copies, and the new address of every address, -1 for a
+  // secondary copy
+  function automatic page_t primary_only(page_t page, output int moved[MemDepth]);
+    page_t own;
+    own.count = 0;
+    for (int a = 0; a < MemDepth; a++) begin
+      own.entry[a] = page.entry[a];
+      moved[a] = -1;
+    end
+    for (int a = 0; a < page.count; a++) begin
+      if (page.entry[a].primary) begin
+        own.entry[own.count] = page.entry[a];
+        moved[a] = own.count;
+        own.count++;
+      end
+    end
+    return own;
+  endfunction
+
+  // a few copies of a page made secondary, at random addresses below its count
+  task automatic add_band(input int n, input int kind, input int m);
+    for (int k = rand_range(1, SecondaryLimit); k > 0;) begin
+      int a;
+      a = rand_range(0, pages[n][kind][m].count - 1);
+      if (pages[n][kind][m].entry[a].primary) begin
+        pages[n][kind][m].entry[a].primary = 1'b0;
+        k--;
+      end
+    end
+  endtask
 
   // inner and outer stub of one pair near phi and z, and its pair helix
   task automatic put_pair(input int n, input int kind, input int inner_addr, input int outer_addr,
@@ -365,6 +414,51 @@ module tb_seed_triplet
         pages[n][kind][2].entry[rand_range(0, 31)] =
             third_at(n, kind, par, rand_range(-300, 300), rand_range(-300, 300));
       end
+      CASE_THIRD_SECONDARY, CASE_THIRD_REPLAY: begin
+        // The only third stub in the window is a secondary copy, which a pair of two primary
+        // copies does not take and a replayed pair on a secondary outer copy does.
+        cfg[n][kind].rinv_max = (1 << CutW) - 1;
+        cfg[n][kind].z0_max   = (1 << CutW) - 1;
+        cfg[n][kind].d0_max   = (1 << CutW) - 1;
+        if (what == CASE_THIRD_REPLAY) begin
+          pages[n][kind][1].entry[outer_addr].primary = 1'b0;
+        end
+        third_only[n][kind] = rand_range(0, 31);
+        pages[n][kind][2].entry[third_only[n][kind]] =
+            third_at(n, kind, par, rand_range(-300, 300), rand_range(-300, 300));
+        pages[n][kind][2].entry[third_only[n][kind]].primary = 1'b0;
+      end
+      CASE_BAND: begin
+        // own copies near one phi with a few band copies among them in every memory, and open
+        // triplet windows, so that every pair finds a third stub
+        int inners;
+        int outers;
+        inners = rand_range(6, 16);
+        outers = rand_range(6, 16);
+        pages[n][kind][0].count = inners;
+        pages[n][kind][1].count = outers;
+        for (int a = 0; a < MemDepth; a++) begin
+          pages[n][kind][0].entry[a] =
+              make_stub(1000 + rand_range(-300, 300), 100, radius_of(kind, 0) + rand_range(-4, 4));
+          pages[n][kind][1].entry[a] =
+              make_stub(1000 + rand_range(-300, 300), 200, radius_of(kind, 1) + rand_range(-4, 4));
+        end
+        cfg[n][kind].pair_dphi = 200;
+        cfg[n][kind].trip_dphi = 65535;
+        cfg[n][kind].trip_dz = 65535;
+        cfg[n][kind].rinv_max = (1 << CutW) - 1;
+        cfg[n][kind].z0_max = (1 << CutW) - 1;
+        cfg[n][kind].d0_max = (1 << CutW) - 1;
+        par = helix_of(n, kind, 0, 0);
+        pages[n][kind][2].count = rand_range(8, 32);
+        for (int a = 0; a < MemDepth; a++) begin
+          pages[n][kind][2].entry[a] =
+              third_at(n, kind, par, rand_range(-3000, 3000), rand_range(-3000, 3000));
+        end
+        for (int m = 0; m < 3; m++) begin
+          add_band(n, kind, m);
+        end
+      end
       CASE_EMPTY: begin
         pages[n][kind][0].count = rand_range(0, 1) * 32;
         pages[n][kind][1].count = 32 - pages[n][kind][0].count;
@@ -456,6 +550,7 @@ module tb_seed_triplet
     reached.e3_sat += cases.e3_sat;
     reached.d0_cut_edge_in += cases.d0_cut_edge_in;
     reached.d0_cut_edge_out += cases.d0_cut_edge_out;
+    reached.third_secondary_skipped += cases.third_secondary_skipped;
   endfunction
 
   // engines under test, one of each triplet type, with both banks of their tables driven here
@@ -675,6 +770,33 @@ module tb_seed_triplet
     end
   endtask
 
+  // The pairs of two primary copies come first and take only primary third copies, so the
+  // engine without the band copies gives the same first seeds at the same issue times, up to
+  // the moved addresses.
+  task automatic check_band(int n, int kind);
+    ref_result_t own;
+    page_t       kept [3];
+    int          moved[3] [MemDepth];
+    for (int m = 0; m < 3; m++) begin
+      kept[m] = primary_only(pages[n][kind][m], moved[m]);
+    end
+    own = run_triplet(kept[0], kept[1], kept[2], cfg[n][kind]);
+    if (own.seeds == 0 || expected[n][kind].cases.pairs == own.cases.pairs) begin
+      fail($sformatf("event %0d kind %0d: no own seed or no band pair", n, kind));
+    end
+    for (int k = 0; k < own.seeds; k++) begin
+      ref_seed_t seed;
+      seed = expected[n][kind].seed[k];
+      if (k >= expected[n][kind].seeds || seed.issue != own.seed[k].issue
+          || seed.seed.par != own.seed[k].seed.par
+          || moved[0][seed.seed.inner_addr] != int'(own.seed[k].seed.inner_addr)
+          || moved[1][seed.seed.outer_addr] != int'(own.seed[k].seed.outer_addr)
+          || moved[2][seed.seed.third_addr] != int'(own.seed[k].seed.third_addr)) begin
+        fail($sformatf("event %0d kind %0d: own seed %0d moved by the band copies", n, kind, k));
+      end
+    end
+  endtask
+
   int unsigned run_seed = 1;
   int          last_cycle;
 
@@ -699,7 +821,10 @@ module tb_seed_triplet
         CASE_EMPTY,
         CASE_E3_SAT,
         CASE_PAIR_EDGE,
-        CASE_SECONDARY
+        CASE_SECONDARY,
+        CASE_THIRD_SECONDARY,
+        CASE_THIRD_REPLAY,
+        CASE_BAND
     };
 
     // events back to back, so that every drain overlaps the next window, with a few gaps
@@ -712,7 +837,7 @@ module tb_seed_triplet
       start_at[n] = (n == 0) ? FirstStart :
           start_at[n-1] + SlotCycles * ((rand_range(0, 7) == 0) ? 2 : 1);
       if (n == int'(ResetEvent)) begin
-        reset_at = int'(start_at[n]) + rand_range(40, 52);
+        reset_at = int'(start_at[n]) + rand_range(40, 51);
       end
       if (n == int'(ResetEvent) + 1) begin
         start_at[n] = reset_at + ResetCycles;
@@ -726,6 +851,9 @@ module tb_seed_triplet
           build_random(n, k);
         end else begin
           build_directed(n, k, case_of[n]);
+        end
+        for (int m = 0; m < 3; m++) begin
+          pages[n][k][m] = limit_secondary(pages[n][k][m]);
         end
         expected[n][k] = run_triplet(pages[n][k][0], pages[n][k][1], pages[n][k][2], cfg[n][k]);
         add_cases(expected[n][k].cases);
@@ -790,7 +918,8 @@ module tb_seed_triplet
     if (reached.phi_edge_in == 0 || reached.phi_edge_out == 0 || reached.z_edge_in == 0
         || reached.z_edge_out == 0 || reached.ties == 0 || reached.d0_sat == 0
         || reached.rinv_sat == 0 || reached.d0_cut_edge_in == 0 || reached.d0_cut_edge_out == 0
-        || reached.e3_sat == 0 || reached.pair_edge_in == 0 || reached.pair_edge_out == 0) begin
+        || reached.e3_sat == 0 || reached.pair_edge_in == 0 || reached.pair_edge_out == 0
+        || reached.third_secondary_skipped == 0) begin
       fail($sformatf("directed cases not reached: %p", reached));
     end
     for (int k = 0; k < int'(NumKinds); k++) begin
@@ -801,6 +930,11 @@ module tb_seed_triplet
           || int'(expected[15][k].seed[0].seed.inner_addr) != pages[15][k][0].count - 1) begin
         fail($sformatf("kind %0d: the pair above the secondary inner stub is not seeded first", k));
       end
+      if (expected[16][k].seeds != 0 || expected[17][k].seeds != 1
+          || int'(expected[17][k].seed[0].seed.third_addr) != third_only[17][k]) begin
+        fail($sformatf("kind %0d: a secondary third stub confirms a primary pair or no replay", k));
+      end
+      check_band(18, k);
     end
     $display("cases %p", reached);
     $display("PASS seed triplet, %0d events of %0d kinds", NumEvents, NumKinds);
