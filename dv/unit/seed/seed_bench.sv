@@ -528,13 +528,13 @@ module seed_bench
         band = rand_range(1, SecondaryLimit);
         pages[n][m].count = own + band;
         /*verilator unroll_disable*/
-        for (int a = 0; a < own + band; a++) begin
+        for (int a = 0; a < pages[n][m].count; a++) begin
           pages[n][m].entry[a] = make_stub(centre + rand_range(-2000, 2000),
                                            rand_range(-2000, 2000), rand_range(0, 4095));
         end
         while (band > 0) begin
           int a;
-          a = rand_range(0, own + band - 1);
+          a = rand_range(0, pages[n][m].count - 1);
           if (pages[n][m].entry[a].primary) begin
             pages[n][m].entry[a].primary = 1'b0;
             band--;
