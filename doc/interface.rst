@@ -648,7 +648,8 @@ lower types. For each candidate:
    region, and when none of its stubs is a primary copy while the router refused
    a copy for some memory of the region in the event (port or budget truncation).
 2. Otherwise the candidate is a guest when it shares at least two stubs with a
-   guest of rule 1 of the region whose L1 position ranks higher.
+   guest of rule 1 of the region whose L1 position ranks higher, or ranks the
+   same and whose seed type is higher.
 3. Otherwise, if an admitted candidate of the region has the same hit mask and
    the same origin in every hit layer, the candidate is merged into it. It is
    dropped and counted.
@@ -660,7 +661,8 @@ A guest is dropped and counted. The L1 position of a candidate ranks 2 when it h
 an L1 hit, 1 when it is of a triplet type without one, and 0 when it is of a pair
 type without one. Two candidates share a stub when both have a hit in the same
 layer with the same origin. Rule 2 compares a candidate with the guests of rule 1
-of the whole event, before and after it in canonical order. A guest after it that
+of the whole event, before and after it in canonical order. A guest of the same
+rank and a higher seed type always comes after the candidate. A guest after it that
 meets rule 2 empties the slot of an admitted candidate, which is then counted as a
 guest, while a merged or truncated candidate keeps its count. The slot is not taken again, and no later candidate is merged into it. Of
 the guests of rule 1 with rank 1 or 2, the first 8 of the event in canonical order
@@ -961,7 +963,8 @@ the neighbour's edge band and forms from them the candidates that the neighbour
 forms, with the same arithmetic 16384 phi units apart, so the two regions decide
 every such candidate in opposite ways. Rule 2 of admission makes the candidates of
 one track agree: where one of them holds the L1 stub, or a triplet's projection,
-the candidates with a less exact position follow it. A track of the neighbour's
+the candidates with a less exact position follow it, and of positions of the same
+rank the one of the highest seed type decides. A track of the neighbour's
 stubs alone is taken only while the router refused no copy for the region, so that
 a flood of the neighbour's band makes no track of its stubs alone. Each region
 decides from its own memories, so a flood of one region decides nothing for the
@@ -970,8 +973,9 @@ other.
 The two regions see different stubs when a stub of the track lies outside the
 other region's edge band or the router refused its copy, and the track can then be
 sent twice or lost. It can also be sent twice or lost when two of its candidates
-with L1 positions of the same rank fall on opposite sides of the edge, or when the
-guest that rule 2 needs comes after 8 other guests of rank 1 or 2.
+of the same seed type with L1 positions of the same rank fall on opposite sides of
+the edge, or when the guest that rule 2 needs comes after 8 other guests of rank 1
+or 2.
 
 Output
 ======
