@@ -691,7 +691,7 @@ outer entries. A visit of group 1 queues its hits on the primary outer entries
 and keeps its hits on the secondary outer entries in a store indexed by the inner
 address. A memory holds at most 8 secondary copies, so the store has 8 bits per
 inner address, one for each secondary outer copy in address order, and the load
-records the outer address of each of them. Group 3 needs no second fetch. After
+records the rank of each outer copy among the secondary ones. Group 3 needs no second fetch. After
 the last visit of group 2 the engine pushes the non-empty entries of the store in
 inner address order, one per cycle, each in the cycle in which a fetch of that
 visit would have pushed its hits. Visit ``n`` thus reaches the queue ``n`` cycles

@@ -177,8 +177,8 @@ module gct_seed_engine
   end
 
   // outer copy kinds and secondary ranks
-  // The rank of a secondary outer copy counts the secondary copies below it, so the router's
-  // limit of eight a memory lets a hit on them be kept in eight bits.
+  // The rank of a secondary outer copy counts the secondary copies below it. The router stores
+  // at most eight of them in a memory, so the hits on them fit in eight bits.
   logic [MemBanks-1:0] outer_stored;
   logic [MemBanks-1:0] outer_row_secondary;
   logic [  CountW-1:0] outer_row_rank      [MemBanks];
@@ -554,20 +554,11 @@ module gct_seed_engine
       .seed_o      (calc_seed)
   );
 
-  // primary flag alongside the tracklet pipeline, with a valid copy for the assertions
+  // primary flag alongside the tracklet pipeline
   logic [CalcLatency-1:0] calc_primary_q;
-  logic [CalcLatency-1:0] calc_step_q;
 
   always_ff @(posedge clk_i) begin
     calc_primary_q <= {calc_primary_q[CalcLatency-2:0], operand_primary_q};
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      calc_step_q <= '0;
-    end else begin
-      calc_step_q <= {calc_step_q[CalcLatency-2:0], operand_valid_q};
-    end
   end
 
   // seed buffer admission
@@ -612,6 +603,7 @@ module gct_seed_engine
   assign done_o       = active_q && cycle_q == PhaseW'(DoneCycle);
   assign pair_trunc_o = total_q - issued_q;
 
+`ifndef SYNTHESIS
   // fetch order, secondary copies after the primary ones
   logic [AddrW:0] fetch_key;
 
@@ -649,14 +641,25 @@ module gct_seed_engine
     end
   end
 
+  // valid copy of the tracklet pipeline
+  logic [CalcLatency-1:0] calc_step_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      calc_step_q <= '0;
+    end else begin
+      calc_step_q <= {calc_step_q[CalcLatency-2:0], operand_valid_q};
+    end
+  end
+
   `GCT_ASSERT_INIT(done_before_report, DoneCycle + 1 < ReportBy)
   `GCT_ASSERT_INIT(done_within_slot, DoneCycle < SlotCycles)
   `GCT_ASSERT_INIT(ranks_cover_limit, SecondaryLimit == 2 ** RankW)
 
   `GCT_ASSERT(start_when_idle, start_i |-> !active_q)
-  `GCT_ASSERT(
-      windows_held,
-      probe_valid_q |-> pair_dphi_q == cuts_i[bank_q].pair_dphi && pair_dz_q == cuts_i[bank_q].pair_dz)
+  `GCT_ASSERT(windows_held,
+              probe_valid_q |->
+                  pair_dphi_q == cuts_i[bank_q].pair_dphi && pair_dz_q == cuts_i[bank_q].pair_dz)
   `GCT_ASSERT(one_pair_per_cycle, !start_i |=> issued_q - $past(issued_q) <= TruncW'(1))
   `GCT_ASSERT(no_issue_after_deadline,
               issue |-> cycle_q > PhaseW'(IssueBase) && cycle_q <= PhaseW'(IssueLast))
@@ -681,19 +684,21 @@ module gct_seed_engine
   `GCT_ASSERT(replay_primary_inner, replay |-> inner_primary_q[replay_addr])
   `GCT_ASSERT(replay_secondary_outer,
               replay |-> replay_mask != '0 && (replay_mask & outer_primary_q) == '0)
-  `GCT_ASSERT(
-      replay_left_too_late,
-      active_q && 32'(cycle_q) == ReplayLast + 1 && stored_left_q != '0 |-> 32'(visit_q) >= PairLastIssue)
+  `GCT_ASSERT(replay_left_too_late,
+              active_q && 32'(cycle_q) == ReplayLast + 1 && stored_left_q != '0 |->
+                  32'(visit_q) >= PairLastIssue)
   `GCT_ASSERT(queue_full_too_late,
               offer && full |-> 32'(cycle_q) + MemDepth > IssueLast && visit_q > PhaseW'(MemDepth))
   `GCT_ASSERT(queue_head_not_empty, issue |-> head_mask != '0)
   `GCT_ASSERT(pair_total_exact, done_o |-> total_q == hit_pairs_q)
   `GCT_ASSERT(every_pair_offered, done_o |-> offered_pairs_q + stored_pairs == hit_pairs_q)
-  `GCT_ASSERT(
-      primary_pair_flag,
-      pair_valid_q |-> pair_primary_q == (inner_primary_q[pair_inner_q] && outer_primary_q[pair_outer_q]))
+  `GCT_ASSERT(primary_pair_flag,
+              pair_valid_q |->
+                  pair_primary_q == (inner_primary_q[pair_inner_q] && outer_primary_q[pair_outer_q]))
   `GCT_ASSERT(calc_in_step, calc_valid == calc_step_q[CalcLatency-1])
   `GCT_ASSERT(seed_write_after_hold, wr_valid_o |-> cycle_q > PhaseW'(PageHold))
   `GCT_ASSERT(calc_within_window, calc_valid |-> active_q && cycle_q < PhaseW'(DoneCycle))
+
+`endif
 
 endmodule

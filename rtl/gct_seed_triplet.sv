@@ -151,9 +151,9 @@ module gct_seed_triplet
   always_ff @(posedge clk_i) begin
     for (int b = 0; b < MemBanks; b++) begin
       if (third_write) begin
-        third_phi_q[{third_i.row, BankW'(b)}] <= third_i.entry[b].phi;
-        third_z_q[{third_i.row, BankW'(b)}] <= third_i.entry[b].z;
-        third_r_q[{third_i.row, BankW'(b)}] <= third_i.entry[b].r;
+        third_phi_q[{third_i.row, BankW'(b)}]     <= third_i.entry[b].phi;
+        third_z_q[{third_i.row, BankW'(b)}]       <= third_i.entry[b].z;
+        third_r_q[{third_i.row, BankW'(b)}]       <= third_i.entry[b].r;
         third_primary_q[{third_i.row, BankW'(b)}] <= third_i.entry[b].primary;
       end
     end
@@ -216,16 +216,16 @@ module gct_seed_triplet
   // Both signs of each difference are formed side by side, so the window test and the
   // distance need no negation after the subtraction. A pair of two primary copies sees the
   // primary third copies only.
-  logic [WindowW-1:0] trip_dphi;
-  logic [WindowW-1:0] trip_dz;
+  logic [ WindowW-1:0] trip_dphi;
+  logic [ WindowW-1:0] trip_dz;
   logic [MemDepth-1:0] third_seen;
   logic [MemDepth-1:0] hit;
-  logic [WindowW-1:0] offset[MemDepth];
+  logic [ WindowW-1:0] offset   [MemDepth];
   logic [MemDepth-1:0] hit_q;
-  logic [WindowW-1:0] offset_q[MemDepth];
+  logic [ WindowW-1:0] offset_q [MemDepth];
 
   assign trip_dphi = trip_cuts_i[carry_bank_q[1]].trip_dphi;
-  assign trip_dz = trip_cuts_i[carry_bank_q[1]].trip_dz;
+  assign trip_dz   = trip_cuts_i[carry_bank_q[1]].trip_dz;
 
   assign third_seen = carry_primary_q[1] ? third_primary_q : '1;
 
