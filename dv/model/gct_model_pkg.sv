@@ -1131,6 +1131,12 @@ package gct_model_pkg;
       return SeedLayers[cand.cid.stype].triplet ? 1 : 0;
     endfunction
 
+    // rule 2 order of a guest over a candidate, the seed type breaking a tie of rank
+    function bit outranks(cand_t guest, cand_t cand);
+      if (l1_rank(guest) != l1_rank(cand)) return l1_rank(guest) > l1_rank(cand);
+      return guest.cid.stype > cand.cid.stype;
+    endfunction
+
     function bit l1_guest(int unsigned region, int unsigned index, slot_out out);
       cand_t cand;
       cand = out.cands[region][index];
@@ -1171,19 +1177,19 @@ package gct_model_pkg;
         stype     = cand.cid.stype;
         cand_rank = l1_rank(cand);
 
-        // a guest also empties the slots of the lower ranked candidates it shares two stubs with,
+        // a guest also empties the slots of the candidates it outranks and shares two stubs with,
         // and the first 8 guests of rank 1 or 2 are kept for the candidates after them
         if (l1_guest(region, index, out)) begin
           out.guests[region]++;
-          if (cand_rank == 0) continue;
           for (int other = admitted.size() - 1; other >= 0; other--) begin
-            if (l1_rank(admitted[other]) >= cand_rank || common_stubs(admitted[other], cand) < 2)
+            if (!outranks(cand, admitted[other]) || common_stubs(admitted[other], cand) < 2)
               continue;
             out.lane[region][slots[other]] = '0;
             out.guests[region]++;
             admitted.delete(other);
             slots.delete(other);
           end
+          if (cand_rank == 0) continue;
           if (ranked_guests < GuestsCompared) kept.push_back(cand);
           ranked_guests++;
           continue;
@@ -1191,7 +1197,7 @@ package gct_model_pkg;
 
         outranked = 1'b0;
         foreach (kept[guest]) begin
-          if (l1_rank(kept[guest]) > cand_rank && common_stubs(kept[guest], cand) >= 2)
+          if (outranks(kept[guest], cand) && common_stubs(kept[guest], cand) >= 2)
             outranked = 1'b1;
         end
         if (outranked) begin

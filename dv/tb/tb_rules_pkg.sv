@@ -543,6 +543,12 @@ package tb_rules_pkg;
       return SeedLayers[cand.stype].triplet ? 1 : 0;
     endfunction
 
+    // rule 2 order of a guest over a candidate, the seed type breaking a tie of rank
+    function bit outranks(rule_track_t guest, rule_track_t cand);
+      if (l1_rank(guest) != l1_rank(cand)) return l1_rank(guest) > l1_rank(cand);
+      return guest.stype > cand.stype;
+    endfunction
+
     // guests, merges and quotas, then the fit of a thread with zero covariance
     function void admit_and_fit();
       for (int unsigned region = 0; region < NumRegions; region++) begin
@@ -595,7 +601,7 @@ package tb_rules_pkg;
           earlier = 1'b0;
           later   = -1;
           foreach (members[other]) begin
-            if (!first_rule[other] || rank[other] <= rank[position]) continue;
+            if (!first_rule[other] || !outranks(members[other], cand)) continue;
             if (shared_stubs(members[other], cand) < 2) continue;
             if (other < position && compared_later[other]) earlier = 1'b1;
             if (other > position && later < 0) later = other;

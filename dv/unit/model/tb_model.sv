@@ -1099,6 +1099,68 @@ module tb_model;
           "the ninth guest not compared with type 5, which is not merged into the emptied slot");
   endtask
 
+  // guests of rule 1 of the same rank as a candidate, where the higher seed type decides
+  task automatic test_equal_rank();
+    gct_model model;
+    const_bank_t consts;
+    slot_out out;
+    cand_t cand;
+
+    model = new(BUILD_DISPLACED);
+    consts = model.bank[0];
+    for (int unsigned stype = 0; stype < NumSeedTypesDisplaced; stype++) begin
+      consts.fit_quota[1][stype] = FitQuotaW'(1);
+    end
+    model.set_const(1'b0, consts);
+
+    // L2 to L6 without l1, type 10 projecting outside after the home type 9
+    out = new();
+    cand = track_cand(8, 0, 6'b011110, 2);
+    cand.stub[3].origin = origin_of(1, 3);
+    add_cand(out, cand);
+    add_cand(out, track_cand(9, 0, 6'b111110, 1));
+    add_cand(out, track_cand(10, 0, 6'b111110, 1), 1'b1);
+    model.admit(1, out);
+    check(out.guests[1] == 2 && out.merges[1] == 0, "type 10 guest and the emptied type 9");
+    check(!out.lane[1][9].valid && !out.lane[1][10].valid, "type 10 empties type 9, ranks of 1");
+    check(out.lane[1][8].cid == cid(1, 8, 0) && valid_slots(out, 1) == 1,
+          "type 8 shares one stub and stays");
+
+    // the same track in the other region, type 9 projecting outside before the home type 10
+    out = new();
+    add_cand(out, track_cand(9, 0, 6'b111110, 1), 1'b1);
+    add_cand(out, track_cand(10, 0, 6'b111110, 1));
+    model.admit(1, out);
+    check(out.guests[1] == 1 && out.merges[1] == 0, "type 9 guest alone");
+    check(out.lane[1][10].cid == cid(1, 10, 0) && valid_slots(out, 1) == 1,
+          "type 9 before type 10 decides nothing");
+
+    // a guest of the same type, after and before the home candidate
+    out = new();
+    add_cand(out, track_cand(9, 0, 6'b111110, 1));
+    add_cand(out, track_cand(9, 1, 6'b111110, 1), 1'b1);
+    add_cand(out, track_cand(10, 0, 6'b111110, 2), 1'b1);
+    add_cand(out, track_cand(10, 1, 6'b111110, 2));
+    model.admit(1, out);
+    check(out.guests[1] == 2 && out.merges[1] == 0, "two guests of the same type");
+    check(out.lane[1][9].cid == cid(1, 9, 0) && out.lane[1][10].cid == cid(1, 10, 1) &&
+          valid_slots(out, 1) == 2, "equal types decide nothing");
+
+    // equal ranks of 2 and of 0, and a rank 0 guest before a higher type
+    out = new();
+    add_cand(out, track_cand(0, 0, 6'b000111, 3));
+    add_cand(out, l1_copy(track_cand(1, 0, 6'b000111, 3), 4));
+    add_cand(out, track_cand(4, 0, 6'b011100, 5));
+    add_cand(out, track_cand(5, 0, 6'b011100, 5), 1'b1);
+    add_cand(out, track_cand(6, 0, 6'b111000, 5));
+    model.admit(1, out);
+    check(out.guests[1] == 4 && out.merges[1] == 0, "two guests of rule 1 and two emptied");
+    check(!out.lane[1][0].valid, "type 1 with a secondary l1 stub empties type 0, ranks of 2");
+    check(!out.lane[1][4].valid, "type 5 projecting outside empties type 4, ranks of 0");
+    check(out.lane[1][6].cid == cid(1, 6, 0) && valid_slots(out, 1) == 1,
+          "type 5 before type 6 decides nothing");
+  endtask
+
   function automatic cand_t guest_cand(int unsigned stype, int unsigned index,
                                        bit [NumLayers-1:0] hit, bit [NumLayers-1:0] primary);
     cand_t cand;
@@ -1958,6 +2020,7 @@ module tb_model;
     test_boundary_copies();
     test_guest_rule();
     test_outranked();
+    test_equal_rank();
     test_guest_d0();
     test_grant();
     test_grant_counts();
