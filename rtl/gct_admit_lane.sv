@@ -91,8 +91,9 @@ module gct_admit_lane
     return (same & (same - 1'b1)) != '0;
   endfunction
 
-  // quotas and refusal of the event, then the first slot of every type and its quota cut to the
-  // slots left, so that no quota sum can admit past the last slot
+  // Quotas and refusal of the event, then the first slot of every type and its quota cut to the
+  // slots left, so that no quota sum can admit past the last slot. The first slot stops at the
+  // slot count, because rule 2 takes every slot below it for one of a lower type.
   logic [NumTypes-1:0][FitQuotaW-1:0] quota_q;
   logic                               refused_q;
   logic                               load_q;
@@ -107,6 +108,7 @@ module gct_admit_lane
     for (int s = 0; s < NumTypes; s++) begin
       base[s] = ThreadW'(sum);
       if (32'(sum) >= NumSlots) begin
+        base[s]        = ThreadW'(NumSlots);
         remain_init[s] = '0;
       end else if (32'(quota_q[s]) > NumSlots - 32'(sum)) begin
         remain_init[s] = FitQuotaW'(NumSlots - 32'(sum));
@@ -207,9 +209,9 @@ module gct_admit_lane
 
   // Guest tests and compares of every position. The merge compares go against the table, the
   // row ahead, whose admissions reach the table one cycle too late for this compare, and the
-  // earlier positions. A rule-1 guest of rank 1 or 2 is compared the same way with the
-  // candidates it would take out of their slots. The first row of a type takes the quota and
-  // first slot of its type along.
+  // earlier positions. A rule-1 guest is compared the same way with the candidates it would
+  // take out of their slots, of lower rank or of its rank and a lower type. The first row of a
+  // type takes the quota and first slot of its type along.
   merge_key_t [     Seeds-1:0]               in_key;
   logic       [     Seeds-1:0][   RankW-1:0] in_rank;
   logic       [     Seeds-1:0]               in_first;
@@ -225,6 +227,8 @@ module gct_admit_lane
   logic       [     Seeds-1:0][NumSlots-1:0] in_evict_slot;
   logic       [     Seeds-1:0][   Seeds-1:0] in_evict_prev;
   logic       [     Seeds-1:0][   Seeds-1:0] in_evict_pair;
+  logic       [  NumSlots-1:0]               in_lower_slot;
+  logic                                      in_lower_prev;
   logic       [     KeptW-1:0]               in_kept;
   logic       [ FitQuotaW-1:0]               in_remain;
   logic       [   ThreadW-1:0]               in_slot;
@@ -289,28 +293,37 @@ module gct_admit_lane
       in_live[k]   = in_valid_q && in_view[k].valid && !in_guest[k];
     end
 
-    for (int k = 0; k < Seeds; k++) begin
-      for (int i = 0; i < NumSlots; i++) begin
-        in_known[k][i] = filled_q[i] && slot_key[i] == in_key[k];
-        in_evict_slot[k][i] = in_lead[k] && filled_q[i] && slot_rank_q[i] < in_rank[k]
-            && shares_two(slot_key[i], in_key[k]);
-      end
-      for (int j = 0; j < Seeds; j++) begin
-        in_prev[k][j] = a_key_q[j] == in_key[k];
-        in_pair[k][j] = j < k && in_key[j] == in_key[k];
-        in_evict_prev[k][j] = in_lead[k] && a_rank_q[j] < in_rank[k]
-            && shares_two(a_key_q[j], in_key[k]);
-        in_evict_pair[k][j] = j < k && in_lead[k] && in_rank[j] < in_rank[k]
-            && shares_two(in_key[j], in_key[k]);
-      end
-    end
-
     in_remain = '0;
     in_slot   = '0;
     for (int s = 0; s < NumTypes; s++) begin
       if (32'(in_type_q) == s) begin
         in_remain = type_remain_q[s];
         in_slot   = type_slot_q[s];
+      end
+    end
+
+    // Rows come in type order and a row holds one type, so the slots below the first slot of
+    // the type and a row ahead of another type hold the lower types.
+    for (int i = 0; i < NumSlots; i++) begin
+      in_lower_slot[i] = 32'(i) < 32'(in_slot);
+    end
+    in_lower_prev = a_type_q != in_type_q;
+
+    for (int k = 0; k < Seeds; k++) begin
+      for (int i = 0; i < NumSlots; i++) begin
+        in_known[k][i] = filled_q[i] && slot_key[i] == in_key[k];
+        in_evict_slot[k][i] = in_first[k] && filled_q[i]
+            && (slot_rank_q[i] < in_rank[k] || slot_rank_q[i] == in_rank[k] && in_lower_slot[i])
+            && shares_two(slot_key[i], in_key[k]);
+      end
+      for (int j = 0; j < Seeds; j++) begin
+        in_prev[k][j] = a_key_q[j] == in_key[k];
+        in_pair[k][j] = j < k && in_key[j] == in_key[k];
+        in_evict_prev[k][j] = in_first[k]
+            && (a_rank_q[j] < in_rank[k] || a_rank_q[j] == in_rank[k] && in_lower_prev)
+            && shares_two(a_key_q[j], in_key[k]);
+        in_evict_pair[k][j] = j < k && in_first[k] && in_rank[j] < in_rank[k]
+            && shares_two(in_key[j], in_key[k]);
       end
     end
   end

@@ -17,7 +17,7 @@ module admit_bench
   localparam int unsigned NumPos = Types * SeedsPerEngine;
   localparam int unsigned NumRows = NumPos / SeedsPerPass;
   localparam int unsigned NumSlots = ThreadsPerLane;
-  localparam int unsigned NumDirected = 19;
+  localparam int unsigned NumDirected = 21;
   localparam int unsigned NumEvents = NumDirected + NumRandom;
   localparam int unsigned NarrowMax = 63;
   // The quotas of an event go out on the table write bus in the slot before its window. The
@@ -1066,6 +1066,132 @@ module admit_bench
           sharing(make_cand(r, pos_of(4, 0, 1), 6'b001101, 751, 1'b0), c, 6'b001100);
       ev_cand[e][r][pos_of(4, 0, 2)] = make_cand(r, pos_of(4, 0, 2), 6'b111100, 752, 1'b1);
       ev_cand[e][r][pos_of(5, 0, 0)] = make_cand(r, pos_of(5, 0, 0), 6'b111100, 753, 1'b1);
+    end
+
+    e = 19;
+    clear_event(e, "guests of the same rank and a higher type");
+    for (int r = 0; r < n_regions; r++) begin
+      cand_t g;
+      cand_t c;
+      cand_t t;
+      ev_quota[e][r] = '0;
+      ev_quota[e][r][0] = 4'd1;
+      ev_quota[e][r][2] = 4'd2;
+      ev_quota[e][r][3] = 4'd2;
+      ev_quota[e][r][4] = 4'd1;
+      ev_quota[e][r][5] = 4'd2;
+      ev_quota[e][r][6] = 4'd3;
+      ev_quota[e][r][7] = 4'd1;
+      // rank 2, rows apart: taken out by a guest of type 1, whose candidate of type 2 after it
+      // stays
+      c = make_cand(r, pos_of(0, 0, 0), 6'b001111, 800, 1'b1);
+      ev_cand[e][r][pos_of(0, 0, 0)] = c;
+      g = sharing(make_cand(r, pos_of(1, 1, 2), 6'b000111, 801, 1'b0), c, 6'b000110);
+      ev_cand[e][r][pos_of(1, 1, 2)] = g;
+      ev_cand[e][r][pos_of(2, 0, 1)] =
+          sharing(make_cand(r, pos_of(2, 0, 1), 6'b011101, 802, 1'b1), g, 6'b000101);
+      // rank 2: admitted, its twin merged and a truncated one, then a guest of type 3 that
+      // shares two stubs with each
+      c = make_cand(r, pos_of(2, 1, 0), 6'b011011, 810, 1'b1);
+      t = sharing(make_cand(r, pos_of(2, 1, 2), 6'b110011, 811, 1'b1), c, 6'b000001);
+      ev_cand[e][r][pos_of(2, 1, 0)] = c;
+      ev_cand[e][r][pos_of(2, 1, 1)] = twin_of(c, pos_of(2, 1, 1));
+      ev_cand[e][r][pos_of(2, 1, 2)] = t;
+      g = sharing(make_cand(r, pos_of(3, 1, 0), 6'b010011, 812, 1'b0), c, 6'b000011);
+      ev_cand[e][r][pos_of(3, 1, 0)] = sharing(g, t, 6'b010000);
+      // rank 2 and one type: a guest after in a later row and one in the next row, which both
+      // leave the candidate in its slot
+      c = make_cand(r, pos_of(3, 0, 0), 6'b001011, 820, 1'b1);
+      ev_cand[e][r][pos_of(3, 0, 0)] = c;
+      ev_cand[e][r][pos_of(3, 2, 1)] =
+          sharing(make_cand(r, pos_of(3, 2, 1), 6'b000111, 821, 1'b0), c, 6'b000011);
+      c = make_cand(r, pos_of(3, 2, 3), 6'b101101, 822, 1'b1);
+      ev_cand[e][r][pos_of(3, 2, 3)] = c;
+      ev_cand[e][r][pos_of(3, 3, 0)] =
+          sharing(make_cand(r, pos_of(3, 3, 0), 6'b100101, 823, 1'b0), c, 6'b100001);
+      // rank 2, the next row of a higher type, then a twin after the guest, which is admitted
+      c = make_cand(r, pos_of(4, 3, 3), 6'b011101, 830, 1'b1);
+      ev_cand[e][r][pos_of(4, 3, 3)] = c;
+      ev_cand[e][r][pos_of(5, 0, 0)] =
+          sharing(make_cand(r, pos_of(5, 0, 0), 6'b001101, 831, 1'b0), c, 6'b001100);
+      ev_cand[e][r][pos_of(5, 0, 1)] = twin_of(c, pos_of(5, 0, 1));
+      // rank 2 ahead of a guest of rank 0 of a higher type, which leaves it
+      c = make_cand(r, pos_of(5, 2, 0), 6'b110011, 840, 1'b1);
+      ev_cand[e][r][pos_of(5, 2, 0)] = c;
+      ev_cand[e][r][pos_of(6, 2, 2)] =
+          sharing(make_cand(r, pos_of(6, 2, 2), 6'b110010, 841, 1'b0), c, 6'b110000);
+      // rank 0, rows apart and in the next row: taken out by guests of type 7
+      c = make_cand(r, pos_of(6, 0, 0), 6'b111100, 850, 1'b1);
+      ev_cand[e][r][pos_of(6, 0, 0)] = c;
+      ev_cand[e][r][pos_of(7, 1, 0)] =
+          sharing(make_cand(r, pos_of(7, 1, 0), 6'b011110, 851, 1'b0), c, 6'b001100);
+      c = make_cand(r, pos_of(6, 3, 3), 6'b110110, 852, 1'b1);
+      ev_cand[e][r][pos_of(6, 3, 3)] = c;
+      ev_cand[e][r][pos_of(7, 0, 0)] =
+          sharing(make_cand(r, pos_of(7, 0, 0), 6'b010110, 853, 1'b0), c, 6'b010100);
+      // rank 0: a guest of type 6 ahead of a candidate of type 7, and a guest in the row of a
+      // candidate of its type, which both leave the candidate; one stub shared with a guest of
+      // a higher type
+      g = make_cand(r, pos_of(6, 1, 0), 6'b011110, 860, 1'b0);
+      ev_cand[e][r][pos_of(6, 1, 0)] = g;
+      ev_cand[e][r][pos_of(7, 2, 0)] =
+          sharing(make_cand(r, pos_of(7, 2, 0), 6'b111100, 861, 1'b1), g, 6'b001100);
+      c = make_cand(r, pos_of(6, 2, 0), 6'b101110, 862, 1'b1);
+      ev_cand[e][r][pos_of(6, 2, 0)] = c;
+      ev_cand[e][r][pos_of(6, 2, 1)] =
+          sharing(make_cand(r, pos_of(6, 2, 1), 6'b001110, 863, 1'b0), c, 6'b001010);
+      ev_cand[e][r][pos_of(7, 3, 3)] =
+          sharing(make_cand(r, pos_of(7, 3, 3), 6'b101100, 864, 1'b0), c, 6'b100000);
+    end
+
+    // A track without an L1 stub on the edge of two regions, seeded by two types of one rank.
+    // Even regions hold the lower type as a guest, odd regions the higher one, and only the
+    // candidate of the higher type is kept.
+    e = 20;
+    clear_event(e, "one track of two types of the same rank in two regions");
+    for (int r = 0; r < n_regions; r++) begin
+      cand_t g;
+      cand_t c;
+      int unsigned low;
+      low = (n_types > NumSeedTypes) ? 9 : 6;
+      ev_quota[e][r] = '0;
+      ev_quota[e][r][low] = 4'd2;
+      ev_quota[e][r][low+1] = 4'd4;
+      c = make_cand(r, pos_of(low, 1, 2), 6'b111110, 900, r % 2 == 1);
+      c.par.rinv = (r % 2 == 1) ? -ParW'(7096) : -ParW'(7102);
+      ev_cand[e][r][pos_of(low, 1, 2)] = c;
+      c = with_guest(twin_of(c, pos_of(low + 1, 2, 1)), r % 2 == 1);
+      ev_cand[e][r][pos_of(low+1, 2, 1)] = c;
+      if (n_types > NumSeedTypes) begin
+        ev_quota[e][r][8] = 4'd4;
+        // rank 1, rows apart and in the next row: taken out by guests of type 9
+        c = make_cand(r, pos_of(8, 0, 1), 6'b011110, 910, 1'b1);
+        ev_cand[e][r][pos_of(8, 0, 1)] = c;
+        ev_cand[e][r][pos_of(9, 2, 0)] =
+            sharing(make_cand(r, pos_of(9, 2, 0), 6'b111100, 911, 1'b0), c, 6'b001100);
+        c = make_cand(r, pos_of(8, 3, 3), 6'b110110, 912, 1'b1);
+        ev_cand[e][r][pos_of(8, 3, 3)] = c;
+        ev_cand[e][r][pos_of(9, 0, 1)] =
+            sharing(make_cand(r, pos_of(9, 0, 1), 6'b010110, 913, 1'b0), c, 6'b010100);
+        // rank 1: a kept guest of type 8 ahead of a candidate of type 10, a guest in the row of
+        // a candidate of its type, one stub shared, and rank 2 ahead of a guest of rank 1
+        g = make_cand(r, pos_of(8, 1, 0), 6'b111010, 920, 1'b0);
+        ev_cand[e][r][pos_of(8, 1, 0)] = g;
+        ev_cand[e][r][pos_of(10, 3, 0)] =
+            sharing(make_cand(r, pos_of(10, 3, 0), 6'b011010, 921, 1'b1), g, 6'b011000);
+        c = make_cand(r, pos_of(10, 0, 0), 6'b101110, 922, 1'b1);
+        ev_cand[e][r][pos_of(10, 0, 0)] = c;
+        ev_cand[e][r][pos_of(10, 0, 3)] =
+            sharing(make_cand(r, pos_of(10, 0, 3), 6'b001110, 923, 1'b0), c, 6'b001010);
+        c = make_cand(r, pos_of(8, 2, 0), 6'b111100, 924, 1'b1);
+        ev_cand[e][r][pos_of(8, 2, 0)] = c;
+        ev_cand[e][r][pos_of(9, 3, 3)] =
+            sharing(make_cand(r, pos_of(9, 3, 3), 6'b101100, 925, 1'b0), c, 6'b100000);
+        c = make_cand(r, pos_of(8, 2, 1), 6'b110011, 926, 1'b1);
+        ev_cand[e][r][pos_of(8, 2, 1)] = c;
+        ev_cand[e][r][pos_of(10, 1, 0)] =
+            sharing(make_cand(r, pos_of(10, 1, 0), 6'b110010, 927, 1'b0), c, 6'b110000);
+      end
     end
   endtask
 
