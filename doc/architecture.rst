@@ -849,12 +849,10 @@ the third layer. Their reset values are ``DefaultTripConsts`` of the default
 constant set, which also holds the ``z0_max`` defaults of the triplet types in the
 displaced build.
 
-Before its window test took the primary flags, one triplet engine of type 8
-synthesized alone (``make -C syn timing UNIT=gct_seed_triplet``) had 81,933
-cells, 9,018 flops and the register file of its gap reciprocals, in 11,105 µm².
-Its worst setup slack at the slow corner was 212 ps, on a path from an input, and
-671 ps between registers. With the flags it has TBD_FIGURE cells and TBD_FIGURE ps
-of worst setup slack.
+One triplet engine of type 8 synthesized alone (``make -C syn timing
+UNIT=gct_seed_triplet``) has 92,665 cells and the register file of its gap
+reciprocals. Its worst setup slack at the slow corner is 163.0 ps, on a path from
+the radius input, and 609.3 ps between registers.
 
 Constant tables
 ===============

@@ -538,9 +538,13 @@ results".
    * - ``boundary_outside_band``
      - Four chains across a region edge whose L1 stub lies outside the neighbour's edge band, with quotas for every seed type and each chain chosen through the model so that the neighbour matches it without its L1 stub. The checks of ``boundary_pileup``
    * - ``flood_edge_band``
-     - 12 events of 14 random tracks and pile-up, 560 stubs on links 0 to 7, run from reset alone and again with 1,024 stubs in the upper edge band of one region on links 8 to 23 from cycle 0, 128 for each of its memories. Every run is checked against the model, and the track words of every other region must be equal in both runs. Listed as a known failure (section "Known issues")
+     - 12 events of 14 random tracks and pile-up, 560 stubs on links 0 to 7, run from reset alone and again with 1,024 stubs in the upper edge band of one region on links 8 to 23 from cycle 0, 128 for each of its memories. Every run is checked against the model, and the track words of every other region must be equal in both runs
    * - ``flood_band_own_stubs``
      - 12 events in which region A + 1 takes four tracks of seed types 0 to 3 and pile-up that forms no pair, all at local phi 8192 and above and outside its upper edge band, at most 24 of its own stubs per memory and four per memory and cycle, on links 16 to 23. They run from reset alone and again with the flood of ``flood_edge_band`` in the upper edge band of region A on links 0 to 15. Every run is checked against the model, the track words of every region but A must be equal in both runs, and A + 1 must send tracks
+   * - ``flood_band_interior``
+     - Two runs from reset of one event: two L2 stubs of region 2 at local phi 20 and 40 and a track of L2 to L6 at local phi 8000 without an L1 stub, then the same words with 128 L3 stubs of region 1 at local phi 16324 to 16383 on links 8 to 23 in cycles 0 to 7. Region 2 must send the track as ``0x230`` in both runs with equal words
+   * - ``boundary_no_l1``
+     - One event of a track from region 7 towards region 0 with L2 to L6 in region 7 near the edge and no L1 stub, then 12 events of such tracks of random curvature near random edges, every stub inside both regions' edge bands. Each must be sent exactly once, and no two words may share two stubs
    * - ``grant_counters``
      - Grant counters at 0 after reset and refusing writes, three events of tracks and two saturated events on the default constants with at least 224 grants, a clear, then a swap while running to weights of 4, 4 and six 1 with match quotas of 31, after which three saturated events give every seed type 24 times its weight. The counters must equal the model's grants at every read
    * - ``apb_readback_saturated``
@@ -601,6 +605,7 @@ reads the ``BUILD`` value), ``random``, ``full_links``, ``readout_isolation``,
 ``isolation``, ``grant_counters``, ``fairness_quick``, ``quota_flood``,
 ``late_header``, ``boundary_pileup``, ``boundary_port_truncation``,
 ``boundary_outside_band``, ``flood_edge_band``, ``flood_band_own_stubs``,
+``flood_band_interior``, ``boundary_no_l1``,
 ``spy_track_section`` and ``spy_every_full`` of the prompt build at eleven seed
 types. Chains of the bench's own generator have ``d0 = 0``, so the
 displaced tracks come from the event generator (``--d0-max``). The grant tests use
@@ -616,6 +621,10 @@ each.
      - What it checks
    * - ``d0_tracks``
      - Six generated events of six tracks with ``|d0|`` up to 20 mm on ``SEED``, the ``BUILD`` register, and at least one sent track of a triplet type with ``|d0|`` of at least 1 mm (``make tb-d0_tracks``)
+   * - ``boundary_displaced_pair``
+     - One event of five stubs of a displaced track from the efficiency events whose L1 stub lies 4 phi units inside region 0, L2 to L5 in region 7, The pair seed of type 2 in region 7 projects the track into L1 inside region 7 and misses the copy of the L1 stub. The track must be sent exactly once
+   * - ``boundary_displaced_l1``
+     - One event of a track of about 2 mm of ``d0`` that crosses from region 7 into region 0 between L1 and L2, its L1 stub 33 phi units below the edge, then 128 events, each a track of 1 to 8 mm of ``|d0|`` of either sign whose L1 stub lies within 150 phi units of a random edge and whose stubs lie inside both regions' edge bands. Each must be sent exactly once, and no two words may share two stubs
    * - ``latency``
      - Two rounds of an event without stubs, a full event of 48 chains, an event whose region 3 or 4 takes four times the budget of every memory with 24 chains in it, a full event with region 6 flooded, and an empty slot. Every header must leave exactly 1,024 cycles after the event's cycle 0 with TREADY high, the event without stubs must send no track and every flooded event must truncate
    * - ``swap_tables``
@@ -865,9 +874,21 @@ that have no eight-type counterpart are given in a table of their own.
      - The 1,000 efficiency events
      - ``make meas-efficiency MEAS_ON=model MEAS_SIZE=full``, commit ``3fb2459``
    * - Efficiency and boundary tracks of the displaced build, reference model alone, the same rules
-     - 85.71 % ± 0.39 % (6,794 of 7,927 tracks in acceptance), missed (target 90 %), and 2 of 7,927 boundary tracks sent by two regions (section "Known issues"). Before the three rules above the same run gave 85.88 % (6,808) and the same 2 tracks sent twice
+     - 85.71 % ± 0.39 % (6,794 of 7,927 tracks in acceptance), missed (target 90 %), and 2 of 7,927 boundary tracks sent by two regions. Before the three rules above the same run gave 85.88 % (6,808) and the same 2 tracks sent twice
      - The 1,000 efficiency events of the displaced build
      - ``make meas-efficiency MEAS_ON=model MEAS_SIZE=full MEAS_BUILD=displaced``, commit ``3fb2459``
+   * - Efficiency and boundary tracks, reference model alone, seeding engines in three visit groups, primary third copies and the two admission rules
+     - 98.51 % ± 0.14 % (7,847 of 7,966 tracks in acceptance), met, and 0 of 7,966 boundary tracks sent by two regions. The chip was not run on these events at this commit
+     - The 1,000 efficiency events
+     - ``make meas-efficiency MEAS_ON=model MEAS_SIZE=full``, commit ``c96c0c0``
+   * - Efficiency and boundary tracks of the displaced build, reference model alone, the same rules
+     - 85.54 % ± 0.39 % (6,781 of 7,927 tracks in acceptance), missed (target 90 %), and 0 of 7,927 boundary tracks sent by two regions
+     - The 1,000 efficiency events of the displaced build
+     - ``make meas-efficiency MEAS_ON=model MEAS_SIZE=full MEAS_BUILD=displaced``, commit ``c96c0c0``
+   * - Boundary and edge-band tests on ten seeds
+     - 169 of 170 runs passed. ``flood_edge_band`` of the displaced build fails on seed 3 (section "Known issues")
+     - ``flood_edge_band``, ``flood_band_interior``, ``flood_band_own_stubs``, ``boundary_no_l1``, ``boundary_pileup``, ``boundary_port_truncation`` and ``boundary_outside_band`` of both builds, ``corner_boundary`` of the prompt build, ``boundary_displaced_l1`` and ``boundary_displaced_pair`` of the displaced build, seeds 1 to 10
+     - ``make tb-<test> SEED=<n>``, with ``TB_BUILD=displaced``, commit ``a8347a6``
    * - Boundary tracks sent by two regions
      - 0 of 7,966 tracks in acceptance. No target
      - The 1,000 efficiency events
@@ -1266,7 +1287,10 @@ two-type build and were not run on the eight-type RTL. The link unpacker is
 unchanged since that commit, but the package constants that it imports have
 changed. The arbiter at two seed types was left out for lack of machine time.
 The router rows were measured at commit ``f7626c1`` in the same way, and the
-router's timing at commit ``a16f740`` is not known.
+router's timing at commit ``a16f740`` is not known. The rows of commit ``91671c3``
+hold the seeding engines with three visit groups and admission with its two rules.
+The triplet engine's worst path starts at its radius input, and its slack between
+registers is 609.3 ps.
 
 .. csv-table:: Units alone at the slow corner
    :header-rows: 1
@@ -1275,14 +1299,14 @@ router's timing at commit ``a16f740`` is not known.
    Unit | Parameters | Cells | Flops | Macros | Area (µm²) | Worst slack (ps) | Measured by | Commit
    Link unpacker (``gct_unpack``) | Full size | 106,869 | 19,326 | 72 | 33,851 | 352 | ``make -C syn timing-gct_unpack`` | ``b2f4540``
    Stub memories (``gct_stubmem``) | ``NumMems`` = 1 | 329 | 64 | 16 | 1,365 | 1,287.4 | ``make -C syn timing-gct_stubmem`` | ``a16f740``
-   Seeding (``gct_seed``) | ``NumRegions`` = 1, ``NumTypes`` = 8 | 524,312 | 63,564 | 8 | 69,199 | 568.1 | ``make -C syn timing-gct_seed`` | ``a16f740``
+   Seeding (``gct_seed``) | ``NumRegions`` = 1, ``NumTypes`` = 8 | 605,910 | 67,916 | 8 | 78,061 | 548.6 | ``make -C syn timing-gct_seed`` | ``91671c3``
    Projection and match (``gct_match``) | ``NumMatchEngines`` = 1 | 431,288 | 44,615 | 224 | 107,395 | 419.5 | ``make -C syn timing-gct_match`` | ``a16f740``
    Candidate buffer (``gct_cand_buf``) | Full size | 638,240 | 45,136 | 224 | 120,830 | 401.6 | ``make -C syn timing-gct_cand_buf`` | ``a16f740``
    Match arbiter (``gct_match_arb``) | ``NumTypes`` = 2 (16 requesters) | 22,505 | 1,895 | 0 | 2,793 | 656 | ``make -C syn timing-gct_match_arb`` | ``b2f4540``
    Match arbiter (``gct_match_arb``) | ``NumTypes`` = 8 (64 requesters) | 104,146 | 7,888 | 0 | 12,751 | 579.5 | ``make -C syn timing-gct_match_arb_t8`` | ``a16f740``
    Match arbiter (``gct_match_arb``) | ``NumTypes`` = 11 (88 requesters) | 143,338 | 10,809 | 0 | 17,560 | 630.5 | ``make -C syn timing-gct_match_arb_t11`` | ``a16f740``
-   Admission and duplicate removal (``gct_dupr``) | Full size | 689,616 | 91,590 | 0 | 92,292 | 1,053.7 | ``make -C syn timing-gct_dupr`` | ``a16f740``
-   Admission lane (``gct_admit_lane``) | Full size | 83,365 | 10,110 | 0 | 10,611 | 889.4 | ``make -C syn timing-gct_admit_lane`` | ``a16f740``
+   Admission and duplicate removal (``gct_dupr``) | Full size | 790,933 | 97,942 | 0 | 104,698 | 1,018.9 | ``make -C syn timing-gct_dupr`` | ``91671c3``
+   Admission lane (``gct_admit_lane``) | Full size | 94,662 | 10,900 | 0 | 12,063 | 905.1 | ``make -C syn timing-gct_admit_lane`` | ``36d27e8``
    Admission lane (``gct_admit_lane``) | ``NumTypes`` = 11 | 78,630 | 10,161 | 0 | 10,543 | 808.1 | ``make -C syn timing UNIT=gct_admit_lane PARAMS="-G NumTypes=11"`` | ``14e6330``
    Control and constants (``gct_ctrl``) | Full size | 26,325 | 4,327 | 2 | 10,448 | 111.3 | ``make -C syn timing-gct_ctrl`` | ``8c698bd``
    Monitor and readout (``gct_monitor``) | Full size | 144,327 | 17,959 | 0 | 19,066 | 787.5 | ``make -C syn timing-gct_monitor`` | ``a16f740``
@@ -1290,7 +1314,8 @@ router's timing at commit ``a16f740`` is not known.
    Output formatter (``gct_format``) | Full size | 207,681 | 35,506 | 18 | 33,210 | 869.0 | ``make -C syn timing-gct_format`` | ``a16f740``
    Router memory slice (``gct_router_mem``) | One memory | 14,774 | 597 | 0 | 1,472 | 604.7 | ``make -C syn timing UNIT=gct_router_mem`` | ``f7626c1``
    Stub router (``gct_router``) | Full size | 802,698 | 42,478 | 0 | 83,048 | 908.3 | ``make -C syn timing-gct_router`` | ``f7626c1``
-   Seeding engine (``gct_seed_engine``) | ``SeedType`` 0 | 45,779 | 5,101 | 1 | 6,185 | 350.2 | ``make -C syn timing UNIT=gct_seed_engine`` | ``89e4c80``
+   Seeding engine (``gct_seed_engine``) | ``SeedType`` 0 | 55,588 | 5,629 | 1 | 7,269 | 539.6 | ``make -C syn timing UNIT=gct_seed_engine`` | ``91671c3``
+   Triplet engine (``gct_seed_triplet``) | ``SeedType`` 8 | 92,665 | 9,638 | 1 | 12,308 | 163.0 | ``make -C syn timing UNIT=gct_seed_triplet`` | ``91671c3``
 
 .. csv-table:: Worst path of each run at commit ``a16f740``
    :header-rows: 1
@@ -1728,10 +1753,10 @@ over the job of its old one:
      - Line now
    * - M24
      - truncation count of a seed type decremented instead of incremented
-     - ``gct_admit_lane.sv`` 324, which adds the refusals of a row
+     - ``gct_admit_lane.sv`` 542, which adds the refusals of a row
    * - M25
      - truncation count taken for every seed type but the row's own
-     - ``gct_admit_lane.sv`` 323, the same line and fault as M82
+     - ``gct_admit_lane.sv`` 541, the same line and fault as M82
    * - M26
      - compare loop over the stored tracks runs one past the last
      - ``gct_dup_row.sv`` 84
@@ -1740,13 +1765,13 @@ over the job of its old one:
      - ``gct_dup_row.sv`` 59, since the valid bits moved from ``gct_dup`` into the row
    * - M36
      - layers of the pass type looked up for every other type
-     - ``gct_match_engine.sv`` 318, where the lookup now reads the pass register
+     - ``gct_match_engine.sv`` 374, where the lookup now reads the pass register
    * - M45
      - read valid taken when the request is valid or in range instead of both
-     - ``gct_cand_buf.sv`` 336, which now builds the four read-seed bits of a row, the same line and fault as M67
+     - ``gct_cand_buf.sv`` 354, which now builds the four read-seed bits of a row, the same line and fault as M67
    * - M56
      - last read of the read counter compared one past the end
-     - ``gct_admit.sv`` 97, where the counter now counts rows
+     - ``gct_admit.sv`` 107, where the counter now counts rows
 
 The mutants are deliberate test bugs, applied by ``make mutants`` to a copy of the
 tree and never to the product. Each test that the rows name must first pass
@@ -2537,6 +2562,16 @@ budget of a sub-module (section "Layout"), and its RTL has not changed since its
 commit. The formatter (one lane) failed (section "Known issues"), and no other
 unit of the prompt build has been laid out at eight seed types.
 
+The three visit groups of the seeding engines and the two rules of admission
+change none of the modules in these layouts and not the package that they import,
+so the layouts hold for the current RTL. A layout of the router at two links and
+one region (``make -C syn pnr UNIT=gct_router NUM_CORES=2``, commit ``5779361``)
+was stopped in detailed routing for lack of memory with 2,910 violations left, and
+it has no row. A layout of one seeding engine (``make -C syn pnr UNIT=gct_seed_engine
+NUM_CORES=2``, commit ``bb24cd8``) was killed by the out-of-memory killer in
+detailed routing at a peak of 8.0 GB, on a machine shared with bench runs, and it
+has no row either.
+
 .. csv-table:: Layout at eight seed types
    :header-rows: 1
    :delim: |
@@ -2664,8 +2699,8 @@ and does not fail ``make test`` (section "Regression runs").
      - Reason or status
    * - The displaced build misses its efficiency and fit accuracy targets
      - On the four quick events of seed 1 at commit ``f08bfa7`` the chip, equal to the reference model in the bench steps, finds 84.38 % of the tracks in acceptance (81.25 % at commit ``92f24ac``) against the 90 % target and gives RMS ratios of 1.239, 1.206 and 1.174 for ``rinv``, ``phi0`` and ``d0`` against 1.05, mostly on tracks of pair seeds (section "Displaced build"). Only the measure steps ``dmeas-efficiency.measure`` and ``dmeas-fit.measure`` are listed in ``dv/known_failures.txt``. The full-size runs were not made
-   * - Prompt-build proofs of the formatter and the Kalman lane not passing at the head
-     - ``dv/eqy/records/run.sh a16f740`` fails its formatter proof at commit ``f339bdf``, because spy capture added ports to the formatter after the gold commit, and the Kalman lane proof had not ended there (section "Unit tests"). The other five record proofs pass
+   * - Prompt-build record proofs not passing at the head
+     - ``dv/eqy/records/run.sh a16f740`` fails its formatter proof at commit ``f339bdf``, because spy capture added ports to the formatter after the gold commit, and the Kalman lane proof had not ended there (section "Unit tests"). The other five record proofs pass there. The two admission rules and the refusal input change admission after ``f339bdf``, so the proofs of the admission lane, admission and ``gct_dupr`` against ``a16f740`` cannot pass at the head and were not run
    * - ``make seeds`` not run at eight seed types
      - The top-level tests run on seed 1 in ``make test`` and on seeds 1 to 10 in ``make seeds``, which was not run at eight seed types
    * - ``make ci`` misses its time target on two cores
@@ -2712,10 +2747,12 @@ and does not fail ``make test`` (section "Regression runs").
      - The specification of spy capture keeps the raw words of two events around each early decision and sends records in segments of at most 64 words, which goes beyond the architecture plan and has not been reviewed. Its check of the arithmetic of the displaced build was made with scratch scripts outside the project. In that check the z prior of seeds from outer layers stays narrow because of the half-range limit of S22, which held tan lambda and z0 at 1.03 to 1.04 of the double-precision resolution. The limit applies to prompt seed types 4 to 7 as well, whose fit accuracy has not been measured
    * - Unit benches whose stimulus does not follow the seed
      - The router, stub memory and unpacker benches use their own generator, so their seeds change only the random initial values
-   * - A flood of a region's edge band can change the neighbouring region's tracks
-     - ``flood_edge_band`` is listed in ``dv/known_failures.txt``. At commit ``92f24ac`` it passes on seed 1 in both builds. On seeds 1 to 10 the track words of the region above the flooded one differ in 3 of the 120 events in the prompt build (one event each on seeds 3, 4 and 9) and in 2 of the 120 events in the displaced build (seed 3), and the chip equals the model in every run (``make tb-flood_edge_band SEED=<n>``, with ``TB_BUILD=displaced``). Before primary copies were ranked first, secondary copies limited and fetched last and candidates without a primary stub taken as guests, 10 of the 12 events of seed 1 differed in the prompt build and 11 in the displaced build. The test places the neighbour's tracks anywhere in the region, so their pairs, match windows and stubs can reach into the flooded band. The flood truncates none of the neighbour's own stubs while it holds at most 24 per memory, and it changes no track of the neighbour whose pairs and match windows stay clear of the band, which ``flood_band_own_stubs`` checks in both builds (seeds 1 to 10 pass in both). A pair of the neighbour with an outer stub in the band, a match window that reaches into it and a track that uses its stubs can still change, and the seeds on the band's copies take the issue cycles, seed buffer positions, quota and grants that the neighbour's own seeds leave (architecture manual, section "Edge bands"). The residual cases were not traced one by one. The requirement of isolation is therefore met for floods that select the flooded region's memories alone (``meas-isolation``, ``flood_boundary``), not for every flood of an edge band
-   * - A boundary track can be sent by two regions in the displaced build
-     - A pair seed of type 2 assumes ``d0 = 0``. For a track of a few millimetres of ``d0`` its projection into L1 misses the copy of the L1 stub by more than the L1 window (about 60 phi units at 3.5 mm against a window of 14) and still lies inside its own region, so the candidate is not a guest, while the other region keeps the track on its primary L1 stub. The reference model sends 2 of the 7,927 tracks in acceptance of the displaced efficiency events twice (``make meas-efficiency MEAS_ON=model MEAS_SIZE=full MEAS_BUILD=displaced``, commit ``3fb2459``). ``boundary_displaced_pair`` reproduces the first of them and is listed in ``dv/known_failures.txt``. A wider ownership window for the L1 stub of a candidate without an L1 hit, tried in a scratch copy of the model, removed both and left the efficiency unchanged. It is not built
+   * - A flood of a region's edge band can add a track of the band's stubs to the neighbouring region
+     - A flood of a region's upper edge band leaves the region above it every pair of two primary copies, its triplets and its seed buffer positions, and it truncates none of that region's own stubs while the region holds at most 24 per memory (architecture manual, section "Edge bands"). The copies of the band's stubs are still the neighbour's data, so a track of the neighbour whose match windows reach into the band, or one that the band's stubs form with the neighbour's own stubs, can change or be added. ``flood_edge_band`` passes on seeds 1 to 10 in the prompt build and on 9 of the 10 seeds in the displaced build (``make tb-flood_edge_band SEED=<n>``, with ``TB_BUILD=displaced``, commit a8347a6). On seed 3 of the displaced build one of the 12 events gives region 5 a third track, of seed type 8 and index 3, made of four copies of the flooded band of region 4 in L3 to L6 and one L2 stub of region 5 itself. Its L1 position lies in region 5, which therefore owns it, and the chip equals the model. The run is not listed in ``dv/known_failures.txt``, because CI runs seed 1 only
+   * - A boundary track can still be decided differently by the two regions
+     - The two regions decide a boundary track alike when both hold every stub of it and form the same candidates (interface specification, section "Duplicate removal"). The track can still be sent twice or lost when a stub lies outside the other region's edge band or the router refused its copy, when one region truncates a seed or candidate of it that the other keeps, when two candidates of the same seed type with L1 positions of the same rank fall on opposite sides of the edge, or when the guest that rule 2 needs comes after 8 other guests of rank 1 or 2 of its region. ``boundary_no_l1`` and ``boundary_displaced_l1``, whose stubs lie in both edge bands, pass on seeds 1 to 10 in the builds that run them (commit a8347a6). The other cases have no test of their own
+   * - The refusal bit acts on the whole region
+     - A router refusal for any memory of a region makes guests of every candidate of that region without an L1 hit and without a primary stub, in the event. A flood of a region's upper edge band that the router truncates therefore also drops the tracks of the neighbour's stubs alone at the region's other edge. No test floods one edge of a region and checks a boundary track at its other edge
    * - ``isolation`` of the displaced build stops on its starting condition
      - The test asks that the arbiter state before the probe after the flood differ from that before the probe after the quiet event, so that the probe meets another grant order. With the grants divided between the regions, the model gives every region the same pointer and credit at both probes in the displaced build on seed 1, and the test fails before its comparison. It passes in the prompt build. The stimulus was not changed in time, and ``dtb-isolation`` is listed in ``dv/known_failures.txt``
    * - ``make spy-full-long`` fails its stimulus check
