@@ -2751,11 +2751,11 @@ and does not fail ``make test`` (section "Regression runs").
    * - Unit benches whose stimulus does not follow the seed
      - The router, stub memory and unpacker benches use their own generator, so their seeds change only the random initial values
    * - A flood of a region's edge band can add a track of the band's stubs to the neighbouring region
-     - A flood of a region's upper edge band leaves the region above it every pair of two primary copies, its triplets and its seed buffer positions, and it truncates none of that region's own stubs while the region holds at most 24 per memory (architecture manual, section "Edge bands"). The copies of the band's stubs are still the neighbour's data, so a track of the neighbour whose match windows reach into the band, or one that the band's stubs form with the neighbour's own stubs, can change or be added. ``flood_edge_band`` passes on seeds 1 to 10 in the prompt build and on 9 of the 10 seeds in the displaced build (``make tb-flood_edge_band SEED=<n>``, with ``TB_BUILD=displaced``, commit a8347a6). On seed 3 of the displaced build one of the 12 events gives region 5 a third track, of seed type 8 and index 3, made of four copies of the flooded band of region 4 in L3 to L6 and one L2 stub of region 5 itself. Its L1 position lies in region 5, which therefore owns it, and the chip equals the model. The run is not listed in ``dv/known_failures.txt``, because CI runs seed 1 only
+     - A flood of a region's upper edge band leaves the region above it every pair of two primary copies, its triplets and its seed buffer positions, and it truncates none of that region's own stubs while the region holds at most 24 per memory (architecture manual, section "Edge bands"). The copies of the band's stubs are still the neighbour's data, so a track of the neighbour whose match windows reach into the band, or one that the band's stubs form with the neighbour's own stubs, can change or be added. ``flood_edge_band`` passes on seeds 1 to 10 in the prompt build and on 9 of the 10 seeds in the displaced build (``make tb-flood_edge_band SEED=<n>``, with ``TB_BUILD=displaced``, commit ``a8347a6``). On seed 3 of the displaced build one of the 12 events gives region 5 a third track, of seed type 8 and index 3, made of four copies of the flooded band of region 4 in L3 to L6 and one L2 stub of region 5 itself. Its L1 position lies in region 5, which therefore owns it, and the chip equals the model. The run is not listed in ``dv/known_failures.txt``, because CI runs seed 1 only
    * - A boundary track can still be decided differently by the two regions
-     - The two regions decide a boundary track alike when both hold every stub of it and form the same candidates (interface specification, section "Duplicate removal"). The track can still be sent twice or lost when a stub lies outside the other region's edge band or the router refused its copy, when one region truncates a seed or candidate of it that the other keeps, when two candidates of the same seed type with L1 positions of the same rank fall on opposite sides of the edge, or when the guest that rule 2 needs comes after 8 other guests of rank 1 or 2 of its region. ``boundary_no_l1`` and ``boundary_displaced_l1``, whose stubs lie in both edge bands, pass on seeds 1 to 10 in the builds that run them (commit a8347a6). The other cases have no test of their own
+     - The two regions decide a boundary track alike when both hold every stub of it and form the same candidates (interface specification, section "Duplicate removal"). The track can still be sent twice or lost when a stub lies outside the other region's edge band or the router refused its copy, when one region truncates a seed or candidate of it that the other keeps, when two candidates of the same seed type with L1 positions of the same rank fall on opposite sides of the edge, or when the guest that rule 2 needs comes after 8 other guests of rank 1 or 2 of its region. ``boundary_no_l1`` and ``boundary_displaced_l1``, whose stubs lie in both edge bands, pass on seeds 1 to 10 in the builds that run them (commit ``a8347a6``). The other cases have no test of their own
    * - The refusal bit acts on the whole region
-     - A router refusal for any memory of a region makes guests of every candidate of that region without an L1 hit and without a primary stub, in the event. A flood of a region's upper edge band that the router truncates therefore also drops the tracks of the neighbour's stubs alone at the region's other edge. No test floods one edge of a region and checks a boundary track at its other edge
+     - A router refusal for any memory of a region makes guests of every candidate of that region without an L1 hit and without a primary stub, in the event. A flood of the upper edge band of region A whose copies the router refuses in region A + 1 therefore sets the bit of A + 1, which then drops its tracks of the stubs of A + 2 alone in that event. No test floods one edge of a region and checks a boundary track at its other edge
    * - ``isolation`` of the displaced build stops on its starting condition
      - The test asks that the arbiter state before the probe after the flood differ from that before the probe after the quiet event, so that the probe meets another grant order. With the grants divided between the regions, the model gives every region the same pointer and credit at both probes in the displaced build on seed 1, and the test fails before its comparison. It passes in the prompt build. The stimulus was not changed in time, and ``dtb-isolation`` is listed in ``dv/known_failures.txt``
    * - ``make spy-full-long`` fails its stimulus check

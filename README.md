@@ -124,8 +124,8 @@ These items of release 2.0 are open:
   requesters each, not at full size.
 - No unit with table copies has been laid out.
 - At eight seed types one stub memory, duplicate removal at one region, one match
-  lane, one seeding engine and the link unpacker at two links are laid out without violations against the
-  fast-corner minimum port delays. The formatter layout failed twice, once out of
+  lane, one seeding engine and the link unpacker at two links are laid out without
+  violations against the fast-corner minimum port delays. The formatter layout failed twice, once out of
   memory in detailed routing and once in detailed placement.
 - A flood of a region's edge band leaves the neighbour's pairs of two primary
   copies, their seed buffer positions and the neighbour's own stubs as they are,
@@ -141,7 +141,7 @@ These items of release 2.0 are open:
   seed type and rank fall on opposite sides of the edge, or when the guest that
   decides it comes after 8 other guests (interface specification, section
   "Duplicate removal"). A router refusal anywhere in a region also drops that
-  region's tracks of its other neighbour's stubs alone in the event.
+  region's tracks of a neighbour's stubs alone at both of its edges in the event.
 - The default constants give match and fit quotas to seed types 0 to 3 only, so
   the efficiency and isolation figures come from those four types, and the floods
   of seed types 4 to 7 ask the arbiter for nothing.
