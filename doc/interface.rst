@@ -309,21 +309,28 @@ A copy therefore goes to one of the 64 memories (region ``k``, index from
 minus, 1 L1 plus, 2 L2 minus, 3 L2 plus and 4 to 7 L3 to L6. Each copy is stored
 as a ``stub_t`` with the stub's ``z``, ``r``, ``bend`` and origin.
 
-Within one memory, the copies of one arrival cycle are ranked with the primary
-copies first, each group by link number. A copy of rank 4 or more is refused and
-counted as port truncation. The others are written in rank order at the next free
-address, up to 32 per event. A copy that finds the memory full, and a secondary
-copy that finds 8 secondary copies already stored in the event, are refused and
-counted as budget truncation. In closed form, a memory takes its copies in
-(arrival cycle, primary first, link) order and stores a copy when it is among the
-first four of its arrival cycle, fewer than 32 copies are stored and, for a
-secondary copy, fewer than 8 secondary copies are stored. Every copy is either
-stored or counted once.
+A secondary copy with ``phi < 0`` lies in the lower edge band of its region and
+is a copy of a stub of region ``k - 1``. A secondary copy with ``phi >= 16384``
+lies in the upper edge band and is a copy of a stub of region ``k + 1``. The copies
+of one memory therefore fall into three classes: primary, lower band and upper
+band.
 
-A neighbour's copies therefore never take a write port from a primary copy and
-leave at least 24 places of the budget to the primary copies, so a flood of the
-neighbour's edge band truncates none of a memory's own stubs while it holds no
-more than 24.
+Within one memory, the copies of one arrival cycle are ranked by class in the order
+primary, lower band, upper band, and within a class by link number. The primary
+copies take the four write ports first. Of the ``f = 4 - min(p, 4)`` ports that the
+``p`` primary copies of the cycle leave, the lower band takes at most
+``ceil(f / 2)`` and the upper band at most ``floor(f / 2)``. A copy beyond the
+ports of its class is refused and counted as port truncation. Any other copy is
+stored when fewer than 32 copies are stored in the event and, for a band copy,
+fewer than 4 copies of its band. Otherwise it is refused and counted as budget
+truncation. The stored copies of a cycle are written at the next free addresses
+in rank order. In closed form, a memory takes its copies in (arrival cycle, class,
+link) order, and every copy is either stored or counted once.
+
+The ports and places of a band depend on the primary copies and on that band
+alone. A flood of one neighbour's edge band therefore truncates none of a memory's
+own stubs while the memory holds at most 24 of them, and none of the copies of its
+other band.
 
 Stub memories
 =============
@@ -413,6 +420,12 @@ remaining three layers. It therefore has 88 seeding engines.
 Pairs and the issue deadline
 ----------------------------
 
+A seeding engine forms pairs from the primary copies and the upper-band copies of
+its memories. The lower-band copies are match targets only. The region below forms
+a pair of a lower-band copy from its own stubs and its upper band whenever the
+pair's stub of this region lies in its lower edge band, which holds for every
+compatible pair where ``pair_dphi[s] <= edge_band``.
+
 Inner stub ``i`` and outer stub ``j`` form a compatible pair when
 
 * ``|phi_j - phi_i| <= pair_dphi[s]``, and
@@ -421,12 +434,12 @@ Inner stub ``i`` and outer stub ``j`` form a compatible pair when
 The inner stubs are visited one per cycle in three groups, each in address order:
 
 1. every primary inner copy, with the primary outer copies,
-2. every secondary inner copy, with all outer copies,
-3. every primary inner copy that is compatible with a secondary outer copy, with
-   the secondary outer copies.
+2. every upper-band inner copy, with the primary and upper-band outer copies,
+3. every primary inner copy that is compatible with an upper-band outer copy, with
+   the upper-band outer copies.
 
 Visit ``v`` counts from 0 across the groups, so group 2 starts at the number of
-primary inner copies and group 3 follows the last secondary one. Visit ``v`` forms
+primary inner copies and group 3 follows the last upper-band one. Visit ``v`` forms
 the compatible pairs of its inner stub with the outer copies of its group. The
 pairs are ordered by ``(v, j)``, and pair ``k`` has the issue cycle
 
@@ -436,10 +449,10 @@ pairs are ordered by ``(v, j)``, and pair ``k`` has the issue cycle
 and is issued when ``t_k <= 47``. The issued pairs are therefore a prefix of the
 list. The others are counted as pair truncation.
 
-Every pair of two primary copies comes before the pairs with a secondary copy, and
-its visit depends on the primary copies alone. The copies of a neighbour's edge
-band therefore change neither the issue cycles nor the seed buffer positions of
-the pairs on a region's own stubs.
+Every pair of two primary copies comes before the pairs with an upper-band copy,
+and its visit depends on the primary copies alone. The copies of the upper band
+therefore change neither the issue cycles nor the seed buffer positions of the
+pairs on a region's own stubs, and the copies of the lower band change no pair.
 
 Tracklet arithmetic
 -------------------
@@ -489,9 +502,12 @@ where
    phi_w = sat(phi0_p - ((rinv_p * R) >>> 12), 18)
    z_w   = sat(z0 + ((tanl * R) >>> 9), 18)
 
-A pair of two primary copies takes only the primary copies of the third memory,
-and every other pair takes all of them. The confirming stub is the one in the window with the smallest
-``|(c.phi << 2) - phi_w|``, ties going to the lower address. A pair with no stub in
+A pair takes its third stub from the primary and upper-band copies of the third
+memory. A pair of two primary copies takes a primary copy whenever its window holds
+one, and otherwise an upper-band copy, which makes its triplet a late triplet. The
+confirming stub is the one in the window with the smallest
+``|(c.phi << 2) - phi_w|`` among the copies that the pair takes, ties going to the
+lower address. A pair with no stub in
 the window gives no seed, and a pair never gives more than one. With ``c`` the
 confirming stub, the triplet helix is
 
@@ -525,13 +541,16 @@ Every sum and product above is exact before its shift and saturation, and ``-``
 in the ``d0`` line negates the product before the shift.
 
 A triplet passes the cuts when ``|rinv| <= rinv_max[s]``, ``|z0| <= z0_max[s]``
-and ``|d0| <= d0_max[s]``, with the corrected ``rinv``. Passing triplets enter the
-seed buffer by the rules of the pair types, in the issue order of their pairs, so a
-triplet of three primary copies keeps its seed buffer position whatever copies of
-the neighbour's band the memories hold. A triplet seed holds its helix with ``d0`` and the addresses of its three stubs. The
+and ``|d0| <= d0_max[s]``, with the corrected ``rinv``. Passing triplets enter the seed buffer by the rules of the pair types, in the
+issue order of their pairs. The first 4 passing late triplets follow all other
+passing triplets, in the issue order of their pairs. A triplet of three primary
+copies therefore keeps its seed buffer position whatever copies of the bands the
+memories hold. A triplet seed holds its helix with ``d0`` and the addresses of its three stubs. The
 pair truncation of a triplet type counts its pairs as for a pair type, and its
 seed-buffer truncation counts the passing triplets beyond the sixteenth. A pair
-that finds no third stub, or whose triplet fails a cut, is not counted.
+that finds no third stub, or whose triplet fails a cut, is not counted. Seed-buffer
+truncation counts the passing late triplets beyond the fourth and the passing
+triplets that find the buffer full.
 
 Projection and match
 ====================
@@ -612,10 +631,7 @@ address. The seed becomes a candidate when at least ``min_layers`` projection
 layers are matched. The candidate holds its canonical ID, the seed's helix, the
 hit mask and the stored stubs of its hit layers: the seed's own inner and outer
 stubs (and third stub, for a triplet type) and the matched stubs. Layers without a
-hit hold zero. The candidate also holds the outside flag, which is set when the
-projection into L1 lies outside the region (``phi_p < 0`` or
-``phi_p >= 65536``). Seed types 0 and 1, whose inner seed layer is L1, have it
-clear.
+hit hold zero.
 
 Candidates are written into the region's candidate buffer at position
 ``s * 16 + index``, so the buffer is in canonical order whatever the grant order.
@@ -643,31 +659,19 @@ split by seed type: type ``s`` owns slots ``base_s`` to
 ``base_s + fit_quota[r][s] - 1``, where ``base_s`` is the sum of the quotas of the
 lower types. For each candidate:
 
-1. A candidate with an L1 hit is a guest when its L1 stub is a secondary copy. A
-   candidate without one is a guest when its projection into L1 lies outside the
-   region, and when none of its stubs is a primary copy while the router refused
-   a copy for some memory of the region in the event (port or budget truncation).
-2. Otherwise the candidate is a guest when it shares at least two stubs with a
-   guest of rule 1 of the region whose L1 position ranks higher, or ranks the
-   same and whose seed type is higher.
-3. Otherwise, if an admitted candidate of the region has the same hit mask and
+1. A candidate none of whose stubs is a primary copy is a guest. It is dropped and
+   counted.
+2. Otherwise, if an admitted candidate of the region has the same hit mask and
    the same origin in every hit layer, the candidate is merged into it. It is
    dropped and counted.
-4. Otherwise, if type ``s`` has admitted fewer than ``fit_quota[r][s]``
+3. Otherwise, if type ``s`` has admitted fewer than ``fit_quota[r][s]``
    candidates, the candidate is admitted into the next slot of type ``s``.
-5. Otherwise it is counted as fit truncation of requester ``(r, s)``.
+4. Otherwise it is counted as fit truncation of requester ``(r, s)``.
 
-A guest is dropped and counted. The L1 position of a candidate ranks 2 when it has
-an L1 hit, 1 when it is of a triplet type without one, and 0 when it is of a pair
-type without one. Two candidates share a stub when both have a hit in the same
-layer with the same origin. Rule 2 compares a candidate with the guests of rule 1
-of the whole event, before and after it in canonical order. A guest of the same
-rank and a higher seed type always comes after the candidate. A guest after it that
-meets rule 2 empties the slot of an admitted candidate, which is then counted as a
-guest, while a merged or truncated candidate keeps its count. The slot is not taken again, and no later candidate is merged into it. Of
-the guests of rule 1 with rank 1 or 2, the first 8 of the event in canonical order
-are compared with the candidates after them, and the others only with the
-candidates before them.
+A guest holds the neighbour's stubs alone, which the neighbour holds as primary
+copies, so a region sends no track without a stub of its own. The other boundary
+duplicates are fitted in both regions and removed after the fit (section
+"Duplicate removal").
 
 Slots that receive no candidate are empty for the event.
 
@@ -947,35 +951,23 @@ Duplicate removal
 =================
 
 Two fitted tracks share a stub in layer ``L`` when both have a hit in ``L`` with
-the same origin. Track ``A`` is removed when some other track ``B`` of the same
-event and the same region shares at least two stubs with ``A`` and has a smaller
-total chi-square, or an equal one and a smaller canonical ID. The canonical ID is
+the same origin. Regions ``r`` and ``r + 1`` (modulo the number of regions) are
+neighbours. Track ``A`` is removed when some other track ``B`` of the same event,
+of the same region or a neighbouring one, shares at least two stubs with ``A`` and
+is better. ``B`` is better when it has more hit layers, or as many and a smaller
+total chi-square, or both equal and a smaller canonical ID. The canonical ID is
 compared as the number ``{region, type, index}``. ``B`` counts whether or not it
 is removed itself. The rule is applied to every pair, so the result does not
-depend on any order. Removed tracks are counted per region of ``A``.
+depend on any order. Removed tracks are counted per region of ``A``. The layer
+count is compared first because the total chi-square grows with the number of
+layers.
 
-A track is never removed by a track of another region. Across a region boundary
-duplicates are removed by ownership instead. A track belongs to the region that
-holds its position in L1, and the candidates of the other region are guests,
-dropped at admission. That position is the L1 stub where a candidate has one, and
-its projection into L1 where it has none. A region holds copies of the stubs in
-the neighbour's edge band and forms from them the candidates that the neighbour
-forms, with the same arithmetic 16384 phi units apart, so the two regions decide
-every such candidate in opposite ways. Rule 2 of admission makes the candidates of
-one track agree: where one of them holds the L1 stub, or a triplet's projection,
-the candidates with a less exact position follow it, and of positions of the same
-rank the one of the highest seed type decides. A track of the neighbour's
-stubs alone is taken only while the router refused no copy for the region, so that
-a flood of the neighbour's band makes no track of its stubs alone. Each region
-decides from its own memories, so a flood of one region decides nothing for the
-other.
-
-The two regions see different stubs when a stub of the track lies outside the
-other region's edge band or the router refused its copy, and the track can then be
-sent twice or lost. It can also be sent twice or lost when two of its candidates
-of the same seed type with L1 positions of the same rank fall on opposite sides of
-the edge, or when the guest that rule 2 needs comes after 8 other guests of rank 1
-or 2.
+A track near a region edge can be found in both regions, in each from its own
+stubs and the copies of the edge band. Both regions fit it, and the rule keeps one
+fit when the two share at least two stubs. A track that one region alone finds is
+sent by that region. A flood of one region therefore changes a track of its
+neighbour only through a candidate that holds two stubs of that track and a stub
+of the flooded region.
 
 Output
 ======
@@ -1659,8 +1651,12 @@ Capacities
    * - Copies per memory per event
      - 32
      - Router budget truncation
-   * - Secondary copies per memory per event
-     - 8
+   * - Band copies per memory per arrival cycle
+     - ``ceil(f / 2)`` in the lower band and ``floor(f / 2)`` in the upper band, of
+       the ``f`` ports that the primary copies leave
+     - Router port truncation
+   * - Copies of one edge band per memory per event
+     - 4
      - Router budget truncation
    * - Pairs per engine per event
      - Issue cycle 47
@@ -1674,9 +1670,7 @@ Capacities
    * - Fit candidates per region
      - 12, split by the fit quotas
      - Fit truncation per requester
-   * - Guests of rank 1 or 2 compared with later candidates, per region
-     - 8
-     - Not counted
+   
    * - Tracks per region
      - ``region_cap``
      - Region-cap drops
@@ -1686,9 +1680,13 @@ Capacities
    * - Candidate rows waiting for a write, per region
      - Half the rows of a page, 16 (22 in the displaced build)
      - Never exceeded, written by cycle 355 (361 in the displaced build)
-   * - Confirming stubs per triplet pair (displaced build)
+      * - Confirming stubs per triplet pair (displaced build)
      - 1
      - Not counted, the best one is taken
+   * - Late triplets per engine per event (displaced build)
+     - 4
+     - Seed-buffer truncation
+
    * - Spy records kept
      - 1
      - Spy busy drop
