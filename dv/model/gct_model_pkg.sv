@@ -8,7 +8,6 @@ package gct_model_pkg;
   localparam int unsigned CauseCrc = 1;
   localparam int unsigned CauseFrame = 2;
   localparam int unsigned TypeSlots = 16;
-  localparam int unsigned GuestsCompared = 8;
   localparam int unsigned RegionPhiSpan = 1 << PhiLocalW;
   localparam logic [31:0] CrcPoly = 32'h04C1_1DB7;
   localparam logic [31:0] CrcInit = 32'hFFFF_FFFF;
@@ -397,7 +396,6 @@ package gct_model_pkg;
     int unsigned                 link_fail   [          NumLinks] [     NumCauses];
     int unsigned                 port_trunc  [           NumMems];
     int unsigned                 budget_trunc[           NumMems];
-    bit                          refused     [        NumRegions];
     int unsigned                 pair_trunc  [        NumRegions] [     TypeSlots];
     int unsigned                 sbuf_trunc  [        NumRegions] [     TypeSlots];
     int unsigned                 match_trunc [        NumRegions] [     TypeSlots];
@@ -412,7 +410,6 @@ package gct_model_pkg;
     stub_t                       mem         [           NumMems] [             $];
     seed_t                       seeds       [        NumRegions] [     TypeSlots] [$];
     cand_t                       cands       [        NumRegions] [             $];
-    bit                          outside     [        NumRegions] [             $];
     fitted_t                     fitted      [        NumRegions] [ThreadsPerLane];
 
     bit           [NumLinks-1:0] link_err;
@@ -454,7 +451,6 @@ package gct_model_pkg;
           match_trunc[region][stype] = 0;
           fit_trunc[region][stype]   = 0;
         end
-        refused[region] = 1'b0;
         guests[region] = 0;
         merges[region] = 0;
         dup_removed[region] = 0;
@@ -769,11 +765,9 @@ package gct_model_pkg;
             stub = copies[group][copy];
             if (rank[m] >= PortLimit) begin
               out.port_trunc[m]++;
-              out.refused[m/MemsPerRegion] = 1'b1;
             end else if (out.mem[m].size() >= MemDepth ||
                          (!stub.primary && secondary[m] >= SecondaryLimit)) begin
               out.budget_trunc[m]++;
-              out.refused[m/MemsPerRegion] = 1'b1;
             end else begin
               out.mem[m].push_back(stub);
               if (!stub.primary) secondary[m]++;
@@ -985,15 +979,6 @@ package gct_model_pkg;
       z_p = sat(longint'($signed(par.z0)) + ((longint'($signed(par.tanl)) * radius) >>> 9), ParW);
     endfunction
 
-    // the projection into l1 outside the region, clear for the types seeded in l1
-    function bit outside_of(int unsigned stype, helix_t par, longint d0 = 0);
-      longint phi_p, z_p;
-      if (SeedLayers[stype].inner == 3'd0) return 1'b0;
-      if (build == BUILD_DISPLACED) project5(par, d0, 0, phi_p, z_p);
-      else project(par, 0, phi_p, z_p);
-      return phi_p < 0 || phi_p >= longint'(RegionPhiSpan) * 4;
-    endfunction
-
     // index of the matched stub of one layer, -1 when the window is empty
     function int best_stub(int unsigned stype, int unsigned layer, longint phi_p, longint z_p,
                            stub_t stubs[$]);
@@ -1093,7 +1078,6 @@ package gct_model_pkg;
             else found = match_seed(region, stype, index, seed, out, cand);
             if (!found) continue;
             out.cands[region].push_back(cand);
-            out.outside[region].push_back(outside_of(stype, seed.par, seed_d0(out, cand.cid)));
           end
         end
       end
@@ -1116,42 +1100,10 @@ package gct_model_pkg;
       return 1'b0;
     endfunction
 
-    function int unsigned common_stubs(cand_t a, cand_t b);
-      int unsigned count;
-      count = 0;
-      for (int unsigned layer = 0; layer < NumLayers; layer++) begin
-        if (a.hit[layer] && b.hit[layer] && a.stub[layer].origin == b.stub[layer].origin) count++;
-      end
-      return count;
-    endfunction
-
-    // rank of the position in l1
-    function int unsigned l1_rank(cand_t cand);
-      if (cand.hit[0]) return 2;
-      return SeedLayers[cand.cid.stype].triplet ? 1 : 0;
-    endfunction
-
-    // rule 2 order of a guest over a candidate, the seed type breaking a tie of rank
-    function bit outranks(cand_t guest, cand_t cand);
-      if (l1_rank(guest) != l1_rank(cand)) return l1_rank(guest) > l1_rank(cand);
-      return guest.cid.stype > cand.cid.stype;
-    endfunction
-
-    function bit l1_guest(int unsigned region, int unsigned index, slot_out out);
-      cand_t cand;
-      cand = out.cands[region][index];
-      if (cand.hit[0]) return !cand.stub[0].primary;
-      return out.outside[region][index] || (!has_primary(cand) && out.refused[region]);
-    endfunction
-
     function void admit(int unsigned region, slot_out out);
       int unsigned base[TypeSlots];
       int unsigned taken[TypeSlots];
       cand_t admitted[$];
-      int unsigned slots[$];
-      cand_t kept[$];
-      int unsigned ranked_guests;
-      cand_t cands[$];
 
       foreach (taken[stype]) taken[stype] = 0;
       base[0] = 0;
@@ -1160,47 +1112,15 @@ package gct_model_pkg;
         if (stype - 1 < num_types) base[stype] += bank[active].fit_quota[region][stype-1];
       end
 
-      cands = out.cands[region];
-      if (out.outside[region].size() != cands.size())
-        $fatal(1, "region %0d: %0d outside flags for %0d candidates", region,
-               out.outside[region].size(), cands.size());
-      ranked_guests = 0;
-
-      foreach (cands[index]) begin
+      foreach (out.cands[region][index]) begin
         cand_t cand;
         int unsigned stype;
-        int unsigned cand_rank;
-        bit outranked;
         bit merged;
 
-        cand      = cands[index];
-        stype     = cand.cid.stype;
-        cand_rank = l1_rank(cand);
+        cand  = out.cands[region][index];
+        stype = cand.cid.stype;
 
-        // a guest also empties the slots of the candidates it outranks and shares two stubs with,
-        // and the first 8 guests of rank 1 or 2 are kept for the candidates after them
-        if (l1_guest(region, index, out)) begin
-          out.guests[region]++;
-          for (int other = admitted.size() - 1; other >= 0; other--) begin
-            if (!outranks(cand, admitted[other]) || common_stubs(admitted[other], cand) < 2)
-              continue;
-            out.lane[region][slots[other]] = '0;
-            out.guests[region]++;
-            admitted.delete(other);
-            slots.delete(other);
-          end
-          if (cand_rank == 0) continue;
-          if (ranked_guests < GuestsCompared) kept.push_back(cand);
-          ranked_guests++;
-          continue;
-        end
-
-        outranked = 1'b0;
-        foreach (kept[guest]) begin
-          if (outranks(kept[guest], cand) && common_stubs(kept[guest], cand) >= 2)
-            outranked = 1'b1;
-        end
-        if (outranked) begin
+        if (!has_primary(cand)) begin
           out.guests[region]++;
           continue;
         end
@@ -1217,7 +1137,6 @@ package gct_model_pkg;
           continue;
         end
         out.lane[region][base[stype]+taken[stype]] = cand;
-        slots.push_back(base[stype] + taken[stype]);
         taken[stype]++;
         admitted.push_back(cand);
       end
@@ -1352,7 +1271,7 @@ package gct_model_pkg;
       return track;
     endfunction
 
-    // duplicate removal, within a region only
+    // duplicate removal over each region and its two neighbours
 
     function int unsigned shared_stubs(fitted_t a, fitted_t b);
       int unsigned count;
@@ -1364,8 +1283,14 @@ package gct_model_pkg;
     endfunction
 
     function bit beats(fitted_t b, fitted_t a);
+      if ($countones(b.hit) != $countones(a.hit)) return $countones(b.hit) > $countones(a.hit);
       if (b.chi2 != a.chi2) return b.chi2 < a.chi2;
       return b.cid < a.cid;
+    endfunction
+
+    function bit neighbours(int unsigned first, int unsigned second);
+      return first == second || (first + 1) % NumRegions == second ||
+          (second + 1) % NumRegions == first;
     endfunction
 
     function void remove_duplicates(slot_out out);
@@ -1375,11 +1300,14 @@ package gct_model_pkg;
           a = out.fitted[region][slot];
           out.removed[region][slot] = 1'b0;
           if (!a.valid) continue;
-          for (int unsigned other = 0; other < ThreadsPerLane; other++) begin
-            fitted_t b;
-            b = out.fitted[region][other];
-            if (!b.valid || other == slot) continue;
-            if (shared_stubs(a, b) >= 2 && beats(b, a)) out.removed[region][slot] = 1'b1;
+          for (int unsigned other_region = 0; other_region < NumRegions; other_region++) begin
+            if (!neighbours(region, other_region)) continue;
+            for (int unsigned other = 0; other < ThreadsPerLane; other++) begin
+              fitted_t b;
+              b = out.fitted[other_region][other];
+              if (!b.valid || (other_region == region && other == slot)) continue;
+              if (shared_stubs(a, b) >= 2 && beats(b, a)) out.removed[region][slot] = 1'b1;
+            end
           end
           if (out.removed[region][slot]) out.dup_removed[region]++;
         end

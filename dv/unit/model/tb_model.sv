@@ -867,25 +867,48 @@ module tb_model;
     return in;
   endfunction
 
+  // the better track by hit layers, then chi-square, then canonical id
+  function automatic bit better(fitted_t b, fitted_t a);
+    if ($countones(b.hit) != $countones(a.hit)) return $countones(b.hit) > $countones(a.hit);
+    if (b.chi2 != a.chi2) return b.chi2 < a.chi2;
+    return {b.cid.region, b.cid.stype, b.cid.index} < {a.cid.region, a.cid.stype, a.cid.index};
+  endfunction
+
+  // the valid fitted track of a region with one thread in use
+  function automatic fitted_t only_track(slot_out out, int unsigned region);
+    fitted_t track;
+    track = '0;
+    foreach (out.fitted[region][slot]) begin
+      if (out.fitted[region][slot].valid) track = out.fitted[region][slot];
+    end
+    return track;
+  endfunction
+
   // a chain from region 2 into region 3, its l1 stub in region 3's edge band
   task automatic test_boundary();
     gct_model model;
     slot_out out;
+    fitted_t lower;
+    fitted_t upper;
     int unsigned shares[NumSeedTypes] = '{0, 1, 0, 2, 2, 2, 2, 2};
 
     model = new();
     model.set_const(1'b0, test_consts());
 
-    // region 3 finds the chain through the copy of l1 and drops it as a guest
+    // both regions hold a primary stub of the chain and fit it, and the better fit stays
     out = model.run_slot(boundary_slot(1'b0));
-    check(out.guests[3] == 6 && out.merges[2] == 5 && out.merges[3] == 0, "quiet boundary guests");
-    check(out.lane[2][3].cid == cid(2, 1, 0) && valid_slots(out, 2) == 1 &&
-          valid_slots(out, 3) == 0, "only region 2 fits the chain");
-    check(out.sent.size() == 1 && out.sent[0].cid == cid(2, 1, 0) &&
-          out.sent[0].hit == 6'b111111, "quiet boundary sent once");
+    check(out.guests[2] == 0 && out.guests[3] == 0, "no guest on either side");
+    check(valid_slots(out, 2) == 1 && valid_slots(out, 3) == 1, "both regions fit the chain");
+    lower = only_track(out, 2);
+    upper = only_track(out, 3);
+    check(lower.hit == 6'b111111 && upper.hit == 6'b111111, "six layers in both fits");
+    check(model.shared_stubs(lower, upper) == 6, "the two fits share six stubs");
+    check(out.dup_removed[2] + out.dup_removed[3] == 1, "one fit removed");
+    check(out.sent.size() == 1 && out.sent[0].hit == 6'b111111 &&
+          out.sent[0].cid == (better(lower, upper) ? lower.cid : upper.cid),
+          "quiet boundary sent once, by the better fit");
 
-    // the flood truncates region 3's copy of l1, and region 3's projections into l1 fall below
-    // its edge, so its candidates are guests all the same
+    // the flood truncates region 3's copy of l1, so region 2's six layers win
     out = model.run_slot(boundary_slot(1'b1));
     check(out.mem[25].size() == MemDepth && out.budget_trunc[25] == 1,
           "l1 copy of region 3 refused");
@@ -898,18 +921,13 @@ module tb_model;
     foreach (shares[stype]) begin
       check(out.type_grants[stype] == shares[stype], $sformatf("grants of type %0d", stype));
     end
-    check(out.cands[3].size() == 5 && out.outside[3].size() == 5, "five region 3 candidates");
+    check(out.cands[3].size() == 5 && out.guests[3] == 0, "five region 3 candidates, no guest");
     foreach (out.cands[3][index]) begin
-      check(!out.cands[3][index].hit[0] && out.outside[3][index],
-            $sformatf("region 3 candidate %0d projects below the edge", index));
+      check(out.cands[3][index].hit == 6'b111110,
+            $sformatf("region 3 candidate %0d without l1", index));
     end
-    foreach (out.outside[2][index]) begin
-      check(!out.outside[2][index], $sformatf("region 2 candidate %0d inside", index));
-    end
-    check(out.guests[3] == 5 && out.merges[2] == 5 && out.merges[3] == 0,
-          "flooded boundary guests");
     check(out.lane[2][3].cid == cid(2, 1, 0) && out.lane[2][3].hit == 6'b111111, "region 2 thread");
-    check(valid_slots(out, 2) == 1 && valid_slots(out, 3) == 0, "flooded, only region 2 fits");
+    check(out.dup_removed[2] == 0 && out.dup_removed[3] == 1, "region 3's five layers removed");
     check(out.sent.size() == 1 && out.sent[0].cid == cid(2, 1, 0), "flooded boundary sent once");
   endtask
 
@@ -942,7 +960,8 @@ module tb_model;
     return in;
   endfunction
 
-  // region 2 forms region 3's five candidates 65536 quarter units up, inside its own l1
+  // region 2 holds copies of the chain alone, so region 3 sends it, with or without a refused copy
+  // elsewhere in region 2
   task automatic test_boundary_copies();
     gct_model model;
     slot_out out;
@@ -950,216 +969,30 @@ module tb_model;
     model = new();
     model.set_const(1'b0, test_consts());
 
-    out = model.run_slot(copies_slot(1'b0));
-    check(!out.refused[2] && !out.refused[3], "no copy refused");
-    check(out.mem[16].size() + out.mem[17].size() == 0 && out.mem[19].size() == 1 &&
-          !out.mem[19][0].primary, "region 2 holds a copy of l2 and no l1 stub");
-    check(out.cands[2].size() == 5 && out.cands[3].size() == 5, "five candidates in each region");
-    foreach (out.cands[2][index]) begin
-      check(out.cands[2][index].hit == 6'b111110 && !model.has_primary(out.cands[2][index]) &&
-            !out.outside[2][index], $sformatf("region 2 candidate %0d of copies alone", index));
+    for (int refuse = 0; refuse < 2; refuse++) begin
+      string what;
+      what = refuse ? "with a refused l6 stub" : "quiet";
+      out = model.run_slot(copies_slot(refuse));
+      check(out.port_trunc[23] == refuse && out.budget_trunc.sum() == 0,
+            $sformatf("%s, refused copies", what));
+      check(out.mem[16].size() + out.mem[17].size() == 0 && out.mem[19].size() == 1 &&
+            !out.mem[19][0].primary, "region 2 holds a copy of l2 and no l1 stub");
+      check(out.cands[2].size() > 0 && out.guests[2] == out.cands[2].size() &&
+            valid_slots(out, 2) == 0, $sformatf("%s, region 2's candidates are guests", what));
+      foreach (out.cands[2][index]) begin
+        check(!model.has_primary(out.cands[2][index]),
+              $sformatf("region 2 candidate %0d of copies alone", index));
+      end
+      check(out.guests[3] == 0 && out.lane[3][7].cid == cid(3, 3, 0) && valid_slots(out, 3) == 1,
+            $sformatf("%s, type 3 of region 3 fits the chain", what));
+      check(out.sent.size() == 1 && out.sent[0].cid == cid(3, 3, 0) &&
+            out.sent[0].hit == 6'b111110, $sformatf("%s, the chain without l1 sent once", what));
     end
-    check(out.guests[3] == 5 && out.guests[2] == 0 && out.merges[2] == 4,
-          "region 3 projects outside, region 2 takes the copies");
-    check(out.lane[2][7].cid == cid(2, 3, 0) && valid_slots(out, 2) == 1 &&
-          valid_slots(out, 3) == 0, "type 3 of region 2 fits the chain");
-    check(out.sent.size() == 1 && out.sent[0].cid == cid(2, 3, 0) &&
-          out.sent[0].hit == 6'b111110, "the chain without l1 sent once");
-
-    out = model.run_slot(copies_slot(1'b1));
-    check(out.port_trunc[23] == 1 && out.refused[2] && !out.refused[3],
-          "an l6 stub of region 2 refused at its port");
-    check(out.cands[2].size() == 5 && out.guests[2] == 5 && out.merges[2] == 0 &&
-          valid_slots(out, 2) == 0, "after the refused copy the copies alone are guests");
-    check(out.guests[3] == 5 && out.sent.size() == 0, "the chain without l1 sent by neither");
   endtask
 
-  // candidate of region 1 whose hit layers hold the primary stubs of one track
-  function automatic cand_t track_cand(int unsigned stype, int unsigned index,
-                                       bit [NumLayers-1:0] hit, int unsigned track);
-    cand_t cand;
-    cand = '0;
-    cand.valid = 1'b1;
-    cand.cid = cid(1, stype, index);
-    cand.hit = hit;
-    for (int unsigned layer = 0; layer < NumLayers; layer++) begin
-      if (!hit[layer]) continue;
-      cand.stub[layer].origin = origin_of(track, layer);
-      cand.stub[layer].primary = 1'b1;
-    end
-    return cand;
-  endfunction
-
-  // the same candidate with its l1 stub a secondary copy of another track
-  function automatic cand_t l1_copy(cand_t cand, int unsigned track);
-    cand.stub[0].origin = origin_of(track, 0);
-    cand.stub[0].primary = 1'b0;
-    return cand;
-  endfunction
-
-  function automatic void add_cand(slot_out out, cand_t cand, bit outside = 1'b0);
+  function automatic void add_cand(slot_out out, cand_t cand);
     out.cands[1].push_back(cand);
-    out.outside[1].push_back(outside);
   endfunction
-
-  // guests of rule 1 with a higher rank of the l1 position against candidates that share two
-  // stubs with them, with one slot per seed type in region 1
-  task automatic test_outranked();
-    gct_model model;
-    const_bank_t consts;
-    slot_out out;
-    cand_t cand;
-
-    model = new(BUILD_DISPLACED);
-    consts = model.bank[0];
-    for (int unsigned stype = 0; stype < NumSeedTypesDisplaced; stype++) begin
-      consts.fit_quota[1][stype] = FitQuotaW'(1);
-    end
-    model.set_const(1'b0, consts);
-
-    // guest before the candidates, rank 2 over 0, and equal ranks 2 and 0 not applied
-    out = new();
-    add_cand(out, l1_copy(track_cand(0, 0, 6'b000111, 1), 1));
-    add_cand(out, track_cand(2, 0, 6'b001110, 1));
-    cand = track_cand(3, 0, 6'b001110, 1);
-    cand.stub[2].origin = origin_of(2, 2);
-    add_cand(out, cand);
-    cand = track_cand(4, 0, 6'b001111, 1);
-    cand.stub[0].origin = origin_of(3, 0);
-    add_cand(out, cand);
-    add_cand(out, track_cand(5, 0, 6'b011000, 4), 1'b1);
-    add_cand(out, track_cand(6, 0, 6'b111000, 4));
-    model.admit(1, out);
-    check(out.guests[1] == 3 && out.merges[1] == 0, "two guests of rule 1 and one of rule 2");
-    check(!out.lane[1][2].valid, "l2 and l3 shared with a secondary l1 stub, rank 2 over 0");
-    check(out.lane[1][3].cid == cid(1, 3, 0), "one stub shared is not enough");
-    check(out.lane[1][4].cid == cid(1, 4, 0), "primary l1 stub, equal ranks of 2");
-    check(out.lane[1][6].cid == cid(1, 6, 0), "projection outside, equal ranks of 0");
-    check(valid_slots(out, 1) == 3, "three threads before the guest");
-
-    // guest after the candidate empties its slot, which is not taken again, and the merge into
-    // it stays a merge
-    out = new();
-    add_cand(out, track_cand(2, 0, 6'b001110, 1));
-    add_cand(out, track_cand(2, 1, 6'b001110, 1));
-    add_cand(out, l1_copy(track_cand(5, 0, 6'b011101, 1), 5));
-    add_cand(out, track_cand(2, 2, 6'b001110, 6));
-    add_cand(out, track_cand(6, 0, 6'b110000, 7));
-    model.admit(1, out);
-    check(out.guests[1] == 2 && out.merges[1] == 1, "the emptied candidate counted as a guest");
-    check(!out.lane[1][2].valid && !out.lane[1][5].valid, "slot of type 2 emptied");
-    check(out.fit_trunc[1][2] == 1, "the emptied slot not taken again");
-    check(out.lane[1][6].cid == cid(1, 6, 0) && valid_slots(out, 1) == 1, "type 6 admitted");
-
-    // ranks 1 over 0 and 2 over 1 after the candidate, 2 over 1 before it, equal ranks of 1
-    out = new();
-    add_cand(out, track_cand(4, 0, 6'b011100, 1));
-    cand = track_cand(7, 0, 6'b101001, 11);
-    add_cand(out, l1_copy(cand, 10));
-    add_cand(out, track_cand(8, 0, 6'b011100, 1), 1'b1);
-    cand = track_cand(9, 0, 6'b111000, 1);
-    cand.stub[5].origin = origin_of(2, 5);
-    add_cand(out, cand);
-    cand = track_cand(9, 1, 6'b111000, 11);
-    cand.stub[4].origin = origin_of(12, 4);
-    add_cand(out, cand);
-    cand = track_cand(10, 0, 6'b110101, 9);
-    cand.stub[4].origin = origin_of(1, 4);
-    cand.stub[5].origin = origin_of(2, 5);
-    add_cand(out, l1_copy(cand, 8));
-    add_cand(out, track_cand(9, 2, 6'b111000, 13));
-    add_cand(out, track_cand(10, 1, 6'b110100, 14));
-    model.admit(1, out);
-    check(out.guests[1] == 6 && out.merges[1] == 0,
-          "three guests of rule 1, one of rule 2 and two emptied");
-    check(!out.lane[1][4].valid, "type 8 projecting outside empties type 4, rank 1 over 0");
-    check(!out.lane[1][9].valid, "type 10 with a secondary l1 stub empties type 9, rank 2 over 1");
-    check(out.fit_trunc[1][9] == 1, "the third type 9 candidate finds its slot emptied");
-    check(out.lane[1][10].cid == cid(1, 10, 1) && valid_slots(out, 1) == 1, "type 10 admitted");
-
-    // seven rank 2 guests, a rank 0 guest that is not counted, and the eighth and ninth
-    out = new();
-    for (int unsigned index = 0; index < 7; index++) begin
-      add_cand(out, l1_copy(track_cand(0, index, 6'b000011, 20 + index), 20 + index));
-    end
-    add_cand(out, track_cand(2, 0, 6'b001110, 40), 1'b1);
-    add_cand(out, track_cand(2, 1, 6'b001110, 30));
-    add_cand(out, l1_copy(track_cand(3, 0, 6'b000111, 27), 27));
-    add_cand(out, l1_copy(track_cand(3, 1, 6'b000111, 30), 31));
-    cand = track_cand(4, 0, 6'b001110, 27);
-    cand.stub[3].origin = origin_of(28, 3);
-    add_cand(out, cand);
-    add_cand(out, track_cand(5, 0, 6'b001110, 30));
-    model.admit(1, out);
-    check(out.guests[1] == 12 && out.merges[1] == 0,
-          "ten guests of rule 1, one emptied and one of rule 2");
-    check(!out.lane[1][2].valid && !out.lane[1][4].valid,
-          "the ninth guest empties type 2 and the eighth decides type 4");
-    check(out.lane[1][5].cid == cid(1, 5, 0) && valid_slots(out, 1) == 1,
-          "the ninth guest not compared with type 5, which is not merged into the emptied slot");
-  endtask
-
-  // guests of rule 1 of the same rank as a candidate, where the higher seed type decides
-  task automatic test_equal_rank();
-    gct_model model;
-    const_bank_t consts;
-    slot_out out;
-    cand_t cand;
-
-    model = new(BUILD_DISPLACED);
-    consts = model.bank[0];
-    for (int unsigned stype = 0; stype < NumSeedTypesDisplaced; stype++) begin
-      consts.fit_quota[1][stype] = FitQuotaW'(1);
-    end
-    model.set_const(1'b0, consts);
-
-    // L2 to L6 without l1, type 10 projecting outside after the home type 9
-    out = new();
-    cand = track_cand(8, 0, 6'b011110, 2);
-    cand.stub[3].origin = origin_of(1, 3);
-    add_cand(out, cand);
-    add_cand(out, track_cand(9, 0, 6'b111110, 1));
-    add_cand(out, track_cand(10, 0, 6'b111110, 1), 1'b1);
-    model.admit(1, out);
-    check(out.guests[1] == 2 && out.merges[1] == 0, "type 10 guest and the emptied type 9");
-    check(!out.lane[1][9].valid && !out.lane[1][10].valid, "type 10 empties type 9, ranks of 1");
-    check(out.lane[1][8].cid == cid(1, 8, 0) && valid_slots(out, 1) == 1,
-          "type 8 shares one stub and stays");
-
-    // the same track in the other region, type 9 projecting outside before the home type 10
-    out = new();
-    add_cand(out, track_cand(9, 0, 6'b111110, 1), 1'b1);
-    add_cand(out, track_cand(10, 0, 6'b111110, 1));
-    model.admit(1, out);
-    check(out.guests[1] == 1 && out.merges[1] == 0, "type 9 guest alone");
-    check(out.lane[1][10].cid == cid(1, 10, 0) && valid_slots(out, 1) == 1,
-          "type 9 before type 10 decides nothing");
-
-    // a guest of the same type, after and before the home candidate
-    out = new();
-    add_cand(out, track_cand(9, 0, 6'b111110, 1));
-    add_cand(out, track_cand(9, 1, 6'b111110, 1), 1'b1);
-    add_cand(out, track_cand(10, 0, 6'b111110, 2), 1'b1);
-    add_cand(out, track_cand(10, 1, 6'b111110, 2));
-    model.admit(1, out);
-    check(out.guests[1] == 2 && out.merges[1] == 0, "two guests of the same type");
-    check(out.lane[1][9].cid == cid(1, 9, 0) && out.lane[1][10].cid == cid(1, 10, 1) &&
-          valid_slots(out, 1) == 2, "equal types decide nothing");
-
-    // equal ranks of 2 and of 0, and a rank 0 guest before a higher type
-    out = new();
-    add_cand(out, track_cand(0, 0, 6'b000111, 3));
-    add_cand(out, l1_copy(track_cand(1, 0, 6'b000111, 3), 4));
-    add_cand(out, track_cand(4, 0, 6'b011100, 5));
-    add_cand(out, track_cand(5, 0, 6'b011100, 5), 1'b1);
-    add_cand(out, track_cand(6, 0, 6'b111000, 5));
-    model.admit(1, out);
-    check(out.guests[1] == 4 && out.merges[1] == 0, "two guests of rule 1 and two emptied");
-    check(!out.lane[1][0].valid, "type 1 with a secondary l1 stub empties type 0, ranks of 2");
-    check(!out.lane[1][4].valid, "type 5 projecting outside empties type 4, ranks of 0");
-    check(out.lane[1][6].cid == cid(1, 6, 0) && valid_slots(out, 1) == 1,
-          "type 5 before type 6 decides nothing");
-  endtask
 
   function automatic cand_t guest_cand(int unsigned stype, int unsigned index,
                                        bit [NumLayers-1:0] hit, bit [NumLayers-1:0] primary);
@@ -1176,93 +1009,84 @@ module tb_model;
     return cand;
   endfunction
 
-  // the l1 stub decides where there is one, elsewhere the flag of the projection into l1 and,
-  // while the router refused a copy of the region, a primary stub in some hit layer. No two
-  // candidates share a stub, so rule 2 stays out of it.
+  // a candidate is a guest when none of its hit layers holds a primary copy, wherever its l1
+  // stub or its projection into l1 lies
   task automatic test_guest_rule();
     gct_model model;
     slot_out out;
-    helix_t par;
     cand_t cand;
-    cand_t cands[$];
-    bit outside[$];
 
     model = new();
     model.set_const(1'b0, test_consts());
 
-    par = helix(0, 65535, 0, 0);
-    check(!model.outside_of(2, par), "projection on the last quarter unit inside");
-    par.phi0 = 65536;
-    check(model.outside_of(2, par) && model.outside_of(7, par), "projection past the edge");
-    check(!model.outside_of(0, par) && !model.outside_of(1, par), "types seeded in l1 clear");
-    par.phi0 = 0;
-    check(!model.outside_of(4, par), "projection on zero inside");
-    par.phi0 = -1;
-    check(model.outside_of(4, par), "projection below zero");
-    par = helix(-9492, -1402, 2994, 9);
-    check(model.outside_of(3, par), "curved back across the lower edge");
-    par.rinv = -13200;
-    check(!model.outside_of(3, par), "curved into the region");
-
     out = new();
-    out.refused[1] = 1'b1;
-    out.cands[1].push_back(guest_cand(0, 0, 6'b001111, 6'b001111));
-    out.outside[1].push_back(1'b0);
-    out.cands[1].push_back(guest_cand(1, 0, 6'b011011, 6'b011010));
-    out.outside[1].push_back(1'b0);
-    out.cands[1].push_back(guest_cand(2, 0, 6'b011110, 6'b011110));
-    out.outside[1].push_back(1'b1);
-    out.cands[1].push_back(guest_cand(3, 0, 6'b111110, 6'b111100));
-    out.outside[1].push_back(1'b0);
-    out.cands[1].push_back(guest_cand(4, 0, 6'b001101, 6'b001101));
-    out.outside[1].push_back(1'b1);
-    out.cands[1].push_back(guest_cand(5, 0, 6'b111100, 6'b111100));
-    out.outside[1].push_back(1'b0);
-    // a primary word in a layer without a hit does not count
+    add_cand(out, guest_cand(0, 0, 6'b001111, 6'b001111));
+    add_cand(out, guest_cand(1, 0, 6'b011011, 6'b011010));
+    add_cand(out, guest_cand(2, 0, 6'b011110, 6'b000000));
+    add_cand(out, guest_cand(3, 0, 6'b111110, 6'b100000));
+    add_cand(out, guest_cand(4, 0, 6'b001101, 6'b000000));
+    add_cand(out, guest_cand(5, 0, 6'b111101, 6'b111100));
     cand = guest_cand(6, 1, 6'b110110, 6'b000000);
     cand.stub[3].primary = 1'b1;
-    out.cands[1].push_back(cand);
-    out.outside[1].push_back(1'b0);
-    out.cands[1].push_back(guest_cand(7, 1, 6'b110110, 6'b100000));
-    out.outside[1].push_back(1'b0);
+    add_cand(out, cand);
+    add_cand(out, guest_cand(7, 1, 6'b110110, 6'b000010));
     model.admit(1, out);
 
     check(out.guests[1] == 3 && out.merges[1] == 0, "three guests");
-    check(out.lane[1][0].cid == cid(1, 0, 0), "home l1 stub admitted");
-    check(!out.lane[1][3].valid, "secondary l1 stub is a guest");
-    check(!out.lane[1][6].valid, "projection outside is a guest");
-    check(out.lane[1][7].cid == cid(1, 3, 0), "secondary l2 stub with the projection inside");
-    check(out.lane[1][8].cid == cid(1, 4, 0), "home l1 stub decides over the flag");
-    check(out.lane[1][9].cid == cid(1, 5, 0), "home l3 stub with the projection inside");
-    check(!out.lane[1][10].valid, "no primary stub after a refused copy is a guest");
-    check(out.lane[1][11].cid == cid(1, 7, 1), "one primary stub with the projection inside");
+    check(out.lane[1][0].cid == cid(1, 0, 0), "primary copies alone admitted");
+    check(out.lane[1][3].cid == cid(1, 1, 0), "l1 copy with primary copies above it admitted");
+    check(!out.lane[1][6].valid, "copies alone are a guest");
+    check(out.lane[1][7].cid == cid(1, 3, 0), "one primary copy in l6 is enough");
+    check(!out.lane[1][8].valid, "copies alone with an l1 copy are a guest");
+    check(out.lane[1][9].cid == cid(1, 5, 0), "l1 copy with own l3 to l6 admitted");
+    check(!out.lane[1][10].valid, "a primary copy in a layer without a hit does not count");
+    check(out.lane[1][11].cid == cid(1, 7, 1), "one primary copy in l2 is enough");
     check(valid_slots(out, 1) == 5, "five threads");
-
-    // the same candidates in an event in which only region 0 lost a copy
-    cands = out.cands[1];
-    outside = out.outside[1];
-    out = new();
-    out.refused[0] = 1'b1;
-    out.cands[1] = cands;
-    out.outside[1] = outside;
-    model.admit(1, out);
-    check(out.guests[1] == 2 && out.lane[1][10].cid == cid(1, 6, 1) && valid_slots(out, 1) == 6,
-          "no primary stub is taken while the region lost no copy");
   endtask
 
-  // the displaced build takes the d0 term into the projection into l1
-  task automatic test_guest_d0();
+  // merges into admitted candidates only, and quotas per seed type
+  task automatic test_merge_rule();
     gct_model model;
-    helix_t par;
+    slot_out out;
+    cand_t first;
+    cand_t copy;
 
-    model = new(BUILD_DISPLACED);
-    par = helix(0, 100, 0, 0);
-    check(!model.outside_of(8, par), "triplet without d0 inside");
-    check(model.outside_of(8, par, 100), "d0 of 100 moves the projection below the edge");
-    check(!model.outside_of(8, par, -100), "negative d0 keeps it inside");
+    model = new();
+    model.set_const(1'b0, test_consts());
+
+    out = new();
+    first = guest_cand(0, 0, 6'b001111, 6'b000001);
+    add_cand(out, first);
+    copy = first;
+    copy.cid = cid(1, 0, 1);
+    add_cand(out, copy);
+    copy.cid = cid(1, 1, 0);
+    add_cand(out, copy);
+    copy.hit[3] = 1'b0;
+    copy.cid = cid(1, 1, 1);
+    add_cand(out, copy);
+    add_cand(out, guest_cand(2, 0, 6'b000111, 6'b000111));
+    copy = guest_cand(2, 0, 6'b000111, 6'b000111);
+    copy.cid = cid(1, 2, 1);
+    copy.stub[2].origin = origin_of(9, 9);
+    add_cand(out, copy);
+    copy.cid = cid(1, 3, 0);
+    add_cand(out, copy);
+    model.admit(1, out);
+
+    check(out.merges[1] == 2 && out.guests[1] == 0, "two merges");
+    check(out.lane[1][0].cid == cid(1, 0, 0) && !out.lane[1][1].valid,
+          "the twin of the same type merged");
+    check(out.lane[1][3].cid == cid(1, 1, 1) && !out.lane[1][4].valid,
+          "the twin of another type merged, a different hit mask admitted");
+    check(out.lane[1][6].cid == cid(1, 2, 0) && out.fit_trunc[1][2] == 1,
+          "quota of type 2 truncates a candidate with another stub");
+    check(out.lane[1][7].cid == cid(1, 3, 0),
+          "the twin of a truncated candidate is no merge and takes its own quota");
+    check(valid_slots(out, 1) == 4, "four threads");
   endtask
 
-  // region 3's track shares five stubs with region 2's and has the lower chi-square
+  // tracks of neighbouring regions compared as tracks of one region
   task automatic test_region_duplicates();
     gct_model model;
     slot_out out;
@@ -1274,11 +1098,12 @@ module tb_model;
 
     out = new();
     out.fitted[6][4] = make_track(6, 2, 0, 30, 90, 6'b001110, 70);
-    out.fitted[6][8] = make_track(6, 5, 0, 31, 90, 6'b111100, 70);
+    out.fitted[6][8] = make_track(6, 5, 0, 31, 90, 6'b011100, 70);
     model.remove_duplicates(out);
     check(!out.removed[6][4] && out.removed[6][8] && out.dup_removed[6] == 1,
           "type 2 track removes the type 5 track of its region on the lower id");
 
+    // more hit layers win over a smaller chi-square
     out = new();
     home = make_track(2, 1, 0, -100, 500, 6'b111111, 60);
     neighbor = make_track(3, 3, 0, -99, 100, 6'b111110, 60);
@@ -1286,18 +1111,49 @@ module tb_model;
     out.fitted[3][7] = neighbor;
     check(model.shared_stubs(home, neighbor) == 5, "five shared stubs");
     model.remove_duplicates(out);
-    check(!out.removed[2][3] && !out.removed[3][7] && out.dup_removed.sum() == 0,
-          "a track of another region removes nothing");
+    check(!out.removed[2][3] && out.removed[3][7] && out.dup_removed[3] == 1 &&
+          out.dup_removed[2] == 0, "six layers of region 2 remove five of region 3");
     model.rank(out);
-    check(out.sent.size() == 2, "both tracks sent");
+    check(out.sent.size() == 1 && out.sent[0].cid == cid(2, 1, 0), "one track sent");
 
+    // as many layers, the smaller chi-square of the higher region
     out = new();
-    neighbor.cid.region = 2;
+    neighbor.hit = 6'b111111;
+    neighbor.origin[0] = home.origin[0];
     out.fitted[2][3] = home;
-    out.fitted[2][7] = neighbor;
+    out.fitted[3][7] = neighbor;
     model.remove_duplicates(out);
-    check(out.removed[2][3] && !out.removed[2][7] && out.dup_removed[2] == 1,
-          "the same pair within one region");
+    check(out.removed[2][3] && !out.removed[3][7] && out.dup_removed[2] == 1 &&
+          out.dup_removed[3] == 0, "smaller chi-square of region 3 stays");
+
+    // both equal, the smaller canonical id, across the wrap from region 7 to region 0
+    out = new();
+    home = make_track(7, 0, 0, 10, 80, 6'b011110, 5);
+    neighbor = make_track(0, 6, 3, 10, 80, 6'b111100, 5);
+    out.fitted[7][0] = home;
+    out.fitted[0][9] = neighbor;
+    model.remove_duplicates(out);
+    check(out.removed[7][0] && !out.removed[0][9] && out.dup_removed[7] == 1 &&
+          out.dup_removed[0] == 0, "region 0 stays over region 7 on the id");
+
+    // regions two apart never compare
+    out = new();
+    out.fitted[2][0] = make_track(2, 0, 0, 10, 80, 6'b111111, 20);
+    out.fitted[4][0] = make_track(4, 0, 0, 10, 90, 6'b111110, 20);
+    model.remove_duplicates(out);
+    check(!out.removed[2][0] && !out.removed[4][0] && out.dup_removed.sum() == 0,
+          "regions 2 and 4 both stay");
+
+    // a removed track still removes a worse one, here across two region boundaries
+    out = new();
+    out.fitted[1][0] = make_track(1, 0, 0, 10, 300, 6'b000111, 40);
+    out.fitted[2][0] = make_track(2, 0, 0, 10, 200, 6'b001110, 40);
+    out.fitted[3][0] = make_track(3, 0, 0, 10, 100, 6'b011100, 40);
+    model.remove_duplicates(out);
+    check(out.removed[1][0] && out.removed[2][0] && !out.removed[3][0],
+          "region 2 removed by region 3 and still removes region 1");
+    check(out.dup_removed[1] == 1 && out.dup_removed[2] == 1 && out.dup_removed[3] == 0,
+          "removed tracks counted in their own region");
   endtask
 
   task automatic test_const_check();
@@ -1491,7 +1347,7 @@ module tb_model;
     out.fitted[5][6] = make_track(5, 1, 0, 6, 300, 6'b110011, 50);
 
     model.remove_duplicates(out);
-    check(out.removed[0][0] && !out.removed[0][1], "higher chi-square removed");
+    check(!out.removed[0][0] && out.removed[0][1], "fewer hit layers removed");
     check(!out.removed[3][6], "one shared stub is no duplicate");
     check(!out.removed[5][0] && out.removed[5][6], "equal chi-square, higher id removed");
     check(out.dup_removed[0] == 1 && out.dup_removed[5] == 1 && out.dup_removed[3] == 0,
@@ -1500,7 +1356,7 @@ module tb_model;
     model.rank(out);
     check(out.sent.size() == 3, "three tracks sent");
     check(out.sent[0].cid == cid_t'{region: 3, stype: 1, index: 0} && out.sent[1].cid == cid_t
-'{region: 5, stype: 0, index: 0} && out.sent[2].cid == cid_t'{region: 0, stype: 0, index: 1},
+'{region: 5, stype: 0, index: 0} && out.sent[2].cid == cid_t'{region: 0, stype: 0, index: 0},
           "rank by magnitude of rinv");
 
     consts = test_consts();
@@ -2019,9 +1875,7 @@ module tb_model;
     test_boundary();
     test_boundary_copies();
     test_guest_rule();
-    test_outranked();
-    test_equal_rank();
-    test_guest_d0();
+    test_merge_rule();
     test_grant();
     test_grant_counts();
     test_const_check();
