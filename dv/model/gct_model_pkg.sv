@@ -24,6 +24,19 @@ package gct_model_pkg;
   localparam longint AsinA4 = 119696;
   localparam longint AsinA6 = 175797;
 
+  // copy classes of a memory in rank order
+  typedef enum int unsigned {
+    COPY_PRIMARY,
+    COPY_LOWER,
+    COPY_UPPER
+  } copy_class_e;
+  localparam int unsigned NumClasses = 3;
+
+  function automatic copy_class_e copy_class(stub_t copy);
+    if (copy.primary) return COPY_PRIMARY;
+    return $signed(copy.phi) < 0 ? COPY_LOWER : COPY_UPPER;
+  endfunction
+
   function automatic longint sat(longint value, int unsigned width);
     longint high;
     longint low;
@@ -720,27 +733,30 @@ package gct_model_pkg;
 
     // stubs must come in (arrival cycle, link) order
     function void route(stub_word_t words[$], origin_t origins[$], slot_out out);
-      int unsigned secondary[NumMems];
+      int unsigned band[NumMems][NumClasses];
       int unsigned first;
 
-      foreach (secondary[m]) secondary[m] = 0;
+      foreach (band[m, cls]) band[m][cls] = 0;
 
       first = 0;
       while (first < words.size()) begin
         int unsigned last;
-        int unsigned rank[NumMems];
-        int unsigned mems[2][$];
-        stub_t copies[2][$];
+        int unsigned primaries[NumMems];
+        int unsigned offered[NumMems][NumClasses];
+        int unsigned ports[NumMems][NumClasses];
+        int unsigned mems[NumClasses][$];
+        stub_t copies[NumClasses][$];
 
         last = first;
         while (last + 1 < words.size() && origins[last+1].cycle == origins[first].cycle) last++;
-        foreach (rank[m]) rank[m] = 0;
-        foreach (mems[group]) begin
-          mems[group] = {};
-          copies[group] = {};
+        foreach (primaries[m]) primaries[m] = 0;
+        foreach (offered[m, cls]) offered[m][cls] = 0;
+        foreach (mems[cls]) begin
+          mems[cls] = {};
+          copies[cls] = {};
         end
 
-        // copies of the cycle, primary then secondary, each group by link
+        // copies of the cycle by class, each class by link
         for (int unsigned index = first; index <= last; index++) begin
           int unsigned stub_mems[$];
           stub_t stub_copies[$];
@@ -750,29 +766,37 @@ package gct_model_pkg;
           end
           copies_of(words[index], origins[index], stub_mems, stub_copies);
           foreach (stub_mems[copy]) begin
-            int unsigned group;
-            group = stub_copies[copy].primary ? 0 : 1;
-            mems[group].push_back(stub_mems[copy]);
-            copies[group].push_back(stub_copies[copy]);
+            copy_class_e cls;
+            cls = copy_class(stub_copies[copy]);
+            mems[cls].push_back(stub_mems[copy]);
+            copies[cls].push_back(stub_copies[copy]);
           end
         end
 
-        foreach (mems[group]) begin
-          foreach (mems[group][copy]) begin
+        // the bands share the ports that the primary copies leave
+        foreach (mems[COPY_PRIMARY][copy]) primaries[mems[COPY_PRIMARY][copy]]++;
+        foreach (ports[m]) begin
+          int unsigned free;
+          free = PortLimit - sat_count(primaries[m], PortLimit);
+          ports[m][COPY_PRIMARY] = PortLimit;
+          ports[m][COPY_LOWER] = (free + 1) / 2;
+          ports[m][COPY_UPPER] = free / 2;
+        end
+
+        foreach (mems[cls]) begin
+          foreach (mems[cls][copy]) begin
             int unsigned m;
-            stub_t stub;
-            m = mems[group][copy];
-            stub = copies[group][copy];
-            if (rank[m] >= PortLimit) begin
+            m = mems[cls][copy];
+            if (offered[m][cls] >= ports[m][cls]) begin
               out.port_trunc[m]++;
             end else if (out.mem[m].size() >= MemDepth ||
-                         (!stub.primary && secondary[m] >= SecondaryLimit)) begin
+                         (cls != COPY_PRIMARY && band[m][cls] >= BandLimit)) begin
               out.budget_trunc[m]++;
             end else begin
-              out.mem[m].push_back(stub);
-              if (!stub.primary) secondary[m]++;
+              out.mem[m].push_back(copies[cls][copy]);
+              band[m][cls]++;
             end
-            rank[m]++;
+            offered[m][cls]++;
           end
         end
 
@@ -799,10 +823,10 @@ package gct_model_pkg;
       return mag(dphi) <= dphi_max && mag(dz) <= dz_max;
     endfunction
 
-    // compatible pairs in (visit, outer address) order, groups of primary inner copies with
-    // primary outer copies, secondary inner copies with every outer copy, and primary inner copies
-    // with the secondary outer copies they pair with. A primary inner copy without such a pair
-    // takes no visit of the last group.
+    // Compatible pairs in (visit, outer address) order. Group 0 visits every primary inner copy
+    // with the primary outer copies, group 1 every upper-band inner copy with the primary and
+    // upper-band outer copies, group 2 the primary inner copies with the upper-band outer copies
+    // they pair with. Lower-band copies take no part.
     function void pair_order(int unsigned stype, stub_t inner[$], stub_t outer[$],
                              output int unsigned visits[$], output int unsigned inner_addr[$],
                              output int unsigned outer_addr[$]);
@@ -814,12 +838,17 @@ package gct_model_pkg;
       visit = 0;
       for (int group = 0; group < 3; group++) begin
         foreach (inner[i]) begin
+          copy_class_e inner_class;
           bit paired;
-          if (inner[i].primary != (group != 1)) continue;
+          inner_class = copy_class(inner[i]);
+          if (inner_class != (group == 1 ? COPY_UPPER : COPY_PRIMARY)) continue;
           paired = 1'b0;
           foreach (outer[j]) begin
-            if (group == 0 && !outer[j].primary) continue;
-            if (group == 2 && outer[j].primary) continue;
+            copy_class_e outer_class;
+            outer_class = copy_class(outer[j]);
+            if (outer_class == COPY_LOWER) continue;
+            if (group == 0 && outer_class != COPY_PRIMARY) continue;
+            if (group == 2 && outer_class != COPY_UPPER) continue;
             if (!pair_ok(stype, inner[i], outer[j])) continue;
             visits.push_back(visit);
             inner_addr.push_back(i);
@@ -1567,10 +1596,10 @@ package gct_model_pkg;
           mag(longint'($signed(par.d0))) <= longint'(disp[active].d0_max[stype]);
     endfunction
 
-    // address of the confirming stub in the third memory, -1 when the window is empty. A pair of
-    // two primary copies looks at the primary third copies alone.
-    function int triplet_confirm(int unsigned stype, helix_t pair, stub_t third[$],
-                                 bit primary_only = 1'b0);
+    // address of the confirming stub among the third copies of the given classes, -1 when the
+    // window holds none of them
+    function int triplet_window(int unsigned stype, helix_t pair, stub_t third[$],
+                                bit [NumClasses-1:0] classes);
       longint radius, phi_w, z_w, best_dphi;
       int best;
 
@@ -1583,7 +1612,7 @@ package gct_model_pkg;
       best_dphi = 0;
       foreach (third[address]) begin
         longint dphi, dz;
-        if (primary_only && !third[address].primary) continue;
+        if (!classes[copy_class(third[address])]) continue;
         dphi = mag((longint'($signed(third[address].phi)) <<< 2) - phi_w);
         dz   = mag((longint'($signed(third[address].z)) <<< 3) - z_w);
         if (dphi > longint'(disp[active].trip_dphi[stype])) continue;
@@ -1593,6 +1622,26 @@ package gct_model_pkg;
           best_dphi = dphi;
         end
       end
+      return best;
+    endfunction
+
+    // A pair of two primary copies takes an upper-band third copy only when its window holds no
+    // primary one, and its triplet is then late.
+    function int triplet_confirm(int unsigned stype, helix_t pair, stub_t third[$],
+                                 bit primary_pair, output bit late);
+      bit [NumClasses-1:0] primary, upper;
+      int best;
+
+      primary = '0;
+      primary[COPY_PRIMARY] = 1'b1;
+      upper = '0;
+      upper[COPY_UPPER] = 1'b1;
+      late = 1'b0;
+      if (!primary_pair) return triplet_window(stype, pair, third, primary | upper);
+      best = triplet_window(stype, pair, third, primary);
+      if (best >= 0) return best;
+      best = triplet_window(stype, pair, third, upper);
+      late = best >= 0;
       return best;
     endfunction
 
@@ -1616,6 +1665,21 @@ package gct_model_pkg;
       return par;
     endfunction
 
+    function void store_triplet(int unsigned region, int unsigned stype, seed3_t seed,
+                                slot_out out);
+      seed_t four;
+      if (out.seeds[region][stype].size() >= SeedsPerEngine) begin
+        out.sbuf_trunc[region][stype]++;
+        return;
+      end
+      four.par = '{rinv: seed.par.rinv, phi0: seed.par.phi0, tanl: seed.par.tanl,
+                   z0: seed.par.z0};
+      four.inner_addr = seed.inner_addr;
+      four.outer_addr = seed.outer_addr;
+      out.seeds[region][stype].push_back(four);
+      out.seeds3[region][stype].push_back(seed);
+    endfunction
+
     function void triplet_engine(int unsigned region, int unsigned stype, slot_out out);
       stub_t inner[$];
       stub_t outer[$];
@@ -1624,18 +1688,21 @@ package gct_model_pkg;
       int unsigned inner_addr[$];
       int unsigned outer_addr[$];
       int unsigned issue;
+      seed3_t late_seeds[$];
+      int unsigned late_count;
 
       inner = out.mem[seed_mem(region, stype, 1'b0)];
       outer = out.mem[seed_mem(region, stype, 1'b1)];
       third = out.mem[region * MemsPerRegion + mem_of_layer(SeedLayers[stype].third, 1'b0)];
       pair_order(stype, inner, outer, visits, inner_addr, outer_addr);
       issue = 0;
+      late_count = 0;
 
       foreach (visits[k]) begin
         stub_t a, b;
         helix_t pair;
         seed3_t seed;
-        seed_t four;
+        bit late;
         int c;
         issue = issue_cycle(k, visits[k], issue);
         if (issue > PairLastIssue) begin
@@ -1646,7 +1713,7 @@ package gct_model_pkg;
         a = inner[inner_addr[k]];
         b = outer[outer_addr[k]];
         pair = tracklet(stype, a, b);
-        c = triplet_confirm(stype, pair, third, a.primary && b.primary);
+        c = triplet_confirm(stype, pair, third, a.primary && b.primary, late);
         if (c < 0) continue;
 
         seed.par = triplet_helix(stype, pair, third[c]);
@@ -1654,18 +1721,17 @@ package gct_model_pkg;
         seed.outer_addr = AddrW'(outer_addr[k]);
         seed.third_addr = AddrW'(c);
         if (!triplet_cut(stype, seed.par)) continue;
-        if (out.seeds[region][stype].size() >= SeedsPerEngine) begin
-          out.sbuf_trunc[region][stype]++;
-          continue;
+        if (!late) begin
+          store_triplet(region, stype, seed, out);
+        end else begin
+          if (late_count < LateLimit) late_seeds.push_back(seed);
+          else out.sbuf_trunc[region][stype]++;
+          late_count++;
         end
-
-        four.par = '{rinv: seed.par.rinv, phi0: seed.par.phi0, tanl: seed.par.tanl,
-                     z0: seed.par.z0};
-        four.inner_addr = seed.inner_addr;
-        four.outer_addr = seed.outer_addr;
-        out.seeds[region][stype].push_back(four);
-        out.seeds3[region][stype].push_back(seed);
       end
+
+      // late triplets after every other triplet of the event
+      foreach (late_seeds[index]) store_triplet(region, stype, late_seeds[index], out);
     endfunction
 
     // d0 of the seed of a candidate, 0 for a pair type

@@ -336,14 +336,16 @@ module tb_model;
           1, 2) && out.mem[4][1].primary, "home memory of region 0 keeps every stub");
   endtask
 
-  // ten copies of region 0's edge band, then 25 stubs of region 1, into region 1's l3 memory
-  task automatic test_secondary_limit();
+  // ten copies of each edge band, then 25 stubs of region 1, into region 1's l3 memory
+  task automatic test_band_limit();
     gct_model model;
     slot_in in;
     slot_out out;
     header_word_t header;
     int unsigned cycles[$];
-    stub_word_t stubs[$];
+    stub_word_t lower[$];
+    stub_word_t upper[$];
+    stub_word_t own[$];
 
     model = new();
     model.set_const(1'b0, test_consts());
@@ -351,32 +353,100 @@ module tb_model;
     in.threshold = 1;
     for (int unsigned cycle = 0; cycle < 10; cycle++) begin
       cycles.push_back(cycle);
-      stubs.push_back(make_stub(2, 1000, 0, 16000 + cycle, 0));
+      lower.push_back(make_stub(2, 1000, 0, 16000 + cycle, 0));
+      upper.push_back(make_stub(2, 1000, 2, 100 + cycle, 0));
     end
-    make_frame(in, 0, Tag, cycles, stubs, 60, 1'b0);
+    make_frame(in, 0, Tag, cycles, lower, 60, 1'b0);
+    make_frame(in, 1, Tag, cycles, upper, 60, 1'b0);
     cycles = {};
-    stubs  = {};
     for (int unsigned cycle = 12; cycle < 37; cycle++) begin
       cycles.push_back(cycle);
-      stubs.push_back(make_stub(2, 1000, 1, 5000 + cycle, 0));
+      own.push_back(make_stub(2, 1000, 1, 5000 + cycle, 0));
     end
-    make_frame(in, 1, Tag, cycles, stubs, 60, 1'b0);
+    make_frame(in, 2, Tag, cycles, own, 60, 1'b0);
     out = model.run_slot(in);
 
     check(out.mem[12].size() == MemDepth && out.port_trunc[12] == 0, "memory full, no port loss");
-    check(out.budget_trunc[12] == 3, "two secondary copies past 8 and one stub past 32 refused");
-    check(out.mem[12][7].origin == origin_of(0, 7) && !out.mem[12][7].primary,
-          "eighth secondary copy stored");
-    check(out.mem[12][8].origin == origin_of(1, 12) && out.mem[12][8].primary,
-          "own stubs follow the eighth copy");
-    check(out.mem[12][MemDepth-1].origin == origin_of(1, 35), "24 own stubs stored");
-    check(out.mem[4].size() == 10 && out.budget_trunc[4] == 0, "no limit on primary copies");
+    check(out.budget_trunc[12] == 13,
+          "six copies of each band past 4 and one stub past 32 refused");
+    for (int unsigned address = 0; address < 8; address++) begin
+      check(out.mem[12][address].origin == origin_of(address % 2, address / 2) &&
+            copy_class(out.mem[12][address]) == (address % 2 ? COPY_UPPER : COPY_LOWER),
+            $sformatf("band copy at address %0d", address));
+    end
+    check(out.mem[12][8].origin == origin_of(2, 12) && out.mem[12][8].primary,
+          "own stubs follow the fourth copy of each band");
+    check(out.mem[12][MemDepth-1].origin == origin_of(2, 35), "24 own stubs stored");
+    check(out.mem[4].size() == 10 && out.mem[20].size() == 10 && out.budget_trunc[4] == 0 &&
+          out.budget_trunc[20] == 0, "no limit on primary copies");
     header = out.words[0];
     check(header.flags.router_budget && !header.flags.router_port, "budget flag alone");
   endtask
 
-  // a copy below an own stub in the inner memory is fetched after it, so its pair comes second
-  task automatic test_secondary_pair();
+  // the bands share the ports that the primary copies of a cycle leave, and a full upper band
+  // leaves the lower band its own places
+  task automatic test_band_ports();
+    gct_model model;
+    slot_in in;
+    slot_out out;
+    int unsigned order[4] = '{8, 9, 10, 12};
+    copy_class_e classes[4] = '{COPY_PRIMARY, COPY_LOWER, COPY_LOWER, COPY_UPPER};
+
+    model = new();
+    model.set_const(1'b0, test_consts());
+    in = new();
+    in.threshold = 1;
+
+    // region 1's l3 memory: four upper-band copies in each of cycles 0 and 1, then a lower-band
+    // copy in cycle 2
+    for (int unsigned link = 0; link < 4; link++) begin
+      int unsigned cycles[$];
+      stub_word_t stubs[$];
+      cycles = '{0, 1};
+      stubs.push_back(make_stub(2, 1000, 2, 10 * link, 0));
+      stubs.push_back(make_stub(2, 1000, 2, 10 * link + 5, 0));
+      if (link == 0) begin
+        cycles.push_back(2);
+        stubs.push_back(make_stub(2, 1000, 0, 16200, 0));
+      end
+      make_frame(in, link, Tag, cycles, stubs, 20, 1'b0);
+    end
+
+    // region 5's l4 memory in cycle 10: an own stub on link 8, lower-band copies on links 9 to 11
+    // and upper-band copies on links 12 to 14
+    for (int unsigned link = 8; link < 15; link++) begin
+      int unsigned cycles[$];
+      stub_word_t stubs[$];
+      cycles = '{10};
+      if (link == 8) stubs.push_back(make_stub(3, 1360, 5, 8000, 0));
+      else if (link < 12) stubs.push_back(make_stub(3, 1360, 4, 16000 + link, 0));
+      else stubs.push_back(make_stub(3, 1360, 6, 200 + link, 0));
+      make_frame(in, link, Tag, cycles, stubs, 20, 1'b0);
+    end
+    out = model.run_slot(in);
+
+    check(out.mem[12].size() == 5 && out.port_trunc[12] == 4 && out.budget_trunc[12] == 0,
+          "two upper-band ports in each cycle");
+    for (int unsigned address = 0; address < 4; address++) begin
+      check(out.mem[12][address].origin == origin_of(address % 2, address / 2) &&
+            copy_class(out.mem[12][address]) == COPY_UPPER,
+            $sformatf("upper-band copy at address %0d by link", address));
+    end
+    check(copy_class(out.mem[12][4]) == COPY_LOWER && out.mem[12][4].origin == origin_of(0, 2),
+          "the lower-band copy stored after four upper-band copies");
+
+    check(out.mem[45].size() == 4 && out.port_trunc[45] == 3 && out.budget_trunc[45] == 0,
+          "one own stub, two lower-band and one upper-band copy stored");
+    foreach (order[address]) begin
+      check(out.mem[45][address].origin == origin_of(order[address], 10) &&
+            copy_class(out.mem[45][address]) == classes[address],
+            $sformatf("address %0d of region 5 l4 in rank order", address));
+    end
+  endtask
+
+  // region 1 stores a lower-band copy, which forms no pair, and region 0 pairs the upper-band
+  // copies of region 1's stubs after its own stubs
+  task automatic test_band_pairs();
     gct_model model;
     slot_in in;
     slot_out out;
@@ -398,15 +468,13 @@ module tb_model;
     make_frame(in, 0, Tag, cycles, stubs, 20, 1'b0);
     out = model.run_slot(in);
 
-    check(out.mem[12].size() == 2 && !out.mem[12][0].primary && out.mem[12][1].primary &&
-          out.mem[13].size() == 1, "region 1 l3 and l4");
-    check(out.seeds[1][4].size() == 2, "two type 4 seeds of region 1");
-    check(out.seeds[1][4][0].inner_addr == 1 && out.seeds[1][4][0].outer_addr == 0,
-          "own l3 stub seeds first");
-    check(out.seeds[1][4][1].inner_addr == 0 && out.seeds[1][4][1].outer_addr == 0,
-          "copy of region 0 seeds second");
-    check(out.mem[4].size() == 2 && out.mem[4][0].primary && !out.mem[4][1].primary &&
-          out.mem[5].size() == 1 && !out.mem[5][0].primary, "region 0 l3 and l4");
+    check(out.mem[12].size() == 2 && copy_class(out.mem[12][0]) == COPY_LOWER &&
+          out.mem[12][1].primary && out.mem[13].size() == 1, "region 1 l3 and l4");
+    check(out.seeds[1][4].size() == 1 && out.seeds[1][4][0].inner_addr == 1 &&
+          out.seeds[1][4][0].outer_addr == 0, "the lower-band copy forms no pair");
+    check(out.mem[4].size() == 2 && out.mem[4][0].primary &&
+          copy_class(out.mem[4][1]) == COPY_UPPER && out.mem[5].size() == 1 &&
+          copy_class(out.mem[5][0]) == COPY_UPPER, "region 0 l3 and l4");
     // region 0 visits its own l3 stub with primary l4 copies (none), then the copy with the l4
     // copy, and its own stub with the l4 copy last
     check(out.seeds[0][4].size() == 2 && out.seeds[0][4][0].inner_addr == 1 &&
@@ -438,10 +506,10 @@ module tb_model;
     end
   endtask
 
-  // eight copies of region 0's edge band take addresses 0 to 7 of region 1's l3 memory, so the
-  // 47 pairs on the two own l3 stubs above them issue in cycles 1 to 47 and the 192 pairs on
-  // the copies are truncated
-  task automatic test_secondary_position();
+  // four upper-band copies take addresses 0 to 3 of region 1's l3 memory and four more are refused,
+  // so the 47 pairs on the two own l3 stubs above them issue in cycles 1 to 47 and the 96 pairs
+  // on the copies are truncated
+  task automatic test_band_position();
     gct_model model;
     slot_in in;
     slot_out out;
@@ -456,67 +524,69 @@ module tb_model;
     in.threshold = 1;
     for (int unsigned cycle = 0; cycle < 8; cycle++) begin
       cycles.push_back(cycle);
-      stubs.push_back(make_stub(2, 1000, 0, 16000 + cycle, 0));
+      stubs.push_back(make_stub(2, 1000, 2, cycle, 0));
     end
     make_frame(in, 0, Tag, cycles, stubs, 40, 1'b0);
 
-    // the second own l3 stub is 901 away from the first l4 stub, so it pairs with 23
+    // the second own l3 stub is 901 away from the last l4 stub, so it pairs with 23
     cycles = '{8, 9};
     stubs  = {};
-    stubs.push_back(make_stub(2, 1000, 1, 100, 0));
-    stubs.push_back(make_stub(2, 1000, 1, 1001, 0));
+    stubs.push_back(make_stub(2, 1000, 1, 15700, 0));
+    stubs.push_back(make_stub(2, 1000, 1, 14929, 0));
     make_frame(in, 1, Tag, cycles, stubs, 40, 1'b0);
     cycles = {};
     stubs  = {};
     for (int unsigned cycle = 0; cycle < 24; cycle++) begin
       cycles.push_back(cycle);
-      stubs.push_back(make_stub(3, 1360, 1, 100 + 10 * cycle, 0));
+      stubs.push_back(make_stub(3, 1360, 1, 15600 + 10 * cycle, 0));
     end
     make_frame(in, 2, Tag, cycles, stubs, 40, 1'b0);
     out = model.run_slot(in);
 
-    check(out.mem[12].size() == 10 && out.mem[13].size() == 24, "region 1 l3 and l4");
-    for (int unsigned address = 0; address < 10; address++) begin
-      check(out.mem[12][address].primary == (address >= 8), $sformatf(
+    check(out.mem[12].size() == 6 && out.budget_trunc[12] == 4 && out.mem[13].size() == 24,
+          "region 1 l3 and l4");
+    for (int unsigned address = 0; address < 6; address++) begin
+      check(out.mem[12][address].primary == (address >= 4), $sformatf(
             "address %0d of region 1 l3", address));
     end
-    check(out.pair_trunc[1][4] == 192, $sformatf("pair truncation %0d", out.pair_trunc[1][4]));
+    check(out.pair_trunc[1][4] == 96, $sformatf("pair truncation %0d", out.pair_trunc[1][4]));
     check(out.seeds[1][4].size() == SeedsPerEngine && out.sbuf_trunc[1][4] == 31,
           $sformatf("47 issued pairs, seed-buffer truncation %0d", out.sbuf_trunc[1][4]));
     foreach (out.seeds[1][4][index]) begin
-      check(out.seeds[1][4][index].inner_addr == 8 && out.seeds[1][4][index].outer_addr == index,
+      check(out.seeds[1][4][index].inner_addr == 4 && out.seeds[1][4][index].outer_addr == index,
             $sformatf("seed %0d on the first own l3 stub", index));
     end
 
-    // the pair stage of a type 8 triplet engine, two primary inner stubs above eight copies, so
-    // one pair on a copy issues in cycle 47
+    // the pair stage of a type 8 triplet engine, two primary inner stubs above four upper-band
+    // copies, so one pair on a copy issues in cycle 47
     model = new(BUILD_DISPLACED);
     inner = model.seed_mem(0, 8, 1'b0);
     outer = model.seed_mem(0, 8, 1'b1);
     out = new();
-    for (int unsigned address = 0; address < 8; address++) begin
-      out.mem[inner].push_back(stored_stub(1000, -384 + address, 1000, 0, address));
+    for (int unsigned address = 0; address < 4; address++) begin
+      out.mem[inner].push_back(stored_stub(1000, 16384 + address, 1000, 0, address));
       out.mem[inner][address].primary = 1'b0;
     end
-    out.mem[inner].push_back(stored_stub(1000, 100, 1000, 1, 8));
-    out.mem[inner].push_back(stored_stub(1000, 101, 1000, 1, 9));
+    out.mem[inner].push_back(stored_stub(1000, 15700, 1000, 1, 8));
+    out.mem[inner].push_back(stored_stub(1000, 15701, 1000, 1, 9));
     for (int unsigned index = 0; index < 23; index++) begin
-      out.mem[outer].push_back(stored_stub(1360, 100 + index, 1360, 2, index));
+      out.mem[outer].push_back(stored_stub(1360, 15700 + index, 1360, 2, index));
     end
     model.triplet_engine(0, 8, out);
-    check(out.pair_trunc[0][8] == 183, $sformatf("230 triplet pairs, pair truncation %0d",
-                                                 out.pair_trunc[0][8]));
+    check(out.pair_trunc[0][8] == 91, $sformatf("138 triplet pairs, pair truncation %0d",
+                                                out.pair_trunc[0][8]));
 
-    out.mem[outer].push_back(stored_stub(1360, 123, 1360, 2, 23));
+    out.mem[outer].push_back(stored_stub(1360, 15723, 1360, 2, 23));
     out.pair_trunc[0][8] = 0;
     model.triplet_engine(0, 8, out);
-    check(out.pair_trunc[0][8] == 193, $sformatf("240 triplet pairs, pair truncation %0d",
-                                                 out.pair_trunc[0][8]));
+    check(out.pair_trunc[0][8] == 97, $sformatf("144 triplet pairs, pair truncation %0d",
+                                                out.pair_trunc[0][8]));
   endtask
 
-  // an own l3 stub of region 1 visited last in group 1 pairs with 16 own l4 stubs and an l4
-  // copy at address 0, so its pairs issue in cycles 32 to 47 with the copy as without it, and
-  // the pair on the copy, visited in group 3, misses the deadline
+  // an own l3 stub of region 1 visited last in group 1 pairs with 16 own l4 stubs and an
+  // upper-band l4 copy at address 0, so its pairs issue in cycles 32 to 47 with the copy as without
+  // it, and the pair on the copy, visited in group 3, misses the deadline. A lower-band l4 copy at
+  // address 1 takes no part.
   task automatic test_visit_own();
     gct_model model;
     slot_out out;
@@ -533,34 +603,37 @@ module tb_model;
     for (int unsigned address = 0; address < 31; address++) begin
       out.mem[inner].push_back(stored_stub(1000, 5000 + address, 0, 0, address));
     end
-    out.mem[inner].push_back(stored_stub(1000, 100, 0, 1, 0));
+    out.mem[inner].push_back(stored_stub(1000, 15700, 0, 1, 0));
     alone.mem[inner] = out.mem[inner];
-    out.mem[outer].push_back(stored_stub(1360, -300, 0, 2, 0));
+    out.mem[outer].push_back(stored_stub(1360, 16400, 0, 2, 0));
     out.mem[outer][0].primary = 1'b0;
+    out.mem[outer].push_back(stored_stub(1360, -10, 0, 2, 1));
+    out.mem[outer][1].primary = 1'b0;
     for (int unsigned index = 0; index < 16; index++) begin
-      out.mem[outer].push_back(stored_stub(1360, 100 + index, 0, 3, index));
-      alone.mem[outer].push_back(stored_stub(1360, 100 + index, 0, 3, index));
+      out.mem[outer].push_back(stored_stub(1360, 15700 + index, 0, 3, index));
+      alone.mem[outer].push_back(stored_stub(1360, 15700 + index, 0, 3, index));
     end
     model.seed_engine(1, 4, out);
     model.seed_engine(1, 4, alone);
 
     check(alone.pair_trunc[1][4] == 0 && alone.seeds[1][4].size() == 16,
-          "16 own pairs issued by cycle 47 without the copy");
+          "16 own pairs issued by cycle 47 without the copies");
     check(out.pair_trunc[1][4] == 1 && out.sbuf_trunc[1][4] == 0 &&
-          out.seeds[1][4].size() == 16, "the pair on the copy truncated in cycle 48");
-    check(out.seeds[1][4][0].par == helix(0, 400, 0, 0) &&
-          out.seeds[1][4][1].par == helix(-46, 388, 0, 0), "first two own seeds");
+          out.seeds[1][4].size() == 16, "the pair on the upper-band copy truncated in cycle 48");
+    check(out.seeds[1][4][0].par == helix(0, 62800, 0, 0) &&
+          out.seeds[1][4][1].par == helix(-46, 62788, 0, 0), "first two own seeds");
     foreach (out.seeds[1][4][index]) begin
       check(out.seeds[1][4][index].inner_addr == 31 &&
-            out.seeds[1][4][index].outer_addr == index + 1 &&
+            out.seeds[1][4][index].outer_addr == index + 2 &&
             out.seeds[1][4][index].par == alone.seeds[1][4][index].par, $sformatf(
             "own seed %0d keeps its position", index));
     end
   endtask
 
-  // 24 own l3 stubs and 8 copies at every fourth address of region 1, one l4 copy. The copy at
-  // address 31 and the own stubs at addresses 1, 2, 5, 6 to 29, 30 pair with it, so the copy's
-  // pair takes visit 31 and the own stubs visits 32 to 47, the last in cycle 48.
+  // 28 own l3 stubs and 4 upper-band copies at addresses 7, 15, 23 and 31 of region 1, and one
+  // upper-band l4 copy. The own stubs take visits 0 to 27 without a pair, the copies visits 28 to
+  // 31, and the own stubs at addresses 1, 2, 5, 6 to 29, 30 that pair with the l4 copy visits 32
+  // to 47, the last in cycle 48.
   task automatic test_visit_groups();
     gct_model model;
     slot_out out;
@@ -576,21 +649,24 @@ module tb_model;
     for (int unsigned address = 0; address < MemDepth; address++) begin
       bit copy;
       int phi;
-      copy = address % 4 == 3;
-      if (address == 31 || (!copy && address % 4 != 0)) phi = -300 + int'(address);
-      else phi = (copy ? 16000 : 5000) + int'(address);
+      copy = address % 8 == 7;
+      if (copy) phi = 16384 + int'(address);
+      else if (address % 4 == 1 || address % 4 == 2) phi = 15600 + int'(address);
+      else phi = 5000 + int'(address);
       out.mem[inner].push_back(stored_stub(1000, phi, 0, 0, address));
       out.mem[inner][address].primary = !copy;
     end
-    out.mem[outer].push_back(stored_stub(1360, -300, 0, 1, 0));
+    out.mem[outer].push_back(stored_stub(1360, 16400, 0, 1, 0));
     out.mem[outer][0].primary = 1'b0;
     model.seed_engine(1, 4, out);
 
-    expected = '{31, 1, 2, 5, 6, 9, 10, 13, 14, 17, 18, 21, 22, 25, 26, 29};
-    check(out.pair_trunc[1][4] == 1 && out.sbuf_trunc[1][4] == 0 &&
-          out.seeds[1][4].size() == 16, "17 pairs, the own stub at address 30 truncated");
-    check(out.seeds[1][4][0].par == helix(1410, -732, 0, 0) &&
-          out.seeds[1][4][1].par == helix(45, -1186, 0, 0), "seeds of the copy and of address 1");
+    expected = '{7, 15, 23, 31, 1, 2, 5, 6, 9, 10, 13, 14, 17, 18, 21, 22};
+    check(out.pair_trunc[1][4] == 1 && out.sbuf_trunc[1][4] == 3 &&
+          out.seeds[1][4].size() == 16,
+          "20 pairs, the own stub at address 30 truncated and three beyond the seed buffer");
+    check(out.seeds[1][4][0].par == helix(-410, 65463, 0, 0) &&
+          out.seeds[1][4][4].par == helix(-36364, 53526, 0, 0),
+          "seeds of the copy at address 7 and of address 1");
     foreach (expected[index]) begin
       check(out.seeds[1][4][index].inner_addr == expected[index] &&
             out.seeds[1][4][index].outer_addr == 0, $sformatf(
@@ -611,7 +687,7 @@ module tb_model;
     outer = model.seed_mem(0, 8, 1'b1);
     third = mem_of_layer(LayerW'(4), 1'b0);
 
-    // a pair of two primary copies and a copy alone in the window
+    // a pair of two primary copies and an upper-band copy alone in the window, a late triplet
     out = new();
     out.mem[inner].push_back(stored_stub(1000, 5000, 1000));
     out.mem[outer].push_back(stored_stub(1360, 5100, 1360));
@@ -619,12 +695,15 @@ module tb_model;
     out.mem[third].push_back(stored_stub(1720, 5190, 1720));
     out.mem[third][1].primary = 1'b0;
     model.triplet_engine(0, 8, out);
-    check(out.seeds3[0][8].size() == 0 && out.seeds[0][8].size() == 0 &&
+    check(out.seeds3[0][8].size() == 1 && out.seeds3[0][8][0].third_addr == 1 &&
+          out.seeds3[0][8][0].par == helix5(-3469, 19512, 4095, 2, 276) &&
           out.pair_trunc[0][8] == 0 && out.sbuf_trunc[0][8] == 0,
-          "a primary pair takes no third copy");
+          "a primary pair takes the upper-band copy when no primary stub is in the window");
 
     // a primary stub at 5210 ties with the copy and confirms the pair, e3 = 40
     out.mem[third].push_back(stored_stub(1720, 5210, 1720));
+    out.seeds[0][8] = {};
+    out.seeds3[0][8] = {};
     model.triplet_engine(0, 8, out);
     check(out.seeds3[0][8].size() == 1 && out.seeds3[0][8][0].third_addr == 2 &&
           out.seeds3[0][8][0].par == helix5(-5640, 18261, 4095, 2, -277),
@@ -643,6 +722,59 @@ module tb_model;
     check(out.seeds3[0][8].size() == 1 && out.seeds3[0][8][0].third_addr == 1 &&
           out.seeds3[0][8][0].par == helix5(-3469, 19512, 4095, 2, 276),
           "a pair with a copy takes every third stub");
+
+    // a pair whose window lies at the lower edge, where only lower-band copies can be
+    out = new();
+    out.mem[inner].push_back(stored_stub(1000, 100, 1000));
+    out.mem[outer].push_back(stored_stub(1360, 50, 1360));
+    out.mem[third].push_back(stored_stub(1720, -5, 1720));
+    out.mem[third][0].primary = 1'b0;
+    model.triplet_engine(0, 8, out);
+    check(out.seeds3[0][8].size() == 0 && out.sbuf_trunc[0][8] == 0,
+          "a lower-band third copy confirms no pair");
+    out.mem[third][0].primary = 1'b1;
+    model.triplet_engine(0, 8, out);
+    check(out.seeds3[0][8].size() == 1 && out.seeds3[0][8][0].third_addr == 0,
+          "the same stub as a primary copy confirms it");
+  endtask
+
+  // seven primary pairs 1500 phi units apart, pairs 1 and 6 with a primary third stub and the
+  // others with an upper-band copy alone, so the late triplets of pairs 0, 2, 3 and 4 follow
+  // pairs 1 and 6 and that of pair 5 is truncated
+  task automatic test_late_triplets();
+    gct_model model;
+    slot_out out;
+    int unsigned inner;
+    int unsigned outer;
+    int unsigned third;
+    int unsigned expected[6] = '{1, 6, 0, 2, 3, 4};
+
+    model = new(BUILD_DISPLACED);
+    inner = model.seed_mem(0, 8, 1'b0);
+    outer = model.seed_mem(0, 8, 1'b1);
+    third = mem_of_layer(LayerW'(4), 1'b0);
+    out = new();
+    for (int unsigned index = 0; index < 7; index++) begin
+      int shift;
+      bit normal;
+      shift = 1500 * int'(index);
+      normal = index == 1 || index == 6;
+      out.mem[inner].push_back(stored_stub(1000, 5000 + shift, 1000, 0, index));
+      out.mem[outer].push_back(stored_stub(1360, 5100 + shift, 1360, 1, index));
+      out.mem[third].push_back(stored_stub(1720, (normal ? 5210 : 5190) + shift, 1720, 2, index));
+      out.mem[third][index].primary = normal;
+    end
+    model.triplet_engine(0, 8, out);
+
+    check(out.pair_trunc[0][8] == 0 && out.sbuf_trunc[0][8] == 1 &&
+          out.seeds3[0][8].size() == 6 && out.seeds[0][8].size() == 6,
+          "six triplets stored and the fifth late one truncated");
+    foreach (expected[index]) begin
+      check(out.seeds3[0][8][index].inner_addr == expected[index] &&
+            out.seeds3[0][8][index].third_addr == expected[index] &&
+            out.seeds[0][8][index].inner_addr == expected[index],
+            $sformatf("seed %0d on pair %0d", index, expected[index]));
+    end
   endtask
 
   function automatic helix_t helix(int rinv, int phi0, int tanl, int z0);
@@ -1865,9 +1997,10 @@ module tb_model;
     test_link_checks();
     test_port_budget();
     test_primary_rank();
-    test_secondary_limit();
-    test_secondary_pair();
-    test_secondary_position();
+    test_band_limit();
+    test_band_ports();
+    test_band_pairs();
+    test_band_position();
     test_visit_own();
     test_visit_groups();
     test_seed();
@@ -1886,6 +2019,7 @@ module tb_model;
     test_triplet();
     test_triplet_limits();
     test_triplet_primary();
+    test_late_triplets();
     test_fit5_steps();
     test_fit5();
     $display("PASS model unit test, %0d checks", checks);
