@@ -11,7 +11,7 @@ from gen_consts import B_TESLA, PHI_UNIT, PROMPT_TYPES, PT_MIN_GEV, RADIUS_MM, S
     SEED_LAYERS, SEED_PROJ, Z0_MAX_MM, Z_LSB_MM, build_displaced
 from fit5 import helix_fit5
 from gen_events import CONSTS, FLOOD_FACTOR, MEM_DEPTH, MEMS_PER_REGION, NUM_REGIONS, \
-    PORT_LIMIT, REGION_WIDTH, SECONDARY_LIMIT, SEEDS_PER_ENGINE, helix_fit, memories, \
+    BAND_LIMIT, PORT_LIMIT, REGION_WIDTH, SEEDS_PER_ENGINE, helix_fit, memories, \
     memory_index, seed_memories
 
 EFFICIENCY_TARGET = {"prompt": 0.98, "displaced": 0.90}
@@ -125,7 +125,7 @@ def accepted(track, stubs, types=range(PROMPT_TYPES)):
         return False
     if abs(track.get("d0", 0.0)) > D0_RANGE_MM:
         return False
-    # some seed type finds it in the region that holds its position in L1, where it is no guest
+    # some seed type finds its stubs stored in the region that holds its position in L1
     for stype in types:
         halves = (0, 1) if SEED_HALF[stype] is None else (SEED_HALF[stype],)
         own = SEED_LAYERS[stype] + ((TRIPLET_THIRD[stype],) if stype in TRIPLET_THIRD else ())
@@ -179,7 +179,8 @@ def build_types(build):
 
 
 def tally(truth_path, log_path, build="prompt"):
-    """Events, tracks, tracks sent, and per track in acceptance: found, and sent by two regions."""
+    """Events, tracks, tracks sent, per track in acceptance whether it was found, and per track
+    sent whether two regions sent it."""
     events = tracks = sent = 0
     found, twice = [], []
     d0, triplet = [], []
@@ -192,9 +193,11 @@ def tally(truth_path, log_path, build="prompt"):
         for index, track in enumerate(truth_event["tracks"]):
             tracks += 1
             own = own_stubs(truth_event, index)
+            # either region of an edge may send a boundary track, so every track sent counts here
+            if regions[index]:
+                twice.append(len(regions[index]) >= 2)
             if accepted(track, own, build_types(build)):
                 found.append(index in matched)
-                twice.append(len(regions[index]) >= 2)
                 d0.append(abs(track.get("d0", 0.0)))
                 triplet.append(accepted(track, own, sorted(TRIPLET_THIRD)))
     if not found:
@@ -202,10 +205,11 @@ def tally(truth_path, log_path, build="prompt"):
     return events, tracks, sent, found, twice, d0, triplet
 
 
-def duplicate_row(found, twice, item="boundary tracks sent by two regions"):
-    total = len(found)
+def duplicate_row(twice, item="boundary tracks sent by two regions"):
+    total = max(1, len(twice))
     print(f"{item:<34} "
-          f"{f'{sum(twice)}/{total} = {100 * sum(twice) / total:.2f} %':<30} {'none':<22} reported")
+          f"{f'{sum(twice)}/{len(twice)} = {100 * sum(twice) / total:.2f} %':<30} {'none':<22} "
+          f"reported")
 
 
 def efficiency(args):
@@ -215,7 +219,7 @@ def efficiency(args):
     error = math.sqrt(value * (1 - value) / total)
     target = EFFICIENCY_TARGET[args.build]
     print(f"# {args.build} build, {events} events, {tracks} tracks generated, {total} in "
-          f"acceptance, {sent} tracks sent")
+          f"acceptance, {sent} tracks sent, {len(twice)} generated tracks sent")
     if args.build == "displaced":
         # efficiency in bins of |d0|, to show where along the range tracks are lost
         edges = np.linspace(0.0, D0_RANGE_MM, 5)
@@ -229,7 +233,7 @@ def efficiency(args):
         inside = [hit for hit, reach in zip(found, triplet) if reach]
         print(f"#   in reach of a triplet type: {sum(inside)}/{len(inside)} = "
               f"{100 * sum(inside) / max(1, len(inside)):.2f} %")
-    duplicate_row(found, twice)
+    duplicate_row(twice)
     return row("efficiency" + (", displaced" if args.build == "displaced" else ""),
                f"{sum(found)}/{total} = {100 * value:.2f} +- {100 * error:.2f} %",
                f">= {100 * target:.0f} %", value >= target)
@@ -238,8 +242,9 @@ def efficiency(args):
 def duplicates(args):
     """Boundary tracks sent by two regions, in events with a track at every region edge."""
     events, tracks, sent, found, twice, _, _ = tally(args.truth, args.log, args.build)
-    print(f"# {events} events with edge tracks, {len(found)} tracks in acceptance")
-    duplicate_row(found, twice, "sent by two regions, edge events")
+    print(f"# {events} events with edge tracks, {len(found)} tracks in acceptance, {len(twice)} "
+          f"generated tracks sent")
+    duplicate_row(twice, "sent by two regions, edge events")
     return True
 
 
@@ -412,22 +417,36 @@ def losses(args):
     return True
 
 
+def copy_class(stub, memory):
+    """0 for a primary copy, 1 for a lower-band copy and 2 for an upper-band copy."""
+    home = field(stub["word"], 38, 3)
+    region = memory // MEMS_PER_REGION
+    if region == home:
+        return 0
+    return 1 if region == (home + 1) % NUM_REGIONS else 2
+
+
 def stored(event):
     """(stub, memory) pairs that the router stores, by its rule in closed form."""
     stubs = event["stubs"]
-    copies = [(stub["cycle"], memory // MEMS_PER_REGION != field(stub["word"], 38, 3),
-               stub["link"], index, memory)
-              for index, stub in enumerate(stubs) for memory in memories(stub["word"])]
-    per_cycle, per_memory, secondary, kept = {}, {}, {}, set()
-    for cycle, neighbour, _, index, memory in sorted(copies):
-        key = (memory, cycle)
-        per_cycle[key] = per_cycle.get(key, 0) + 1
-        if per_cycle[key] > PORT_LIMIT or per_memory.get(memory, 0) >= MEM_DEPTH:
+    copies = sorted((stub["cycle"], copy_class(stub, memory), stub["link"], index, memory)
+                    for index, stub in enumerate(stubs) for memory in memories(stub["word"]))
+    primaries = {}
+    for cycle, kind, _, _, memory in copies:
+        if kind == 0:
+            primaries[(memory, cycle)] = primaries.get((memory, cycle), 0) + 1
+    offered, per_memory, per_band, kept = {}, {}, {}, set()
+    for cycle, kind, _, index, memory in copies:
+        free = PORT_LIMIT - min(primaries.get((memory, cycle), 0), PORT_LIMIT)
+        ports = (PORT_LIMIT, (free + 1) // 2, free // 2)[kind]
+        key = (memory, cycle, kind)
+        offered[key] = offered.get(key, 0) + 1
+        if offered[key] > ports or per_memory.get(memory, 0) >= MEM_DEPTH:
             continue
-        if neighbour and secondary.get(memory, 0) >= SECONDARY_LIMIT:
+        if kind and per_band.get((memory, kind), 0) >= BAND_LIMIT:
             continue
         per_memory[memory] = per_memory.get(memory, 0) + 1
-        secondary[memory] = secondary.get(memory, 0) + neighbour
+        per_band[(memory, kind)] = per_band.get((memory, kind), 0) + 1
         kept.add((index, memory))
     return kept
 

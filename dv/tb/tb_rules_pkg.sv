@@ -7,13 +7,12 @@ package tb_rules_pkg;
   localparam int unsigned Chi2LayerMax = (1 << Chi2LayerW) - 1;
   localparam int unsigned Chi2Max = (1 << Chi2W) - 1;
   localparam int unsigned CountMax = (1 << CntW) - 1;
-  localparam int unsigned GuestsCompared = 8;
 
   typedef enum {
-    OUTER_PRIMARY,
-    OUTER_ALL,
-    OUTER_SECONDARY
-  } outer_group_e;
+    COPY_PRIMARY,
+    COPY_LOWER,
+    COPY_UPPER
+  } copy_class_e;
 
   typedef struct {
     longint phi;
@@ -38,6 +37,11 @@ package tb_rules_pkg;
     rule_stub_t stub[NumLayers];
     int unsigned chi2;
   } rule_track_t;
+
+  function automatic copy_class_e copy_class(rule_stub_t copy);
+    if (copy.primary) return COPY_PRIMARY;
+    return copy.phi < 0 ? COPY_LOWER : COPY_UPPER;
+  endfunction
 
   function automatic longint sat(longint value, int unsigned width);
     longint high;
@@ -243,87 +247,102 @@ package tb_rules_pkg;
       link_err = '0;
     endfunction
 
-    // copies of every stub of the passed links in (arrival cycle, primary first, link) order
+    // copies of every stub of the passed links in (arrival cycle, class, link) order, the bands
+    // sharing the ports that the primary copies leave
     function void route(tb_event event_item);
       int index_at[NumLinks][SlotCycles];
-      int unsigned secondary[NumMems];
+      int unsigned band[NumMems][3];
       foreach (index_at[link, cycle]) index_at[link][cycle] = -1;
-      foreach (secondary[mem]) secondary[mem] = 0;
+      foreach (band[mem, kind]) band[mem][kind] = 0;
       foreach (event_item.stubs[index]) begin
         index_at[event_item.stubs[index].link][event_item.stubs[index].cycle] = index;
       end
       for (int unsigned cycle = 0; cycle < SlotCycles; cycle++) begin
-        int unsigned rank[NumMems];
-        foreach (rank[mem]) rank[mem] = 0;
-        for (int pass = 0; pass < 2; pass++) begin
-          for (int unsigned link = 0; link < NumLinks; link++) begin
-            stub_word_t word;
-            int unsigned home;
-            longint local_phi;
-            int unsigned regions[$];
-            longint phis[$];
-            bit primary[$];
-            int unsigned indices[$];
-            regions.delete();
-            phis.delete();
-            primary.delete();
-            indices.delete();
-            if (index_at[link][cycle] < 0 || link_err[link]) continue;
-            word = event_item.stubs[index_at[link][cycle]].word;
-            if (word.layer >= NumLayers) begin
-              if (pass == 0) unrouted++;
-              continue;
-            end
+        int unsigned primaries[NumMems];
+        int unsigned rank[NumMems][3];
+        rule_stub_t items[3][$];
+        int unsigned mems[3][$];
+        foreach (primaries[mem]) primaries[mem] = 0;
+        foreach (rank[mem, kind]) rank[mem][kind] = 0;
 
-            // regions
-            home = word.phi[PhiW-1:PhiLocalW];
-            local_phi = longint'(word.phi[PhiLocalW-1:0]);
-            regions.push_back(home);
-            phis.push_back(local_phi);
-            primary.push_back(1'b1);
-            if (local_phi < longint'(bank.edge_band)) begin
-              regions.push_back((home + NumRegions - 1) % NumRegions);
-              phis.push_back(local_phi + (1 << PhiLocalW));
-              primary.push_back(1'b0);
-            end
-            if (local_phi >= (1 << PhiLocalW) - longint'(bank.edge_band)) begin
-              regions.push_back((home + 1) % NumRegions);
-              phis.push_back(local_phi - (1 << PhiLocalW));
-              primary.push_back(1'b0);
-            end
+        for (int unsigned link = 0; link < NumLinks; link++) begin
+          stub_word_t word;
+          int unsigned home;
+          longint local_phi;
+          int unsigned regions[$];
+          longint phis[$];
+          copy_class_e kinds[$];
+          int unsigned indices[$];
+          if (index_at[link][cycle] < 0 || link_err[link]) continue;
+          word = event_item.stubs[index_at[link][cycle]].word;
+          if (word.layer >= NumLayers) begin
+            unrouted++;
+            continue;
+          end
 
-            // memories within a region
-            if (word.layer < 2) begin
-              if (longint'($signed(word.z)) < longint'(bank.z_band))
-                indices.push_back(memory_index(word.layer, 0));
-              if (longint'($signed(word.z)) >= -longint'(bank.z_band))
-                indices.push_back(memory_index(word.layer, 1));
-            end else begin
+          // regions
+          home = word.phi[PhiW-1:PhiLocalW];
+          local_phi = longint'(word.phi[PhiLocalW-1:0]);
+          regions.push_back(home);
+          phis.push_back(local_phi);
+          kinds.push_back(COPY_PRIMARY);
+          if (local_phi < longint'(bank.edge_band)) begin
+            regions.push_back((home + NumRegions - 1) % NumRegions);
+            phis.push_back(local_phi + (1 << PhiLocalW));
+            kinds.push_back(COPY_UPPER);
+          end
+          if (local_phi >= (1 << PhiLocalW) - longint'(bank.edge_band)) begin
+            regions.push_back((home + 1) % NumRegions);
+            phis.push_back(local_phi - (1 << PhiLocalW));
+            kinds.push_back(COPY_LOWER);
+          end
+
+          // memories within a region
+          if (word.layer < 2) begin
+            if (longint'($signed(word.z)) < longint'(bank.z_band))
               indices.push_back(memory_index(word.layer, 0));
-            end
+            if (longint'($signed(word.z)) >= -longint'(bank.z_band))
+              indices.push_back(memory_index(word.layer, 1));
+          end else begin
+            indices.push_back(memory_index(word.layer, 0));
+          end
 
-            foreach (regions[copy]) begin
-              if (primary[copy] != (pass == 0)) continue;
-              foreach (indices[half]) begin
-                int unsigned mem;
-                rule_stub_t  item;
-                mem = MemsPerRegion * regions[copy] + indices[half];
-                item.phi = phis[copy];
-                item.z = longint'($signed(word.z));
-                item.r = longint'(word.r);
-                item.link = link;
-                item.cycle = cycle;
-                item.primary = primary[copy];
-                if (rank[mem] >= PortLimit) port_trunc[mem]++;
-                else if (stored[mem].size() >= MemDepth) budget_trunc[mem]++;
-                else if (!item.primary && secondary[mem] >= SecondaryLimit) budget_trunc[mem]++;
-                else begin
-                  stored[mem].push_back(item);
-                  if (!item.primary) secondary[mem]++;
-                end
-                rank[mem]++;
-              end
+          foreach (regions[copy]) begin
+            foreach (indices[half]) begin
+              rule_stub_t item;
+              item.phi = phis[copy];
+              item.z = longint'($signed(word.z));
+              item.r = longint'(word.r);
+              item.link = link;
+              item.cycle = cycle;
+              item.primary = kinds[copy] == COPY_PRIMARY;
+              items[kinds[copy]].push_back(item);
+              mems[kinds[copy]].push_back(MemsPerRegion * regions[copy] + indices[half]);
             end
+          end
+        end
+
+        foreach (mems[COPY_PRIMARY][copy]) primaries[mems[COPY_PRIMARY][copy]]++;
+        foreach (items[kind]) begin
+          foreach (items[kind][copy]) begin
+            int unsigned mem;
+            int unsigned free;
+            int unsigned ports;
+            mem  = mems[kind][copy];
+            free = primaries[mem] >= PortLimit ? 0 : PortLimit - primaries[mem];
+            case (kind)
+              COPY_PRIMARY: ports = PortLimit;
+              COPY_LOWER: ports = (free + 1) / 2;
+              default: ports = free / 2;
+            endcase
+            if (rank[mem][kind] >= ports) port_trunc[mem]++;
+            else if (stored[mem].size() >= MemDepth) budget_trunc[mem]++;
+            else if (kind != COPY_PRIMARY && band[mem][kind] >= BandLimit) budget_trunc[mem]++;
+            else begin
+              stored[mem].push_back(items[kind][copy]);
+              band[mem][kind]++;
+            end
+            rank[mem][kind]++;
           end
         end
       end
@@ -342,7 +361,7 @@ package tb_rules_pkg;
           int unsigned outer_mem;
           longint last_issue;
           int unsigned visits[$];
-          outer_group_e groups[$];
+          int unsigned groups[$];
           bit any;
           bit plus;
           plus = SeedLayers[stype].half == HalfPlus;
@@ -355,31 +374,32 @@ package tb_rules_pkg;
           visits.delete();
           groups.delete();
           foreach (stored[inner_mem][address]) begin
-            if (!stored[inner_mem][address].primary) continue;
+            if (copy_class(stored[inner_mem][address]) != COPY_PRIMARY) continue;
             visits.push_back(address);
-            groups.push_back(OUTER_PRIMARY);
+            groups.push_back(0);
           end
 
-          // secondary inner copies with every outer copy
+          // upper-band inner copies with the primary and upper-band outer copies
           foreach (stored[inner_mem][address]) begin
-            if (stored[inner_mem][address].primary) continue;
+            if (copy_class(stored[inner_mem][address]) != COPY_UPPER) continue;
             visits.push_back(address);
-            groups.push_back(OUTER_ALL);
+            groups.push_back(1);
           end
 
-          // primary inner copies again, where they pair with a secondary outer copy
+          // primary inner copies again, where they pair with an upper-band outer copy
           foreach (stored[inner_mem][address]) begin
             bit found;
-            if (!stored[inner_mem][address].primary) continue;
+            if (copy_class(stored[inner_mem][address]) != COPY_PRIMARY) continue;
             found = 1'b0;
             foreach (stored[outer_mem][outer]) begin
               rule_stub_t b;
               b = stored[outer_mem][outer];
-              if (!b.primary && compatible(stype, stored[inner_mem][address], b)) found = 1'b1;
+              if (copy_class(b) == COPY_UPPER && compatible(stype, stored[inner_mem][address], b))
+                found = 1'b1;
             end
             if (!found) continue;
             visits.push_back(address);
-            groups.push_back(OUTER_SECONDARY);
+            groups.push_back(2);
           end
 
           foreach (visits[visit]) begin
@@ -392,8 +412,9 @@ package tb_rules_pkg;
               rule_helix_t helix;
               a = stored[inner_mem][inner];
               b = stored[outer_mem][outer];
-              if (groups[visit] == OUTER_PRIMARY && !b.primary) continue;
-              if (groups[visit] == OUTER_SECONDARY && b.primary) continue;
+              if (copy_class(b) == COPY_LOWER) continue;
+              if (groups[visit] == 0 && copy_class(b) != COPY_PRIMARY) continue;
+              if (groups[visit] == 2 && copy_class(b) != COPY_UPPER) continue;
               if (!compatible(stype, a, b)) continue;
               issue = any && last_issue + 1 > visit + 1 ? last_issue + 1 : visit + 1;
               any = 1'b1;
@@ -515,110 +536,30 @@ package tb_rules_pkg;
           longint'(track.index);
     endfunction
 
-    // projection into L1 outside the region, never for the types seeded in L1
-    function bit outside(rule_track_t cand);
-      longint phi_p;
-      if (SeedLayers[cand.stype].inner == 0) return 1'b0;
-      phi_p = sat(cand.par[1] - ((cand.par[0] * longint'(bank.radius[0])) >>> 12), ParW);
-      return phi_p < 0 || phi_p >= 4 * (1 << PhiLocalW);
-    endfunction
-
     function bit has_primary(rule_track_t cand);
       foreach (cand.hit[layer]) if (cand.hit[layer] && cand.stub[layer].primary) return 1'b1;
       return 1'b0;
     endfunction
 
-    function bit refused(int unsigned region);
-      for (int unsigned index = 0; index < MemsPerRegion; index++) begin
-        int unsigned mem;
-        mem = MemsPerRegion * region + index;
-        if (port_trunc[mem] != 0 || budget_trunc[mem] != 0) return 1'b1;
-      end
-      return 1'b0;
-    endfunction
-
-    // position in L1 from the L1 stub, a triplet's projection, or a pair's projection
-    function int unsigned l1_rank(rule_track_t cand);
-      if (cand.hit[0]) return 2;
-      return SeedLayers[cand.stype].triplet ? 1 : 0;
-    endfunction
-
-    // rule 2 order of a guest over a candidate, the seed type breaking a tie of rank
-    function bit outranks(rule_track_t guest, rule_track_t cand);
-      if (l1_rank(guest) != l1_rank(cand)) return l1_rank(guest) > l1_rank(cand);
-      return guest.stype > cand.stype;
-    endfunction
-
     // guests, merges and quotas, then the fit of a thread with zero covariance
     function void admit_and_fit();
       for (int unsigned region = 0; region < NumRegions; region++) begin
-        rule_track_t members[$];
-        bit first_rule[$];
-        bit compared_later[$];
-        int unsigned rank[$];
         rule_track_t admitted[$];
-        int emptied_at[$];
         int unsigned taken[NumSeedTypes];
-        int unsigned forward;
-        bit refusal;
-        members.delete();
-        first_rule.delete();
-        compared_later.delete();
-        rank.delete();
         admitted.delete();
-        emptied_at.delete();
         foreach (taken[stype]) taken[stype] = 0;
-        foreach (cands[index]) if (cands[index].region == region) members.push_back(cands[index]);
 
-        // rule 1 over the whole event, and the guests that later candidates are compared with
-        refusal = refused(region);
-        forward = 0;
-        foreach (members[position]) begin
+        foreach (cands[index]) begin
           rule_track_t cand;
-          bit guest;
-          cand = members[position];
-          if (cand.hit[0]) guest = !cand.stub[0].primary;
-          else guest = outside(cand) || (!has_primary(cand) && refusal);
-          first_rule.push_back(guest);
-          rank.push_back(l1_rank(cand));
-          compared_later.push_back(
-              first_rule[position] && rank[position] > 0 && forward < GuestsCompared);
-          if (compared_later[position]) forward++;
-        end
-
-        foreach (members[position]) begin
-          rule_track_t cand;
-          int later;
-          bit earlier;
           bit merged;
-          cand = members[position];
-          if (first_rule[position]) begin
+          cand = cands[index];
+          if (cand.region != region) continue;
+          if (!has_primary(cand)) begin
             guests[region]++;
             continue;
           end
-
-          // rule 2, with the first later guest that empties the slot
-          earlier = 1'b0;
-          later   = -1;
-          foreach (members[other]) begin
-            if (!first_rule[other] || !outranks(members[other], cand)) continue;
-            if (shared_stubs(members[other], cand) < 2) continue;
-            if (other < position && compared_later[other]) earlier = 1'b1;
-            if (other > position && later < 0) later = other;
-          end
-          if (earlier) begin
-            guests[region]++;
-            continue;
-          end
-
-          // A later guest empties an admitted candidate's slot, which is then counted as a guest.
-          // A merged or truncated candidate keeps its count, and an emptied slot takes no merge.
           merged = 1'b0;
-          foreach (admitted[other]) begin
-            bit live;
-            live = emptied_at[other] < 0 || emptied_at[other] > position;
-            if (live && same_stubs(admitted[other], cand)) merged = 1'b1;
-          end
+          foreach (admitted[other]) if (same_stubs(admitted[other], cand)) merged = 1'b1;
           if (merged) begin
             merges[region]++;
             continue;
@@ -628,9 +569,7 @@ package tb_rules_pkg;
             continue;
           end
           taken[cand.stype]++;
-          if (later >= 0) guests[region]++;
           admitted.push_back(cand);
-          emptied_at.push_back(later);
         end
 
         foreach (admitted[index]) begin
@@ -638,7 +577,6 @@ package tb_rules_pkg;
           int unsigned total;
           longint x[4];
           longint p[4][4];
-          if (emptied_at[index] >= 0) continue;
           track = admitted[index];
           foreach (p[i, j]) p[i][j] = 0;
           for (int unsigned k = 0; k < 4; k++) begin
@@ -666,7 +604,20 @@ package tb_rules_pkg;
       return (longint'(magnitude(track.par[0])) << CidW) | cid_value(track);
     endfunction
 
-    // duplicate removal over the pairs of each region, then ranking and caps
+    function bit neighbours(int unsigned first, int unsigned second);
+      return first == second || (first + 1) % NumRegions == second ||
+          (second + 1) % NumRegions == first;
+    endfunction
+
+    // more hit layers, then a smaller chi-square, then a smaller canonical id
+    function bit better(rule_track_t first, rule_track_t second);
+      if ($countones(first.hit) != $countones(second.hit))
+        return $countones(first.hit) > $countones(second.hit);
+      if (first.chi2 != second.chi2) return first.chi2 < second.chi2;
+      return cid_value(first) < cid_value(second);
+    endfunction
+
+    // duplicate removal over the pairs of each region and its neighbours, then ranking and caps
     function void select();
       rule_track_t kept[$];
       int unsigned per_region[NumRegions];
@@ -675,15 +626,9 @@ package tb_rules_pkg;
         bit removed;
         removed = 1'b0;
         foreach (fitted[other]) begin
-          if (other == index || fitted[other].region != fitted[index].region) continue;
+          if (other == index || !neighbours(fitted[other].region, fitted[index].region)) continue;
           if (shared_stubs(fitted[index], fitted[other]) < 2) continue;
-          if (fitted[other].chi2 < fitted[index].chi2 || (fitted[other].chi2 == fitted[index].chi2 &&
-                                                           cid_value(
-                  fitted[other]
-              ) < cid_value(
-                  fitted[index]
-              )))
-            removed = 1'b1;
+          if (better(fitted[other], fitted[index])) removed = 1'b1;
         end
         if (removed) dup_removed[fitted[index].region]++;
         else kept.push_back(fitted[index]);
