@@ -712,7 +712,7 @@ respond, at the cycle the specification gives. ``make unit-<name>`` runs one tes
      - Counters, the 32-bit grant counters, saturation, clear, readout records under long backpressure
    * - Reference model
      - ``model``
-     - Checks against hand-worked values, among them eight seed types, duplicate removal within a region on a flooded boundary chain, the link checks with a late and a second header, the weight check of code 4, the grant sequence of one region and of two regions with unused grants and a cut credit, and the grant counts, the prediction of fit step 2 against the exact circle for ``|a| <= 0.31``, and eight copies of a neighbour's edge band below a region's own inner stubs, whose pairs must still issue in cycles 1 to 47 in a pair engine and in the pair stage of a triplet engine
+     - Checks against hand-worked values, among them eight seed types, a boundary chain fitted in two regions and sent once by the better fit, the link checks with a late and a second header, the weight check of code 4, the grant sequence of one region and of two regions with unused grants and a cut credit, and the grant counts, and the prediction of fit step 2 against the exact circle for ``|a| <= 0.31``. The router cases fill both edge bands past their budget of 4 and split the ports that the primary copies leave (1 primary, 2 lower-band and 1 upper-band copy of 7). Four upper-band copies below a region's own inner stubs leave the pairs of the own stubs in cycles 1 to 47, in a pair engine and in the pair stage of a triplet engine, and lower-band copies form no pair. Late triplets follow the other triplets, and the fifth is truncated. Guests hold no primary copy, and duplicates are removed across neighbouring regions, regions 7 and 0 included, by hit layers, chi-square and canonical ID. Boundary tracks without an L1 stub are sent once, with and without a flood of the neighbour's far edge band in L1 or L3, with equal words, and so are tracks that cross an edge in both builds
 
 The prompt build of the units that carry the records of the displaced build is
 compared with commit ``a16f740``, in which they took the prompt records only.

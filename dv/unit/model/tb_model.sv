@@ -1288,6 +1288,191 @@ module tb_model;
           "removed tracks counted in their own region");
   endtask
 
+  // one event of placed stubs at the default radii, every link framed with its trailer in the
+  // cycle after its last stub
+  function automatic slot_in placed_slot(gct_model model, int unsigned layers[$], int phis[$],
+                                         int zs[$], int unsigned links[$],
+                                         int unsigned cycles[$]);
+    slot_in in;
+    in = new();
+    in.threshold = 1;
+    for (int unsigned link = 0; link < NumLinks; link++) begin
+      int unsigned link_cycles[$];
+      stub_word_t stubs[$];
+      foreach (links[index]) begin
+        if (links[index] != link) continue;
+        link_cycles.push_back(cycles[index]);
+        stubs.push_back(make_stub(layers[index], model.bank[model.active].radius[layers[index]],
+                                  phis[index] / RegionPhiSpan, phis[index] % RegionPhiSpan,
+                                  zs[index]));
+      end
+      make_frame(in, link, Tag, link_cycles, stubs,
+                 link_cycles.size() > 0 ? link_cycles[$] + 1 : 1, 1'b0);
+    end
+    return in;
+  endfunction
+
+  // the track words that share at least two stubs with a track, which must be exactly one
+  function automatic int sent_once(slot_out out, int unsigned links[$], int unsigned cycles[$],
+                                   int unsigned first, int unsigned count);
+    int found;
+    found = -1;
+    foreach (out.sent[index]) begin
+      int unsigned shared;
+      shared = 0;
+      for (int unsigned stub = first; stub < first + count; stub++) begin
+        for (int unsigned layer = 0; layer < NumLayers; layer++) begin
+          if (out.sent[index].hit[layer] &&
+              out.sent[index].origin[layer] == origin_of(links[stub], cycles[stub]))
+            shared++;
+        end
+      end
+      if (shared < 2) continue;
+      if (found >= 0) return -2;
+      found = index;
+    end
+    return found;
+  endfunction
+
+  // track words of the regions other than 0 and 1, as one string
+  function automatic string other_words(slot_out out);
+    string text;
+    text = "";
+    foreach (out.sent[index]) begin
+      if (out.sent[index].cid.region inside {0, 1}) continue;
+      text = {text, $sformatf(" %032h", out.words[index+1])};
+    end
+    return text;
+  endfunction
+
+  // a track without an l1 stub whose l2 stub lies in region 0 and the others in region 7's upper
+  // edge band, sent once with and without a flood of region 1's lower edge band in l3 or l1
+  task automatic test_far_edge_flood(build_e build);
+    gct_model model;
+    slot_out plain;
+    slot_out flooded;
+    int unsigned layers[$];
+    int phis[$];
+    int zs[$];
+    int unsigned links[$];
+    int unsigned cycles[$];
+    string name;
+
+    for (int unsigned variant = 0; variant < 3; variant++) begin
+      int unsigned track_phi[5] = '{39, 130978, 130812, 130647, 130444};
+      int track_z[5] = '{-4225, -5818, -7796, -9774, -12193};
+      int unsigned track_cycle;
+      int plain_index;
+      int flooded_index;
+
+      name = $sformatf("%s build, variant %0d", build.name(), variant);
+      layers = {};
+      phis = {};
+      zs = {};
+      links = {};
+      cycles = {};
+
+      // the track, moved down by 100 phi units in variant 2, its l3 stub first in variant 0
+      track_cycle = variant == 2 ? 4 : 2;
+      for (int unsigned stub = 0; stub < 5; stub++) begin
+        layers.push_back(stub + 1);
+        phis.push_back(variant == 2 ? (int'(track_phi[stub]) + 131072 - 100) % 131072 :
+                       track_phi[stub]);
+        zs.push_back(track_z[stub]);
+        links.push_back(stub + 3);
+        cycles.push_back(variant == 0 && stub == 1 ? 0 : track_cycle);
+      end
+      if (variant == 0) begin
+        for (int unsigned stub = 0; stub < 3; stub++) begin
+          layers.push_back(1);
+          phis.push_back(16300 + 20 * stub);
+          zs.push_back(-710);
+          links.push_back(stub);
+          cycles.push_back(0);
+        end
+      end
+
+      model = new(build);
+      plain = model.run_slot(placed_slot(model, layers, phis, zs, links, cycles));
+
+      // 128 stubs of region 1's lower edge band, in l1 for variant 2 and l3 otherwise
+      for (int unsigned stub = 0; stub < 128; stub++) begin
+        int z;
+        layers.push_back(variant == 2 ? 0 : 2);
+        phis.push_back(16384 + (7 * stub) % 60);
+        if (variant == 2) z = (200 + (13 * stub) % 8801) * (stub % 2 ? -1 : 1);
+        else z = -1100 + (13 * stub) % 201;
+        zs.push_back(z);
+        links.push_back(8 + stub % 16);
+        cycles.push_back(stub / 16);
+      end
+      model = new(build);
+      flooded = model.run_slot(placed_slot(model, layers, phis, zs, links, cycles));
+
+      plain_index = sent_once(plain, links, cycles, 0, 5);
+      flooded_index = sent_once(flooded, links, cycles, 0, 5);
+      check(plain_index >= 0, $sformatf("%s, the track sent once", name));
+      check(flooded_index >= 0, $sformatf("%s, the track sent once beside the flood", name));
+      check(plain.words[plain_index+1] == flooded.words[flooded_index+1],
+            $sformatf("%s, the flood changes no bit of the track word", name));
+      check(other_words(plain) == other_words(flooded),
+            $sformatf("%s, the words of regions 2 to 7 kept", name));
+    end
+  endtask
+
+  // tracks that cross a region edge, sent once
+  task automatic test_edge_tracks();
+    gct_model model;
+    slot_out out;
+    int unsigned layers[$] = '{0, 1, 2, 3, 4, 5};
+    int zs[$];
+    int phis[$];
+    int unsigned links[$] = '{0, 1, 2, 3, 4, 5};
+    int unsigned cycles[$] = '{2, 2, 2, 2, 2, 2};
+
+    // l2 to l6 in region 0 and region 7 with an l4 stub refused in region 0
+    for (int choice = 0; choice < 2; choice++) begin
+      build_e build;
+      int unsigned case_layers[$] = '{1, 2, 3, 4, 5, 3, 3, 3, 3, 3};
+      int case_phis[$] = '{131011, 130878, 130712, 130547, 130344, 8000, 8100, 8200, 8300, 8400};
+      int case_zs[$] = '{-4225, -5818, -7796, -9774, -12193, 0, 0, 0, 0, 0};
+      int unsigned case_links[$] = '{3, 4, 5, 6, 7, 19, 20, 21, 22, 23};
+      int unsigned case_cycles[$] = '{4, 4, 4, 4, 4, 10, 10, 10, 10, 10};
+      build = choice ? BUILD_DISPLACED : BUILD_PROMPT;
+      model = new(build);
+      out = model.run_slot(placed_slot(model, case_layers, case_phis, case_zs, case_links,
+                                       case_cycles));
+      check(out.port_trunc[5] == 1, $sformatf("%s build, one l4 stub refused", build.name()));
+      check(sent_once(out, case_links, case_cycles, 0, 5) >= 0,
+            $sformatf("%s build, the track beside a refused stub sent once", build.name()));
+    end
+
+    // l1 in region 3 and l2 to l6 in region 2's upper edge band
+    phis = '{49303, 48910, 48454, 47885, 47316, 46617};
+    zs = '{46, -13, -80, -164, -249, -353};
+    for (int choice = 0; choice < 2; choice++) begin
+      build_e build;
+      build = choice ? BUILD_DISPLACED : BUILD_PROMPT;
+      model = new(build);
+      out = model.run_slot(placed_slot(model, layers, phis, zs, links, cycles));
+      check(sent_once(out, links, cycles, 0, 6) >= 0,
+            $sformatf("%s build, the track of l1 in region 3 sent once", build.name()));
+    end
+
+    // displaced tracks across the edge between regions 3 and 4 and between regions 1 and 2
+    model = new(BUILD_DISPLACED);
+    phis = '{63122, 63843, 64601, 65505, 66396, 67483};
+    zs = '{-1382, -2237, -3230, -4469, -5715, -7253};
+    out = model.run_slot(placed_slot(model, layers, phis, zs, links, cycles));
+    check(sent_once(out, links, cycles, 0, 6) >= 0, "the track from region 3 into region 4 sent once");
+
+    model = new(BUILD_DISPLACED);
+    phis = '{33035, 32944, 32600, 32053, 31448, 30669};
+    zs = '{422, 637, 887, 1199, 1511, 1895};
+    out = model.run_slot(placed_slot(model, layers, phis, zs, links, cycles));
+    check(sent_once(out, links, cycles, 0, 6) >= 0, "the track from region 2 into region 1 sent once");
+  endtask
+
   task automatic test_const_check();
     gct_model model;
     const_bank_t consts;
@@ -2007,6 +2192,9 @@ module tb_model;
     test_minus_half();
     test_boundary();
     test_boundary_copies();
+    test_far_edge_flood(BUILD_PROMPT);
+    test_far_edge_flood(BUILD_DISPLACED);
+    test_edge_tracks();
     test_guest_rule();
     test_merge_rule();
     test_grant();
