@@ -823,10 +823,10 @@ package gct_model_pkg;
       return mag(dphi) <= dphi_max && mag(dz) <= dz_max;
     endfunction
 
-    // Compatible pairs in (visit, outer address) order. Group 0 visits every primary inner copy
-    // with the primary outer copies, group 1 every upper-band inner copy with the primary and
-    // upper-band outer copies, group 2 the primary inner copies with the upper-band outer copies
-    // they pair with. Lower-band copies take no part.
+    // compatible pairs in (visit, outer address) order. The first group visits every primary
+    // inner copy with the primary outer copies, the second every upper-band inner copy with the
+    // primary and upper-band outer copies, the third the primary inner copies with the upper-band
+    // outer copies they pair with. Lower-band copies take no part.
     function void pair_order(int unsigned stype, stub_t inner[$], stub_t outer[$],
                              output int unsigned visits[$], output int unsigned inner_addr[$],
                              output int unsigned outer_addr[$]);
@@ -1625,8 +1625,8 @@ package gct_model_pkg;
       return best;
     endfunction
 
-    // A pair of two primary copies takes an upper-band third copy only when its window holds no
-    // primary one, and its triplet is then late.
+    // a pair of two primary copies takes an upper-band third copy only when its window holds no
+    // primary one, and its triplet is then late
     function int triplet_confirm(int unsigned stype, helix_t pair, stub_t third[$],
                                  bit primary_pair, output bit late);
       bit [NumClasses-1:0] primary, upper;
