@@ -651,11 +651,16 @@ Edge bands
 
 A stub in an edge band is stored in its home region as a primary copy and in the
 neighbouring region as a secondary copy (interface specification, section
-"Routing"). The router ranks the copies of one memory and arrival cycle with the
-primary copies first and counts the secondary copies stored in each memory and
-event. A secondary copy therefore never takes a write port from a primary copy,
-and at most 8 secondary copies are stored per memory and event, which leaves at
-least 24 of the 32 places to the primary copies.
+"Routing"). The router marks every request with its class (primary, lower band or
+upper band, from the sign of the stored phi) and ranks the requests of one memory
+and arrival cycle by class and then by link. The primary copies take the write
+ports first, and the lower band takes the odd port of those left. The count stage
+of each memory keeps the number of stored copies and one count per band, and stores
+a band copy only while its band holds fewer than 4 copies. When the lower band
+reaches its limit within a cycle, the bank multiplexers skip its refused copies, so
+the upper-band copies behind them still take consecutive addresses. A flood of one
+band therefore never takes a write port from the primary copies or from the other
+band, and at least 24 of the 32 places are left to the primary copies.
 
 A seeding engine visits its inner stubs one per cycle in three groups, each in
 address order (interface specification, section "Pairs and the issue deadline").

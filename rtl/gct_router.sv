@@ -288,10 +288,12 @@ module gct_router
 
     logic [NumLinks-1:0] req;
     logic [NumLinks-1:0] primary;
+    logic [NumLinks-1:0] upper;
 
     for (genvar l = 0; l < NumLinks; l++) begin : gen_req
       assign req[l]     = region_mask_q[l][Region] && mem_mask_q[l][Index];
       assign primary[l] = home_q[1][l] == RegionW'(Region);
+      assign upper[l]   = !copy_q[1][l].phi[PhiStoredW-1];
     end
 
     gct_router_mem #(
@@ -302,6 +304,7 @@ module gct_router
         .region_i      (RegionW'(Region)),
         .req_i         (req),
         .primary_i     (primary),
+        .upper_i       (upper),
         .count_valid_i (marker[StageCount].valid),
         .count_first_i (marker[StageCount].first),
         .write_valid_i (marker[StageWrite].valid),

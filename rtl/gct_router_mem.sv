@@ -14,10 +14,11 @@ module gct_router_mem
     input logic rst_ni,
     // verilator lint_on SYNCASYNCNET
 
-    // region of this memory, requests of one arrival cycle and their home flags
+    // region of this memory, requests of one arrival cycle, their home flags and edge bands
     input logic [ RegionW-1:0] region_i,
     input logic [NumLinks-1:0] req_i,
     input logic [NumLinks-1:0] primary_i,
+    input logic [NumLinks-1:0] upper_i,
 
     // pipeline position of the count and write stages
     input logic count_valid_i,
@@ -41,124 +42,172 @@ module gct_router_mem
   localparam int unsigned GroupCountW = $clog2(GroupSize + 1);
   localparam int unsigned RankW = $clog2(PortLimit + 1);
   localparam int unsigned ReqCountW = $clog2(NumLinks + 1);
-  localparam int unsigned SecondaryW = $clog2(SecondaryLimit + 1);
+  localparam int unsigned BandCountW = $clog2(BandLimit + 1);
   localparam int unsigned BankW = $clog2(MemBanks);
   localparam int unsigned SlotW = $clog2(MemRows) + 1;
   localparam int unsigned PickW = (NumLinks > 1) ? $clog2(NumLinks) : 1;
+
+  // classes in rank order
+  localparam int unsigned NumClasses = 3;
+  localparam int unsigned ClassPrimary = 0;
+  localparam int unsigned ClassLower = 1;
+  localparam int unsigned ClassUpper = 2;
 
   function automatic logic [RankW-1:0] sat_rank(input logic [ReqCountW:0] value);
     return (32'(value) > PortLimit) ? RankW'(PortLimit) : RankW'(value);
   endfunction
 
-  // rank stage 1: prefix counts inside groups of eight links, primary and secondary apart
-  logic [NumLinks-1:0] req_q;
-  logic [NumLinks-1:0] primary_q;
+  function automatic logic [RankW-1:0] min_rank(input logic [RankW-1:0] a,
+                                                input logic [RankW-1:0] b);
+    return (a < b) ? a : b;
+  endfunction
+
+  // rank stage 1: prefix counts of every class inside groups of eight links
+  logic [NumClasses-1:0][NumLinks-1:0] member_d, member_q;
   logic [NumLinks-1:0][RankW-1:0] local_rank_d, local_rank_q;
-  logic [NumGroups-1:0][GroupCountW-1:0] group_primary_d, group_primary_q;
-  logic [NumGroups-1:0][GroupCountW-1:0] group_secondary_d, group_secondary_q;
+  logic [NumGroups-1:0][NumClasses-1:0][GroupCountW-1:0] group_count_d, group_count_q;
+
+  assign member_d[ClassPrimary] = req_i & primary_i;
+  assign member_d[ClassLower]   = req_i & ~primary_i & ~upper_i;
+  assign member_d[ClassUpper]   = req_i & ~primary_i & upper_i;
 
   always_comb begin
     for (int g = 0; g < NumGroups; g++) begin
-      logic [GroupCountW-1:0] primary_running;
-      logic [GroupCountW-1:0] secondary_running;
-      primary_running   = '0;
-      secondary_running = '0;
+      logic [NumClasses-1:0][GroupCountW-1:0] running;
+      running = '0;
       for (int i = g * GroupSize; i < (g + 1) * GroupSize && i < NumLinks; i++) begin
-        local_rank_d[i] =
-            sat_rank((ReqCountW + 1)'(primary_i[i] ? primary_running : secondary_running));
-        primary_running = primary_running + GroupCountW'(req_i[i] && primary_i[i]);
-        secondary_running = secondary_running + GroupCountW'(req_i[i] && !primary_i[i]);
+        local_rank_d[i] = '0;
+        for (int c = 0; c < NumClasses; c++) begin
+          if (member_d[c][i]) begin
+            local_rank_d[i] = sat_rank((ReqCountW + 1)'(running[c]));
+          end
+          running[c] = running[c] + GroupCountW'(member_d[c][i]);
+        end
       end
-      group_primary_d[g]   = primary_running;
-      group_secondary_d[g] = secondary_running;
+      group_count_d[g] = running;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      req_q             <= '0;
-      primary_q         <= '0;
-      local_rank_q      <= '0;
-      group_primary_q   <= '0;
-      group_secondary_q <= '0;
+      member_q      <= '0;
+      local_rank_q  <= '0;
+      group_count_q <= '0;
     end else begin
-      req_q             <= req_i;
-      primary_q         <= primary_i;
-      local_rank_q      <= local_rank_d;
-      group_primary_q   <= group_primary_d;
-      group_secondary_q <= group_secondary_d;
+      member_q      <= member_d;
+      local_rank_q  <= local_rank_d;
+      group_count_q <= group_count_d;
     end
   end
 
-  // rank stage 2: group offsets, secondary ranks after the primary total, one-hot rank vectors
-  logic [PortLimit-1:0][NumLinks-1:0] ranked_d, ranked_q;
-  logic [ReqCountW-1:0] primary_total;
+  // rank stage 2: class totals, port shares and the one-hot vectors of the taken positions
+  logic [NumClasses-1:0][ReqCountW-1:0] class_total;
+  logic [NumClasses-1:0][RankW-1:0] share;
+  logic [NumClasses-1:0][RankW-1:0] base;
+  logic [RankW-1:0] free_ports;
   logic [ReqCountW-1:0] total;
-  logic [RankW-1:0] accepted_d, accepted_q;
-  logic [RankW-1:0] primary_accepted_d, primary_accepted_q;
+  logic [PortLimit-1:0][NumLinks-1:0] ranked_d, ranked_q;
+  logic [NumClasses-1:0][RankW-1:0] taken_d, taken_q;
+  logic [RankW-1:0] taken_total_d, taken_total_q;
   logic [ReqCountW-1:0] port_refused_d, port_refused_q;
   logic [ReqCountW-1:0] total_q;
 
   always_comb begin
-    primary_total = '0;
+    class_total = '0;
     for (int g = 0; g < NumGroups; g++) begin
-      primary_total = primary_total + ReqCountW'(group_primary_q[g]);
+      for (int c = 0; c < NumClasses; c++) begin
+        class_total[c] = class_total[c] + ReqCountW'(group_count_q[g][c]);
+      end
     end
+    total = class_total[ClassPrimary] + class_total[ClassLower] + class_total[ClassUpper];
+  end
+
+  // the lower band takes the odd port left by the primary copies
+  always_comb begin
+    taken_d[ClassPrimary] = sat_rank((ReqCountW + 1)'(class_total[ClassPrimary]));
+    free_ports            = RankW'(PortLimit) - taken_d[ClassPrimary];
+    share[ClassPrimary]   = RankW'(PortLimit);
+    share[ClassLower]     = (free_ports + RankW'(1)) >> 1;
+    share[ClassUpper]     = free_ports >> 1;
+    for (int c = ClassLower; c < NumClasses; c++) begin
+      taken_d[c] = (class_total[c] < ReqCountW'(share[c])) ? RankW'(class_total[c]) : share[c];
+    end
+    base[ClassPrimary] = '0;
+    base[ClassLower]   = taken_d[ClassPrimary];
+    base[ClassUpper]   = taken_d[ClassPrimary] + taken_d[ClassLower];
   end
 
   always_comb begin
-    logic [ReqCountW-1:0] primary_offset;
-    logic [ReqCountW-1:0] secondary_offset;
-    primary_offset   = '0;
-    secondary_offset = primary_total;
-    ranked_d         = '0;
+    logic [NumClasses-1:0][ReqCountW-1:0] offset;
+    offset   = '0;
+    ranked_d = '0;
     for (int g = 0; g < NumGroups; g++) begin
       for (int i = g * GroupSize; i < (g + 1) * GroupSize && i < NumLinks; i++) begin
+        logic [ReqCountW-1:0] link_offset;
+        logic [RankW-1:0] link_share;
+        logic [RankW-1:0] link_base;
         logic [RankW-1:0] rank;
-        rank = sat_rank((ReqCountW + 1)'(primary_q[i] ? primary_offset : secondary_offset) +
-                        (ReqCountW + 1)'(local_rank_q[i]));
-        for (int r = 0; r < PortLimit; r++) begin
-          ranked_d[r][i] = req_q[i] && 32'(rank) == r;
+        logic [RankW-1:0] position;
+        link_offset = '0;
+        link_share  = '0;
+        link_base   = '0;
+        for (int c = 0; c < NumClasses; c++) begin
+          if (member_q[c][i]) begin
+            link_offset = offset[c];
+            link_share  = share[c];
+            link_base   = base[c];
+          end
+        end
+        rank = sat_rank((ReqCountW + 1)'(link_offset) + (ReqCountW + 1)'(local_rank_q[i]));
+        position = link_base + rank;
+        for (int t = 0; t < PortLimit; t++) begin
+          ranked_d[t][i] = rank < link_share && 32'(position) == t;
         end
       end
-      primary_offset   = primary_offset + ReqCountW'(group_primary_q[g]);
-      secondary_offset = secondary_offset + ReqCountW'(group_secondary_q[g]);
+      for (int c = 0; c < NumClasses; c++) begin
+        offset[c] = offset[c] + ReqCountW'(group_count_q[g][c]);
+      end
     end
-    total = secondary_offset;
   end
 
-  assign accepted_d         = sat_rank((ReqCountW + 1)'(total));
-  assign primary_accepted_d = sat_rank((ReqCountW + 1)'(primary_total));
-  assign port_refused_d     = total - ReqCountW'(accepted_d);
+  assign taken_total_d  = taken_d[ClassPrimary] + taken_d[ClassLower] + taken_d[ClassUpper];
+  assign port_refused_d = total - ReqCountW'(taken_total_d);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ranked_q           <= '0;
-      accepted_q         <= '0;
-      primary_accepted_q <= '0;
-      port_refused_q     <= '0;
-      total_q            <= '0;
+      ranked_q       <= '0;
+      taken_q        <= '0;
+      taken_total_q  <= '0;
+      port_refused_q <= '0;
+      total_q        <= '0;
     end else begin
-      ranked_q           <= ranked_d;
-      accepted_q         <= accepted_d;
-      primary_accepted_q <= primary_accepted_d;
-      port_refused_q     <= port_refused_d;
-      total_q            <= total;
+      ranked_q       <= ranked_d;
+      taken_q        <= taken_d;
+      taken_total_q  <= taken_total_d;
+      port_refused_q <= port_refused_d;
+      total_q        <= total;
     end
   end
 
-  // count stage: running address, bank rotation and the budget
-  // Rank r lands at address count + r, so bank b takes rank (b - count) mod 4 and every
-  // stored copy of a cycle finds its bank free. The primary copies hold the low ranks, so
-  // the copies that the budget takes are always the first ranks of the cycle.
+  // count stage: running address, band counts, bank rotation and the budget
+  // Bank b takes stored copy (b - count) mod 4. When the lower band reaches its limit inside a
+  // cycle, the upper-band copies behind it can still be stored, and their banks skip the refused
+  // lower-band positions.
   logic [CountW-1:0] count_base;
-  logic [CountW-1:0] room;
-  logic [CountW-1:0] secondary_reach;
-  logic [CountW-1:0] stored;
-  logic [CountW-1:0] secondary_stored;
+  logic [BandCountW-1:0] lower_base;
+  logic [BandCountW-1:0] upper_base;
+  logic [CountW-1:0] room_full;
+  logic [RankW-1:0] room;
+  logic [BandCountW-1:0] lower_room;
+  logic [BandCountW-1:0] upper_room;
+  logic [RankW-1:0] primary_stored;
+  logic [RankW-1:0] lower_stored;
+  logic [RankW-1:0] upper_stored;
+  logic [RankW-1:0] stored;
+  logic [RankW-1:0] lower_skip;
   logic [CountW-1:0] count_d, count_q;
-  logic [SecondaryW-1:0] secondary_base;
-  logic [SecondaryW-1:0] secondary_d, secondary_q;
+  logic [BandCountW-1:0] lower_d, lower_q;
+  logic [BandCountW-1:0] upper_d, upper_q;
   logic [RankW-1:0] budget_refused_d, budget_refused_q;
   logic [PortLimit-1:0][PickW-1:0] rank_link;
   logic [MemBanks-1:0][PickW-1:0] pick_d, pick_q;
@@ -167,45 +216,66 @@ module gct_router_mem
   logic [ReqCountW-1:0] port_refused_c_q;
   logic [CountW-1:0] count_c_q;
 
-  assign count_base     = count_first_i ? '0 : count_q;
-  assign secondary_base = count_first_i ? '0 : secondary_q;
+  assign count_base = count_first_i ? '0 : count_q;
+  assign lower_base = count_first_i ? '0 : lower_q;
+  assign upper_base = count_first_i ? '0 : upper_q;
 
   always_comb begin
-    for (int r = 0; r < PortLimit; r++) begin
-      rank_link[r] = '0;
+    for (int t = 0; t < PortLimit; t++) begin
+      rank_link[t] = '0;
       for (int l = 0; l < NumLinks; l++) begin
-        rank_link[r] = rank_link[r] | (ranked_q[r][l] ? PickW'(l) : '0);
+        rank_link[t] = rank_link[t] | (ranked_q[t][l] ? PickW'(l) : '0);
       end
     end
   end
 
-  // stored copies, the least of the port, memory and secondary limits
+  // The limits are applied to the registered counts, and the first cycle of an event, which
+  // stores every taken copy, is selected last. This keeps count_first_i off the budget chain.
   always_comb begin
-    room = CountW'(MemDepth) - count_base;
-    secondary_reach = CountW'(primary_accepted_q) + CountW'(SecondaryLimit) - CountW'(secondary_base);
-    stored = CountW'(accepted_q);
-    if (secondary_reach < stored) begin
-      stored = secondary_reach;
+    room_full      = CountW'(MemDepth) - count_q;
+    room           = (room_full < CountW'(PortLimit)) ? RankW'(room_full) : RankW'(PortLimit);
+    lower_room     = BandCountW'(BandLimit) - lower_q;
+    upper_room     = BandCountW'(BandLimit) - upper_q;
+
+    primary_stored = min_rank(taken_q[ClassPrimary], room);
+    room           = room - primary_stored;
+    lower_stored   = min_rank(taken_q[ClassLower], room);
+    if (32'(lower_room) < 32'(lower_stored)) begin
+      lower_stored = RankW'(lower_room);
     end
-    if (room < stored) begin
-      stored = room;
+    room         = room - lower_stored;
+    upper_stored = min_rank(taken_q[ClassUpper], room);
+    if (32'(upper_room) < 32'(upper_stored)) begin
+      upper_stored = RankW'(upper_room);
     end
-    secondary_stored = (stored > CountW'(primary_accepted_q)) ?
-        stored - CountW'(primary_accepted_q) : '0;
+
+    if (count_first_i) begin
+      primary_stored = taken_q[ClassPrimary];
+      lower_stored   = taken_q[ClassLower];
+      upper_stored   = taken_q[ClassUpper];
+    end
+    stored     = primary_stored + lower_stored + upper_stored;
+    lower_skip = taken_q[ClassLower] - lower_stored;
   end
 
-  assign count_d          = count_base + stored;
-  assign secondary_d      = secondary_base + SecondaryW'(secondary_stored);
-  assign budget_refused_d = RankW'(CountW'(accepted_q) - stored);
+  assign count_d          = count_base + CountW'(stored);
+  assign lower_d          = lower_base + BandCountW'(lower_stored);
+  assign upper_d          = upper_base + BandCountW'(upper_stored);
+  assign budget_refused_d = taken_total_q - stored;
 
   always_comb begin
     for (int b = 0; b < MemBanks; b++) begin
-      logic [BankW-1:0] rank;
+      logic [BankW-1:0] slot;
       logic [SlotW-1:0] row;
-      rank = BankW'(b) - count_base[BankW-1:0];
-      row  = SlotW'(count_base[CountW-1:BankW]) + SlotW'(BankW'(b) < count_base[BankW-1:0]);
-      enable_d[b] = count_valid_i && CountW'(rank) < stored && 32'(row) < MemRows;
-      pick_d[b]   = rank_link[rank];
+      logic [RankW-1:0] position;
+      slot = BankW'(b) - count_base[BankW-1:0];
+      row = SlotW'(count_base[CountW-1:BankW]) + SlotW'(BankW'(b) < count_base[BankW-1:0]);
+      position = RankW'(slot);
+      if (position >= primary_stored + lower_stored) begin
+        position = position + lower_skip;
+      end
+      enable_d[b] = count_valid_i && RankW'(slot) < stored && 32'(row) < MemRows;
+      pick_d[b]   = rank_link[BankW'(position)];
       row_d[b]    = RowW'(row);
     end
   end
@@ -213,7 +283,8 @@ module gct_router_mem
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       count_q          <= '0;
-      secondary_q      <= '0;
+      lower_q          <= '0;
+      upper_q          <= '0;
       count_c_q        <= '0;
       budget_refused_q <= '0;
       port_refused_c_q <= '0;
@@ -222,8 +293,9 @@ module gct_router_mem
       row_q            <= '0;
     end else begin
       if (count_valid_i) begin
-        count_q     <= count_d;
-        secondary_q <= secondary_d;
+        count_q <= count_d;
+        lower_q <= lower_d;
+        upper_q <= upper_d;
       end
       count_c_q        <= count_d;
       budget_refused_q <= count_valid_i ? budget_refused_d : '0;
@@ -294,9 +366,15 @@ module gct_router_mem
 
   // invariants
   logic [RankW-1:0] written;
-  logic at_limit;
+  logic [RankW-1:0] free_taken;
+  logic full;
+  logic lower_full;
+  logic upper_full;
 
-  assign at_limit = secondary_d == SecondaryW'(SecondaryLimit);
+  assign free_taken = RankW'(PortLimit) - taken_q[ClassPrimary];
+  assign full       = count_d == CountW'(MemDepth);
+  assign lower_full = full || lower_d == BandCountW'(BandLimit);
+  assign upper_full = full || upper_d == BandCountW'(BandLimit);
 
   always_comb begin
     written = '0;
@@ -306,25 +384,36 @@ module gct_router_mem
   end
 
   `GCT_ASSERT(count_within_budget, count_q <= CountW'(MemDepth))
-  `GCT_ASSERT(secondary_within_limit, secondary_q <= SecondaryW'(SecondaryLimit))
-  `GCT_ASSERT(secondary_within_count, CountW'(secondary_q) <= count_q)
+  `GCT_ASSERT(lower_within_limit, lower_q <= BandCountW'(BandLimit))
+  `GCT_ASSERT(upper_within_limit, upper_q <= BandCountW'(BandLimit))
+  `GCT_ASSERT(bands_within_count, CountW'(lower_q) + CountW'(upper_q) <= count_q)
   `GCT_ASSERT(
       accept_or_count,
       count_valid_i |-> ReqCountW'(written) + port_refused_q + ReqCountW'(budget_refused_d) == total_q)
   `GCT_ASSERT(written_is_count_step, count_valid_i |-> CountW'(written) == count_d - count_base)
-  `GCT_ASSERT(secondary_is_count_step,
-              count_valid_i |-> secondary_stored == CountW'(secondary_d - secondary_base))
-  `GCT_ASSERT(
-      primary_refused_when_full,
-      count_valid_i && stored < CountW'(primary_accepted_q) |-> count_d == CountW'(MemDepth))
-  `GCT_ASSERT(budget_refused_at_limit,
-              count_valid_i && budget_refused_d != '0 |-> count_d == CountW'(MemDepth) || at_limit)
-  `GCT_ASSERT(primary_within_accepted, primary_accepted_q <= accepted_q)
+  `GCT_ASSERT(first_cycle_within_budget, count_valid_i && count_first_i |-> budget_refused_d == '0)
+  `GCT_ASSERT(taken_within_ports, taken_total_q <= RankW'(PortLimit))
+  `GCT_ASSERT(lower_share, taken_q[ClassLower] <= (free_taken + RankW'(1)) >> 1)
+  `GCT_ASSERT(upper_share, taken_q[ClassUpper] <= free_taken >> 1)
+  `GCT_ASSERT(primary_refused_when_full,
+              count_valid_i && primary_stored < taken_q[ClassPrimary] |-> full)
+  `GCT_ASSERT(lower_refused_at_limit,
+              count_valid_i && lower_stored < taken_q[ClassLower] |-> lower_full)
+  `GCT_ASSERT(upper_refused_at_limit,
+              count_valid_i && upper_stored < taken_q[ClassUpper] |-> upper_full)
 
-  for (genvar r = 0; r < PortLimit; r++) begin : gen_rank_check
-    `GCT_ASSERT(one_link_per_rank, $onehot0(ranked_q[r]))
+  for (genvar t = 0; t < PortLimit; t++) begin : gen_rank_check
+    `GCT_ASSERT(one_link_per_rank, $onehot0(ranked_q[t]))
     `GCT_ASSERT(primary_ranked_first,
-                ranked_d[r] != '0 |-> ((ranked_d[r] & primary_q) != '0) == (r < primary_total))
+                (ranked_d[t] & member_q[ClassPrimary]) != '0 |-> t < 32'(base[ClassLower]))
+    `GCT_ASSERT(lower_after_primary,
+                (ranked_d[t] & member_q[ClassLower]) != '0 |-> t >= 32'(base[ClassLower]))
+    `GCT_ASSERT(lower_before_upper,
+                (ranked_d[t] & member_q[ClassLower]) != '0 |-> t < 32'(base[ClassUpper]))
+    `GCT_ASSERT(upper_ranked_last,
+                (ranked_d[t] & member_q[ClassUpper]) != '0 |-> t >= 32'(base[ClassUpper]))
+    `GCT_ASSERT(taken_ranks_filled,
+                (ranked_d[t] != '0) == (t < 32'(base[ClassUpper]) + 32'(taken_d[ClassUpper])))
   end
 
 endmodule

@@ -134,6 +134,8 @@ module gct_router_check
   // destination memories of every stub, from the routing rules
   logic  [NumLinks-1:0][NumMemories-1:0] select;
   logic  [NumLinks-1:0][NumMemories-1:0] select_primary;
+  logic  [NumLinks-1:0][NumMemories-1:0] select_lower;
+  logic  [NumLinks-1:0][NumMemories-1:0] select_upper;
   logic  [NumLinks-1:0]                  unrouted;
   stub_t                                 stored         [NumLinks][NumMemories];
 
@@ -185,6 +187,8 @@ module gct_router_check
         select[l][m] = active_q && replay_valid_i[l] && (home_hit || below_hit || above_hit)
                        && index_hit;
         select_primary[l][m] = select[l][m] && home_hit;
+        select_lower[l][m] = select[l][m] && !home_hit && above_hit;
+        select_upper[l][m] = select[l][m] && !home_hit && below_hit;
 
         if (home_hit) begin
           phi = PhiStoredW'(local_phi);
@@ -206,59 +210,83 @@ module gct_router_check
   end
 
   // copies offered, refused and accepted in the event being replayed
-  logic [ CopyW-1:0] offered_q     [NumMemories];
-  logic [ CopyW-1:0] port_q        [NumMemories];
-  logic [ CopyW-1:0] budget_q      [NumMemories];
-  logic [CountW-1:0] accepted_q    [NumMemories];
-  logic [CountW-1:0] secondary_q   [NumMemories];
-  logic [ CopyW-1:0] offered_d     [NumMemories];
-  logic [ CopyW-1:0] port_d        [NumMemories];
-  logic [ CopyW-1:0] budget_d      [NumMemories];
-  logic [CountW-1:0] accepted_d    [NumMemories];
-  logic [CountW-1:0] secondary_d   [NumMemories];
-  logic [CountW-1:0] accepted_base [NumMemories];
-  logic [CountW-1:0] secondary_base[NumMemories];
-  logic [ CopyW-1:0] unrouted_q;
-  logic [ CopyW-1:0] unrouted_d;
+  logic [     CopyW-1:0] offered_q    [NumMemories];
+  logic [     CopyW-1:0] port_q       [NumMemories];
+  logic [     CopyW-1:0] budget_q     [NumMemories];
+  logic [    CountW-1:0] accepted_q   [NumMemories];
+  logic [    CountW-1:0] lower_q      [NumMemories];
+  logic [    CountW-1:0] upper_q      [NumMemories];
+  logic [     CopyW-1:0] offered_d    [NumMemories];
+  logic [     CopyW-1:0] port_d       [NumMemories];
+  logic [     CopyW-1:0] budget_d     [NumMemories];
+  logic [    CountW-1:0] accepted_d   [NumMemories];
+  logic [    CountW-1:0] lower_d      [NumMemories];
+  logic [    CountW-1:0] upper_d      [NumMemories];
+  logic [    CountW-1:0] accepted_base[NumMemories];
+  logic [    CountW-1:0] lower_base   [NumMemories];
+  logic [    CountW-1:0] upper_base   [NumMemories];
+  logic [LinkCountW-1:0] primary_kept [NumMemories];
+  logic [LinkCountW-1:0] lower_kept   [NumMemories];
+  logic [    CountW-1:0] lower_ports  [NumMemories];
+  logic [    CountW-1:0] upper_ports  [NumMemories];
+  logic [     CopyW-1:0] unrouted_q;
+  logic [     CopyW-1:0] unrouted_d;
 
-  // primary copies take the ports and places ahead of the secondary ones of their cycle
+  // primary copies take the ports first, the lower band the odd one of those left
   always_comb begin
     for (int m = 0; m < NumMemories; m++) begin
       int unsigned primaries;
-      int unsigned secondaries;
+      int unsigned lowers;
+      int unsigned uppers;
+      int unsigned free;
       int unsigned primary_taken;
-      int unsigned secondary_taken;
+      int unsigned lower_taken;
+      int unsigned upper_taken;
       int unsigned primary_stored;
-      int unsigned secondary_stored;
+      int unsigned lower_stored;
+      int unsigned upper_stored;
       int unsigned room;
-      int unsigned secondary_room;
+      int unsigned band_room;
 
-      primaries   = 0;
-      secondaries = 0;
+      primaries = 0;
+      lowers    = 0;
+      uppers    = 0;
       for (int l = 0; l < NumLinks; l++) begin
         primaries += 32'(select_primary[l][m]);
-        secondaries += 32'(select[l][m] && !select_primary[l][m]);
+        lowers += 32'(select_lower[l][m]);
+        uppers += 32'(select_upper[l][m]);
       end
       primary_taken = (primaries > PortLimit) ? PortLimit : primaries;
-      secondary_taken = (secondaries > PortLimit - primary_taken) ? PortLimit - primary_taken
-                                                                  : secondaries;
+      free = PortLimit - primary_taken;
+      lower_ports[m] = CountW'((free + 1) / 2);
+      upper_ports[m] = CountW'(free / 2);
+      lower_taken = (lowers > 32'(lower_ports[m])) ? 32'(lower_ports[m]) : lowers;
+      upper_taken = (uppers > 32'(upper_ports[m])) ? 32'(upper_ports[m]) : uppers;
       accepted_base[m] = first ? '0 : accepted_q[m];
-      secondary_base[m] = first ? '0 : secondary_q[m];
+      lower_base[m] = first ? '0 : lower_q[m];
+      upper_base[m] = first ? '0 : upper_q[m];
 
       room = MemDepth - 32'(accepted_base[m]);
       primary_stored = (primary_taken > room) ? room : primary_taken;
       room = room - primary_stored;
-      secondary_room = SecondaryLimit - 32'(secondary_base[m]);
-      secondary_room = (secondary_room > room) ? room : secondary_room;
-      secondary_stored = (secondary_taken > secondary_room) ? secondary_room : secondary_taken;
+      band_room = BandLimit - 32'(lower_base[m]);
+      band_room = (band_room > room) ? room : band_room;
+      lower_stored = (lower_taken > band_room) ? band_room : lower_taken;
+      room = room - lower_stored;
+      band_room = BandLimit - 32'(upper_base[m]);
+      band_room = (band_room > room) ? room : band_room;
+      upper_stored = (upper_taken > band_room) ? band_room : upper_taken;
+      primary_kept[m] = LinkCountW'(primary_stored);
+      lower_kept[m] = LinkCountW'(lower_stored);
 
-      offered_d[m] = (first ? '0 : offered_q[m]) + CopyW'(primaries + secondaries);
-      port_d[m] = (first ? '0 : port_q[m])
-                  + CopyW'(primaries + secondaries - primary_taken - secondary_taken);
-      budget_d[m] = (first ? '0 : budget_q[m]) + CopyW'(primary_taken + secondary_taken)
-                    - CopyW'(primary_stored + secondary_stored);
-      accepted_d[m] = accepted_base[m] + CountW'(primary_stored + secondary_stored);
-      secondary_d[m] = secondary_base[m] + CountW'(secondary_stored);
+      offered_d[m] = (first ? '0 : offered_q[m]) + CopyW'(primaries + lowers + uppers);
+      port_d[m] = (first ? '0 : port_q[m]) + CopyW'(primaries + lowers + uppers - primary_taken
+                                                    - lower_taken - upper_taken);
+      budget_d[m] = (first ? '0 : budget_q[m]) + CopyW'(primary_taken + lower_taken + upper_taken)
+                    - CopyW'(primary_stored + lower_stored + upper_stored);
+      accepted_d[m] = accepted_base[m] + CountW'(primary_stored + lower_stored + upper_stored);
+      lower_d[m] = lower_base[m] + CountW'(lower_stored);
+      upper_d[m] = upper_base[m] + CountW'(upper_stored);
     end
     unrouted_d = (first ? '0 : unrouted_q) + CopyW'($countones(unrouted));
   end
@@ -267,19 +295,21 @@ module gct_router_check
     if (!rst_ni) begin
       unrouted_q <= '0;
       for (int m = 0; m < NumMemories; m++) begin
-        offered_q[m]   <= '0;
-        port_q[m]      <= '0;
-        budget_q[m]    <= '0;
-        accepted_q[m]  <= '0;
-        secondary_q[m] <= '0;
+        offered_q[m]  <= '0;
+        port_q[m]     <= '0;
+        budget_q[m]   <= '0;
+        accepted_q[m] <= '0;
+        lower_q[m]    <= '0;
+        upper_q[m]    <= '0;
       end
     end else if (active_q) begin
-      unrouted_q  <= unrouted_d;
-      offered_q   <= offered_d;
-      port_q      <= port_d;
-      budget_q    <= budget_d;
-      accepted_q  <= accepted_d;
-      secondary_q <= secondary_d;
+      unrouted_q <= unrouted_d;
+      offered_q  <= offered_d;
+      port_q     <= port_d;
+      budget_q   <= budget_d;
+      accepted_q <= accepted_d;
+      lower_q    <= lower_d;
+      upper_q    <= upper_d;
     end
   end
 
@@ -401,13 +431,17 @@ module gct_router_check
   logic                     follow_arrives;
   logic                     follow_hit;
   logic    [LinkCountW-1:0] follow_rank;
-  logic    [LinkCountW-1:0] follow_secondary_rank;
+  logic                     follow_lower;
+  logic                     follow_upper;
+  logic                     follow_other_full;
+  logic                     follow_other_full_q;
+  logic                     follow_lower_q;
   logic    [    CountW-1:0] follow_addr;
   logic                     follow_accepted;
   logic    [  MemBanks-1:0] follow_match;
   logic    [  MemBanks-1:0] follow_origin;
   stub_t                    follow_stored;
-  mem_wr_t                  follow_write          [MemBanks];
+  mem_wr_t                  follow_write        [MemBanks];
 
   assign follow_out = (follow_q == FOLLOW_INPUT && !count_due_q) || follow_q == FOLLOW_CLOSE;
   assign follow_armed = follow_q != FOLLOW_IDLE && follow_offered_q && follow_accepted_q;
@@ -416,47 +450,60 @@ module gct_router_check
   // the followed link and memory are picked by loops, an index would make a memory
   always_comb begin
     logic [CountW-1:0] base;
-    logic [CountW-1:0] secondary_start;
+    logic [CountW-1:0] ahead;
+    logic [CountW-1:0] ports;
+    logic [CountW-1:0] band_base;
     logic              primary;
 
-    follow_hit            = 1'b0;
-    follow_rank           = '0;
-    follow_secondary_rank = '0;
-    follow_stored         = '0;
-    base                  = '0;
-    secondary_start       = '0;
-    primary               = 1'b0;
+    follow_hit        = 1'b0;
+    follow_rank       = '0;
+    follow_stored     = '0;
+    follow_lower      = 1'b0;
+    follow_upper      = 1'b0;
+    follow_other_full = 1'b0;
+    base              = '0;
+    ahead             = '0;
+    ports             = '0;
+    band_base         = '0;
+    primary           = 1'b0;
     for (int m = 0; m < NumMemories; m++) begin
       if (MemIdxW'(m) == follow_mem_q) begin
-        base            = accepted_base[m];
-        secondary_start = secondary_base[m];
         for (int l = 0; l < NumLinks; l++) begin
           if (LinkIdxW'(l) == follow_link_q) begin
             follow_hit    = select[l][m];
             follow_stored = stored[l][m];
             primary       = select_primary[l][m];
+            follow_lower  = select_lower[l][m];
+            follow_upper  = select_upper[l][m];
           end
         end
         for (int l = 0; l < NumLinks; l++) begin
-          if (primary) begin
-            if (LinkIdxW'(l) < follow_link_q) begin
-              follow_rank += LinkCountW'(select_primary[l][m]);
-            end
-          end else begin
-            if (LinkIdxW'(l) < follow_link_q) begin
-              follow_secondary_rank += LinkCountW'(select[l][m] && !select_primary[l][m]);
-            end
-            follow_rank += LinkCountW'(select_primary[l][m]);
+          if (LinkIdxW'(l) < follow_link_q) begin
+            follow_rank += LinkCountW'((primary && select_primary[l][m])
+                                       || (follow_lower && select_lower[l][m])
+                                       || (follow_upper && select_upper[l][m]));
           end
         end
-        follow_rank += follow_secondary_rank;
+        base = accepted_base[m];
+        if (primary) begin
+          ports = CountW'(PortLimit);
+        end else if (follow_lower) begin
+          ahead             = CountW'(primary_kept[m]);
+          ports             = lower_ports[m];
+          band_base         = lower_base[m];
+          follow_other_full = 32'(upper_base[m]) == BandLimit;
+        end else begin
+          ahead             = CountW'(primary_kept[m]) + CountW'(lower_kept[m]);
+          ports             = upper_ports[m];
+          band_base         = upper_base[m];
+          follow_other_full = 32'(lower_base[m]) == BandLimit;
+        end
       end
     end
-    follow_addr = base + CountW'(follow_rank);
-    follow_accepted = follow_hit && 32'(follow_rank) < PortLimit
-                      && 32'(base) + 32'(follow_rank) < MemDepth
-                      && (primary
-                      || 32'(secondary_start) + 32'(follow_secondary_rank) < SecondaryLimit);
+    follow_addr = base + ahead + CountW'(follow_rank);
+    follow_accepted = follow_hit && 32'(follow_rank) < 32'(ports)
+                      && 32'(base) + 32'(ahead) + 32'(follow_rank) < MemDepth
+                      && (primary || 32'(band_base) + 32'(follow_rank) < BandLimit);
 
     for (int b = 0; b < MemBanks; b++) begin
       follow_write[b] = '0;
@@ -505,8 +552,10 @@ module gct_router_check
       {follow_link_q, follow_cycle_q, follow_mem_q} <= next_pick_q[PickW-2:0];
     end
     if (follow_arrives) begin
-      follow_addr_q <= follow_addr;
-      follow_data_q <= follow_stored;
+      follow_addr_q       <= follow_addr;
+      follow_data_q       <= follow_stored;
+      follow_lower_q      <= follow_lower;
+      follow_other_full_q <= follow_other_full;
     end
   end
 
@@ -559,14 +608,20 @@ module gct_router_check
 
   `GCT_FORMAL_COVER(budget_refused, rpt_valid_o && rpt_budget_trunc_o[0] != '0)
   `GCT_FORMAL_COVER(
-      secondary_refused,
+      band_refused,
       rpt_valid_o && rpt_budget_trunc_o[0] != '0 && 32'(held_accepted_q[0]) < MemDepth)
   `GCT_FORMAL_COVER(
       follow_stored_last,
       |follow_match && follow_addr_q == CountW'(MemDepth - 1) && !follow_data_q.primary)
   `GCT_FORMAL_COVER(follow_refused, follow_closed_refused)
   `GCT_FORMAL_COVER(
-      follow_secondary_refused,
+      follow_band_refused,
       follow_closed_refused && !follow_data_q.primary && 32'(follow_addr_q) < MemDepth)
+
+  // a copy of one band stored after the other band of its memory reached its limit
+  `GCT_FORMAL_COVER(follow_lower_past_upper, |follow_match && follow_lower_q && follow_other_full_q)
+  `GCT_FORMAL_COVER(
+      follow_upper_past_lower,
+      |follow_match && !follow_lower_q && !follow_data_q.primary && follow_other_full_q)
 
 endmodule

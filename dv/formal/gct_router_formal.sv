@@ -101,11 +101,12 @@ module gct_router_formal
   localparam int unsigned CopyW = $clog2(NumLinks * SlotCycles + 1);
   localparam int unsigned WriteCountW = $clog2(MemBanks + 1);
 
-  logic [CopyW-1:0] accepted_line [   CountStage] [NumMemories];
-  logic [CopyW-1:0] secondary_line[   CountStage] [NumMemories];
-  logic [CopyW-1:0] port_line     [   WriteStage] [NumMemories];
-  logic [CopyW-1:0] budget_line   [   WriteStage] [NumMemories];
-  logic [CopyW-1:0] unrouted_line [UnroutedStage];
+  logic [CopyW-1:0] accepted_line[   CountStage] [NumMemories];
+  logic [CopyW-1:0] lower_line   [   CountStage] [NumMemories];
+  logic [CopyW-1:0] upper_line   [   CountStage] [NumMemories];
+  logic [CopyW-1:0] port_line    [   WriteStage] [NumMemories];
+  logic [CopyW-1:0] budget_line  [   WriteStage] [NumMemories];
+  logic [CopyW-1:0] unrouted_line[UnroutedStage];
   logic             reload;
   logic [      1:0] ahead_q;
 
@@ -118,8 +119,9 @@ module gct_router_formal
       unrouted_line <= '{default: '0};
       for (int m = 0; m < NumMemories; m++) begin
         for (int k = 0; k < CountStage; k++) begin
-          accepted_line[k][m]  <= '0;
-          secondary_line[k][m] <= '0;
+          accepted_line[k][m] <= '0;
+          lower_line[k][m]    <= '0;
+          upper_line[k][m]    <= '0;
         end
         for (int k = 0; k < WriteStage; k++) begin
           port_line[k][m]   <= '0;
@@ -133,13 +135,15 @@ module gct_router_formal
         unrouted_line[k] <= unrouted_line[k-1];
       end
       for (int m = 0; m < NumMemories; m++) begin
-        accepted_line[0][m]  <= CopyW'(u_check.accepted_q[m]);
-        secondary_line[0][m] <= CopyW'(u_check.secondary_q[m]);
-        port_line[0][m]      <= u_check.port_q[m];
-        budget_line[0][m]    <= u_check.budget_q[m];
+        accepted_line[0][m] <= CopyW'(u_check.accepted_q[m]);
+        lower_line[0][m]    <= CopyW'(u_check.lower_q[m]);
+        upper_line[0][m]    <= CopyW'(u_check.upper_q[m]);
+        port_line[0][m]     <= u_check.port_q[m];
+        budget_line[0][m]   <= u_check.budget_q[m];
         for (int k = 1; k < CountStage; k++) begin
-          accepted_line[k][m]  <= accepted_line[k-1][m];
-          secondary_line[k][m] <= secondary_line[k-1][m];
+          accepted_line[k][m] <= accepted_line[k-1][m];
+          lower_line[k][m]    <= lower_line[k-1][m];
+          upper_line[k][m]    <= upper_line[k-1][m];
         end
         for (int k = 1; k < WriteStage; k++) begin
           port_line[k][m]   <= port_line[k-1][m];
@@ -237,9 +241,10 @@ module gct_router_formal
     `GCT_FORMAL_ASSERT(
         lemma_count, 1'b1,
         32'(u_router.gen_mem[m].u_mem.count_q) == 32'(accepted_line[CountStage-1][m]))
-    `GCT_FORMAL_ASSERT(
-        lemma_secondary_count, 1'b1,
-        32'(u_router.gen_mem[m].u_mem.secondary_q) == 32'(secondary_line[CountStage-1][m]))
+    `GCT_FORMAL_ASSERT(lemma_lower_count, 1'b1,
+                       32'(u_router.gen_mem[m].u_mem.lower_q) == 32'(lower_line[CountStage-1][m]))
+    `GCT_FORMAL_ASSERT(lemma_upper_count, 1'b1,
+                       32'(u_router.gen_mem[m].u_mem.upper_q) == 32'(upper_line[CountStage-1][m]))
     `GCT_FORMAL_ASSERT(lemma_refused, 1'b1,
                        32'(u_router.gen_mem[m].u_mem.port_acc_q) == 32'(port_line[WriteStage-1][m])
                        && 32'(u_router.gen_mem[m].u_mem.budget_acc_q)
@@ -248,9 +253,10 @@ module gct_router_formal
                        32'(u_check.offered_q[m]) == 32'(u_check.port_q[m])
                        + 32'(u_check.budget_q[m]) + 32'(u_check.accepted_q[m])
                        && 32'(u_check.accepted_q[m]) <= MemDepth)
-    `GCT_FORMAL_ASSERT(lemma_secondary, 1'b1,
-                       32'(u_check.secondary_q[m]) <= SecondaryLimit
-                       && u_check.secondary_q[m] <= u_check.accepted_q[m])
+    `GCT_FORMAL_ASSERT(lemma_band, 1'b1,
+                       32'(u_check.lower_q[m]) <= BandLimit && 32'(u_check.upper_q[m]) <= BandLimit
+                       && 32'(u_check.lower_q[m]) + 32'(u_check.upper_q[m])
+                       <= 32'(u_check.accepted_q[m]))
     `GCT_FORMAL_ASSERT(lemma_offered_bound, 1'b1,
                        32'(u_check.offered_q[m]) <= NumLinks * SlotCycles
                        && (!u_check.active_q || u_check.arrival_q == '0

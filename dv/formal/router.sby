@@ -13,7 +13,9 @@ timeout 600
 vcd off
 
 [engines]
-smtbmc yices
+prove: smtbmc yices
+# yices takes several times as long as bitwuzla to reach the covers of the band limits
+cover: smtbmc bitwuzla
 
 [script]
 read_slang -DFORMAL -I. gct_pkg.sv gct_const_pkg.sv gct_router_mem.sv gct_table_copy.sv gct_router.sv gct_formal_reset.sv gct_router_check.sv gct_router_formal.sv --top gct_router_formal

@@ -16,7 +16,7 @@ hierarchy -top gct_router_mem_stored
 proc
 flatten
 cd gct_router_mem_stored
-expose -input w:u_mem.ranked_q w:u_mem.accepted_q w:u_mem.primary_accepted_q w:u_mem.count_q w:u_mem.secondary_q
+expose -input w:u_mem.ranked_q w:u_mem.taken_q w:u_mem.taken_total_q w:u_mem.count_q w:u_mem.lower_q w:u_mem.upper_q
 select -set target o:wr_o
 delete @target %ci* %n
 cd ..

@@ -7,6 +7,7 @@ module gct_router_mem_stored
     input logic [ RegionW-1:0] region_i,
     input logic [NumLinks-1:0] req_i,
     input logic [NumLinks-1:0] primary_i,
+    input logic [NumLinks-1:0] upper_i,
 
     input logic count_valid_i,
     input logic count_first_i,
@@ -31,6 +32,7 @@ module gct_router_mem_stored
       .region_i      (region_i),
       .req_i         (req_i),
       .primary_i     (primary_i),
+      .upper_i       (upper_i),
       .count_valid_i (count_valid_i),
       .count_first_i (count_first_i),
       .write_valid_i (write_valid_i),

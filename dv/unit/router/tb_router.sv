@@ -158,7 +158,8 @@ module tb_router;
     return make_stub(layer, region, rnd_range(3000, 12000), rnd_range(-3000, 3000));
   endfunction
 
-  // one stub whose secondary copy lands in region 2, layer L3, from region 1 or region 3
+  // one stub whose secondary copy lands in region 2, layer L3, in the lower band from region 1 or
+  // in the upper band from region 3
   function automatic stub_word_t neighbour_stub(int edge_band, bit from_below);
     if (from_below) return make_stub(2, 1, rnd_range(LocalRange - edge_band, LocalRange - 1), 0);
     return make_stub(2, 3, rnd_range(0, edge_band - 1), 0);
@@ -246,7 +247,7 @@ module tb_router;
         ev_note[e] = "empty";
       end
       9: begin
-        ev_note[e] = "secondary copies on low links, primary copies on high links";
+        ev_note[e] = "band copies on low links, primary copies on high links";
         for (int l = 0; l < 4; l++) put(e, 3, l, neighbour_stub(edge_band, 1'b1));
         for (int l = 20; l < 23; l++) put(e, 3, l, plain_stub(2, 2));
         for (int l = 0; l < 2; l++) put(e, 4, l, neighbour_stub(edge_band, 1'b0));
@@ -255,7 +256,7 @@ module tb_router;
         for (int l = 10; l < 12; l++) put(e, 5, l, plain_stub(2, 2));
       end
       10: begin
-        ev_note[e] = "twelve secondary copies and then primary ones";
+        ev_note[e] = "twelve band copies and then primary ones";
         for (int c = 0; c < 12; c++) begin
           put(e, c, (5 * c) % num_links, neighbour_stub(edge_band, c[0]));
         end
@@ -265,11 +266,34 @@ module tb_router;
         for (int l = 0; l < 5; l++) put(e, 15, l, neighbour_stub(edge_band, 1'b0));
       end
       12: begin
-        ev_note[e] = "secondary limit and then the budget";
+        ev_note[e] = "band limit and then the budget";
         for (int c = 0; c < 16; c++) begin
           for (int l = 0; l < 3; l++) put(e, c, l, neighbour_stub(edge_band, 1'b1));
           for (int l = 12; l < 14; l++) put(e, c, l, plain_stub(2, 2));
         end
+      end
+      13: begin
+        ev_note[e] = "upper-band flood, then a lower-band copy";
+        for (int c = 0; c < 3; c++) begin
+          for (int l = 0; l < 4; l++) put(e, c, l, neighbour_stub(edge_band, 1'b0));
+        end
+        put(e, 2, 4, neighbour_stub(edge_band, 1'b1));
+      end
+      14: begin
+        ev_note[e] = "lower-band flood, then upper-band copies";
+        for (int l = 0; l < 4; l++) put(e, 0, l, neighbour_stub(edge_band, 1'b1));
+        put(e, 1, 9, neighbour_stub(edge_band, 1'b1));
+        for (int c = 2; c < 5; c++) begin
+          for (int l = 0; l < 2; l++) put(e, c, l, neighbour_stub(edge_band, 1'b0));
+          for (int l = 2; l < 4; l++) put(e, c, l, neighbour_stub(edge_band, 1'b1));
+        end
+        put(e, 4, 20, plain_stub(2, 2));
+      end
+      16: begin
+        ev_note[e] = "one primary, three lower-band and three upper-band copies";
+        for (int l = 0; l < 3; l++) put(e, 3, l, neighbour_stub(edge_band, 1'b0));
+        for (int l = 3; l < 6; l++) put(e, 3, l, neighbour_stub(edge_band, 1'b1));
+        put(e, 3, 23, plain_stub(2, 2));
       end
       default: begin
         int density;
@@ -283,13 +307,13 @@ module tb_router;
     endcase
   endfunction
 
-  // closed-form expectations, the primary copies of a cycle ranked ahead of the secondary ones
+  // closed-form expectations, the copies of a cycle ranked primary, lower band, upper band
   function automatic void model_event(int e);
     int edge_band;
     int z_band;
-    int cycle_copies[NM];
+    int cycle_copies[NM][3];
     int accepted[NM];
-    int secondary[NM];
+    int band_stored[NM][3];
     edge_band = ev_edge[e];
     z_band = ev_band[e];
     exp_unrouted[e] = 0;
@@ -298,11 +322,13 @@ module tb_router;
       exp_port[e][m]   = 0;
       exp_budget[e][m] = 0;
       accepted[m]      = 0;
-      secondary[m]     = 0;
+      for (int k = 0; k < 3; k++) band_stored[m][k] = 0;
     end
     for (int c = 0; c < num_cycles; c++) begin
-      for (int m = 0; m < num_mems; m++) cycle_copies[m] = 0;
-      for (int pass = 0; pass < 2; pass++) begin
+      for (int m = 0; m < num_mems; m++) begin
+        for (int k = 0; k < 3; k++) cycle_copies[m][k] = 0;
+      end
+      for (int pass = 0; pass < 3; pass++) begin
         for (int l = 0; l < num_links; l++) begin
           stub_word_t w;
           int k;
@@ -348,9 +374,13 @@ module tb_router;
             nhalves   = 1;
           end
           for (int i = 0; i < nregions; i++) begin
-            if ((i == 0) != (pass == 0)) continue;
+            int class_index;
+            class_index = (i == 0) ? 0 : (phis[i] < 0) ? 1 : 2;
+            if (class_index != pass) continue;
             for (int h = 0; h < nhalves; h++) begin
               int m;
+              int free;
+              int ports;
               stub_t d;
               if (regions[i] >= NR) continue;
               m              = 8 * regions[i] + halves[h];
@@ -361,16 +391,23 @@ module tb_router;
               d.origin.link  = LinkW'(l);
               d.origin.cycle = CycleW'(c);
               d.primary      = (i == 0);
-              if (cycle_copies[m] >= 4) begin
+              free = (cycle_copies[m][0] < PortLimit) ? PortLimit - cycle_copies[m][0] : 0;
+              case (class_index)
+                0: ports = PortLimit;
+                1: ports = (free + 1) / 2;
+                default: ports = free / 2;
+              endcase
+              if (cycle_copies[m][class_index] >= ports) begin
                 exp_port[e][m]++;
-              end else if (accepted[m] >= 32 || (!d.primary && secondary[m] >= 8)) begin
+              end else if (accepted[m] >= MemDepth
+                           || (class_index != 0 && band_stored[m][class_index] >= BandLimit)) begin
                 exp_budget[e][m]++;
               end else begin
                 exp_data[e][m][accepted[m]] = d;
                 accepted[m]++;
-                if (!d.primary) secondary[m]++;
+                band_stored[m][class_index]++;
               end
-              cycle_copies[m]++;
+              cycle_copies[m][class_index]++;
             end
           end
         end
@@ -399,6 +436,39 @@ module tb_router;
       if (ev_number[e] % 4 == page && k >= ev_window[e] && k < ev_window[e] + Deadline) return e;
     end
     return -1;
+  endfunction
+
+  // hand-counted results of the band cases in the L3 memory of region 2
+  localparam int BandMemory = 8 * 2 + 4;
+
+  function automatic void check_band_case(int e, int count, int port, int budget, int links[]);
+    int m;
+    m = BandMemory;
+    if (exp_count[e][m] != count || exp_port[e][m] != port || exp_budget[e][m] != budget) begin
+      fail($sformatf(
+           "event %0d (%s): model stores %0d with port %0d budget %0d, want %0d %0d %0d",
+           e,
+           ev_note[e],
+           exp_count[e][m],
+           exp_port[e][m],
+           exp_budget[e][m],
+           count,
+           port,
+           budget
+           ));
+    end
+    foreach (links[a]) begin
+      if (links[a] >= 0 && int'(exp_data[e][m][a].origin.link) != links[a]) begin
+        fail($sformatf(
+             "event %0d (%s): model stores link %0d at address %0d, want link %0d",
+             e,
+             ev_note[e],
+             exp_data[e][m][a].origin.link,
+             a,
+             links[a]
+             ));
+      end
+    end
   endfunction
 
   task automatic drive(int k);
@@ -572,6 +642,9 @@ module tb_router;
       slot++;
     end
     last = ev_window[NumEvents-1] + Deadline + 8;
+
+    check_band_case(13, 5, 6, 2, '{-1, -1, -1, -1, 4});
+    check_band_case(16, 4, 3, 0, '{23, 3, 4, 0});
 
     drive(-1);
     repeat (4) @(negedge clk);
