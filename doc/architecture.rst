@@ -152,9 +152,6 @@ unit one cycle after the drop.
    * - Seeding engines
      - Match unit
      - Seed counts of both pages, two read ports of four seeds
-   * - Router
-     - Admission
-     - Refusal bit of each region and event, from the truncation report
    * - Match unit
      - Admission
      - One candidate read port per region, a row of four positions per read
@@ -196,15 +193,6 @@ are given, and each reads the fields through a copy in the record of its build. 
 without reading it, and the formatter places it in the track word. Admission also
 takes the reset value of its fit quotas as a parameter (``DefaultFitQuota``),
 because the displaced build has defaults of its own.
-
-Every candidate also carries the outside flag that admission needs for the guest
-rule. A match engine sets it when a pass ends, from the projection into L1 that
-it already holds for its compare lanes. The flag is set when any bit of that
-projection from bit 16 up is set, which is the case for a negative projection and
-for one at or above 65,536 quarter phi units. It stays clear for the seed types
-that do not project into L1. The candidate buffer stores it with the other fields
-of a position, and the Kalman fitter drops it. Admission reads the flag only for a
-candidate without an L1 hit (section "Edge bands").
 
 Memories
 ========
@@ -301,18 +289,18 @@ that hold data.
    * - Candidate buffer (``gct_cand_buf``)
      - Rows of four candidates of two pages, one copy per region
      - 8
-     - 64 x 1,780
+     - 64 x 1,776
      - 1R1W
-     - 911,360
+     - 909,312
      - ``fakeregfile_64x64``, 1 x 28
      - 224
      - 99 %
    * - Candidate queue (``gct_cand_buf``)
      - Rows waiting for their region's write port
      - 1
-     - 16 x 1,788
+     - 16 x 1,784
      - 1R per region, 1W
-     - 28,608
+     - 28,544
      - Flops
      - 0
      - 
@@ -545,7 +533,7 @@ regions the two grants of a cycle belong to two regions, and a region takes at
 most one row in every four cycles. The buffer is nevertheless built for a region
 that owns every grant, as in a build with one region, where all 32 passes of its
 eight seed types follow each other and the region takes two rows of four
-candidates (1,780 bits each) in each of 16 cycles. Admission reads row ``i`` of a page ``97 + i`` cycles after the
+candidates (1,776 bits each) in each of 16 cycles. Admission reads row ``i`` of a page ``97 + i`` cycles after the
 match window of its event starts (``98 + i`` with eleven seed types), while the
 next event writes the other page, so a read and a write never meet on one row.
 
@@ -699,28 +687,20 @@ after visit 0, and the later stages keep their cycle numbers. Every issued pair
 carries a flag that it was formed in group 1, for the triplet engine (section
 "Triplet engines").
 
-A track belongs to the region that holds its position in L1 (interface
-specification, sections "Admission" and "Duplicate removal"). Admission takes
-that decision from the region's own data: the primary bits of a candidate's
-stubs, its outside flag and one refusal bit per region and event. The refusal bit
-is set when the router's truncation report of the event gives a port or budget
-truncation for any memory of the region, and it is kept for every event in flight
-until that event's admission. A candidate without an L1 hit and without a primary
-stub is a guest only while the bit is set. The region that holds the L1 position
-of a track of the neighbour's stubs alone therefore takes it while its memories
-hold every copy sent to them, and a flood that the router truncates adds no track
-of the band's stubs alone.
+Admission decides a guest from the candidate alone (interface specification,
+section "Admission"). A candidate whose hit layers hold no primary copy is a guest,
+and the lane reads neither the helix nor any report of the router. A guest takes no
+slot and is compared with no other candidate. A region that holds the stubs of a
+track as copies alone therefore drops its candidates of that track and leaves the
+track to the neighbour, which holds the same stubs as primary copies.
 
-Rule 2 of admission makes the candidates of one track follow the one with the
-most exact L1 position, which ranks 2 with an L1 hit, 1 for a triplet type
-without one and 0 for a pair type without one. Each lane keeps the first 8 guests
-of rule 1 of rank 1 or 2 of the event in canonical order, with their rank, hit
-mask and origins, and compares every later candidate with them, including the
-later positions of the same row. A guest of rule 1 is also compared with the
-candidates admitted before it. A slot whose candidate shares at least two stubs
-with a guest of higher rank is emptied. The emptied slot is counted as a guest, is
-no longer a merge target and is not taken again, and its fit input write is that
-of an empty slot. The outcome equals the rule applied one position at a time.
+Each lane reads one row of four positions per cycle. In the cycle after the read it
+tests every position for a primary stub and compares its hit mask and origins with
+the 12 slots, with the four positions of the row ahead, whose admissions reach the
+slots one cycle too late, and with the earlier positions of its own row. In the
+next cycle the positions are decided in order, each with the admissions ahead of it
+in the row, and the quota left and the next slot of the type are carried from row
+to row. The outcome equals the rule applied one position at a time.
 
 A flood of a region's edge band truncates none of the neighbour's own stubs while
 the neighbour holds at most 24 per memory and event, and it changes none of the
@@ -736,30 +716,18 @@ the grants the seeds on the copies can take grants from them.
 The candidates that the copies add to the neighbour also reach tracks away from
 the band:
 
-* a track that shares two stubs with an added guest of higher rank becomes a guest
-  by rule 2, and one that shares two stubs with the track of an added home
-  candidate can be removed by it in duplicate removal,
-* the tracks of added home candidates take places under the region cap and the 64
-  tracks of the event,
-* added guests of rank 1 or 2 can take the 8 kept places, so that a later guest of
-  another boundary track is no longer compared with the candidates after it,
-* the refusal bit, which a flood beyond the router's limits sets, also makes
-  guests of the region's candidates of its other neighbour's stubs alone.
+* a track that shares two stubs with the track of an added candidate can be
+  removed by it in duplicate removal,
+* the tracks of added candidates take places under the region cap and the 64
+  tracks of the event.
 
-The two regions decide a boundary track alike when they hold the same stubs and
-candidates of it. They can still disagree, and the track is then sent twice or
-lost, when
+An added candidate of copies alone is a guest, which takes no slot and changes no
+other candidate.
 
-* a stub of the track lies outside the other region's edge band, or the router
-  refused its copy,
-* one region truncates a seed or candidate of the track that the other keeps,
-* two candidates of the track with L1 positions of the same rank fall on opposite
-  sides of the edge,
-* the guest that rule 2 needs comes after 8 other guests of rank 1 or 2 of its
-  region, or
-* the candidates of the track in the region that holds its L1 position have no L1
-  hit and no primary stub, and the refusal bit of that region is set, in which
-  case the track is lost.
+A boundary track with stubs in both regions is admitted in each region that forms
+a candidate of it with a primary copy. Duplicate removal then keeps one of the fits
+when they share at least two stubs (interface specification, section "Duplicate
+removal").
 
 Triplet engines
 ===============

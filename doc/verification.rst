@@ -697,7 +697,7 @@ respond, at the cycle the specification gives. ``make unit-<name>`` runs one tes
      - Grant sequence against the closed-form loop and the reference model over 400 to 1,000 events at 64 requesters (88 in ``arb_t11``), with the passes granted per seed type checked in every event. ``arb_sat`` saturates every requester for 1,000 events on each of four weight sets (all 1, 2 on types 0 to 3, 4 on types 0 and 1, and 4, 3, 2 on types 0 to 2, the others 1). ``arb_swap`` swaps banks that lower a weight below the carried credit (four regions, two match engines). ``match`` runs 200 events at eight seed types against the reference model, and the pulse benches trace every match engine at 1, 2 and 16 engines. ``cand_buf`` writes two rows of one region in one cycle (a pass pair of one seed type, then the last pass of type 0 with the first of type 1 while the first queued row waits, then two rows of another region while the first drains), then 200 events of the rows of all eight regions at eight seed types, zero to two a cycle, in random order or grouped by region so that the queue fills, while every region reads the other page at random rows, out of range ones included. ``cand_buf_t11`` runs the same at eleven seed types
    * - Admission and duplicate removal
      - ``admit``, ``admit_wide``, ``admit_t11``, ``dup``, ``dup5``, ``dupr_n1``, ``dupr_n2``, ``dupr_n8``
-     - Admission against the model: guests, merges within a row, across rows and over all 128 positions, fit quotas per seed type, and twins of two seed types with one quota full (``admit``), and regions with more guests or merges than six bits hold (``admit_wide``). ``admit_t11`` runs the displaced build, 176 positions of eleven seed types with the ``cand5_t`` candidates, each with a ``d0`` of its own that twins do not share, and checks the ``d0`` of every admitted candidate. Duplicate removal within a region: boundary copies beaten on chi-square by a track of another region and kept, chi-square ties, chains of removals, shuffled slots and random events (``dup``), and the same at eleven seed types on ``fitted5_t`` tracks passed as vectors of their width (``dup5``). Pulses at 1, 2 and 8 lanes, each track with a copy in the next lane and a removing copy in its own
+     - Admission against the model: guests of copies alone and candidates with a single primary copy, with an L1 copy or none and the L1 projection inside or outside the region, whose outcome the bench also checks without the model, guests beside the candidates they share stubs with, merges within a row, across rows and over all 128 positions, fit quotas per seed type, and twins of two seed types with one quota full (``admit``), and regions with more guests or merges than six bits hold (``admit_wide``). ``admit_t11`` runs the displaced build, 176 positions of eleven seed types with the ``cand5_t`` candidates, each with a ``d0`` of its own that twins do not share, and checks the ``d0`` of every admitted candidate. Duplicate removal within a region: boundary copies beaten on chi-square by a track of another region and kept, chi-square ties, chains of removals, shuffled slots and random events (``dup``), and the same at eleven seed types on ``fitted5_t`` tracks passed as vectors of their width (``dup5``). Pulses at 1, 2 and 8 lanes, each track with a copy in the next lane and a removing copy in its own
    * - Kalman fitter
      - ``kf``, ``kf_n1``, ``kf_n2``, ``kf_n8``, ``kf5``, ``kf5_n1``, ``kf5_n2``, ``kf5_n8``
      - 576 slots against a sequential implementation of the fit arithmetic, with saturation, table edges and interleaved banks. Directed slots take one update in L6 at the pT cut, the largest ``rinv`` and ``tanl`` (``p1`` and ``p2`` saturate), six-stub fits of low-pT helices with stubs on the exact circle, and a first update with ``det = 1``. ``kf5`` fits 1,536 slots in the eight lanes of the five-parameter fitter against a sequential implementation of its arithmetic, comparing the state, the 15 covariance entries and the layer chi-square after every pass. Its slots hold prompt, displaced and triplet seeds, ``d0`` beyond the configured range, ``r = 0``, saturation and table edges, and the ``d0`` column of ``cov_init`` is written over the table bus in both banks. The pulse benches ``kf5_n1``, ``kf5_n2`` and ``kf5_n8`` pass the records as vectors of their width

@@ -15,22 +15,18 @@ module gct_admit
     parameter logic [gct_pkg::NumRegions-1:0][NumSeedTypesMax-1:0][FitQuotaW-1:0] DefaultFitQuota =
         gct_const_pkg::DefaultConsts.fit_quota
 ) (
-    input  logic                          clk_i,
-    input  logic                          rst_ni,
-    input  win_t                          win_admit_i,
-    input  const_wr_t                     const_wr_i,
-    input  logic                          rtr_rpt_valid_i,
-    input  logic        [       EvtW-1:0] rtr_rpt_event_i,
-    input  logic        [     TruncW-1:0] rtr_port_trunc_i  [NumRegions*MemsPerRegion],
-    input  logic        [     TruncW-1:0] rtr_budget_trunc_i[NumRegions*MemsPerRegion],
-    output cand_rd_t                      cb_rd_o           [NumRegions],
-    input  cand_in_t  [   SeedsPerPass-1:0] cb_rd_data_i      [NumRegions],
-    output fit_in_t                       fit_wr_o          [NumRegions],
-    output logic                          rpt_valid_o,
-    output logic        [       EvtW-1:0] rpt_event_o,
-    output logic        [AdmitCountW-1:0] rpt_guest_o       [NumRegions],
-    output logic        [AdmitCountW-1:0] rpt_merge_o       [NumRegions],
-    output logic        [     SeedIdxW:0] rpt_fit_trunc_o   [NumRegions][NumTypes]
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    input  win_t                         win_admit_i,
+    input  const_wr_t                    const_wr_i,
+    output cand_rd_t                     cb_rd_o        [NumRegions],
+    input  cand_in_t  [SeedsPerPass-1:0] cb_rd_data_i   [NumRegions],
+    output fit_in_t                      fit_wr_o       [NumRegions],
+    output logic                         rpt_valid_o,
+    output logic      [        EvtW-1:0] rpt_event_o,
+    output logic      [ AdmitCountW-1:0] rpt_guest_o    [NumRegions],
+    output logic      [ AdmitCountW-1:0] rpt_merge_o    [NumRegions],
+    output logic      [      SeedIdxW:0] rpt_fit_trunc_o[NumRegions][NumTypes]
 );
 
   localparam int unsigned PassW = $clog2(SeedsPerEngine / SeedsPerPass);
@@ -137,34 +133,6 @@ module gct_admit
       .table_o   (quota_table)
   );
 
-  // Refusals of the router by region, one entry per event of the four in flight. The router
-  // reports an event in its step, and three later steps start before the event is admitted, so
-  // an entry is read at the admission start before the next event of its page overwrites it.
-  localparam int unsigned RefusalPages = 4;
-  localparam int unsigned RefusalPageW = $clog2(RefusalPages);
-
-  logic [RefusalPages-1:0][NumRegions-1:0] refused_q;
-  logic [  NumRegions-1:0]                 refused_now;
-  logic [  NumRegions-1:0]                 refused_start;
-
-  always_comb begin
-    for (int r = 0; r < NumRegions; r++) begin
-      refused_now[r] = 1'b0;
-      for (int m = r * MemsPerRegion; m < (r + 1) * MemsPerRegion; m++) begin
-        refused_now[r] = refused_now[r] || rtr_port_trunc_i[m] != '0 || rtr_budget_trunc_i[m] != '0;
-      end
-    end
-    refused_start = refused_q[win_admit_i.desc.number[RefusalPageW-1:0]];
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      refused_q <= '0;
-    end else if (rtr_rpt_valid_i) begin
-      refused_q[rtr_rpt_event_i[RefusalPageW-1:0]] <= refused_now;
-    end
-  end
-
   // regions
   logic [   NumTypes-1:0][FitQuotaW-1:0] quota[NumRegions];
   logic [AdmitCountW-1:0]                guest[NumRegions];
@@ -188,7 +156,6 @@ module gct_admit
         .rst_ni      (rst_ni),
         .clear_i     (win_admit_i.start),
         .quota_i     (quota[r]),
-        .refused_i   (refused_start[r]),
         .page_i      (number_q[1:0]),
         .row_valid_i (data_phase),
         .row_type_i  (data_type),
@@ -234,32 +201,5 @@ module gct_admit
   `GCT_ASSERT(read_row, cb_rd_q.valid |-> cb_rd_q.row == CandRowW'(32'(phase_q) - ReadStart))
   `GCT_ASSERT(read_of_event_page, cb_rd_q.valid |-> cb_rd_q.page == number_q[0])
   // verilator lint_on SYNCASYNCNET
-
-`ifndef SYNTHESIS
-  // the refusals taken at an admission start are those of its event
-  logic [RefusalPages-1:0][EvtW-1:0] refused_event_q;
-  logic [RefusalPages-1:0]           refused_seen_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      refused_event_q <= '0;
-      refused_seen_q  <= '0;
-    end else if (rtr_rpt_valid_i) begin
-      refused_event_q[rtr_rpt_event_i[RefusalPageW-1:0]] <= rtr_rpt_event_i;
-      refused_seen_q[rtr_rpt_event_i[RefusalPageW-1:0]]  <= 1'b1;
-    end
-  end
-
-  // verilator lint_off SYNCASYNCNET
-  `GCT_ASSERT(refusals_of_event,
-              win_admit_i.start |->
-                  refused_seen_q[win_admit_i.desc.number[RefusalPageW-1:0]]
-                  && refused_event_q[win_admit_i.desc.number[RefusalPageW-1:0]]
-                     == win_admit_i.desc.number)
-  `GCT_ASSERT(report_apart_from_start,
-              !(rtr_rpt_valid_i && win_admit_i.start
-                && rtr_rpt_event_i[RefusalPageW-1:0] == win_admit_i.desc.number[RefusalPageW-1:0]))
-  // verilator lint_on SYNCASYNCNET
-`endif
 
 endmodule

@@ -67,7 +67,6 @@ module gct_cand_buf
 
   typedef struct packed {
     logic [ParBits-1:0]    par;
-    logic                  outside;
     logic [NumLayers-1:0]  hit;
     stub_t [NumLayers-1:0] stub;
   } cand_data_t;
@@ -113,10 +112,9 @@ module gct_cand_buf
         assign wr_wide[p][k] = cand5_of(narrow);
       end
 
-      assign wr_row[p][k].par     = ParBits'(wr_wide[p][k].par >> ($bits(helix5_t) - ParBits));
-      assign wr_row[p][k].outside = wr_wide[p][k].outside;
-      assign wr_row[p][k].hit     = wr_wide[p][k].hit;
-      assign wr_row[p][k].stub    = wr_wide[p][k].stub;
+      assign wr_row[p][k].par  = ParBits'(wr_wide[p][k].par >> ($bits(helix5_t) - ParBits));
+      assign wr_row[p][k].hit  = wr_wide[p][k].hit;
+      assign wr_row[p][k].stub = wr_wide[p][k].stub;
     end
 
     assign wr_addr[p] = bank_addr_of(wr_page_i[p], wr_stype_i[p], wr_pass_i[p]);
@@ -372,7 +370,6 @@ module gct_cand_buf
           rd_word[k].cid.stype  = rd_row_q[PassW+:TypeW];
           rd_word[k].cid.index  = {rd_row_q[PassW-1:0], PassBitW'(k)};
           rd_word[k].par        = $bits(helix5_t)'(rd_row[k].par) << ($bits(helix5_t) - ParBits);
-          rd_word[k].outside    = rd_row[k].outside;
           rd_word[k].hit        = rd_row[k].hit;
           rd_word[k].stub       = rd_row[k].stub;
         end

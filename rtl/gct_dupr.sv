@@ -15,31 +15,27 @@ module gct_dupr
     parameter logic [gct_pkg::NumRegions-1:0][NumSeedTypesMax-1:0][FitQuotaW-1:0] DefaultFitQuota =
         gct_const_pkg::DefaultConsts.fit_quota
 ) (
-    input  logic                             clk_i,
-    input  logic                             rst_ni,
-    input  win_t                             win_admit_i,
-    input  win_t                             win_dup_i,
-    input  const_wr_t                        const_wr_i,
-    input  logic                             rtr_rpt_valid_i,
-    input  logic        [          EvtW-1:0] rtr_rpt_event_i,
-    input  logic        [        TruncW-1:0] rtr_port_trunc_i  [NumRegions*MemsPerRegion],
-    input  logic        [        TruncW-1:0] rtr_budget_trunc_i[NumRegions*MemsPerRegion],
-    output cand_rd_t                         cb_rd_o           [NumRegions],
-    input  cand_in_t  [   SeedsPerPass-1:0]  cb_rd_data_i      [NumRegions],
-    output fit_in_t                          fit_wr_o          [NumRegions],
-    output fit_rd_t                          ft_rd_o           [NumRegions],
-    input  fit_out_t                         ft_rd_data_i      [NumRegions],
-    output logic                             keep_valid_o,
-    output logic        [          EvtW-1:0] keep_event_o,
-    output logic        [ThreadsPerLane-1:0] keep_o            [NumRegions],
-    output logic                             adm_rpt_valid_o,
-    output logic        [          EvtW-1:0] adm_rpt_event_o,
-    output logic        [   AdmitCountW-1:0] adm_guest_o       [NumRegions],
-    output logic        [   AdmitCountW-1:0] adm_merge_o       [NumRegions],
-    output logic        [        SeedIdxW:0] adm_fit_trunc_o   [NumRegions][NumTypes],
-    output logic                             dup_rpt_valid_o,
-    output logic        [          EvtW-1:0] dup_rpt_event_o,
-    output logic        [               6:0] dup_removed_o     [NumRegions]
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    input  win_t                           win_admit_i,
+    input  win_t                           win_dup_i,
+    input  const_wr_t                      const_wr_i,
+    output cand_rd_t                       cb_rd_o        [NumRegions],
+    input  cand_in_t  [  SeedsPerPass-1:0] cb_rd_data_i   [NumRegions],
+    output fit_in_t                        fit_wr_o       [NumRegions],
+    output fit_rd_t                        ft_rd_o        [NumRegions],
+    input  fit_out_t                       ft_rd_data_i   [NumRegions],
+    output logic                           keep_valid_o,
+    output logic      [          EvtW-1:0] keep_event_o,
+    output logic      [ThreadsPerLane-1:0] keep_o         [NumRegions],
+    output logic                           adm_rpt_valid_o,
+    output logic      [          EvtW-1:0] adm_rpt_event_o,
+    output logic      [   AdmitCountW-1:0] adm_guest_o    [NumRegions],
+    output logic      [   AdmitCountW-1:0] adm_merge_o    [NumRegions],
+    output logic      [        SeedIdxW:0] adm_fit_trunc_o[NumRegions][NumTypes],
+    output logic                           dup_rpt_valid_o,
+    output logic      [          EvtW-1:0] dup_rpt_event_o,
+    output logic      [               6:0] dup_removed_o  [NumRegions]
 );
 
   gct_admit #(
@@ -49,22 +45,18 @@ module gct_dupr
       .fit_in_t       (fit_in_t),
       .DefaultFitQuota(DefaultFitQuota)
   ) u_admit (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .win_admit_i       (win_admit_i),
-      .const_wr_i        (const_wr_i),
-      .rtr_rpt_valid_i   (rtr_rpt_valid_i),
-      .rtr_rpt_event_i   (rtr_rpt_event_i),
-      .rtr_port_trunc_i  (rtr_port_trunc_i),
-      .rtr_budget_trunc_i(rtr_budget_trunc_i),
-      .cb_rd_o           (cb_rd_o),
-      .cb_rd_data_i      (cb_rd_data_i),
-      .fit_wr_o          (fit_wr_o),
-      .rpt_valid_o       (adm_rpt_valid_o),
-      .rpt_event_o       (adm_rpt_event_o),
-      .rpt_guest_o       (adm_guest_o),
-      .rpt_merge_o       (adm_merge_o),
-      .rpt_fit_trunc_o   (adm_fit_trunc_o)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .win_admit_i    (win_admit_i),
+      .const_wr_i     (const_wr_i),
+      .cb_rd_o        (cb_rd_o),
+      .cb_rd_data_i   (cb_rd_data_i),
+      .fit_wr_o       (fit_wr_o),
+      .rpt_valid_o    (adm_rpt_valid_o),
+      .rpt_event_o    (adm_rpt_event_o),
+      .rpt_guest_o    (adm_guest_o),
+      .rpt_merge_o    (adm_merge_o),
+      .rpt_fit_trunc_o(adm_fit_trunc_o)
   );
 
   gct_dup #(

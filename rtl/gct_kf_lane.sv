@@ -51,7 +51,7 @@ module gct_kf_lane
 
   // the input record without d0, and d0 beside it
   // verilator lint_off UNUSEDSIGNAL
-  // the lane stores no bend, no primary bit and no outside flag, and d0 only with five parameters
+  // the lane stores no bend and no primary bit, and d0 only with five parameters
   fit_wr_t wr;
   logic signed [D0W-1:0] wr_d0;
   // verilator lint_on UNUSEDSIGNAL

@@ -50,8 +50,6 @@ module gct_match_engine
   localparam int unsigned LayerCntW = $clog2(NumLayers + 1);
   localparam bit Triplets = NumTypes > FirstTripletType;
   localparam int unsigned SeedMems = Triplets ? 3 : 2;
-  // projections are in quarter phi units, so the region spans the low PhiLocalW + 2 bits
-  localparam int unsigned RegionPhiW = PhiLocalW + 2;
 
   function automatic logic proj_mem_used(int unsigned mem);
     for (int i = 0; i < NumProj; i++) begin
@@ -341,20 +339,6 @@ module gct_match_engine
     end
   end
 
-  // projection into L1 outside the region, with no L1 column where no built type projects there
-  logic [SeedsPerPass-1:0] l1_outside;
-
-  always_comb begin
-    l1_outside = '0;
-    for (int k = 0; k < SeedsPerPass; k++) begin
-      for (int i = 0; i < NumProj; i++) begin
-        if (ProjList[i] == 3'd0) begin
-          l1_outside[k] = |phi_q[k][i][ParW-1:RegionPhiW];
-        end
-      end
-    end
-  end
-
   // layers of the pass type, searched over the built types only, because a register outside
   // them would index past the table
   logic [NumLayers-1:0] type_proj;
@@ -432,13 +416,10 @@ module gct_match_engine
     assign done_third_q = '0;
   end
 
-  logic [SeedsPerPass-1:0] done_outside_q;
-
   always_ff @(posedge clk_i) begin
     if (x_last) begin
       for (int k = 0; k < SeedsPerPass; k++) begin
-        done_par_q[k]     <= seed_q[k].par;
-        done_outside_q[k] <= type_proj[0] && l1_outside[k];
+        done_par_q[k] <= seed_q[k].par;
       end
     end
   end
@@ -476,7 +457,6 @@ module gct_match_engine
       done_cand_o[k].cid.stype = done_stype_q;
       done_cand_o[k].cid.index = {done_pass_q, PassBitW'(k)};
       done_cand_o[k].par = {done_par_q[k], done_d0[k]};
-      done_cand_o[k].outside = done_outside_q[k];
       done_cand_o[k].hit = matched | done_inner_q | done_outer_q | done_third_q;
     end
   end
@@ -498,7 +478,6 @@ module gct_match_engine
       && ((done_inner_q | done_outer_q | done_third_q) & done_proj_q) == '0
       && (done_inner_q & done_outer_q) == '0
       && (done_third_q & (done_inner_q | done_outer_q)) == '0)
-  `GCT_ASSERT(inner_l1_inside, done_o && done_inner_q[0] |-> done_outside_q == '0)
   `GCT_ASSERT_INIT(proj_layers_in_range, NumProj >= 1 && NumProj <= NumLayers)
   `GCT_ASSERT(seed_rows_streamed, x_active_q |-> seed_x_row_q[0].valid && seed_x_row_q[1].valid
                                   && seed_x_row_q[SeedMems-1].valid)

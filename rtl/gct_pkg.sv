@@ -228,12 +228,10 @@ package gct_pkg;
     logic [AddrW-1:0] outer_addr;
   } seed_t;
 
-  // outside is set when the projection into L1 lies outside the region
   typedef struct packed {
     logic                 valid;
     cid_t                 cid;
     helix_t               par;
-    logic                 outside;
     logic [NumLayers-1:0] hit;
     stub_t [NumLayers-1:0] stub;
   } cand_t;
@@ -669,7 +667,6 @@ package gct_pkg;
     logic                  valid;
     cid_t                  cid;
     helix5_t               par;
-    logic                  outside;
     logic [NumLayers-1:0]  hit;
     stub_t [NumLayers-1:0] stub;
   } cand5_t;
@@ -693,7 +690,6 @@ package gct_pkg;
     wide.par.tanl = cand.par.tanl;
     wide.par.z0   = cand.par.z0;
     wide.par.d0   = '0;
-    wide.outside  = cand.outside;
     wide.hit      = cand.hit;
     wide.stub     = cand.stub;
     return wide;
@@ -707,7 +703,6 @@ package gct_pkg;
     cand.par.phi0 = wide.par.phi0;
     cand.par.tanl = wide.par.tanl;
     cand.par.z0   = wide.par.z0;
-    cand.outside  = wide.outside;
     cand.hit      = wide.hit;
     cand.stub     = wide.stub;
     return cand;

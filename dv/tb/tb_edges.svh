@@ -1007,7 +1007,7 @@
       foreach (out.cands[owner][index]) begin
         origin_t stubs[$];
         edge_cand_stubs(out.cands[owner][index], stubs);
-        if (!out.outside[owner][index] && edge_shared(stubs, chain.stubs) >= 3) formed = 1'b1;
+        if (edge_shared(stubs, chain.stubs) >= 3) formed = 1'b1;
       end
       if (formed) return chain;
     end

@@ -17,16 +17,12 @@ module admit_bench
   localparam int unsigned NumPos = Types * SeedsPerEngine;
   localparam int unsigned NumRows = NumPos / SeedsPerPass;
   localparam int unsigned NumSlots = ThreadsPerLane;
-  localparam int unsigned NumDirected = 21;
+  localparam int unsigned NumDirected = 13;
   localparam int unsigned NumEvents = NumDirected + NumRandom;
   localparam int unsigned NarrowMax = 63;
-  // The quotas of an event go out on the table write bus in the slot before its window. The
-  // router reports an event about two and a half slots before its admission starts, as in the
-  // schedule, so the reports of the next two events arrive while it waits.
+  // the quotas of an event go out on the table write bus in the slot before its window
   localparam int unsigned LoadLead = EventGap - 1;
-  localparam int unsigned RefusalLead = 2 * EventGap + EventGap / 2 + 10;
-  localparam int unsigned FirstStart = RefusalLead + 20;
-  localparam int unsigned NumMemories = gct_pkg::NumRegions * MemsPerRegion;
+  localparam int unsigned FirstStart = EventGap + 20;
   localparam int unsigned ReadDeadline = 48;
   localparam int unsigned WriteDeadline = 80;
   localparam int unsigned RunEnd = FirstStart + EventGap * NumEvents + WriteDeadline + 4;
@@ -66,10 +62,6 @@ module admit_bench
   logic        [AdmitCountW-1:0] rpt_guest [Regions];
   logic        [AdmitCountW-1:0] rpt_merge [Regions];
   logic        [     SeedIdxW:0] rpt_trunc [Regions] [Types];
-  logic                          rtr_valid;
-  logic        [       EvtW-1:0] rtr_event;
-  logic        [     TruncW-1:0] rtr_port  [NumMemories];
-  logic        [     TruncW-1:0] rtr_budget[NumMemories];
 
   function automatic cand5_t widen(cand_t cand, logic [D0W-1:0] d0);
     cand5_t wide;
@@ -85,22 +77,18 @@ module admit_bench
         .cand_in_t (cand5_t),
         .fit_in_t  (fit5_wr_t)
     ) u_dut (
-        .clk_i             (clk),
-        .rst_ni            (rst_n),
-        .win_admit_i       (win),
-        .const_wr_i        (const_wr),
-        .rtr_rpt_valid_i   (rtr_valid),
-        .rtr_rpt_event_i   (rtr_event),
-        .rtr_port_trunc_i  (rtr_port),
-        .rtr_budget_trunc_i(rtr_budget),
-        .cb_rd_o           (cb_rd),
-        .cb_rd_data_i      (cb_rd_data),
-        .fit_wr_o          (fit_wr),
-        .rpt_valid_o       (rpt_valid),
-        .rpt_event_o       (rpt_event),
-        .rpt_guest_o       (rpt_guest),
-        .rpt_merge_o       (rpt_merge),
-        .rpt_fit_trunc_o   (rpt_trunc)
+        .clk_i          (clk),
+        .rst_ni         (rst_n),
+        .win_admit_i    (win),
+        .const_wr_i     (const_wr),
+        .cb_rd_o        (cb_rd),
+        .cb_rd_data_i   (cb_rd_data),
+        .fit_wr_o       (fit_wr),
+        .rpt_valid_o    (rpt_valid),
+        .rpt_event_o    (rpt_event),
+        .rpt_guest_o    (rpt_guest),
+        .rpt_merge_o    (rpt_merge),
+        .rpt_fit_trunc_o(rpt_trunc)
     );
   end else begin : g_dut
     cand_row_t rd_data[Regions];
@@ -124,22 +112,18 @@ module admit_bench
         .NumRegions(Regions),
         .NumTypes  (Types)
     ) u_dut (
-        .clk_i             (clk),
-        .rst_ni            (rst_n),
-        .win_admit_i       (win),
-        .const_wr_i        (const_wr),
-        .rtr_rpt_valid_i   (rtr_valid),
-        .rtr_rpt_event_i   (rtr_event),
-        .rtr_port_trunc_i  (rtr_port),
-        .rtr_budget_trunc_i(rtr_budget),
-        .cb_rd_o           (cb_rd),
-        .cb_rd_data_i      (rd_data),
-        .fit_wr_o          (wr),
-        .rpt_valid_o       (rpt_valid),
-        .rpt_event_o       (rpt_event),
-        .rpt_guest_o       (rpt_guest),
-        .rpt_merge_o       (rpt_merge),
-        .rpt_fit_trunc_o   (rpt_trunc)
+        .clk_i          (clk),
+        .rst_ni         (rst_n),
+        .win_admit_i    (win),
+        .const_wr_i     (const_wr),
+        .cb_rd_o        (cb_rd),
+        .cb_rd_data_i   (rd_data),
+        .fit_wr_o       (wr),
+        .rpt_valid_o    (rpt_valid),
+        .rpt_event_o    (rpt_event),
+        .rpt_guest_o    (rpt_guest),
+        .rpt_merge_o    (rpt_merge),
+        .rpt_fit_trunc_o(rpt_trunc)
     );
   end
 
@@ -149,9 +133,6 @@ module admit_bench
   logic ev_bank[NumEvents];
   logic [NumSeedTypesMax-1:0][FitQuotaW-1:0] ev_quota[NumEvents][Regions];
   string ev_name[NumEvents];
-  bit ev_refused[NumEvents][Regions];
-  logic [TruncW-1:0] ev_port[NumEvents][NumMemories];
-  logic [TruncW-1:0] ev_budget[NumEvents][NumMemories];
 
   cand_t exp_slot[NumEvents][Regions][NumSlots];
   int unsigned exp_guest[NumEvents][Regions];
@@ -192,29 +173,43 @@ module admit_bench
     return 0;
   endfunction
 
-  // a guest by the rule of admission, or a candidate of the region
+  // a guest holds copies alone, and a candidate of the region at least one primary copy
   function automatic cand_t with_guest(cand_t cand, bit guest);
-    if (cand.hit[0]) begin
-      cand.stub[0].primary = !guest;
-    end else begin
-      cand.outside = guest;
-      if (!guest) begin
-        cand.stub[inner_of(cand)].primary = 1'b1;
+    int unsigned layers[$];
+    for (int l = 0; l < NumLayers; l++) begin
+      if (cand.hit[l]) begin
+        layers.push_back(l);
+        if (guest) begin
+          cand.stub[l].primary = 1'b0;
+        end
       end
     end
-    return cand;
-  endfunction
-
-  // without an L1 stub, a guest with the projection inside
-  function automatic cand_t secondary_only(cand_t cand);
-    cand.outside = 1'b0;
-    for (int l = 0; l < NumLayers; l++) begin
-      cand.stub[l].primary = 1'b0;
+    if (!guest) begin
+      cand.stub[layers[$urandom_range(0, layers.size()-1)]].primary = 1'b1;
     end
     return cand;
   endfunction
 
-  // every primary bit and the outside flag random, where the rule does not read them
+  // exactly one primary copy, in the given layer
+  function automatic cand_t primary_in(cand_t cand, int unsigned layer);
+    cand = with_guest(cand, 1'b1);
+    cand.stub[layer].primary = 1'b1;
+    return cand;
+  endfunction
+
+  // a straight helix whose projection into L1 lies below the region, above it or inside, which
+  // admission must not read
+  function automatic cand_t placed(cand_t cand, int unsigned where);
+    cand.par.rinv = '0;
+    case (where)
+      0: cand.par.phi0 = -ParW'(400);
+      1: cand.par.phi0 = ParW'(4 * (2 ** PhiLocalW) + 400);
+      default: cand.par.phi0 = ParW'(4 * 2 ** (PhiLocalW - 1));
+    endcase
+    return cand;
+  endfunction
+
+  // primary bits random beyond the one that makes a guest or a candidate of the region
   function automatic cand_t make_cand(int unsigned region, int unsigned pos,
                                       logic [NumLayers-1:0] hit, int unsigned key, bit home);
     cand_t cand;
@@ -227,7 +222,6 @@ module admit_bench
     cand.par.phi0   = ParW'($urandom());
     cand.par.tanl   = ParW'($urandom());
     cand.par.z0     = ParW'($urandom());
-    cand.outside    = 1'($urandom_range(0, 1));
     cand.hit        = hit;
     for (int l = 0; l < NumLayers; l++) begin
       if (hit[l]) begin
@@ -320,7 +314,7 @@ module admit_bench
           near.stub[missing].origin = origin_of(5, missing);
         end
       end
-      // the L1 hit taken away or added, which changes the rank and keeps the other stubs
+      // the L1 hit taken away or added, which keeps the other stubs
       5: begin
         if (cand.hit[0] && $countones(cand.hit) > 2) begin
           near.hit[0]  = 1'b0;
@@ -344,18 +338,13 @@ module admit_bench
           end
         end
       end
-      // other primary bits of the outer stubs where the innermost stub is an L1 stub or a
-      // primary copy, and with an L1 stub the other outside flag, none of which changes the
-      // outcome of the merge test or the guest test
+      // other primary bits of the outer stubs where the innermost stub is a primary copy,
+      // which changes neither the merge test nor the guest test
       default: begin
         for (int l = 0; l < NumLayers; l++) begin
-          if (cand.hit[l] && l != inner_of(cand) &&
-              (cand.hit[0] || cand.stub[inner_of(cand)].primary)) begin
+          if (cand.hit[l] && l != inner_of(cand) && cand.stub[inner_of(cand)].primary) begin
             near.stub[l].primary = !near.stub[l].primary;
           end
-        end
-        if (cand.hit[0]) begin
-          near.outside = !near.outside;
         end
       end
     endcase
@@ -414,10 +403,8 @@ module admit_bench
     for (int p = 0; p < n_pos; p++) begin
       if (ev_cand[e][r][p].valid) begin
         out.cands[r].push_back(ev_cand[e][r][p]);
-        out.outside[r].push_back(ev_cand[e][r][p].outside);
       end
     end
-    out.refused[r] = ev_refused[e][r];
     model.admit(r, out);
     for (int k = 0; k < n_slots; k++) begin
       exp_slot[e][r][k] = out.lane[r][k];
@@ -433,42 +420,10 @@ module admit_bench
     return exp_guest[e][r] > NarrowMax || exp_merge[e][r] > NarrowMax;
   endfunction
 
-  // router refusals of a region in one memory, port truncation, budget truncation or both
-  task automatic refuse_in(int unsigned e, int unsigned r, int unsigned index, bit port,
-                           bit budget);
-    int unsigned m;
-    m = r * MemsPerRegion + index;
-    if (port) begin
-      ev_port[e][m] = TruncW'($urandom_range(1, 2 ** TruncW - 1));
-    end
-    if (budget) begin
-      ev_budget[e][m] = TruncW'($urandom_range(1, 2 ** TruncW - 1));
-    end
-    ev_refused[e][r] = ev_refused[e][r] || port || budget;
-  endtask
-
-  task automatic set_refusal(int unsigned e, int unsigned r, bit on);
-    ev_refused[e][r] = 1'b0;
-    for (int i = 0; i < MemsPerRegion; i++) begin
-      ev_port[e][r*MemsPerRegion+i]   = '0;
-      ev_budget[e][r*MemsPerRegion+i] = '0;
-    end
-    if (on) begin
-      int unsigned kind;
-      kind = $urandom_range(0, 2);
-      refuse_in(e, r, $urandom_range(0, MemsPerRegion - 1), kind != 1, kind != 0);
-      if ($urandom_range(0, 2) == 0) begin
-        refuse_in(e, r, $urandom_range(0, MemsPerRegion - 1), $urandom_range(0, 1) == 1,
-                  $urandom_range(0, 1) == 1);
-      end
-    end
-  endtask
-
   task automatic clear_event(int unsigned e, string name);
     ev_name[e] = name;
     ev_bank[e] = 1'($urandom_range(0, 1));
     for (int r = 0; r < n_regions; r++) begin
-      set_refusal(e, r, $urandom_range(0, 1) == 1);
       ev_quota[e][r] = even_quota();
       for (int p = 0; p < n_pos; p++) begin
         ev_cand[e][r][p] = '0;
@@ -484,40 +439,42 @@ module admit_bench
     clear_event(e, "empty");
 
     e = 1;
-    clear_event(e, "guests");
+    clear_event(e, "guests by primary copies");
     for (int r = 0; r < n_regions; r++) begin
       cand_t c;
-      set_refusal(e, r, 1'b1);
+      int unsigned last;
+      last = n_types - 1;
       ev_quota[e][r] = '0;
       ev_quota[e][r][0] = 4'd6;
-      for (int s = 1; s < 7 && s < n_types; s++) begin
+      for (int s = 1; s < 5; s++) begin
         ev_quota[e][r][s] = 4'd1;
       end
-      // a secondary L1 stub, and a primary one with the outside flag set, which is admitted
-      ev_cand[e][r][0] = make_cand(r, 0, 6'b000011, 100 + r, 1'b0);
-      c = make_cand(r, 1, 6'b000011, 200 + r, 1'b1);
-      c.outside = 1'b1;
-      ev_cand[e][r][1] = c;
-      // no L1 stub and the outside flag set
-      ev_cand[e][r][2] = make_cand(r, 2, 6'b111100, 300 + r, 1'b0);
-      // no L1 stub, outside clear and every stub a secondary copy in a region with a refusal,
-      // then its twin with a primary L6 stub, which is admitted
-      c = secondary_only(make_cand(r, 3, 6'b110100, 400 + r, 1'b1));
-      ev_cand[e][r][3] = c;
-      c = twin_of(c, 9);
-      c.stub[5].primary = 1'b1;
+      ev_quota[e][r][last] = 4'd2;
+      // every stub a copy, with an L1 copy and without, the projection inside and outside
+      ev_cand[e][r][0] = placed(make_cand(r, 0, 6'b000011, 100 + r, 1'b0), 2);
+      ev_cand[e][r][1] = placed(make_cand(r, 1, 6'b111100, 110 + r, 1'b0), 2);
+      ev_cand[e][r][2] = placed(make_cand(r, 2, 6'b111100, 120 + r, 1'b0), r % 2);
+      // a single primary copy, beside an L1 copy, outer, innermost and in L1
+      ev_cand[e][r][3] = placed(primary_in(make_cand(r, 3, 6'b000111, 130 + r, 1'b0), 2), 1);
+      ev_cand[e][r][4] = placed(primary_in(make_cand(r, 4, 6'b011110, 140 + r, 1'b0), 4), 0);
+      ev_cand[e][r][5] = placed(primary_in(make_cand(r, 5, 6'b111100, 150 + r, 1'b0), 2), 2);
+      ev_cand[e][r][6] = placed(primary_in(make_cand(r, 6, 6'b001111, 160 + r, 1'b0), 0), 1);
+      // the stubs of a guest with a primary L6 copy, which merges into no guest
+      ev_cand[e][r][7] = primary_in(twin_of(ev_cand[e][r][1], 7), 5);
+      // the stubs of an admitted candidate as copies alone, a guest and no merge
+      ev_cand[e][r][8] = with_guest(twin_of(ev_cand[e][r][5], 8), 1'b1);
+      // the stubs of an admitted candidate, every one a primary copy, merged
+      c = twin_of(ev_cand[e][r][4], 9);
+      for (int l = 0; l < NumLayers; l++) begin
+        c.stub[l].primary = c.hit[l];
+      end
       ev_cand[e][r][9] = c;
-      // a guest and then its twin with the outside flag clear, which is admitted
-      ev_cand[e][r][4] = make_cand(r, 4, 6'b001110, 500 + r, 1'b0);
-      c = with_guest(twin_of(ev_cand[e][r][4], 5), 1'b0);
-      ev_cand[e][r][5] = c;
-      ev_cand[e][r][6] = twin_of(c, 6);
-      // a secondary L1 stub with the outside flag clear, and its twin with a primary one
-      c = make_cand(r, 7, 6'b100101, 700 + r, 1'b0);
-      c.outside = 1'b0;
-      ev_cand[e][r][7] = c;
-      ev_cand[e][r][8] = with_guest(twin_of(c, 8), 1'b0);
-      for (int s = 1; s < n_types; s++) begin
+      // the last type, a triplet type in the displaced build
+      ev_cand[e][r][pos_of(last, 0, 0)] =
+          placed(make_cand(r, pos_of(last, 0, 0), 6'b111110, 170 + r, 1'b0), r % 2);
+      ev_cand[e][r][pos_of(last, 0, 1)] =
+          placed(primary_in(make_cand(r, pos_of(last, 0, 1), 6'b111110, 180 + r, 1'b0), 3), r % 2);
+      for (int s = 1; s < last; s++) begin
         ev_cand[e][r][pos_of(s, s%4, r%4)] =
             make_cand(r, pos_of(s, s % 4, r % 4), random_hit(), 600 + 8 * r + s, s % 2 == 1);
       end
@@ -555,7 +512,7 @@ module admit_bench
       b = with_guest(twin_of(a, pos_of(0, 3, 1)), 1'b0);
       ev_cand[e][r][pos_of(0, 3, 1)] = b;
       ev_cand[e][r][pos_of(0, 3, 2)] = twin_of(b, pos_of(0, 3, 2));
-      // type 1 with a quota of one: A admitted, B refused, the twin of B refused and not
+      // type 1 with a quota of one: A admitted, B truncated, the twin of B truncated and not
       // merged, the twin of A merged
       a = make_cand(r, pos_of(1, 0, 0), 6'b101011, 80 + r, 1'b1);
       b = make_cand(r, pos_of(1, 0, 1), 6'b101011, 90 + r, 1'b1);
@@ -609,7 +566,7 @@ module admit_bench
       ev_cand[e][r][pos_of(2, 0, 0)] = twin_of(ev_cand[e][r][pos_of(1, 0, 1)], pos_of(2, 0, 0));
       ev_cand[e][r][pos_of(5, 3, 3)] = twin_of(b, pos_of(5, 3, 3));
       ev_cand[e][r][pos_of(7, 3, 3)] = twin_of(a, pos_of(7, 3, 3));
-      // a row ahead with a refused and a guest position, whose twins in the next row stay
+      // a row ahead with a truncated and a guest position, whose twins in the next row stay
       ev_cand[e][r][pos_of(2, 0, 1)] = make_cand(r, pos_of(2, 0, 1), 6'b001011, 240 + r, 1'b0);
       ev_cand[e][r][pos_of(2, 0, 2)] = make_cand(r, pos_of(2, 0, 2), 6'b001011, 250 + r, 1'b1);
       ev_cand[e][r][pos_of(2, 0, 3)] = make_cand(r, pos_of(2, 0, 3), 6'b001011, 260 + r, 1'b1);
@@ -639,12 +596,12 @@ module admit_bench
       b = make_cand(r, pos_of(1, 2, 0), 6'b011110, 320 + r, 1'b1);
       ev_cand[e][r][pos_of(0, 0, 2)] = a;
       ev_cand[e][r][pos_of(1, 2, 0)] = b;
-      // the twins of the refused ones in later types are admitted, then merge their own twins
+      // the twins of the truncated ones in later types are admitted, then merge their own twins
       ev_cand[e][r][pos_of(3, 0, 1)] = twin_of(a, pos_of(3, 0, 1));
       ev_cand[e][r][pos_of(4, 3, 3)] = twin_of(b, pos_of(4, 3, 3));
       ev_cand[e][r][pos_of(6, 0, 0)] = twin_of(a, pos_of(6, 0, 0));
       ev_cand[e][r][pos_of(7, 0, 0)] = twin_of(b, pos_of(7, 0, 0));
-      // type 6 is full after one, and the twin in type 7 of its refused candidate is admitted
+      // type 6 is full after one, and the twin in type 7 of its truncated candidate is admitted
       ev_cand[e][r][pos_of(6, 0, 1)] = make_cand(r, pos_of(6, 0, 1), 6'b101101, 330 + r, 1'b1);
       ev_cand[e][r][pos_of(6, 0, 2)] = make_cand(r, pos_of(6, 0, 2), 6'b101101, 340 + r, 1'b1);
       ev_cand[e][r][pos_of(7, 1, 0)] = twin_of(ev_cand[e][r][pos_of(6, 0, 2)], pos_of(7, 1, 0));
@@ -744,453 +701,41 @@ module admit_bench
     end
 
     e = 12;
-    clear_event(e, "refusals by region");
-    for (int r = 0; r < n_regions; r++) begin
-      cand_t c;
-      cand_t g;
-      // no refusal in regions 0, 2 and 4, whose neighbours have them
-      set_refusal(e, r, 1'b0);
-      case (r)
-        1: refuse_in(e, r, 0, 1'b1, 1'b0);
-        3: refuse_in(e, r, 7, 1'b0, 1'b1);
-        5: refuse_in(e, r, 3, 1'b1, 1'b1);
-        6: refuse_in(e, r, 2, 1'b1, 1'b0);
-        7: refuse_in(e, r, 5, 1'b0, 1'b1);
-        default: ;
-      endcase
-      ev_quota[e][r] = '0;
-      ev_quota[e][r][2] = 4'd6;
-      ev_quota[e][r][3] = 4'd2;
-      ev_quota[e][r][4] = 4'd2;
-      ev_quota[e][r][5] = 4'd2;
-      // every stub a secondary copy, then its twin with a primary L5 stub
-      c = secondary_only(make_cand(r, pos_of(2, 0, 0), 6'b011110, 100, 1'b1));
-      ev_cand[e][r][pos_of(2, 0, 0)] = c;
-      c = twin_of(c, pos_of(2, 0, 1));
-      c.stub[4].primary = 1'b1;
-      ev_cand[e][r][pos_of(2, 0, 1)] = c;
-      // the same, followed by an L1 guest that shares two stubs with it, and by a third one
-      // that shares two stubs with the guest
-      c = secondary_only(make_cand(r, pos_of(2, 1, 0), 6'b111100, 110, 1'b1));
-      ev_cand[e][r][pos_of(2, 1, 0)] = c;
-      g = sharing(make_cand(r, pos_of(2, 1, 1), 6'b001101, 111, 1'b0), c, 6'b001100);
-      ev_cand[e][r][pos_of(2, 1, 1)] = g;
-      c = secondary_only(make_cand(r, pos_of(2, 1, 2), 6'b011100, 112, 1'b1));
-      ev_cand[e][r][pos_of(2, 1, 2)] = sharing(c, g, 6'b001100);
-      // the outside flag set, a primary stub, and a secondary-only candidate in a later type
-      c = secondary_only(make_cand(r, pos_of(3, 0, 0), 6'b011010, 120, 1'b1));
-      c.outside = 1'b1;
-      ev_cand[e][r][pos_of(3, 0, 0)] = c;
-      ev_cand[e][r][pos_of(4, 0, 0)] = make_cand(r, pos_of(4, 0, 0), 6'b011110, 130, 1'b1);
-      ev_cand[e][r][pos_of(5, 0, 0)] =
-          secondary_only(make_cand(r, pos_of(5, 0, 0), 6'b110110, 140, 1'b1));
-    end
-
-    e = 13;
-    clear_event(e, "guests of rank 2 after the candidates they take out");
+    clear_event(e, "guests beside the candidates they share stubs with");
     for (int r = 0; r < n_regions; r++) begin
       cand_t a;
-      cand_t b;
-      cand_t g;
-      int unsigned p;
-      ev_quota[e][r] = '0;
-      ev_quota[e][r][0] = 4'd1;
-      ev_quota[e][r][2] = 4'd6;
-      ev_quota[e][r][3] = 4'd2;
-      ev_quota[e][r][4] = 4'd1;
-      ev_quota[e][r][5] = 4'd1;
-      ev_quota[e][r][6] = 4'd1;
-      // same row: admitted, merged into it, the guest, and a twin after the guest
-      a = make_cand(r, pos_of(2, 0, 0), 6'b011110, 200, 1'b1);
-      ev_cand[e][r][pos_of(2, 0, 0)] = a;
-      ev_cand[e][r][pos_of(2, 0, 1)] = twin_of(a, pos_of(2, 0, 1));
-      g = sharing(make_cand(r, pos_of(2, 0, 2), 6'b000111, 201, 1'b0), a, 6'b000110);
-      ev_cand[e][r][pos_of(2, 0, 2)] = g;
-      ev_cand[e][r][pos_of(2, 0, 3)] = twin_of(a, pos_of(2, 0, 3));
-      // the last position of a row and the first of the next, then a candidate that is admitted
-      a = make_cand(r, pos_of(2, 1, 3), 6'b111010, 210, 1'b1);
-      ev_cand[e][r][pos_of(2, 1, 3)] = a;
-      ev_cand[e][r][pos_of(2, 2, 0)] =
-          sharing(make_cand(r, pos_of(2, 2, 0), 6'b011011, 211, 1'b0), a, 6'b011000);
-      ev_cand[e][r][pos_of(2, 2, 1)] = make_cand(r, pos_of(2, 2, 1), 6'b111010, 212, 1'b1);
-      // one guest that takes out two candidates ahead of it in its row, and not the one between
-      a = make_cand(r, pos_of(2, 3, 0), 6'b001110, 230, 1'b1);
-      b = make_cand(r, pos_of(2, 3, 1), 6'b110100, 231, 1'b1);
-      ev_cand[e][r][pos_of(2, 3, 0)] = a;
-      ev_cand[e][r][pos_of(2, 3, 1)] = b;
-      ev_cand[e][r][pos_of(2, 3, 2)] = make_cand(r, pos_of(2, 3, 2), 6'b110110, 232, 1'b1);
-      g = sharing(make_cand(r, pos_of(2, 3, 3), 6'b111111, 233, 1'b0), a, 6'b001010);
-      ev_cand[e][r][pos_of(2, 3, 3)] = sharing(g, b, 6'b110000);
-      // rows apart: two candidates with a stub each of the guest's two, merged twins of the first
-      // ahead of the guest and a twin after it, the guest in the first or the last row of its type
-      p = (r % 2 == 1) ? pos_of(5, 0, 0) : pos_of(5, 3, 3);
-      a = make_cand(r, pos_of(3, 0, 0), 6'b011110, 220, 1'b1);
-      g = sharing(make_cand(r, p, 6'b001111, 222, 1'b0), a, 6'b000110);
-      b = sharing(make_cand(r, pos_of(3, 0, 1), 6'b111100, 221, 1'b1), g, 6'b001100);
-      ev_cand[e][r][pos_of(3, 0, 0)] = a;
-      ev_cand[e][r][pos_of(3, 0, 1)] = b;
-      ev_cand[e][r][p] = g;
-      ev_cand[e][r][pos_of(4, 0, 0)] = twin_of(a, pos_of(4, 0, 0));
-      ev_cand[e][r][pos_of(6, 0, 0)] = twin_of(a, pos_of(6, 0, 0));
-    end
-
-    e = 14;
-    clear_event(e, "guests of rank 2 ahead of the candidates they decide");
-    for (int r = 0; r < n_regions; r++) begin
-      cand_t g;
-      cand_t c;
-      ev_quota[e][r] = '0;
-      ev_quota[e][r][0] = 4'd2;
-      ev_quota[e][r][2] = 4'd4;
-      ev_quota[e][r][3] = 4'd2;
-      ev_quota[e][r][4] = 4'd2;
-      ev_quota[e][r][5] = 4'd1;
-      ev_quota[e][r][7] = 4'd1;
-      // same row: the guest, a candidate of rank 0, one of rank 2, and a twin of the first
-      g = make_cand(r, pos_of(2, 0, 0), 6'b001111, 300, 1'b0);
-      ev_cand[e][r][pos_of(2, 0, 0)] = g;
-      c = sharing(make_cand(r, pos_of(2, 0, 1), 6'b011110, 301, 1'b1), g, 6'b000110);
-      ev_cand[e][r][pos_of(2, 0, 1)] = c;
-      ev_cand[e][r][pos_of(2, 0, 2)] =
-          sharing(make_cand(r, pos_of(2, 0, 2), 6'b000111, 302, 1'b1), g, 6'b000110);
-      ev_cand[e][r][pos_of(2, 0, 3)] = twin_of(c, pos_of(2, 0, 3));
-      // the last position of a row and the first of the next
-      g = make_cand(r, pos_of(2, 1, 3), 6'b110011, 310, 1'b0);
-      ev_cand[e][r][pos_of(2, 1, 3)] = g;
-      ev_cand[e][r][pos_of(2, 2, 0)] =
-          sharing(make_cand(r, pos_of(2, 2, 0), 6'b110010, 311, 1'b1), g, 6'b110000);
-      // rows apart, through the kept guests, with one that shares a single stub
-      g = make_cand(r, pos_of(0, 0, 0), 6'b001111, 320, 1'b0);
-      ev_cand[e][r][pos_of(0, 0, 0)] = g;
-      ev_cand[e][r][pos_of(0, 0, 1)] = make_cand(r, pos_of(0, 0, 1), 6'b000111, 321, 1'b1);
-      ev_cand[e][r][pos_of(4, 2, 2)] =
-          sharing(make_cand(r, pos_of(4, 2, 2), 6'b111100, 322, 1'b1), g, 6'b001100);
-      ev_cand[e][r][pos_of(7, 3, 3)] =
-          sharing(make_cand(r, pos_of(7, 3, 3), 6'b111100, 323, 1'b1), g, 6'b000100);
-    end
-
-    e = 15;
-    clear_event(e, "guests that decide nothing");
-    for (int r = 0; r < n_regions; r++) begin
-      cand_t g;
-      cand_t c;
-      ev_quota[e][r] = '0;
-      ev_quota[e][r][2] = 4'd6;
-      ev_quota[e][r][3] = 4'd3;
-      ev_quota[e][r][4] = 4'd3;
-      g = make_cand(r, pos_of(2, 0, 0), 6'b000111, 400, 1'b0);
-      ev_cand[e][r][pos_of(2, 0, 0)] = g;
-      // one stub shared
-      ev_cand[e][r][pos_of(2, 0, 1)] =
-          sharing(make_cand(r, pos_of(2, 0, 1), 6'b011110, 401, 1'b1), g, 6'b000010);
-      // the origin of the guest's L2 stub also in L3, which is no shared stub
-      c = sharing(make_cand(r, pos_of(2, 0, 2), 6'b011110, 402, 1'b1), g, 6'b000010);
-      c.stub[2].origin = g.stub[1].origin;
-      ev_cand[e][r][pos_of(2, 0, 2)] = c;
-      // a stored word with the guest's origin in a layer without a hit
-      c = sharing(make_cand(r, pos_of(2, 0, 3), 6'b111100, 403, 1'b1), g, 6'b000100);
-      c.stub[1].origin = g.stub[1].origin;
-      ev_cand[e][r][pos_of(2, 0, 3)] = c;
-      // the same rank
-      ev_cand[e][r][pos_of(2, 1, 0)] =
-          sharing(make_cand(r, pos_of(2, 1, 0), 6'b001111, 404, 1'b1), g, 6'b000110);
-      // a guest of rank 0, a candidate of rank 2 after it and one of rank 0 in a later type
-      g = make_cand(r, pos_of(2, 1, 1), 6'b011110, 405, 1'b0);
-      ev_cand[e][r][pos_of(2, 1, 1)] = g;
-      ev_cand[e][r][pos_of(2, 1, 2)] =
-          sharing(make_cand(r, pos_of(2, 1, 2), 6'b001111, 406, 1'b1), g, 6'b000110);
-      ev_cand[e][r][pos_of(3, 0, 0)] =
-          sharing(make_cand(r, pos_of(3, 0, 0), 6'b111100, 407, 1'b1), g, 6'b011000);
-      // an L1 guest between two guests of rule 1 it shares two stubs with, each counted once
-      c = make_cand(r, pos_of(3, 0, 1), 6'b011100, 408, 1'b0);
-      ev_cand[e][r][pos_of(3, 0, 1)] = c;
-      g = sharing(make_cand(r, pos_of(3, 1, 0), 6'b001101, 409, 1'b0), c, 6'b001100);
-      ev_cand[e][r][pos_of(3, 1, 0)] = g;
-      ev_cand[e][r][pos_of(3, 1, 1)] =
-          sharing(make_cand(r, pos_of(3, 1, 1), 6'b101100, 410, 1'b0), g, 6'b001100);
-      // a candidate of rank 2 ahead of an L1 guest
-      c = make_cand(r, pos_of(4, 0, 0), 6'b000111, 411, 1'b1);
-      ev_cand[e][r][pos_of(4, 0, 0)] = c;
-      ev_cand[e][r][pos_of(4, 0, 1)] =
-          sharing(make_cand(r, pos_of(4, 0, 1), 6'b001111, 412, 1'b0), c, 6'b000110);
-    end
-
-    e = 16;
-    clear_event(e, "the ninth guest of rank 2");
-    for (int r = 0; r < n_regions; r++) begin
-      cand_t g[9];
-      cand_t c;
-      int unsigned p;
-      int unsigned n;
-      ev_quota[e][r] = '0;
-      ev_quota[e][r][2] = 4'd6;
-      ev_quota[e][r][3] = 4'd2;
-      ev_quota[e][r][4] = 4'd2;
-      ev_quota[e][r][5] = 4'd2;
-      // a guest of rank 0 after the second, which takes no place among the kept guests, and the
-      // row boundaries at another place in every region
-      p = pos_of(2, 0, r % 3);
-      n = 0;
-      for (int i = 0; i < 11; i++) begin
-        if (i == 2) begin
-          ev_cand[e][r][p+i] = make_cand(r, p + i, 6'b011110, 502, 1'b0);
-        end else if (i != 9) begin
-          g[n] = make_cand(r, p + i, 6'b001111, 500 + i, 1'b0);
-          ev_cand[e][r][p+i] = g[n];
-          n++;
-        end
-      end
-      // ahead of the ninth, taken out by it, then its twin, which is admitted
-      c = sharing(make_cand(r, p + 9, 6'b011110, 509, 1'b1), g[8], 6'b000110);
-      ev_cand[e][r][p+9] = c;
-      ev_cand[e][r][p+11] = twin_of(c, p + 11);
-      // after the eighth, after the first, after the guest of rank 0
-      ev_cand[e][r][p+12] = sharing(make_cand(r, p + 12, 6'b111100, 512, 1'b1), g[7], 6'b001100);
-      ev_cand[e][r][p+13] = sharing(make_cand(r, p + 13, 6'b011110, 513, 1'b1), g[0], 6'b000110);
-      ev_cand[e][r][pos_of(3, 0, 0)] = sharing(
-          make_cand(r, pos_of(3, 0, 0), 6'b011110, 514, 1'b1), ev_cand[e][r][p+2], 6'b000110);
-      // after the ninth, and after the fifth rows apart
-      ev_cand[e][r][pos_of(3, 0, 1)] =
-          sharing(make_cand(r, pos_of(3, 0, 1), 6'b111100, 515, 1'b1), g[8], 6'b001100);
-      ev_cand[e][r][pos_of(4, 1, 0)] =
-          sharing(make_cand(r, pos_of(4, 1, 0), 6'b111100, 516, 1'b1), g[4], 6'b001100);
-    end
-
-    e = 17;
-    if (n_types > NumSeedTypes) begin
-      clear_event(e, "ranks of the triplet types");
-      for (int r = 0; r < n_regions; r++) begin
-        cand_t g;
-        cand_t c;
-        ev_quota[e][r] = '0;
-        ev_quota[e][r][4] = 4'd2;
-        ev_quota[e][r][8] = 4'd4;
-        ev_quota[e][r][9] = 4'd3;
-        ev_quota[e][r][10] = 4'd3;
-        // rank 2 over rank 1, the guest after and ahead
-        c = make_cand(r, pos_of(8, 0, 0), 6'b111100, 600, 1'b1);
-        ev_cand[e][r][pos_of(8, 0, 0)] = c;
-        ev_cand[e][r][pos_of(8, 0, 1)] =
-            sharing(make_cand(r, pos_of(8, 0, 1), 6'b011101, 601, 1'b0), c, 6'b011000);
-        g = make_cand(r, pos_of(8, 1, 0), 6'b001101, 610, 1'b0);
-        ev_cand[e][r][pos_of(8, 1, 0)] = g;
-        ev_cand[e][r][pos_of(9, 0, 0)] =
-            sharing(make_cand(r, pos_of(9, 0, 0), 6'b101100, 611, 1'b1), g, 6'b001100);
-        // rank 1 over rank 0, the guest after
-        c = make_cand(r, pos_of(4, 0, 0), 6'b111100, 620, 1'b1);
-        ev_cand[e][r][pos_of(4, 0, 0)] = c;
-        ev_cand[e][r][pos_of(9, 1, 0)] =
-            sharing(make_cand(r, pos_of(9, 1, 0), 6'b111010, 621, 1'b0), c, 6'b110000);
-        // a guest of rank 1 and candidates of rank 1 and 2 after it
-        g = make_cand(r, pos_of(10, 0, 0), 6'b111100, 630, 1'b0);
-        ev_cand[e][r][pos_of(10, 0, 0)] = g;
-        ev_cand[e][r][pos_of(10, 0, 1)] =
-            sharing(make_cand(r, pos_of(10, 0, 1), 6'b111010, 631, 1'b1), g, 6'b110000);
-        ev_cand[e][r][pos_of(10, 0, 2)] =
-            sharing(make_cand(r, pos_of(10, 0, 2), 6'b110011, 632, 1'b1), g, 6'b110000);
-        // a pair-type candidate, its triplet-type twin merged into it, then an L1 guest
-        c = make_cand(r, pos_of(4, 1, 0), 6'b111100, 640, 1'b1);
-        ev_cand[e][r][pos_of(4, 1, 0)] = c;
-        ev_cand[e][r][pos_of(8, 2, 0)] = twin_of(c, pos_of(8, 2, 0));
-        ev_cand[e][r][pos_of(9, 2, 0)] =
-            sharing(make_cand(r, pos_of(9, 2, 0), 6'b001101, 641, 1'b0), c, 6'b001100);
-      end
-    end else begin
-      clear_event(e, "guests of the types seeded in L1");
-      for (int r = 0; r < n_regions; r++) begin
-        cand_t g;
-        cand_t c;
-        ev_quota[e][r] = even_quota();
-        // guests of types 0 and 1 with a candidate of rank 2 between them that shares two stubs
-        // with both, and candidates of rank 0 of later types, one of them without a primary stub
-        g = make_cand(r, pos_of(0, 0, 0), 6'b011011, 650, 1'b0);
-        ev_cand[e][r][pos_of(0, 0, 0)] = g;
-        c = sharing(make_cand(r, pos_of(0, 1, 0), 6'b000011, 651, 1'b1), g, 6'b000011);
-        ev_cand[e][r][pos_of(0, 1, 0)] = c;
-        c = sharing(make_cand(r, pos_of(1, 3, 3), 6'b110011, 652, 1'b0), c, 6'b000011);
-        ev_cand[e][r][pos_of(1, 3, 3)] = c;
-        ev_cand[e][r][pos_of(2, 0, 0)] =
-            sharing(make_cand(r, pos_of(2, 0, 0), 6'b011010, 653, 1'b1), g, 6'b011000);
-        ev_cand[e][r][pos_of(3, 0, 0)] =
-            sharing(make_cand(r, pos_of(3, 0, 0), 6'b110110, 654, 1'b1), c, 6'b110000);
-        c = secondary_only(make_cand(r, pos_of(4, 0, 0), 6'b011010, 655, 1'b1));
-        ev_cand[e][r][pos_of(4, 0, 0)] = sharing(c, g, 6'b011000);
-      end
-    end
-
-    e = 18;
-    clear_event(e, "emptied slots followed by candidates with the same stubs");
-    for (int r = 0; r < n_regions; r++) begin
-      cand_t g;
       cand_t c;
       ev_quota[e][r] = '0;
       ev_quota[e][r][2] = 4'd6;
       ev_quota[e][r][3] = 4'd2;
       ev_quota[e][r][4] = 4'd1;
       ev_quota[e][r][5] = 4'd3;
-      // eight guests of rank 2 that fill the kept guests
-      for (int i = 0; i < 8; i++) begin
-        ev_cand[e][r][pos_of(0, 0, 0)+i] = make_cand(r, pos_of(0, 0, 0) + i, 6'b000111, 700 + i,
-                                                     1'b0);
-      end
-      // in one row
-      c = make_cand(r, pos_of(2, 0, 0), 6'b011110, 710, 1'b1);
-      ev_cand[e][r][pos_of(2, 0, 0)] = c;
+      // a guest with two stubs of an admitted candidate in its row, then the candidate's twin
+      a = make_cand(r, pos_of(2, 0, 0), 6'b011110, 200, 1'b1);
+      ev_cand[e][r][pos_of(2, 0, 0)] = a;
       ev_cand[e][r][pos_of(2, 0, 1)] =
-          sharing(make_cand(r, pos_of(2, 0, 1), 6'b000111, 711, 1'b0), c, 6'b000110);
-      ev_cand[e][r][pos_of(2, 0, 2)] = twin_of(c, pos_of(2, 0, 2));
-      // taken out in its own row, its twin in the next
-      c = make_cand(r, pos_of(2, 1, 0), 6'b111100, 720, 1'b1);
-      ev_cand[e][r][pos_of(2, 1, 0)] = c;
-      ev_cand[e][r][pos_of(2, 1, 2)] =
-          sharing(make_cand(r, pos_of(2, 1, 2), 6'b001101, 721, 1'b0), c, 6'b001100);
-      ev_cand[e][r][pos_of(2, 2, 0)] = twin_of(c, pos_of(2, 2, 0));
-      // taken out by the next row, its twin after the guest in that row
-      c = make_cand(r, pos_of(2, 2, 3), 6'b110110, 730, 1'b1);
-      ev_cand[e][r][pos_of(2, 2, 3)] = c;
-      ev_cand[e][r][pos_of(2, 3, 0)] =
-          sharing(make_cand(r, pos_of(2, 3, 0), 6'b110011, 731, 1'b0), c, 6'b110000);
-      ev_cand[e][r][pos_of(2, 3, 1)] = twin_of(c, pos_of(2, 3, 1));
-      // rows apart, its twin in the row after the guest, then a candidate that finds the quota
-      // of its type taken
-      c = make_cand(r, pos_of(3, 0, 0), 6'b011110, 740, 1'b1);
-      ev_cand[e][r][pos_of(3, 0, 0)] = c;
-      ev_cand[e][r][pos_of(3, 2, 0)] =
-          sharing(make_cand(r, pos_of(3, 2, 0), 6'b001111, 741, 1'b0), c, 6'b001100);
-      ev_cand[e][r][pos_of(3, 3, 0)] = twin_of(c, pos_of(3, 3, 0));
-      ev_cand[e][r][pos_of(3, 3, 1)] = make_cand(r, pos_of(3, 3, 1), 6'b011110, 742, 1'b1);
-      // a type with a quota of one, whose slot is emptied and written empty
-      c = make_cand(r, pos_of(4, 0, 0), 6'b111100, 750, 1'b1);
-      ev_cand[e][r][pos_of(4, 0, 0)] = c;
-      ev_cand[e][r][pos_of(4, 0, 1)] =
-          sharing(make_cand(r, pos_of(4, 0, 1), 6'b001101, 751, 1'b0), c, 6'b001100);
-      ev_cand[e][r][pos_of(4, 0, 2)] = make_cand(r, pos_of(4, 0, 2), 6'b111100, 752, 1'b1);
-      ev_cand[e][r][pos_of(5, 0, 0)] = make_cand(r, pos_of(5, 0, 0), 6'b111100, 753, 1'b1);
-    end
-
-    e = 19;
-    clear_event(e, "guests of the same rank and a higher type");
-    for (int r = 0; r < n_regions; r++) begin
-      cand_t g;
-      cand_t c;
-      cand_t t;
-      ev_quota[e][r] = '0;
-      ev_quota[e][r][0] = 4'd1;
-      ev_quota[e][r][2] = 4'd2;
-      ev_quota[e][r][3] = 4'd2;
-      ev_quota[e][r][4] = 4'd1;
-      ev_quota[e][r][5] = 4'd2;
-      ev_quota[e][r][6] = 4'd3;
-      ev_quota[e][r][7] = 4'd1;
-      // rank 2, rows apart: taken out by a guest of type 1, whose candidate of type 2 after it
-      // stays
-      c = make_cand(r, pos_of(0, 0, 0), 6'b001111, 800, 1'b1);
-      ev_cand[e][r][pos_of(0, 0, 0)] = c;
-      g = sharing(make_cand(r, pos_of(1, 1, 2), 6'b000111, 801, 1'b0), c, 6'b000110);
-      ev_cand[e][r][pos_of(1, 1, 2)] = g;
-      ev_cand[e][r][pos_of(2, 0, 1)] =
-          sharing(make_cand(r, pos_of(2, 0, 1), 6'b011101, 802, 1'b1), g, 6'b000101);
-      // rank 2: admitted, its twin merged and a truncated one, then a guest of type 3 that
-      // shares two stubs with each
-      c = make_cand(r, pos_of(2, 1, 0), 6'b011011, 810, 1'b1);
-      t = sharing(make_cand(r, pos_of(2, 1, 2), 6'b110011, 811, 1'b1), c, 6'b000001);
-      ev_cand[e][r][pos_of(2, 1, 0)] = c;
-      ev_cand[e][r][pos_of(2, 1, 1)] = twin_of(c, pos_of(2, 1, 1));
-      ev_cand[e][r][pos_of(2, 1, 2)] = t;
-      g = sharing(make_cand(r, pos_of(3, 1, 0), 6'b010011, 812, 1'b0), c, 6'b000011);
-      ev_cand[e][r][pos_of(3, 1, 0)] = sharing(g, t, 6'b010000);
-      // rank 2 and one type: a guest after in a later row and one in the next row, which both
-      // leave the candidate in its slot
-      c = make_cand(r, pos_of(3, 0, 0), 6'b001011, 820, 1'b1);
-      ev_cand[e][r][pos_of(3, 0, 0)] = c;
-      ev_cand[e][r][pos_of(3, 2, 1)] =
-          sharing(make_cand(r, pos_of(3, 2, 1), 6'b000111, 821, 1'b0), c, 6'b000011);
-      c = make_cand(r, pos_of(3, 2, 3), 6'b101101, 822, 1'b1);
-      ev_cand[e][r][pos_of(3, 2, 3)] = c;
-      ev_cand[e][r][pos_of(3, 3, 0)] =
-          sharing(make_cand(r, pos_of(3, 3, 0), 6'b100101, 823, 1'b0), c, 6'b100001);
-      // rank 2, the next row of a higher type, then a twin after the guest, which is admitted
-      c = make_cand(r, pos_of(4, 3, 3), 6'b011101, 830, 1'b1);
-      ev_cand[e][r][pos_of(4, 3, 3)] = c;
-      ev_cand[e][r][pos_of(5, 0, 0)] =
-          sharing(make_cand(r, pos_of(5, 0, 0), 6'b001101, 831, 1'b0), c, 6'b001100);
-      ev_cand[e][r][pos_of(5, 0, 1)] = twin_of(c, pos_of(5, 0, 1));
-      // rank 2 ahead of a guest of rank 0 of a higher type, which leaves it
-      c = make_cand(r, pos_of(5, 2, 0), 6'b110011, 840, 1'b1);
-      ev_cand[e][r][pos_of(5, 2, 0)] = c;
-      ev_cand[e][r][pos_of(6, 2, 2)] =
-          sharing(make_cand(r, pos_of(6, 2, 2), 6'b110010, 841, 1'b0), c, 6'b110000);
-      // rank 0, rows apart and in the next row: taken out by guests of type 7
-      c = make_cand(r, pos_of(6, 0, 0), 6'b111100, 850, 1'b1);
-      ev_cand[e][r][pos_of(6, 0, 0)] = c;
-      ev_cand[e][r][pos_of(7, 1, 0)] =
-          sharing(make_cand(r, pos_of(7, 1, 0), 6'b011110, 851, 1'b0), c, 6'b001100);
-      c = make_cand(r, pos_of(6, 3, 3), 6'b110110, 852, 1'b1);
-      ev_cand[e][r][pos_of(6, 3, 3)] = c;
-      ev_cand[e][r][pos_of(7, 0, 0)] =
-          sharing(make_cand(r, pos_of(7, 0, 0), 6'b010110, 853, 1'b0), c, 6'b010100);
-      // rank 0: a guest of type 6 ahead of a candidate of type 7, and a guest in the row of a
-      // candidate of its type, which both leave the candidate; one stub shared with a guest of
-      // a higher type
-      g = make_cand(r, pos_of(6, 1, 0), 6'b011110, 860, 1'b0);
-      ev_cand[e][r][pos_of(6, 1, 0)] = g;
-      ev_cand[e][r][pos_of(7, 2, 0)] =
-          sharing(make_cand(r, pos_of(7, 2, 0), 6'b111100, 861, 1'b1), g, 6'b001100);
-      c = make_cand(r, pos_of(6, 2, 0), 6'b101110, 862, 1'b1);
-      ev_cand[e][r][pos_of(6, 2, 0)] = c;
-      ev_cand[e][r][pos_of(6, 2, 1)] =
-          sharing(make_cand(r, pos_of(6, 2, 1), 6'b001110, 863, 1'b0), c, 6'b001010);
-      ev_cand[e][r][pos_of(7, 3, 3)] =
-          sharing(make_cand(r, pos_of(7, 3, 3), 6'b101100, 864, 1'b0), c, 6'b100000);
-    end
-
-    // A track without an L1 stub on the edge of two regions, seeded by two types of one rank.
-    // Even regions hold the lower type as a guest, odd regions the higher one, and only the
-    // candidate of the higher type is kept.
-    e = 20;
-    clear_event(e, "one track of two types of the same rank in two regions");
-    for (int r = 0; r < n_regions; r++) begin
-      cand_t g;
-      cand_t c;
-      int unsigned low;
-      low = (n_types > NumSeedTypes) ? 9 : 6;
-      ev_quota[e][r] = '0;
-      ev_quota[e][r][low] = 4'd2;
-      ev_quota[e][r][low+1] = 4'd4;
-      c = make_cand(r, pos_of(low, 1, 2), 6'b111110, 900, r % 2 == 1);
-      c.par.rinv = (r % 2 == 1) ? -ParW'(7096) : -ParW'(7102);
-      ev_cand[e][r][pos_of(low, 1, 2)] = c;
-      c = with_guest(twin_of(c, pos_of(low + 1, 2, 1)), r % 2 == 1);
-      ev_cand[e][r][pos_of(low+1, 2, 1)] = c;
-      if (n_types > NumSeedTypes) begin
-        ev_quota[e][r][8] = 4'd4;
-        // rank 1, rows apart and in the next row: taken out by guests of type 9
-        c = make_cand(r, pos_of(8, 0, 1), 6'b011110, 910, 1'b1);
-        ev_cand[e][r][pos_of(8, 0, 1)] = c;
-        ev_cand[e][r][pos_of(9, 2, 0)] =
-            sharing(make_cand(r, pos_of(9, 2, 0), 6'b111100, 911, 1'b0), c, 6'b001100);
-        c = make_cand(r, pos_of(8, 3, 3), 6'b110110, 912, 1'b1);
-        ev_cand[e][r][pos_of(8, 3, 3)] = c;
-        ev_cand[e][r][pos_of(9, 0, 1)] =
-            sharing(make_cand(r, pos_of(9, 0, 1), 6'b010110, 913, 1'b0), c, 6'b010100);
-        // rank 1: a kept guest of type 8 ahead of a candidate of type 10, a guest in the row of
-        // a candidate of its type, one stub shared, and rank 2 ahead of a guest of rank 1
-        g = make_cand(r, pos_of(8, 1, 0), 6'b111010, 920, 1'b0);
-        ev_cand[e][r][pos_of(8, 1, 0)] = g;
-        ev_cand[e][r][pos_of(10, 3, 0)] =
-            sharing(make_cand(r, pos_of(10, 3, 0), 6'b011010, 921, 1'b1), g, 6'b011000);
-        c = make_cand(r, pos_of(10, 0, 0), 6'b101110, 922, 1'b1);
-        ev_cand[e][r][pos_of(10, 0, 0)] = c;
-        ev_cand[e][r][pos_of(10, 0, 3)] =
-            sharing(make_cand(r, pos_of(10, 0, 3), 6'b001110, 923, 1'b0), c, 6'b001010);
-        c = make_cand(r, pos_of(8, 2, 0), 6'b111100, 924, 1'b1);
-        ev_cand[e][r][pos_of(8, 2, 0)] = c;
-        ev_cand[e][r][pos_of(9, 3, 3)] =
-            sharing(make_cand(r, pos_of(9, 3, 3), 6'b101100, 925, 1'b0), c, 6'b100000);
-        c = make_cand(r, pos_of(8, 2, 1), 6'b110011, 926, 1'b1);
-        ev_cand[e][r][pos_of(8, 2, 1)] = c;
-        ev_cand[e][r][pos_of(10, 1, 0)] =
-            sharing(make_cand(r, pos_of(10, 1, 0), 6'b110010, 927, 1'b0), c, 6'b110000);
+          sharing(make_cand(r, pos_of(2, 0, 1), 6'b000111, 201, 1'b0), a, 6'b000110);
+      ev_cand[e][r][pos_of(2, 0, 2)] = twin_of(a, pos_of(2, 0, 2));
+      // the same in the next row, with an L1 guest
+      c = make_cand(r, pos_of(2, 1, 3), 6'b111010, 210, 1'b1);
+      ev_cand[e][r][pos_of(2, 1, 3)] = c;
+      ev_cand[e][r][pos_of(2, 2, 0)] =
+          sharing(make_cand(r, pos_of(2, 2, 0), 6'b011011, 211, 1'b0), c, 6'b011000);
+      ev_cand[e][r][pos_of(2, 2, 1)] = twin_of(c, pos_of(2, 2, 1));
+      // the stubs of an admitted candidate of a lower type as copies alone
+      ev_cand[e][r][pos_of(3, 0, 0)] = with_guest(twin_of(a, pos_of(3, 0, 0)), 1'b1);
+      ev_cand[e][r][pos_of(3, 0, 1)] = make_cand(r, pos_of(3, 0, 1), 6'b110110, 220, 1'b1);
+      // a type with a quota of one: admitted, a guest, then one truncated
+      ev_cand[e][r][pos_of(4, 0, 0)] = make_cand(r, pos_of(4, 0, 0), 6'b111100, 230, 1'b1);
+      ev_cand[e][r][pos_of(4, 0, 1)] = make_cand(r, pos_of(4, 0, 1), 6'b111100, 231, 1'b0);
+      ev_cand[e][r][pos_of(4, 0, 2)] = make_cand(r, pos_of(4, 0, 2), 6'b111100, 232, 1'b1);
+      // a type without a quota, where a guest is counted as a guest
+      ev_cand[e][r][pos_of(6, 1, 0)] = make_cand(r, pos_of(6, 1, 0), 6'b001111, 240, 1'b0);
+      ev_cand[e][r][pos_of(6, 1, 1)] = make_cand(r, pos_of(6, 1, 1), 6'b001111, 241, 1'b1);
+      // guests in every position of a row, and a full row of candidates after it
+      for (int k = 0; k < SeedsPerPass; k++) begin
+        ev_cand[e][r][pos_of(5, 2, k)] = make_cand(r, pos_of(5, 2, k), random_hit(), 250 + k, 1'b0);
+        ev_cand[e][r][pos_of(5, 3, k)] = make_cand(r, pos_of(5, 3, k), random_hit(), 260 + k, 1'b1);
       end
     end
   endtask
@@ -1212,7 +757,7 @@ module admit_bench
           c = near_twin(c, p, $urandom_range(0, 6));
         end
         if ($urandom_range(0, 99) < guests) begin
-          c = (!c.hit[0] && $urandom_range(0, 1) == 1) ? secondary_only(c) : with_guest(c, 1'b1);
+          c = with_guest(c, 1'b1);
         end
         ev_cand[e][r][p] = c;
       end
@@ -1287,17 +832,58 @@ module admit_bench
   endfunction
 
   function automatic string cand_text(cand_t cand);
+    logic [NumLayers-1:0] primary;
+    for (int l = 0; l < NumLayers; l++) begin
+      primary[l] = cand.stub[l].primary;
+    end
     return $sformatf(
-        "valid %0d cid %0d/%0d/%0d outside %0d hit %b rinv %h",
+        "valid %0d cid %0d/%0d/%0d hit %b primary %b rinv %h",
         cand.valid,
         cand.cid.region,
         cand.cid.stype,
         cand.cid.index,
-        cand.outside,
         cand.hit,
+        primary,
         cand.par.rinv
     );
   endfunction
+
+  function automatic bit in_lane(int unsigned e, int unsigned r, int unsigned pos);
+    for (int k = 0; k < n_slots; k++) begin
+      if (exp_slot[e][r][k].valid && 32'(exp_slot[e][r][k].cid.stype) * SeedsPerEngine
+          + 32'(exp_slot[e][r][k].cid.index) == pos) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // The outcome of the guest event is also checked against the model's lanes, so that a model
+  // which still reads the L1 position fails here as well as the design.
+  task automatic check_guest_event();
+    int unsigned last;
+    last = n_types - 1;
+    for (int r = 0; r < n_regions; r++) begin
+      int unsigned dropped[$];
+      int unsigned admitted[$];
+      dropped  = '{0, 1, 2, 8, 9, pos_of(last, 0, 0)};
+      admitted = '{3, 4, 5, 6, 7, pos_of(last, 0, 1)};
+      foreach (dropped[i]) begin
+        if (in_lane(1, r, dropped[i])) begin
+          fail($sformatf("guest event region %0d position %0d admitted", r, dropped[i]));
+        end
+      end
+      foreach (admitted[i]) begin
+        if (!in_lane(1, r, admitted[i])) begin
+          fail($sformatf("guest event region %0d position %0d not admitted", r, admitted[i]));
+        end
+      end
+      if (exp_guest[1][r] < 5 || exp_merge[1][r] < 1) begin
+        fail($sformatf("guest event region %0d with %0d guests and %0d merges", r,
+                       exp_guest[1][r], exp_merge[1][r]));
+      end
+    end
+  endtask
 
   task automatic check_event(int unsigned e);
     int unsigned page;
@@ -1425,14 +1011,11 @@ module admit_bench
       start_cycle[i] = FirstStart + EventGap * i;
       reported[i] = 0;
     end
+    if (!Wide) begin
+      check_guest_event();
+    end
 
     win = '0;
-    rtr_valid = 1'b0;
-    rtr_event = '0;
-    for (int m = 0; m < NumMemories; m++) begin
-      rtr_port[m]   = '0;
-      rtr_budget[m] = '0;
-    end
     cfg[0] = DefaultConsts;
     cfg[1] = DefaultConsts;
     for (int r = 0; r < n_regions; r++) begin
@@ -1503,24 +1086,6 @@ module admit_bench
         end
         reported[e-1]++;
         check_report(e - 1);
-      end
-
-      // router reports, with other counts between them
-      rtr_valid = 1'b0;
-      rtr_event = EvtW'($urandom());
-      for (int m = 0; m < NumMemories; m++) begin
-        rtr_port[m]   = TruncW'($urandom());
-        rtr_budget[m] = TruncW'($urandom());
-      end
-      for (int i = 0; i < n_events; i++) begin
-        if (cycle == start_cycle[i] - RefusalLead) begin
-          rtr_valid = 1'b1;
-          rtr_event = EvtW'(i);
-          for (int m = 0; m < NumMemories; m++) begin
-            rtr_port[m]   = ev_port[i][m];
-            rtr_budget[m] = ev_budget[i][m];
-          end
-        end
       end
 
       // event checks at the deadline

@@ -130,13 +130,12 @@ module cand_buf_bench
 
   function automatic string cand_text(cand_t cand);
     return $sformatf(
-        "valid %0d cid %0d/%0d/%0d par %h outside %0d hit %b stub %h",
+        "valid %0d cid %0d/%0d/%0d par %h hit %b stub %h",
         cand.valid,
         cand.cid.region,
         cand.cid.stype,
         cand.cid.index,
         cand.par,
-        cand.outside,
         cand.hit,
         cand.stub
     );

@@ -12,8 +12,6 @@ module tb_dupr_pulse #(
   localparam int unsigned NumDup = Regions * NumSlots;
   // the bench loads the fit quotas of both banks over the table write bus first
   localparam int unsigned FirstStart = 240;
-  // the router report of an event comes ahead of its admission window
-  localparam int unsigned RefusalLead = 20;
   localparam int unsigned Deadline = 80;
   localparam int unsigned RunEnd = FirstStart + SlotCycles * (NumAdmit + NumDup + 2);
   localparam int unsigned Watchdog = RunEnd + 100;
@@ -43,10 +41,6 @@ module tb_dupr_pulse #(
 
   cand_rd_t                         cb_rd      [Regions];
   cand_row_t                        cb_rd_data [Regions];
-  logic                             rtr_valid;
-  logic        [          EvtW-1:0] rtr_event;
-  logic        [        TruncW-1:0] rtr_port   [Regions * MemsPerRegion];
-  logic        [        TruncW-1:0] rtr_budget [Regions * MemsPerRegion];
   fit_wr_t                          fit_wr     [Regions];
   fit_rd_t                          ft_rd      [Regions];
   fitted_t                          ft_rd_data [Regions];
@@ -66,31 +60,27 @@ module tb_dupr_pulse #(
       .NumRegions(Regions),
       .NumTypes  (Types)
   ) u_dut (
-      .clk_i             (clk),
-      .rst_ni            (rst_n),
-      .win_admit_i       (win_admit),
-      .win_dup_i         (win_dup),
-      .const_wr_i        (const_wr),
-      .rtr_rpt_valid_i   (rtr_valid),
-      .rtr_rpt_event_i   (rtr_event),
-      .rtr_port_trunc_i  (rtr_port),
-      .rtr_budget_trunc_i(rtr_budget),
-      .cb_rd_o           (cb_rd),
-      .cb_rd_data_i      (cb_rd_data),
-      .fit_wr_o          (fit_wr),
-      .ft_rd_o           (ft_rd),
-      .ft_rd_data_i      (ft_rd_data),
-      .keep_valid_o      (keep_valid),
-      .keep_event_o      (keep_event),
-      .keep_o            (keep),
-      .adm_rpt_valid_o   (adm_valid),
-      .adm_rpt_event_o   (adm_event),
-      .adm_guest_o       (adm_guest),
-      .adm_merge_o       (adm_merge),
-      .adm_fit_trunc_o   (adm_trunc),
-      .dup_rpt_valid_o   (dup_valid),
-      .dup_rpt_event_o   (dup_event),
-      .dup_removed_o     (dup_removed)
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .win_admit_i    (win_admit),
+      .win_dup_i      (win_dup),
+      .const_wr_i     (const_wr),
+      .cb_rd_o        (cb_rd),
+      .cb_rd_data_i   (cb_rd_data),
+      .fit_wr_o       (fit_wr),
+      .ft_rd_o        (ft_rd),
+      .ft_rd_data_i   (ft_rd_data),
+      .keep_valid_o   (keep_valid),
+      .keep_event_o   (keep_event),
+      .keep_o         (keep),
+      .adm_rpt_valid_o(adm_valid),
+      .adm_rpt_event_o(adm_event),
+      .adm_guest_o    (adm_guest),
+      .adm_merge_o    (adm_merge),
+      .adm_fit_trunc_o(adm_trunc),
+      .dup_rpt_valid_o(dup_valid),
+      .dup_rpt_event_o(dup_event),
+      .dup_removed_o  (dup_removed)
   );
 
   int n_regions = Regions;
@@ -195,12 +185,6 @@ module tb_dupr_pulse #(
     cfg[1] = cfg[0];
     win_admit = '0;
     win_dup = '0;
-    rtr_valid = 1'b0;
-    rtr_event = '0;
-    for (int m = 0; m < Regions * MemsPerRegion; m++) begin
-      rtr_port[m]   = '0;
-      rtr_budget[m] = '0;
-    end
     pulse_cand = '0;
     pulse_cand.valid = 1'b1;
     pulse_cand.par.rinv = 18'd1234;
@@ -327,19 +311,6 @@ module tb_dupr_pulse #(
       end
 
       // window starts
-      // router reports, with refusals in every region of the odd events, which change nothing
-      // for a candidate with primary stubs
-      rtr_valid = 1'b0;
-      if (cycle + RefusalLead >= FirstStart && (cycle + RefusalLead - FirstStart) % SlotCycles == 0
-          && (cycle + RefusalLead - FirstStart) / SlotCycles < NumAdmit) begin
-        rtr_valid = 1'b1;
-        rtr_event = EvtW'((cycle + RefusalLead - FirstStart) / SlotCycles);
-        for (int m = 0; m < Regions * MemsPerRegion; m++) begin
-          rtr_port[m] = '0;
-          rtr_budget[m] = (rtr_event[0] && m % MemsPerRegion == 0) ? TruncW'(1) : '0;
-        end
-      end
-
       win_admit = '0;
       win_dup   = '0;
       slot_now  = (cycle - FirstStart) / SlotCycles;

@@ -674,7 +674,7 @@ module match_bench
               sd.par.rinv = '0;
               sd.par.tanl = '0;
               sd.par.phi0 = ParW'(signed_range(0, 60000) * 4);
-              // some on the phi ends of the region, where the outside flag of L1 turns
+              // some on the phi ends of the region
               if ($urandom_range(0, 3) == 0) begin
                 sd.par.phi0 = $urandom_range(0, 1) ? ParW'(65536 - 4 * $urandom_range(0, 1))
                                                    : ParW'(-4 * int'($urandom_range(0, 1)));

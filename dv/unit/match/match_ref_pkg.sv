@@ -203,9 +203,8 @@ package match_ref_pkg;
       phi_p = proj_phi5(seed.par, 32'(cfg.radius[l]), d0, 32'(d0_proj[l]));
       z_p = proj_z(seed.par, 32'(cfg.radius[l]));
       if (l == 0) begin
-        cand.outside = phi_p < 0 || phi_p >= RegionPhiEnd;
-        seen.l1_inside += 32'(!cand.outside);
-        seen.l1_outside += 32'(cand.outside);
+        seen.l1_inside += 32'(phi_p >= 0 && phi_p < RegionPhiEnd);
+        seen.l1_outside += 32'(phi_p < 0 || phi_p >= RegionPhiEnd);
         seen.l1_edges += 32'(phi_p == -1 || phi_p == 0 || phi_p == RegionPhiEnd - 1
                              || phi_p == RegionPhiEnd);
       end
@@ -281,7 +280,7 @@ package match_ref_pkg;
   function automatic string cand_text(cand_t cand);
     string text;
     text = $sformatf(
-        "valid %0d cid %0d/%0d/%0d rinv %0d phi0 %0d tanl %0d z0 %0d outside %0d hit %b",
+        "valid %0d cid %0d/%0d/%0d rinv %0d phi0 %0d tanl %0d z0 %0d hit %b",
         cand.valid,
         cand.cid.region,
         cand.cid.stype,
@@ -290,7 +289,6 @@ package match_ref_pkg;
         int'(cand.par.phi0),
         int'(cand.par.tanl),
         int'(cand.par.z0),
-        cand.outside,
         cand.hit
     );
     for (int l = 0; l < NumLayers; l++) begin
@@ -322,12 +320,10 @@ package match_ref_pkg;
   endfunction
 
   // the candidate of one seed by the model, valid clear when it misses min_layers
-  // the model keeps the outside flag beside its candidates, so it is taken from there
   function automatic cand_t model_cand(gct_model model, slot_out out, int unsigned region,
                                        int unsigned stype, int unsigned index, seed_t seed);
     cand_t cand;
     void'(model.match_seed(region, stype, index, seed, out, cand));
-    cand.outside = model.outside_of(stype, seed.par);
     return cand;
   endfunction
 
