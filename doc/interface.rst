@@ -327,10 +327,10 @@ truncation. The stored copies of a cycle are written at the next free addresses
 in rank order. In closed form, a memory takes its copies in (arrival cycle, class,
 link) order, and every copy is either stored or counted once.
 
-The ports and places of a band depend on the primary copies and on that band
-alone. A flood of one neighbour's edge band therefore truncates none of a memory's
-own stubs while the memory holds at most 24 of them, and none of the copies of its
-other band.
+The ports of a band depend on the primary copies and on that band alone, and so
+do its places while the memory holds at most 24 primary copies. A flood of one
+neighbour's edge band therefore truncates none of a memory's own stubs and none of
+the copies of its other band while the memory holds at most 24 primary copies.
 
 Stub memories
 =============
