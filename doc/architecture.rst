@@ -490,9 +490,9 @@ that hold data.
    * - Duplicate-removal rows (``gct_dup_row``)
      - Order, hits and origins of the stored tracks of one lane
      - 8
-     - 11 x 105
+     - 12 x 105
      - All
-     - 9,240
+     - 10,080
      - Flops
      - 0
      - 
@@ -1111,6 +1111,48 @@ thread schedule of the prompt build and only delay every fitted track by 9
 cycles. The ``d0`` of the candidates is held in a RAM of its own beside the fit
 input buffer, and the start variance of ``d0`` in a table copy of its own, so the
 four-parameter lane is unchanged.
+
+Duplicate removal
+=================
+
+Duplicate removal (``gct_dup``) contains one row (``gct_dup_row``) per region. A
+row reads the 12 fitted tracks of its lane through read port 0 of the fitted-track
+buffer, one slot per cycle, and stores the order key, the hit mask and the origins
+of each. The order key is the hit-layer count, inverted, followed by the total
+chi-square, the seed type and the index, and within a region the smaller key
+belongs to the better track. An arriving track is compared with the stored tracks of the
+earlier slots, and a pair that shares at least two stubs sets the removal flag of
+its worse track.
+
+The buffer page is then read a second time, and row ``r`` compares the tracks of
+region ``r - 1`` (modulo the number of regions) with its own 12 stored tracks. In
+this neighbour pass a tie of layers and chi-square goes to the lower region
+number, which is the neighbour in every row but row 0. A stored track that loses
+sets the row's own flag, and a neighbour track that loses sets a flag in the
+row's neighbour mask, which the keep stage merges into the flags of region
+``r - 1``. With two regions only row 1 runs the neighbour pass, so the pair of
+regions is compared once. With one region the second read is left out.
+
+.. list-table:: Phases of the duplicate-removal window
+   :header-rows: 1
+
+   * - Phase
+     - Work
+   * - 1 to 12
+     - Reads of slots 0 to 11 for the own pass
+   * - 13 to 24
+     - Reads of slots 0 to 11 for the neighbour pass
+   * - 3 to 26
+     - Tracks reach the rows, own pass first
+   * - 29
+     - Removal flags final
+   * - 66
+     - Keep mask and removed counts registered
+
+Every row has 12 comparators, which both passes share. Both reads of a page fall
+within the event's own window, while the fitter writes other pages. The keep mask
+is registered at phase 66, after the formatter has taken the mask of the previous
+event and before phase 80.
 
 Spy capture
 ===========

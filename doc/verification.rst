@@ -697,7 +697,7 @@ respond, at the cycle the specification gives. ``make unit-<name>`` runs one tes
      - Grant sequence against the closed-form loop and the reference model over 400 to 1,000 events at 64 requesters (88 in ``arb_t11``), with the passes granted per seed type checked in every event. ``arb_sat`` saturates every requester for 1,000 events on each of four weight sets (all 1, 2 on types 0 to 3, 4 on types 0 and 1, and 4, 3, 2 on types 0 to 2, the others 1). ``arb_swap`` swaps banks that lower a weight below the carried credit (four regions, two match engines). ``match`` runs 200 events at eight seed types against the reference model, and the pulse benches trace every match engine at 1, 2 and 16 engines. ``cand_buf`` writes two rows of one region in one cycle (a pass pair of one seed type, then the last pass of type 0 with the first of type 1 while the first queued row waits, then two rows of another region while the first drains), then 200 events of the rows of all eight regions at eight seed types, zero to two a cycle, in random order or grouped by region so that the queue fills, while every region reads the other page at random rows, out of range ones included. ``cand_buf_t11`` runs the same at eleven seed types
    * - Admission and duplicate removal
      - ``admit``, ``admit_wide``, ``admit_t11``, ``dup``, ``dup5``, ``dupr_n1``, ``dupr_n2``, ``dupr_n8``
-     - Admission against the model: guests, merges within a row, across rows and over all 128 positions, fit quotas per seed type, and twins of two seed types with one quota full (``admit``), and regions with more guests or merges than six bits hold (``admit_wide``). ``admit_t11`` runs the displaced build, 176 positions of eleven seed types with the ``cand5_t`` candidates, each with a ``d0`` of its own that twins do not share, and checks the ``d0`` of every admitted candidate. Duplicate removal within a region: boundary copies beaten on chi-square by a track of another region and kept, chi-square ties, chains of removals, shuffled slots and random events (``dup``), and the same at eleven seed types on ``fitted5_t`` tracks passed as vectors of their width (``dup5``). Pulses at 1, 2 and 8 lanes, each track with a copy in the next lane and a removing copy in its own
+     - Admission against the model: guests, merges within a row, across rows and over all 128 positions, fit quotas per seed type, and twins of two seed types with one quota full (``admit``), and regions with more guests or merges than six bits hold (``admit_wide``). ``admit_t11`` runs the displaced build, 176 positions of eleven seed types with the ``cand5_t`` candidates, each with a ``d0`` of its own that twins do not share, and checks the ``d0`` of every admitted candidate. Duplicate removal within a region and between neighbouring regions: boundary copies decided by layers, by chi-square and by region (regions 7 and 0 included), tracks of regions two apart that both stay, ties of chi-square and ID, chains of removals within a region and across regions, shuffled slots and random events (``dup``), and the same at eleven seed types on ``fitted5_t`` tracks passed as vectors of their width (``dup5``). Pulses at 1, 2 and 8 lanes, each track with a copy in the next lane that is better, worse or tied by turns, and on every other pulse a copy in its own lane with fewer layers and a smaller chi-square
    * - Kalman fitter
      - ``kf``, ``kf_n1``, ``kf_n2``, ``kf_n8``, ``kf5``, ``kf5_n1``, ``kf5_n2``, ``kf5_n8``
      - 576 slots against a sequential implementation of the fit arithmetic, with saturation, table edges and interleaved banks. Directed slots take one update in L6 at the pT cut, the largest ``rinv`` and ``tanl`` (``p1`` and ``p2`` saturate), six-stub fits of low-pT helices with stubs on the exact circle, and a first update with ``det = 1``. ``kf5`` fits 1,536 slots in the eight lanes of the five-parameter fitter against a sequential implementation of its arithmetic, comparing the state, the 15 covariance entries and the layer chi-square after every pass. Its slots hold prompt, displaced and triplet seeds, ``d0`` beyond the configured range, ``r = 0``, saturation and table edges, and the ``d0`` column of ``cov_init`` is written over the table bus in both banks. The pulse benches ``kf5_n1``, ``kf5_n2`` and ``kf5_n8`` pass the records as vectors of their width
@@ -1759,10 +1759,10 @@ over the job of its old one:
      - ``gct_admit_lane.sv`` 541, the same line and fault as M82
    * - M26
      - compare loop over the stored tracks runs one past the last
-     - ``gct_dup_row.sv`` 84
+     - ``gct_dup_row.sv`` 91
    * - M27
      - valid bits of the stored tracks set at reset
-     - ``gct_dup_row.sv`` 59, since the valid bits moved from ``gct_dup`` into the row
+     - ``gct_dup_row.sv`` 66, since the valid bits moved from ``gct_dup`` into the row
    * - M36
      - layers of the pass type looked up for every other type
      - ``gct_match_engine.sv`` 374, where the lookup now reads the pass register
@@ -2047,7 +2047,7 @@ which fits the time limit of a row but would add most of that time to ``make ci`
      - Killed by ``unit-dup``
    * - M71
      - ``gct_dup_row``, pair load register set at reset
-     - Survived the test, proved equivalent by eqy
+     - Killed by ``unit-dup`` (assertion ``pair_slot_in_range``)
    * - M72
      - ``gct_dup_row``, every stored track removed on a pair load
      - Killed by ``unit-dup`` (assertion ``removed_is_valid``)
@@ -2159,8 +2159,8 @@ unit outputs.
      - ``gct_readout``, queue count lowered by a pending read
      - Killed by ``unit-monitor`` (assertion ``queue_bounded``)
    * - M57
-     - ``gct_dup``, fitted-track reads stop after the first slot
-     - Killed by ``unit-dup`` (assertion ``read_in_phase``)
+     - ``gct_dup``, the second read of the page starts after the first slot
+     - Killed by ``unit-dup`` (assertion ``read_position``)
    * - M58
      - ``gct_format_emit``, hold of the header compared with all ones in the output check
      - Killed by ``unit-format`` (assertion ``output_valid``)

@@ -22,8 +22,8 @@ cd ..
 opt_clean
 
 [match gct_dup]
-gold-nomatch *.load_i,*.slot_i,*.clear_i,active_q,phase_q,data_phase,data_slot,row_valid,row_removed,*.valid_q,*.valid_o,*.removed_q,*.removed_o,*.beats_stored,*.beats_new,*.beats_stored_q,*.beats_new_q,*.new_load_q,*.pair_load_q,*.pair
-gate-nomatch *.load_i,*.slot_i,*.clear_i,active_q,phase_q,data_phase,data_slot,row_valid,row_removed,*.valid_q,*.valid_o,*.removed_q,*.removed_o,*.beats_stored,*.beats_new,*.beats_stored_q,*.beats_new_q,*.new_load_q,*.pair_load_q,*.pair
+gold-nomatch *.load_i,*.slot_i,*.clear_i,active_q,phase_q,data_phase,data_slot,row_valid,row_removed,row_neighbour_removed,removed,*.valid_q,*.valid_o,*.removed_q,*.removed_o,*.neighbour_removed_q,*.neighbour_removed_o,*.beats_stored,*.beats_new,*.beats_stored_q,*.beats_new_q,*.new_load_q,*.pair_load_q,*.pair,*.neighbour_i,*.new_neighbour_q,*.pair_neighbour_q
+gate-nomatch *.load_i,*.slot_i,*.clear_i,active_q,phase_q,data_phase,data_slot,row_valid,row_removed,row_neighbour_removed,removed,*.valid_q,*.valid_o,*.removed_q,*.removed_o,*.neighbour_removed_q,*.neighbour_removed_o,*.beats_stored,*.beats_new,*.beats_stored_q,*.beats_new_q,*.new_load_q,*.pair_load_q,*.pair,*.neighbour_i,*.new_neighbour_q,*.pair_neighbour_q
 
 [collect *]
 join *

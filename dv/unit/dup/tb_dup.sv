@@ -9,7 +9,7 @@ module tb_dup
   localparam int unsigned Regions = 8;
   localparam int unsigned NumSlots = ThreadsPerLane;
   localparam int unsigned NumTracks = Regions * NumSlots;
-  localparam int unsigned NumDirected = 10;
+  localparam int unsigned NumDirected = 12;
   localparam int unsigned NumRandom = 200;
   localparam int unsigned NumEvents = NumDirected + NumRandom;
   localparam int unsigned FirstStart = 20;
@@ -118,7 +118,8 @@ module tb_dup
   int      shuffle              [NumEvents] [NumTracks];
 
   int      errors = 0;
-  int      cross_kept = 0;
+  int      neighbour_removed = 0;
+  int      distant_kept = 0;
 
   task automatic fail(input string what);
     $display("FAIL %s", what);
@@ -154,7 +155,7 @@ module tb_dup
     return track;
   endfunction
 
-  // removal rule in closed form, pairs of one lane only
+  // removal rule in closed form
   function automatic int shared_stubs(input fitted5_t a, input fitted5_t b);
     int n;
     n = 0;
@@ -167,47 +168,51 @@ module tb_dup
   endfunction
 
   function automatic bit beats(input fitted5_t b, input fitted5_t a);
-    return b.chi2 < a.chi2 || (b.chi2 == a.chi2 && b.cid < a.cid);
+    int b_layers;
+    int a_layers;
+    b_layers = $countones(b.hit);
+    a_layers = $countones(a.hit);
+    return b_layers > a_layers || (b_layers == a_layers && b.chi2 < a.chi2)
+        || (b_layers == a_layers && b.chi2 == a.chi2 && b.cid < a.cid);
+  endfunction
+
+  // region distance around the ring, 1 for neighbours
+  function automatic int distance(input int ra, input int rb);
+    int d;
+    d = (ra - rb + n_regions) % n_regions;
+    return d < n_regions - d ? d : n_regions - d;
   endfunction
 
   task automatic expect_event(input int e);
     for (int r = 0; r < n_regions; r++) begin
       exp_removed[e][r] = 0;
-      for (int k = 0; k < n_slots; k++) begin
-        bit removed;
-        fitted5_t ta;
-        ta = ev_track[e][at(r, k)];
-        removed = 1'b0;
-        for (int j = 0; j < n_slots; j++) begin
-          fitted5_t tb;
-          tb = ev_track[e][at(r, j)];
-          if (j != k && ta.valid && tb.valid && shared_stubs(ta, tb) >= 2 && beats(tb, ta)) begin
-            removed = 1'b1;
-          end
-        end
-        exp_keep[e][at(r, k)] = ta.valid && !removed;
-        if (removed) begin
-          exp_removed[e][r]++;
-        end
-      end
     end
-
-    // kept tracks that a track of another region would remove
     for (int a = 0; a < n_tracks; a++) begin
-      bit beaten;
-      beaten = 1'b0;
+      bit by_own;
+      bit by_neighbour;
+      bit by_distant;
+      fitted5_t ta;
+      ta = ev_track[e][a];
+      by_own = 1'b0;
+      by_neighbour = 1'b0;
+      by_distant = 1'b0;
       for (int b = 0; b < n_tracks; b++) begin
-        if (a / NumSlots != b / NumSlots && ev_track[e][b].valid && shared_stubs(
-                ev_track[e][a], ev_track[e][b]
-            ) >= 2 && beats(
-                ev_track[e][b], ev_track[e][a]
-            )) begin
-          beaten = 1'b1;
+        fitted5_t tb;
+        tb = ev_track[e][b];
+        if (b != a && ta.valid && tb.valid && shared_stubs(ta, tb) >= 2 && beats(tb, ta)) begin
+          case (distance(a / NumSlots, b / NumSlots))
+            0: by_own = 1'b1;
+            1: by_neighbour = 1'b1;
+            default: by_distant = 1'b1;
+          endcase
         end
       end
-      if (exp_keep[e][a] && beaten) begin
-        cross_kept++;
+      exp_keep[e][a] = ta.valid && !by_own && !by_neighbour;
+      if (ta.valid && (by_own || by_neighbour)) begin
+        exp_removed[e][a/NumSlots]++;
       end
+      neighbour_removed += int'(by_neighbour && !by_own);
+      distant_kept += int'(exp_keep[e][a] && by_distant);
     end
   endtask
 
@@ -218,8 +223,8 @@ module tb_dup
   task automatic build_directed();
     // event 0 is empty, with junk in the invalid slots
 
-    // event 1: a boundary track seen by two regions, the copy in the other region sharing five
-    // stubs with a smaller chi-square, across 2/3 and across 7/0, and the same pair in one lane
+    // event 1: a boundary track seen by two regions, one copy with a sixth layer across 2/3,
+    // with a smaller chi-square across 7/0, and the same pair in one lane
     ev_track[1][at(2, 4)]  = make_track(2, 0, 3, 300, 6'b011111, 1);
     ev_track[1][at(3, 9)]  = make_track(3, 5, 0, 120, 6'b111111, 1);
     ev_track[1][at(7, 11)] = make_track(7, 1, 2, 250, 6'b111110, 2);
@@ -227,10 +232,11 @@ module tb_dup
     ev_track[1][at(6, 0)]  = make_track(6, 0, 3, 300, 6'b011111, 3);
     ev_track[1][at(6, 7)]  = make_track(6, 5, 0, 120, 6'b111111, 3);
 
-    // event 2: equal chi-square, the smaller canonical id wins within a lane only
+    // event 2: equal layers and chi-square, the smaller canonical id wins within a lane and
+    // across 5/6
     ev_track[2][at(1, 2)]  = make_track(1, 1, 3, 400, 6'b000111, 4);
     ev_track[2][at(1, 5)]  = make_track(1, 0, 9, 400, 6'b001110, 4);
-    ev_track[2][at(4, 0)]  = make_track(4, 2, 1, 77, 6'b110000, 5);
+    ev_track[2][at(4, 0)]  = make_track(4, 2, 1, 77, 6'b110011, 5);
     ev_track[2][at(4, 1)]  = make_track(4, 2, 0, 77, 6'b110011, 5);
     ev_track[2][at(5, 3)]  = make_track(5, 0, 0, 500, 6'b111111, 6);
     ev_track[2][at(6, 3)]  = make_track(6, 0, 0, 500, 6'b111111, 6);
@@ -252,7 +258,7 @@ module tb_dup
     ev_track[3][at(7, 7)] = make_track(7, 0, 7, 2, 6'b000111, 12);
 
     // event 4: chains a beats b and b beats c, with a and c sharing one stub, in three slot
-    // orders, and a chain whose first link crosses regions
+    // orders, and a chain whose first link crosses 0/1
     for (int v = 0; v < 4; v++) begin
       int lane[3];
       int slot[3];
@@ -288,12 +294,14 @@ module tb_dup
     ev_track[4][at(7, 2)] = make_track(7, 2, 1, 10, 6'b111111, 24);
     ev_track[4][at(7, 5)] = make_track(7, 2, 2, 20, 6'b111111, 24);
 
-    // event 5: all 96 tracks on the same stubs, one survivor per lane
+    // event 5: all 96 tracks on the same stubs, chi-square falling with the track number, so
+    // that the last track of lane 7 alone stays
     for (int t = 0; t < n_tracks; t++) begin
       ev_track[5][t] = make_track(t / NumSlots, t % Types, t % NumSlots, 1000 - t, 6'b111111, 25);
     end
 
-    // event 6: all 96 tracks on the same stubs with the same chi-square
+    // event 6: all 96 tracks on the same stubs with the same chi-square, so that the smallest
+    // id of lane 0 alone stays
     for (int t = 0; t < n_tracks; t++) begin
       ev_track[6][t] = make_track(t / NumSlots, (t * 3) % Types, (t * 5) % 16, 777, 6'b011110, 26);
     end
@@ -324,6 +332,31 @@ module tb_dup
         end
       end
     end
+
+    // event 10: neighbours sharing exactly two stubs, decided by layers across 2/3 and 4/5, by
+    // chi-square across 1/2 and 6/7, and by region across 3/4 and 7/0
+    ev_track[10][at(2, 5)]  = make_track(2, 0, 1, 50, 6'b000111, 30);
+    ev_track[10][at(3, 0)]  = make_track(3, 1, 0, 300, 6'b111110, 30);
+    ev_track[10][at(4, 11)] = make_track(4, 0, 0, 900, 6'b111111, 31);
+    ev_track[10][at(5, 2)]  = make_track(5, 0, 0, 10, 6'b100001, 31);
+    ev_track[10][at(1, 3)]  = make_track(1, 0, 0, 80, 6'b001111, 32);
+    ev_track[10][at(2, 9)]  = make_track(2, 0, 0, 70, 6'b110011, 32);
+    ev_track[10][at(6, 0)]  = make_track(6, 3, 7, 40, 6'b011110, 33);
+    ev_track[10][at(7, 0)]  = make_track(7, 0, 0, 41, 6'b110011, 33);
+    ev_track[10][at(3, 6)]  = make_track(3, 2, 5, 60, 6'b111100, 34);
+    ev_track[10][at(4, 6)]  = make_track(4, 0, 0, 60, 6'b110011, 34);
+    ev_track[10][at(7, 4)]  = make_track(7, 0, 0, 60, 6'b001111, 35);
+    ev_track[10][at(0, 10)] = make_track(0, Types - 1, 15, 60, 6'b111100, 35);
+
+    // event 11: regions two apart share stubs and both stay, across 1/3 and 6/0, and a chain
+    // over 4/5/6 in which the track of region 5 removes that of 4 and is removed by that of 6
+    ev_track[11][at(1, 0)] = make_track(1, 0, 0, 10, 6'b111111, 40);
+    ev_track[11][at(3, 0)] = make_track(3, 0, 0, 20, 6'b111111, 40);
+    ev_track[11][at(6, 2)] = make_track(6, 0, 0, 5, 6'b111111, 41);
+    ev_track[11][at(0, 2)] = make_track(0, 0, 0, 50, 6'b111111, 41);
+    ev_track[11][at(4, 1)] = make_track(4, 0, 0, 30, 6'b111111, 42);
+    ev_track[11][at(5, 1)] = make_track(5, 0, 0, 20, 6'b111111, 42);
+    ev_track[11][at(6, 5)] = make_track(6, 0, 0, 10, 6'b111111, 42);
   endtask
 
   // random events, with origins from a small set so that pairs share stubs within and across
@@ -407,19 +440,19 @@ module tb_dup
     int keep_list[$];
     int drop_list[$];
 
-    keep_list = '{at(2, 4), at(3, 9), at(7, 11), at(0, 0), at(6, 7)};
-    drop_list = '{at(6, 0)};
+    keep_list = '{at(3, 9), at(0, 0), at(6, 7)};
+    drop_list = '{at(2, 4), at(7, 11), at(6, 0)};
     check_list(1, keep_list, drop_list);
 
-    keep_list = '{at(1, 5), at(4, 1), at(5, 3), at(6, 3), at(0, 7), at(7, 10)};
-    drop_list = '{at(1, 2), at(4, 0), at(0, 6), at(7, 1)};
+    keep_list = '{at(1, 5), at(4, 1), at(5, 3), at(0, 7), at(7, 10)};
+    drop_list = '{at(1, 2), at(4, 0), at(6, 3), at(0, 6), at(7, 1)};
     check_list(2, keep_list, drop_list);
 
     keep_list = '{at(0, 0), at(0, 1), at(1, 0), at(2, 3), at(2, 8), at(7, 7)};
     drop_list = '{at(1, 1), at(7, 6)};
     check_list(3, keep_list, drop_list);
 
-    keep_list = '{at(3, 0), at(5, 9), at(6, 2), at(0, 4), at(1, 4), at(7, 2)};
+    keep_list = '{at(3, 0), at(5, 9), at(6, 2), at(0, 4), at(7, 2)};
     drop_list = '{
         at(3, 5),
         at(3, 9),
@@ -427,6 +460,7 @@ module tb_dup
         at(5, 0),
         at(6, 0),
         at(6, 1),
+        at(1, 4),
         at(1, 8),
         at(7, 8),
         at(7, 5)
@@ -434,15 +468,24 @@ module tb_dup
     check_list(4, keep_list, drop_list);
 
     for (int t = 0; t < n_tracks; t++) begin
-      if (exp_keep[5][t] != (t % NumSlots == NumSlots - 1)) begin
-        fail($sformatf("closed form of event 5 at track %0d", t));
+      if (exp_keep[5][t] != (t == NumTracks - 1) || exp_keep[6][t] != (t == 0)) begin
+        fail($sformatf("closed form of events 5 and 6 at track %0d", t));
       end
     end
     for (int r = 0; r < n_regions; r++) begin
-      if (exp_removed[5][r] != NumSlots - 1 || exp_removed[6][r] != NumSlots - 1) begin
+      if (exp_removed[5][r] != NumSlots - int'(r == Regions - 1)
+          || exp_removed[6][r] != NumSlots - int'(r == 0)) begin
         fail($sformatf("closed form of events 5 and 6 in region %0d", r));
       end
     end
+
+    keep_list = '{at(3, 0), at(4, 11), at(2, 9), at(6, 0), at(3, 6), at(0, 10)};
+    drop_list = '{at(2, 5), at(5, 2), at(1, 3), at(7, 0), at(4, 6), at(7, 4)};
+    check_list(10, keep_list, drop_list);
+
+    keep_list = '{at(1, 0), at(3, 0), at(6, 2), at(0, 2), at(6, 5)};
+    drop_list = '{at(4, 1), at(5, 1)};
+    check_list(11, keep_list, drop_list);
   endtask
 
   task automatic check_list(input int e, input int keep_list[$], input int drop_list[$]);
@@ -620,8 +663,8 @@ module tb_dup
         end
       end
       $display(
-          "PASS dup: %0d types, %0d events, %0d removed, %0d kept but beaten across regions, keep at W+%0d",
-          Types, NumEvents, removed, cross_kept, keep_offset);
+          "PASS dup: %0d types, %0d events, %0d removed, %0d by a neighbour alone, %0d kept but beaten further away, keep at W+%0d",
+          Types, NumEvents, removed, neighbour_removed, distant_kept, keep_offset);
     end
     $finish;
   end

@@ -130,6 +130,7 @@ module tb_dupr_pulse #(
   cand_t pulse_cand;
   fitted_t pulse_track;
   bit own_copy = 1'b0;
+  int copy_chi2 = 0;
   cand_rd_t rd_pipe[ReadLatency][Regions];
   fit_rd_t ft_pipe[ReadLatency][Regions];
 
@@ -140,8 +141,9 @@ module tb_dupr_pulse #(
     end
   end
 
-  // The pulse track has a copy with a smaller chi-square in the next lane, which must not remove
-  // it, and on every other pulse a copy in its own lane sharing two stubs, which removes it.
+  // The pulse track has a copy in the next lane with a smaller, larger or equal chi-square by
+  // turns, and on every other pulse a copy in its own lane that shares two stubs and has a
+  // smaller chi-square but fewer layers.
   function automatic int next_lane();
     return (lane_pulse + 1) % n_regions;
   endfunction
@@ -158,7 +160,7 @@ module tb_dupr_pulse #(
       track.chi2 = 16'd100;
     end else if (lane == next_lane() && lane != lane_pulse && slot == slot_pulse) begin
       track = pulse_track;
-      track.chi2 = 16'd50;
+      track.chi2 = 16'(copy_chi2);
     end else if (own_copy && lane == lane_pulse && slot == own_slot()) begin
       track = pulse_track;
       track.chi2 = 16'd60;
@@ -167,6 +169,41 @@ module tb_dupr_pulse #(
     track.cid.region = RegionW'(lane);
     track.cid.index  = SeedIdxW'(slot);
     return track;
+  endfunction
+
+  // removal rule in closed form
+  function automatic bit better(input fitted_t b, input fitted_t a);
+    int b_layers;
+    int a_layers;
+    b_layers = $countones(b.hit);
+    a_layers = $countones(a.hit);
+    return b_layers > a_layers || (b_layers == a_layers && b.chi2 < a.chi2)
+        || (b_layers == a_layers && b.chi2 == a.chi2 && b.cid < a.cid);
+  endfunction
+
+  function automatic bit compared(input int ra, input int rb);
+    return ra == rb || (ra + 1) % n_regions == rb || (rb + 1) % n_regions == ra;
+  endfunction
+
+  function automatic bit removed_by_rule(input int lane, input int slot);
+    fitted_t a;
+    a = dup_track(lane, slot);
+    for (int r = 0; r < n_regions; r++) begin
+      for (int k = 0; k < n_slots; k++) begin
+        fitted_t b;
+        int shared;
+        b = dup_track(r, k);
+        shared = 0;
+        for (int l = 0; l < NumLayers; l++) begin
+          shared += int'(a.hit[l] && b.hit[l] && a.origin[l] == b.origin[l]);
+        end
+        if ((r != lane || k != slot) && compared(lane, r) && a.valid && b.valid && shared >= 2
+            && better(b, a)) begin
+          return 1'b1;
+        end
+      end
+    end
+    return 1'b0;
   endfunction
 
   task automatic check_admit_event();
@@ -292,7 +329,8 @@ module tb_dupr_pulse #(
         end
       end
 
-      // keep mask: the tracks only in their own keep bits, removal only within the lane
+      // keep mask: the tracks only in their own keep bits, removal within a lane and between
+      // neighbouring lanes
       if (keep_valid != dup_valid) begin
         fail("keep pulse and report differ");
       end
@@ -301,25 +339,33 @@ module tb_dupr_pulse #(
         if (cycle >= dup_start + Deadline) begin
           fail($sformatf("keep pulse in cycle W+%0d", cycle - dup_start));
         end
+
+        // the pulse outcome written out by hand, as a check of the closed form
+        if (removed_by_rule(lane_pulse, slot_pulse) != (next_lane() != lane_pulse && (copy_chi2 < 100
+            || (copy_chi2 == 100 && next_lane() < lane_pulse)))
+            || (own_copy && !removed_by_rule(lane_pulse, own_slot()))) begin
+          fail($sformatf("closed form for lane %0d slot %0d", lane_pulse, slot_pulse));
+        end
         for (int r = 0; r < n_regions; r++) begin
           logic [ThreadsPerLane-1:0] expected;
           int removed;
           expected = '0;
           removed  = 0;
-          if (r == lane_pulse && own_copy) begin
-            expected[own_slot()] = 1'b1;
-            removed = 1;
-          end else if (r == lane_pulse || r == next_lane()) begin
-            expected[slot_pulse] = 1'b1;
+          for (int k = 0; k < n_slots; k++) begin
+            if (dup_track(r, k).valid) begin
+              expected[k] = !removed_by_rule(r, k);
+              removed += int'(!expected[k]);
+            end
           end
           if (keep[r] != expected || int'(dup_removed[r]) != removed) begin
             fail($sformatf(
-                 "lane %0d keep %b removed %0d for a track in lane %0d slot %0d, own copy %0d",
+                 "lane %0d keep %b removed %0d for a track in lane %0d slot %0d, copy chi2 %0d, own copy %0d",
                  r,
                  keep[r],
                  dup_removed[r],
                  lane_pulse,
                  slot_pulse,
+                 copy_chi2,
                  own_copy
                  ));
           end
@@ -371,6 +417,7 @@ module tb_dupr_pulse #(
           lane_pulse = (slot_now - NumAdmit) / NumSlots;
           slot_pulse = (slot_now - NumAdmit) % NumSlots;
           own_copy = slot_now % 2 == 1;
+          copy_chi2 = slot_now % 3 == 0 ? 50 : slot_now % 3 == 1 ? 150 : 100;
           dup_start = cycle;
           keep_pulses = 0;
           win_dup.start = 1'b1;
