@@ -336,14 +336,16 @@ module tb_model;
           1, 2) && out.mem[4][1].primary, "home memory of region 0 keeps every stub");
   endtask
 
-  // ten copies of region 0's edge band, then 25 stubs of region 1, into region 1's l3 memory
-  task automatic test_secondary_limit();
+  // ten copies of each edge band, then 25 stubs of region 1, into region 1's l3 memory
+  task automatic test_band_limit();
     gct_model model;
     slot_in in;
     slot_out out;
     header_word_t header;
     int unsigned cycles[$];
-    stub_word_t stubs[$];
+    stub_word_t lower[$];
+    stub_word_t upper[$];
+    stub_word_t own[$];
 
     model = new();
     model.set_const(1'b0, test_consts());
@@ -351,32 +353,100 @@ module tb_model;
     in.threshold = 1;
     for (int unsigned cycle = 0; cycle < 10; cycle++) begin
       cycles.push_back(cycle);
-      stubs.push_back(make_stub(2, 1000, 0, 16000 + cycle, 0));
+      lower.push_back(make_stub(2, 1000, 0, 16000 + cycle, 0));
+      upper.push_back(make_stub(2, 1000, 2, 100 + cycle, 0));
     end
-    make_frame(in, 0, Tag, cycles, stubs, 60, 1'b0);
+    make_frame(in, 0, Tag, cycles, lower, 60, 1'b0);
+    make_frame(in, 1, Tag, cycles, upper, 60, 1'b0);
     cycles = {};
-    stubs  = {};
     for (int unsigned cycle = 12; cycle < 37; cycle++) begin
       cycles.push_back(cycle);
-      stubs.push_back(make_stub(2, 1000, 1, 5000 + cycle, 0));
+      own.push_back(make_stub(2, 1000, 1, 5000 + cycle, 0));
     end
-    make_frame(in, 1, Tag, cycles, stubs, 60, 1'b0);
+    make_frame(in, 2, Tag, cycles, own, 60, 1'b0);
     out = model.run_slot(in);
 
     check(out.mem[12].size() == MemDepth && out.port_trunc[12] == 0, "memory full, no port loss");
-    check(out.budget_trunc[12] == 3, "two secondary copies past 8 and one stub past 32 refused");
-    check(out.mem[12][7].origin == origin_of(0, 7) && !out.mem[12][7].primary,
-          "eighth secondary copy stored");
-    check(out.mem[12][8].origin == origin_of(1, 12) && out.mem[12][8].primary,
-          "own stubs follow the eighth copy");
-    check(out.mem[12][MemDepth-1].origin == origin_of(1, 35), "24 own stubs stored");
-    check(out.mem[4].size() == 10 && out.budget_trunc[4] == 0, "no limit on primary copies");
+    check(out.budget_trunc[12] == 13,
+          "six copies of each band past 4 and one stub past 32 refused");
+    for (int unsigned address = 0; address < 8; address++) begin
+      check(out.mem[12][address].origin == origin_of(address % 2, address / 2) &&
+            copy_class(out.mem[12][address]) == (address % 2 ? COPY_UPPER : COPY_LOWER),
+            $sformatf("band copy at address %0d", address));
+    end
+    check(out.mem[12][8].origin == origin_of(2, 12) && out.mem[12][8].primary,
+          "own stubs follow the fourth copy of each band");
+    check(out.mem[12][MemDepth-1].origin == origin_of(2, 35), "24 own stubs stored");
+    check(out.mem[4].size() == 10 && out.mem[20].size() == 10 && out.budget_trunc[4] == 0 &&
+          out.budget_trunc[20] == 0, "no limit on primary copies");
     header = out.words[0];
     check(header.flags.router_budget && !header.flags.router_port, "budget flag alone");
   endtask
 
-  // a copy below an own stub in the inner memory is fetched after it, so its pair comes second
-  task automatic test_secondary_pair();
+  // the bands share the ports that the primary copies of a cycle leave, and a full upper band
+  // leaves the lower band its own places
+  task automatic test_band_ports();
+    gct_model model;
+    slot_in in;
+    slot_out out;
+    int unsigned order[4] = '{8, 9, 10, 12};
+    copy_class_e classes[4] = '{COPY_PRIMARY, COPY_LOWER, COPY_LOWER, COPY_UPPER};
+
+    model = new();
+    model.set_const(1'b0, test_consts());
+    in = new();
+    in.threshold = 1;
+
+    // region 1's l3 memory: four upper-band copies in each of cycles 0 and 1, then a lower-band
+    // copy in cycle 2
+    for (int unsigned link = 0; link < 4; link++) begin
+      int unsigned cycles[$];
+      stub_word_t stubs[$];
+      cycles = '{0, 1};
+      stubs.push_back(make_stub(2, 1000, 2, 10 * link, 0));
+      stubs.push_back(make_stub(2, 1000, 2, 10 * link + 5, 0));
+      if (link == 0) begin
+        cycles.push_back(2);
+        stubs.push_back(make_stub(2, 1000, 0, 16200, 0));
+      end
+      make_frame(in, link, Tag, cycles, stubs, 20, 1'b0);
+    end
+
+    // region 5's l4 memory in cycle 10: an own stub on link 8, lower-band copies on links 9 to 11
+    // and upper-band copies on links 12 to 14
+    for (int unsigned link = 8; link < 15; link++) begin
+      int unsigned cycles[$];
+      stub_word_t stubs[$];
+      cycles = '{10};
+      if (link == 8) stubs.push_back(make_stub(3, 1360, 5, 8000, 0));
+      else if (link < 12) stubs.push_back(make_stub(3, 1360, 4, 16000 + link, 0));
+      else stubs.push_back(make_stub(3, 1360, 6, 200 + link, 0));
+      make_frame(in, link, Tag, cycles, stubs, 20, 1'b0);
+    end
+    out = model.run_slot(in);
+
+    check(out.mem[12].size() == 5 && out.port_trunc[12] == 4 && out.budget_trunc[12] == 0,
+          "two upper-band ports in each cycle");
+    for (int unsigned address = 0; address < 4; address++) begin
+      check(out.mem[12][address].origin == origin_of(address % 2, address / 2) &&
+            copy_class(out.mem[12][address]) == COPY_UPPER,
+            $sformatf("upper-band copy at address %0d by link", address));
+    end
+    check(copy_class(out.mem[12][4]) == COPY_LOWER && out.mem[12][4].origin == origin_of(0, 2),
+          "the lower-band copy stored after four upper-band copies");
+
+    check(out.mem[45].size() == 4 && out.port_trunc[45] == 3 && out.budget_trunc[45] == 0,
+          "one own stub, two lower-band and one upper-band copy stored");
+    foreach (order[address]) begin
+      check(out.mem[45][address].origin == origin_of(order[address], 10) &&
+            copy_class(out.mem[45][address]) == classes[address],
+            $sformatf("address %0d of region 5 l4 in rank order", address));
+    end
+  endtask
+
+  // region 1 stores a lower-band copy, which forms no pair, and region 0 pairs the upper-band
+  // copies of region 1's stubs after its own stubs
+  task automatic test_band_pairs();
     gct_model model;
     slot_in in;
     slot_out out;
@@ -398,15 +468,13 @@ module tb_model;
     make_frame(in, 0, Tag, cycles, stubs, 20, 1'b0);
     out = model.run_slot(in);
 
-    check(out.mem[12].size() == 2 && !out.mem[12][0].primary && out.mem[12][1].primary &&
-          out.mem[13].size() == 1, "region 1 l3 and l4");
-    check(out.seeds[1][4].size() == 2, "two type 4 seeds of region 1");
-    check(out.seeds[1][4][0].inner_addr == 1 && out.seeds[1][4][0].outer_addr == 0,
-          "own l3 stub seeds first");
-    check(out.seeds[1][4][1].inner_addr == 0 && out.seeds[1][4][1].outer_addr == 0,
-          "copy of region 0 seeds second");
-    check(out.mem[4].size() == 2 && out.mem[4][0].primary && !out.mem[4][1].primary &&
-          out.mem[5].size() == 1 && !out.mem[5][0].primary, "region 0 l3 and l4");
+    check(out.mem[12].size() == 2 && copy_class(out.mem[12][0]) == COPY_LOWER &&
+          out.mem[12][1].primary && out.mem[13].size() == 1, "region 1 l3 and l4");
+    check(out.seeds[1][4].size() == 1 && out.seeds[1][4][0].inner_addr == 1 &&
+          out.seeds[1][4][0].outer_addr == 0, "the lower-band copy forms no pair");
+    check(out.mem[4].size() == 2 && out.mem[4][0].primary &&
+          copy_class(out.mem[4][1]) == COPY_UPPER && out.mem[5].size() == 1 &&
+          copy_class(out.mem[5][0]) == COPY_UPPER, "region 0 l3 and l4");
     // region 0 visits its own l3 stub with primary l4 copies (none), then the copy with the l4
     // copy, and its own stub with the l4 copy last
     check(out.seeds[0][4].size() == 2 && out.seeds[0][4][0].inner_addr == 1 &&
@@ -438,10 +506,10 @@ module tb_model;
     end
   endtask
 
-  // eight copies of region 0's edge band take addresses 0 to 7 of region 1's l3 memory, so the
-  // 47 pairs on the two own l3 stubs above them issue in cycles 1 to 47 and the 192 pairs on
-  // the copies are truncated
-  task automatic test_secondary_position();
+  // four upper-band copies take addresses 0 to 3 of region 1's l3 memory and four more are refused,
+  // so the 47 pairs on the two own l3 stubs above them issue in cycles 1 to 47 and the 96 pairs
+  // on the copies are truncated
+  task automatic test_band_position();
     gct_model model;
     slot_in in;
     slot_out out;
@@ -456,67 +524,69 @@ module tb_model;
     in.threshold = 1;
     for (int unsigned cycle = 0; cycle < 8; cycle++) begin
       cycles.push_back(cycle);
-      stubs.push_back(make_stub(2, 1000, 0, 16000 + cycle, 0));
+      stubs.push_back(make_stub(2, 1000, 2, cycle, 0));
     end
     make_frame(in, 0, Tag, cycles, stubs, 40, 1'b0);
 
-    // the second own l3 stub is 901 away from the first l4 stub, so it pairs with 23
+    // the second own l3 stub is 901 away from the last l4 stub, so it pairs with 23
     cycles = '{8, 9};
     stubs  = {};
-    stubs.push_back(make_stub(2, 1000, 1, 100, 0));
-    stubs.push_back(make_stub(2, 1000, 1, 1001, 0));
+    stubs.push_back(make_stub(2, 1000, 1, 15700, 0));
+    stubs.push_back(make_stub(2, 1000, 1, 14929, 0));
     make_frame(in, 1, Tag, cycles, stubs, 40, 1'b0);
     cycles = {};
     stubs  = {};
     for (int unsigned cycle = 0; cycle < 24; cycle++) begin
       cycles.push_back(cycle);
-      stubs.push_back(make_stub(3, 1360, 1, 100 + 10 * cycle, 0));
+      stubs.push_back(make_stub(3, 1360, 1, 15600 + 10 * cycle, 0));
     end
     make_frame(in, 2, Tag, cycles, stubs, 40, 1'b0);
     out = model.run_slot(in);
 
-    check(out.mem[12].size() == 10 && out.mem[13].size() == 24, "region 1 l3 and l4");
-    for (int unsigned address = 0; address < 10; address++) begin
-      check(out.mem[12][address].primary == (address >= 8), $sformatf(
+    check(out.mem[12].size() == 6 && out.budget_trunc[12] == 4 && out.mem[13].size() == 24,
+          "region 1 l3 and l4");
+    for (int unsigned address = 0; address < 6; address++) begin
+      check(out.mem[12][address].primary == (address >= 4), $sformatf(
             "address %0d of region 1 l3", address));
     end
-    check(out.pair_trunc[1][4] == 192, $sformatf("pair truncation %0d", out.pair_trunc[1][4]));
+    check(out.pair_trunc[1][4] == 96, $sformatf("pair truncation %0d", out.pair_trunc[1][4]));
     check(out.seeds[1][4].size() == SeedsPerEngine && out.sbuf_trunc[1][4] == 31,
           $sformatf("47 issued pairs, seed-buffer truncation %0d", out.sbuf_trunc[1][4]));
     foreach (out.seeds[1][4][index]) begin
-      check(out.seeds[1][4][index].inner_addr == 8 && out.seeds[1][4][index].outer_addr == index,
+      check(out.seeds[1][4][index].inner_addr == 4 && out.seeds[1][4][index].outer_addr == index,
             $sformatf("seed %0d on the first own l3 stub", index));
     end
 
-    // the pair stage of a type 8 triplet engine, two primary inner stubs above eight copies, so
-    // one pair on a copy issues in cycle 47
+    // the pair stage of a type 8 triplet engine, two primary inner stubs above four upper-band
+    // copies, so one pair on a copy issues in cycle 47
     model = new(BUILD_DISPLACED);
     inner = model.seed_mem(0, 8, 1'b0);
     outer = model.seed_mem(0, 8, 1'b1);
     out = new();
-    for (int unsigned address = 0; address < 8; address++) begin
-      out.mem[inner].push_back(stored_stub(1000, -384 + address, 1000, 0, address));
+    for (int unsigned address = 0; address < 4; address++) begin
+      out.mem[inner].push_back(stored_stub(1000, 16384 + address, 1000, 0, address));
       out.mem[inner][address].primary = 1'b0;
     end
-    out.mem[inner].push_back(stored_stub(1000, 100, 1000, 1, 8));
-    out.mem[inner].push_back(stored_stub(1000, 101, 1000, 1, 9));
+    out.mem[inner].push_back(stored_stub(1000, 15700, 1000, 1, 8));
+    out.mem[inner].push_back(stored_stub(1000, 15701, 1000, 1, 9));
     for (int unsigned index = 0; index < 23; index++) begin
-      out.mem[outer].push_back(stored_stub(1360, 100 + index, 1360, 2, index));
+      out.mem[outer].push_back(stored_stub(1360, 15700 + index, 1360, 2, index));
     end
     model.triplet_engine(0, 8, out);
-    check(out.pair_trunc[0][8] == 183, $sformatf("230 triplet pairs, pair truncation %0d",
-                                                 out.pair_trunc[0][8]));
+    check(out.pair_trunc[0][8] == 91, $sformatf("138 triplet pairs, pair truncation %0d",
+                                                out.pair_trunc[0][8]));
 
-    out.mem[outer].push_back(stored_stub(1360, 123, 1360, 2, 23));
+    out.mem[outer].push_back(stored_stub(1360, 15723, 1360, 2, 23));
     out.pair_trunc[0][8] = 0;
     model.triplet_engine(0, 8, out);
-    check(out.pair_trunc[0][8] == 193, $sformatf("240 triplet pairs, pair truncation %0d",
-                                                 out.pair_trunc[0][8]));
+    check(out.pair_trunc[0][8] == 97, $sformatf("144 triplet pairs, pair truncation %0d",
+                                                out.pair_trunc[0][8]));
   endtask
 
-  // an own l3 stub of region 1 visited last in group 1 pairs with 16 own l4 stubs and an l4
-  // copy at address 0, so its pairs issue in cycles 32 to 47 with the copy as without it, and
-  // the pair on the copy, visited in group 3, misses the deadline
+  // an own l3 stub of region 1 visited last in group 1 pairs with 16 own l4 stubs and an
+  // upper-band l4 copy at address 0, so its pairs issue in cycles 32 to 47 with the copy as without
+  // it, and the pair on the copy, visited in group 3, misses the deadline. A lower-band l4 copy at
+  // address 1 takes no part.
   task automatic test_visit_own();
     gct_model model;
     slot_out out;
@@ -533,34 +603,37 @@ module tb_model;
     for (int unsigned address = 0; address < 31; address++) begin
       out.mem[inner].push_back(stored_stub(1000, 5000 + address, 0, 0, address));
     end
-    out.mem[inner].push_back(stored_stub(1000, 100, 0, 1, 0));
+    out.mem[inner].push_back(stored_stub(1000, 15700, 0, 1, 0));
     alone.mem[inner] = out.mem[inner];
-    out.mem[outer].push_back(stored_stub(1360, -300, 0, 2, 0));
+    out.mem[outer].push_back(stored_stub(1360, 16400, 0, 2, 0));
     out.mem[outer][0].primary = 1'b0;
+    out.mem[outer].push_back(stored_stub(1360, -10, 0, 2, 1));
+    out.mem[outer][1].primary = 1'b0;
     for (int unsigned index = 0; index < 16; index++) begin
-      out.mem[outer].push_back(stored_stub(1360, 100 + index, 0, 3, index));
-      alone.mem[outer].push_back(stored_stub(1360, 100 + index, 0, 3, index));
+      out.mem[outer].push_back(stored_stub(1360, 15700 + index, 0, 3, index));
+      alone.mem[outer].push_back(stored_stub(1360, 15700 + index, 0, 3, index));
     end
     model.seed_engine(1, 4, out);
     model.seed_engine(1, 4, alone);
 
     check(alone.pair_trunc[1][4] == 0 && alone.seeds[1][4].size() == 16,
-          "16 own pairs issued by cycle 47 without the copy");
+          "16 own pairs issued by cycle 47 without the copies");
     check(out.pair_trunc[1][4] == 1 && out.sbuf_trunc[1][4] == 0 &&
-          out.seeds[1][4].size() == 16, "the pair on the copy truncated in cycle 48");
-    check(out.seeds[1][4][0].par == helix(0, 400, 0, 0) &&
-          out.seeds[1][4][1].par == helix(-46, 388, 0, 0), "first two own seeds");
+          out.seeds[1][4].size() == 16, "the pair on the upper-band copy truncated in cycle 48");
+    check(out.seeds[1][4][0].par == helix(0, 62800, 0, 0) &&
+          out.seeds[1][4][1].par == helix(-46, 62788, 0, 0), "first two own seeds");
     foreach (out.seeds[1][4][index]) begin
       check(out.seeds[1][4][index].inner_addr == 31 &&
-            out.seeds[1][4][index].outer_addr == index + 1 &&
+            out.seeds[1][4][index].outer_addr == index + 2 &&
             out.seeds[1][4][index].par == alone.seeds[1][4][index].par, $sformatf(
             "own seed %0d keeps its position", index));
     end
   endtask
 
-  // 24 own l3 stubs and 8 copies at every fourth address of region 1, one l4 copy. The copy at
-  // address 31 and the own stubs at addresses 1, 2, 5, 6 to 29, 30 pair with it, so the copy's
-  // pair takes visit 31 and the own stubs visits 32 to 47, the last in cycle 48.
+  // 28 own l3 stubs and 4 upper-band copies at addresses 7, 15, 23 and 31 of region 1, and one
+  // upper-band l4 copy. The own stubs take visits 0 to 27 without a pair, the copies visits 28 to
+  // 31, and the own stubs at addresses 1, 2, 5, 6 to 29, 30 that pair with the l4 copy visits 32
+  // to 47, the last in cycle 48.
   task automatic test_visit_groups();
     gct_model model;
     slot_out out;
@@ -576,21 +649,24 @@ module tb_model;
     for (int unsigned address = 0; address < MemDepth; address++) begin
       bit copy;
       int phi;
-      copy = address % 4 == 3;
-      if (address == 31 || (!copy && address % 4 != 0)) phi = -300 + int'(address);
-      else phi = (copy ? 16000 : 5000) + int'(address);
+      copy = address % 8 == 7;
+      if (copy) phi = 16384 + int'(address);
+      else if (address % 4 == 1 || address % 4 == 2) phi = 15600 + int'(address);
+      else phi = 5000 + int'(address);
       out.mem[inner].push_back(stored_stub(1000, phi, 0, 0, address));
       out.mem[inner][address].primary = !copy;
     end
-    out.mem[outer].push_back(stored_stub(1360, -300, 0, 1, 0));
+    out.mem[outer].push_back(stored_stub(1360, 16400, 0, 1, 0));
     out.mem[outer][0].primary = 1'b0;
     model.seed_engine(1, 4, out);
 
-    expected = '{31, 1, 2, 5, 6, 9, 10, 13, 14, 17, 18, 21, 22, 25, 26, 29};
-    check(out.pair_trunc[1][4] == 1 && out.sbuf_trunc[1][4] == 0 &&
-          out.seeds[1][4].size() == 16, "17 pairs, the own stub at address 30 truncated");
-    check(out.seeds[1][4][0].par == helix(1410, -732, 0, 0) &&
-          out.seeds[1][4][1].par == helix(45, -1186, 0, 0), "seeds of the copy and of address 1");
+    expected = '{7, 15, 23, 31, 1, 2, 5, 6, 9, 10, 13, 14, 17, 18, 21, 22};
+    check(out.pair_trunc[1][4] == 1 && out.sbuf_trunc[1][4] == 3 &&
+          out.seeds[1][4].size() == 16,
+          "20 pairs, the own stub at address 30 truncated and three beyond the seed buffer");
+    check(out.seeds[1][4][0].par == helix(-410, 65463, 0, 0) &&
+          out.seeds[1][4][4].par == helix(-36364, 53526, 0, 0),
+          "seeds of the copy at address 7 and of address 1");
     foreach (expected[index]) begin
       check(out.seeds[1][4][index].inner_addr == expected[index] &&
             out.seeds[1][4][index].outer_addr == 0, $sformatf(
@@ -611,7 +687,7 @@ module tb_model;
     outer = model.seed_mem(0, 8, 1'b1);
     third = mem_of_layer(LayerW'(4), 1'b0);
 
-    // a pair of two primary copies and a copy alone in the window
+    // a pair of two primary copies and an upper-band copy alone in the window, a late triplet
     out = new();
     out.mem[inner].push_back(stored_stub(1000, 5000, 1000));
     out.mem[outer].push_back(stored_stub(1360, 5100, 1360));
@@ -619,12 +695,15 @@ module tb_model;
     out.mem[third].push_back(stored_stub(1720, 5190, 1720));
     out.mem[third][1].primary = 1'b0;
     model.triplet_engine(0, 8, out);
-    check(out.seeds3[0][8].size() == 0 && out.seeds[0][8].size() == 0 &&
+    check(out.seeds3[0][8].size() == 1 && out.seeds3[0][8][0].third_addr == 1 &&
+          out.seeds3[0][8][0].par == helix5(-3469, 19512, 4095, 2, 276) &&
           out.pair_trunc[0][8] == 0 && out.sbuf_trunc[0][8] == 0,
-          "a primary pair takes no third copy");
+          "a primary pair takes the upper-band copy when no primary stub is in the window");
 
     // a primary stub at 5210 ties with the copy and confirms the pair, e3 = 40
     out.mem[third].push_back(stored_stub(1720, 5210, 1720));
+    out.seeds[0][8] = {};
+    out.seeds3[0][8] = {};
     model.triplet_engine(0, 8, out);
     check(out.seeds3[0][8].size() == 1 && out.seeds3[0][8][0].third_addr == 2 &&
           out.seeds3[0][8][0].par == helix5(-5640, 18261, 4095, 2, -277),
@@ -643,6 +722,59 @@ module tb_model;
     check(out.seeds3[0][8].size() == 1 && out.seeds3[0][8][0].third_addr == 1 &&
           out.seeds3[0][8][0].par == helix5(-3469, 19512, 4095, 2, 276),
           "a pair with a copy takes every third stub");
+
+    // a pair whose window lies at the lower edge, where only lower-band copies can be
+    out = new();
+    out.mem[inner].push_back(stored_stub(1000, 100, 1000));
+    out.mem[outer].push_back(stored_stub(1360, 50, 1360));
+    out.mem[third].push_back(stored_stub(1720, -5, 1720));
+    out.mem[third][0].primary = 1'b0;
+    model.triplet_engine(0, 8, out);
+    check(out.seeds3[0][8].size() == 0 && out.sbuf_trunc[0][8] == 0,
+          "a lower-band third copy confirms no pair");
+    out.mem[third][0].primary = 1'b1;
+    model.triplet_engine(0, 8, out);
+    check(out.seeds3[0][8].size() == 1 && out.seeds3[0][8][0].third_addr == 0,
+          "the same stub as a primary copy confirms it");
+  endtask
+
+  // seven primary pairs 1500 phi units apart, pairs 1 and 6 with a primary third stub and the
+  // others with an upper-band copy alone, so the late triplets of pairs 0, 2, 3 and 4 follow
+  // pairs 1 and 6 and that of pair 5 is truncated
+  task automatic test_late_triplets();
+    gct_model model;
+    slot_out out;
+    int unsigned inner;
+    int unsigned outer;
+    int unsigned third;
+    int unsigned expected[6] = '{1, 6, 0, 2, 3, 4};
+
+    model = new(BUILD_DISPLACED);
+    inner = model.seed_mem(0, 8, 1'b0);
+    outer = model.seed_mem(0, 8, 1'b1);
+    third = mem_of_layer(LayerW'(4), 1'b0);
+    out = new();
+    for (int unsigned index = 0; index < 7; index++) begin
+      int shift;
+      bit normal;
+      shift = 1500 * int'(index);
+      normal = index == 1 || index == 6;
+      out.mem[inner].push_back(stored_stub(1000, 5000 + shift, 1000, 0, index));
+      out.mem[outer].push_back(stored_stub(1360, 5100 + shift, 1360, 1, index));
+      out.mem[third].push_back(stored_stub(1720, (normal ? 5210 : 5190) + shift, 1720, 2, index));
+      out.mem[third][index].primary = normal;
+    end
+    model.triplet_engine(0, 8, out);
+
+    check(out.pair_trunc[0][8] == 0 && out.sbuf_trunc[0][8] == 1 &&
+          out.seeds3[0][8].size() == 6 && out.seeds[0][8].size() == 6,
+          "six triplets stored and the fifth late one truncated");
+    foreach (expected[index]) begin
+      check(out.seeds3[0][8][index].inner_addr == expected[index] &&
+            out.seeds3[0][8][index].third_addr == expected[index] &&
+            out.seeds[0][8][index].inner_addr == expected[index],
+            $sformatf("seed %0d on pair %0d", index, expected[index]));
+    end
   endtask
 
   function automatic helix_t helix(int rinv, int phi0, int tanl, int z0);
@@ -867,25 +999,48 @@ module tb_model;
     return in;
   endfunction
 
+  // the better track by hit layers, then chi-square, then canonical id
+  function automatic bit better(fitted_t b, fitted_t a);
+    if ($countones(b.hit) != $countones(a.hit)) return $countones(b.hit) > $countones(a.hit);
+    if (b.chi2 != a.chi2) return b.chi2 < a.chi2;
+    return {b.cid.region, b.cid.stype, b.cid.index} < {a.cid.region, a.cid.stype, a.cid.index};
+  endfunction
+
+  // the valid fitted track of a region with one thread in use
+  function automatic fitted_t only_track(slot_out out, int unsigned region);
+    fitted_t track;
+    track = '0;
+    foreach (out.fitted[region][slot]) begin
+      if (out.fitted[region][slot].valid) track = out.fitted[region][slot];
+    end
+    return track;
+  endfunction
+
   // a chain from region 2 into region 3, its l1 stub in region 3's edge band
   task automatic test_boundary();
     gct_model model;
     slot_out out;
+    fitted_t lower;
+    fitted_t upper;
     int unsigned shares[NumSeedTypes] = '{0, 1, 0, 2, 2, 2, 2, 2};
 
     model = new();
     model.set_const(1'b0, test_consts());
 
-    // region 3 finds the chain through the copy of l1 and drops it as a guest
+    // both regions hold a primary stub of the chain and fit it, and the better fit stays
     out = model.run_slot(boundary_slot(1'b0));
-    check(out.guests[3] == 6 && out.merges[2] == 5 && out.merges[3] == 0, "quiet boundary guests");
-    check(out.lane[2][3].cid == cid(2, 1, 0) && valid_slots(out, 2) == 1 &&
-          valid_slots(out, 3) == 0, "only region 2 fits the chain");
-    check(out.sent.size() == 1 && out.sent[0].cid == cid(2, 1, 0) &&
-          out.sent[0].hit == 6'b111111, "quiet boundary sent once");
+    check(out.guests[2] == 0 && out.guests[3] == 0, "no guest on either side");
+    check(valid_slots(out, 2) == 1 && valid_slots(out, 3) == 1, "both regions fit the chain");
+    lower = only_track(out, 2);
+    upper = only_track(out, 3);
+    check(lower.hit == 6'b111111 && upper.hit == 6'b111111, "six layers in both fits");
+    check(model.shared_stubs(lower, upper) == 6, "the two fits share six stubs");
+    check(out.dup_removed[2] + out.dup_removed[3] == 1, "one fit removed");
+    check(out.sent.size() == 1 && out.sent[0].hit == 6'b111111 &&
+          out.sent[0].cid == (better(lower, upper) ? lower.cid : upper.cid),
+          "quiet boundary sent once, by the better fit");
 
-    // the flood truncates region 3's copy of l1, and region 3's projections into l1 fall below
-    // its edge, so its candidates are guests all the same
+    // the flood truncates region 3's copy of l1, so region 2's six layers win
     out = model.run_slot(boundary_slot(1'b1));
     check(out.mem[25].size() == MemDepth && out.budget_trunc[25] == 1,
           "l1 copy of region 3 refused");
@@ -898,18 +1053,13 @@ module tb_model;
     foreach (shares[stype]) begin
       check(out.type_grants[stype] == shares[stype], $sformatf("grants of type %0d", stype));
     end
-    check(out.cands[3].size() == 5 && out.outside[3].size() == 5, "five region 3 candidates");
+    check(out.cands[3].size() == 5 && out.guests[3] == 0, "five region 3 candidates, no guest");
     foreach (out.cands[3][index]) begin
-      check(!out.cands[3][index].hit[0] && out.outside[3][index],
-            $sformatf("region 3 candidate %0d projects below the edge", index));
+      check(out.cands[3][index].hit == 6'b111110,
+            $sformatf("region 3 candidate %0d without l1", index));
     end
-    foreach (out.outside[2][index]) begin
-      check(!out.outside[2][index], $sformatf("region 2 candidate %0d inside", index));
-    end
-    check(out.guests[3] == 5 && out.merges[2] == 5 && out.merges[3] == 0,
-          "flooded boundary guests");
     check(out.lane[2][3].cid == cid(2, 1, 0) && out.lane[2][3].hit == 6'b111111, "region 2 thread");
-    check(valid_slots(out, 2) == 1 && valid_slots(out, 3) == 0, "flooded, only region 2 fits");
+    check(out.dup_removed[2] == 0 && out.dup_removed[3] == 1, "region 3's five layers removed");
     check(out.sent.size() == 1 && out.sent[0].cid == cid(2, 1, 0), "flooded boundary sent once");
   endtask
 
@@ -942,7 +1092,8 @@ module tb_model;
     return in;
   endfunction
 
-  // region 2 forms region 3's five candidates 65536 quarter units up, inside its own l1
+  // region 2 holds copies of the chain alone, so region 3 sends it, with or without a refused copy
+  // elsewhere in region 2
   task automatic test_boundary_copies();
     gct_model model;
     slot_out out;
@@ -950,216 +1101,30 @@ module tb_model;
     model = new();
     model.set_const(1'b0, test_consts());
 
-    out = model.run_slot(copies_slot(1'b0));
-    check(!out.refused[2] && !out.refused[3], "no copy refused");
-    check(out.mem[16].size() + out.mem[17].size() == 0 && out.mem[19].size() == 1 &&
-          !out.mem[19][0].primary, "region 2 holds a copy of l2 and no l1 stub");
-    check(out.cands[2].size() == 5 && out.cands[3].size() == 5, "five candidates in each region");
-    foreach (out.cands[2][index]) begin
-      check(out.cands[2][index].hit == 6'b111110 && !model.has_primary(out.cands[2][index]) &&
-            !out.outside[2][index], $sformatf("region 2 candidate %0d of copies alone", index));
+    for (int refuse = 0; refuse < 2; refuse++) begin
+      string what;
+      what = refuse ? "with a refused l6 stub" : "quiet";
+      out = model.run_slot(copies_slot(refuse));
+      check(out.port_trunc[23] == refuse && out.budget_trunc.sum() == 0,
+            $sformatf("%s, refused copies", what));
+      check(out.mem[16].size() + out.mem[17].size() == 0 && out.mem[19].size() == 1 &&
+            !out.mem[19][0].primary, "region 2 holds a copy of l2 and no l1 stub");
+      check(out.cands[2].size() > 0 && out.guests[2] == out.cands[2].size() &&
+            valid_slots(out, 2) == 0, $sformatf("%s, region 2's candidates are guests", what));
+      foreach (out.cands[2][index]) begin
+        check(!model.has_primary(out.cands[2][index]),
+              $sformatf("region 2 candidate %0d of copies alone", index));
+      end
+      check(out.guests[3] == 0 && out.lane[3][7].cid == cid(3, 3, 0) && valid_slots(out, 3) == 1,
+            $sformatf("%s, type 3 of region 3 fits the chain", what));
+      check(out.sent.size() == 1 && out.sent[0].cid == cid(3, 3, 0) &&
+            out.sent[0].hit == 6'b111110, $sformatf("%s, the chain without l1 sent once", what));
     end
-    check(out.guests[3] == 5 && out.guests[2] == 0 && out.merges[2] == 4,
-          "region 3 projects outside, region 2 takes the copies");
-    check(out.lane[2][7].cid == cid(2, 3, 0) && valid_slots(out, 2) == 1 &&
-          valid_slots(out, 3) == 0, "type 3 of region 2 fits the chain");
-    check(out.sent.size() == 1 && out.sent[0].cid == cid(2, 3, 0) &&
-          out.sent[0].hit == 6'b111110, "the chain without l1 sent once");
-
-    out = model.run_slot(copies_slot(1'b1));
-    check(out.port_trunc[23] == 1 && out.refused[2] && !out.refused[3],
-          "an l6 stub of region 2 refused at its port");
-    check(out.cands[2].size() == 5 && out.guests[2] == 5 && out.merges[2] == 0 &&
-          valid_slots(out, 2) == 0, "after the refused copy the copies alone are guests");
-    check(out.guests[3] == 5 && out.sent.size() == 0, "the chain without l1 sent by neither");
   endtask
 
-  // candidate of region 1 whose hit layers hold the primary stubs of one track
-  function automatic cand_t track_cand(int unsigned stype, int unsigned index,
-                                       bit [NumLayers-1:0] hit, int unsigned track);
-    cand_t cand;
-    cand = '0;
-    cand.valid = 1'b1;
-    cand.cid = cid(1, stype, index);
-    cand.hit = hit;
-    for (int unsigned layer = 0; layer < NumLayers; layer++) begin
-      if (!hit[layer]) continue;
-      cand.stub[layer].origin = origin_of(track, layer);
-      cand.stub[layer].primary = 1'b1;
-    end
-    return cand;
-  endfunction
-
-  // the same candidate with its l1 stub a secondary copy of another track
-  function automatic cand_t l1_copy(cand_t cand, int unsigned track);
-    cand.stub[0].origin = origin_of(track, 0);
-    cand.stub[0].primary = 1'b0;
-    return cand;
-  endfunction
-
-  function automatic void add_cand(slot_out out, cand_t cand, bit outside = 1'b0);
+  function automatic void add_cand(slot_out out, cand_t cand);
     out.cands[1].push_back(cand);
-    out.outside[1].push_back(outside);
   endfunction
-
-  // guests of rule 1 with a higher rank of the l1 position against candidates that share two
-  // stubs with them, with one slot per seed type in region 1
-  task automatic test_outranked();
-    gct_model model;
-    const_bank_t consts;
-    slot_out out;
-    cand_t cand;
-
-    model = new(BUILD_DISPLACED);
-    consts = model.bank[0];
-    for (int unsigned stype = 0; stype < NumSeedTypesDisplaced; stype++) begin
-      consts.fit_quota[1][stype] = FitQuotaW'(1);
-    end
-    model.set_const(1'b0, consts);
-
-    // guest before the candidates, rank 2 over 0, and equal ranks 2 and 0 not applied
-    out = new();
-    add_cand(out, l1_copy(track_cand(0, 0, 6'b000111, 1), 1));
-    add_cand(out, track_cand(2, 0, 6'b001110, 1));
-    cand = track_cand(3, 0, 6'b001110, 1);
-    cand.stub[2].origin = origin_of(2, 2);
-    add_cand(out, cand);
-    cand = track_cand(4, 0, 6'b001111, 1);
-    cand.stub[0].origin = origin_of(3, 0);
-    add_cand(out, cand);
-    add_cand(out, track_cand(5, 0, 6'b011000, 4), 1'b1);
-    add_cand(out, track_cand(6, 0, 6'b111000, 4));
-    model.admit(1, out);
-    check(out.guests[1] == 3 && out.merges[1] == 0, "two guests of rule 1 and one of rule 2");
-    check(!out.lane[1][2].valid, "l2 and l3 shared with a secondary l1 stub, rank 2 over 0");
-    check(out.lane[1][3].cid == cid(1, 3, 0), "one stub shared is not enough");
-    check(out.lane[1][4].cid == cid(1, 4, 0), "primary l1 stub, equal ranks of 2");
-    check(out.lane[1][6].cid == cid(1, 6, 0), "projection outside, equal ranks of 0");
-    check(valid_slots(out, 1) == 3, "three threads before the guest");
-
-    // guest after the candidate empties its slot, which is not taken again, and the merge into
-    // it stays a merge
-    out = new();
-    add_cand(out, track_cand(2, 0, 6'b001110, 1));
-    add_cand(out, track_cand(2, 1, 6'b001110, 1));
-    add_cand(out, l1_copy(track_cand(5, 0, 6'b011101, 1), 5));
-    add_cand(out, track_cand(2, 2, 6'b001110, 6));
-    add_cand(out, track_cand(6, 0, 6'b110000, 7));
-    model.admit(1, out);
-    check(out.guests[1] == 2 && out.merges[1] == 1, "the emptied candidate counted as a guest");
-    check(!out.lane[1][2].valid && !out.lane[1][5].valid, "slot of type 2 emptied");
-    check(out.fit_trunc[1][2] == 1, "the emptied slot not taken again");
-    check(out.lane[1][6].cid == cid(1, 6, 0) && valid_slots(out, 1) == 1, "type 6 admitted");
-
-    // ranks 1 over 0 and 2 over 1 after the candidate, 2 over 1 before it, equal ranks of 1
-    out = new();
-    add_cand(out, track_cand(4, 0, 6'b011100, 1));
-    cand = track_cand(7, 0, 6'b101001, 11);
-    add_cand(out, l1_copy(cand, 10));
-    add_cand(out, track_cand(8, 0, 6'b011100, 1), 1'b1);
-    cand = track_cand(9, 0, 6'b111000, 1);
-    cand.stub[5].origin = origin_of(2, 5);
-    add_cand(out, cand);
-    cand = track_cand(9, 1, 6'b111000, 11);
-    cand.stub[4].origin = origin_of(12, 4);
-    add_cand(out, cand);
-    cand = track_cand(10, 0, 6'b110101, 9);
-    cand.stub[4].origin = origin_of(1, 4);
-    cand.stub[5].origin = origin_of(2, 5);
-    add_cand(out, l1_copy(cand, 8));
-    add_cand(out, track_cand(9, 2, 6'b111000, 13));
-    add_cand(out, track_cand(10, 1, 6'b110100, 14));
-    model.admit(1, out);
-    check(out.guests[1] == 6 && out.merges[1] == 0,
-          "three guests of rule 1, one of rule 2 and two emptied");
-    check(!out.lane[1][4].valid, "type 8 projecting outside empties type 4, rank 1 over 0");
-    check(!out.lane[1][9].valid, "type 10 with a secondary l1 stub empties type 9, rank 2 over 1");
-    check(out.fit_trunc[1][9] == 1, "the third type 9 candidate finds its slot emptied");
-    check(out.lane[1][10].cid == cid(1, 10, 1) && valid_slots(out, 1) == 1, "type 10 admitted");
-
-    // seven rank 2 guests, a rank 0 guest that is not counted, and the eighth and ninth
-    out = new();
-    for (int unsigned index = 0; index < 7; index++) begin
-      add_cand(out, l1_copy(track_cand(0, index, 6'b000011, 20 + index), 20 + index));
-    end
-    add_cand(out, track_cand(2, 0, 6'b001110, 40), 1'b1);
-    add_cand(out, track_cand(2, 1, 6'b001110, 30));
-    add_cand(out, l1_copy(track_cand(3, 0, 6'b000111, 27), 27));
-    add_cand(out, l1_copy(track_cand(3, 1, 6'b000111, 30), 31));
-    cand = track_cand(4, 0, 6'b001110, 27);
-    cand.stub[3].origin = origin_of(28, 3);
-    add_cand(out, cand);
-    add_cand(out, track_cand(5, 0, 6'b001110, 30));
-    model.admit(1, out);
-    check(out.guests[1] == 12 && out.merges[1] == 0,
-          "ten guests of rule 1, one emptied and one of rule 2");
-    check(!out.lane[1][2].valid && !out.lane[1][4].valid,
-          "the ninth guest empties type 2 and the eighth decides type 4");
-    check(out.lane[1][5].cid == cid(1, 5, 0) && valid_slots(out, 1) == 1,
-          "the ninth guest not compared with type 5, which is not merged into the emptied slot");
-  endtask
-
-  // guests of rule 1 of the same rank as a candidate, where the higher seed type decides
-  task automatic test_equal_rank();
-    gct_model model;
-    const_bank_t consts;
-    slot_out out;
-    cand_t cand;
-
-    model = new(BUILD_DISPLACED);
-    consts = model.bank[0];
-    for (int unsigned stype = 0; stype < NumSeedTypesDisplaced; stype++) begin
-      consts.fit_quota[1][stype] = FitQuotaW'(1);
-    end
-    model.set_const(1'b0, consts);
-
-    // L2 to L6 without l1, type 10 projecting outside after the home type 9
-    out = new();
-    cand = track_cand(8, 0, 6'b011110, 2);
-    cand.stub[3].origin = origin_of(1, 3);
-    add_cand(out, cand);
-    add_cand(out, track_cand(9, 0, 6'b111110, 1));
-    add_cand(out, track_cand(10, 0, 6'b111110, 1), 1'b1);
-    model.admit(1, out);
-    check(out.guests[1] == 2 && out.merges[1] == 0, "type 10 guest and the emptied type 9");
-    check(!out.lane[1][9].valid && !out.lane[1][10].valid, "type 10 empties type 9, ranks of 1");
-    check(out.lane[1][8].cid == cid(1, 8, 0) && valid_slots(out, 1) == 1,
-          "type 8 shares one stub and stays");
-
-    // the same track in the other region, type 9 projecting outside before the home type 10
-    out = new();
-    add_cand(out, track_cand(9, 0, 6'b111110, 1), 1'b1);
-    add_cand(out, track_cand(10, 0, 6'b111110, 1));
-    model.admit(1, out);
-    check(out.guests[1] == 1 && out.merges[1] == 0, "type 9 guest alone");
-    check(out.lane[1][10].cid == cid(1, 10, 0) && valid_slots(out, 1) == 1,
-          "type 9 before type 10 decides nothing");
-
-    // a guest of the same type, after and before the home candidate
-    out = new();
-    add_cand(out, track_cand(9, 0, 6'b111110, 1));
-    add_cand(out, track_cand(9, 1, 6'b111110, 1), 1'b1);
-    add_cand(out, track_cand(10, 0, 6'b111110, 2), 1'b1);
-    add_cand(out, track_cand(10, 1, 6'b111110, 2));
-    model.admit(1, out);
-    check(out.guests[1] == 2 && out.merges[1] == 0, "two guests of the same type");
-    check(out.lane[1][9].cid == cid(1, 9, 0) && out.lane[1][10].cid == cid(1, 10, 1) &&
-          valid_slots(out, 1) == 2, "equal types decide nothing");
-
-    // equal ranks of 2 and of 0, and a rank 0 guest before a higher type
-    out = new();
-    add_cand(out, track_cand(0, 0, 6'b000111, 3));
-    add_cand(out, l1_copy(track_cand(1, 0, 6'b000111, 3), 4));
-    add_cand(out, track_cand(4, 0, 6'b011100, 5));
-    add_cand(out, track_cand(5, 0, 6'b011100, 5), 1'b1);
-    add_cand(out, track_cand(6, 0, 6'b111000, 5));
-    model.admit(1, out);
-    check(out.guests[1] == 4 && out.merges[1] == 0, "two guests of rule 1 and two emptied");
-    check(!out.lane[1][0].valid, "type 1 with a secondary l1 stub empties type 0, ranks of 2");
-    check(!out.lane[1][4].valid, "type 5 projecting outside empties type 4, ranks of 0");
-    check(out.lane[1][6].cid == cid(1, 6, 0) && valid_slots(out, 1) == 1,
-          "type 5 before type 6 decides nothing");
-  endtask
 
   function automatic cand_t guest_cand(int unsigned stype, int unsigned index,
                                        bit [NumLayers-1:0] hit, bit [NumLayers-1:0] primary);
@@ -1176,93 +1141,84 @@ module tb_model;
     return cand;
   endfunction
 
-  // the l1 stub decides where there is one, elsewhere the flag of the projection into l1 and,
-  // while the router refused a copy of the region, a primary stub in some hit layer. No two
-  // candidates share a stub, so rule 2 stays out of it.
+  // a candidate is a guest when none of its hit layers holds a primary copy, wherever its l1
+  // stub or its projection into l1 lies
   task automatic test_guest_rule();
     gct_model model;
     slot_out out;
-    helix_t par;
     cand_t cand;
-    cand_t cands[$];
-    bit outside[$];
 
     model = new();
     model.set_const(1'b0, test_consts());
 
-    par = helix(0, 65535, 0, 0);
-    check(!model.outside_of(2, par), "projection on the last quarter unit inside");
-    par.phi0 = 65536;
-    check(model.outside_of(2, par) && model.outside_of(7, par), "projection past the edge");
-    check(!model.outside_of(0, par) && !model.outside_of(1, par), "types seeded in l1 clear");
-    par.phi0 = 0;
-    check(!model.outside_of(4, par), "projection on zero inside");
-    par.phi0 = -1;
-    check(model.outside_of(4, par), "projection below zero");
-    par = helix(-9492, -1402, 2994, 9);
-    check(model.outside_of(3, par), "curved back across the lower edge");
-    par.rinv = -13200;
-    check(!model.outside_of(3, par), "curved into the region");
-
     out = new();
-    out.refused[1] = 1'b1;
-    out.cands[1].push_back(guest_cand(0, 0, 6'b001111, 6'b001111));
-    out.outside[1].push_back(1'b0);
-    out.cands[1].push_back(guest_cand(1, 0, 6'b011011, 6'b011010));
-    out.outside[1].push_back(1'b0);
-    out.cands[1].push_back(guest_cand(2, 0, 6'b011110, 6'b011110));
-    out.outside[1].push_back(1'b1);
-    out.cands[1].push_back(guest_cand(3, 0, 6'b111110, 6'b111100));
-    out.outside[1].push_back(1'b0);
-    out.cands[1].push_back(guest_cand(4, 0, 6'b001101, 6'b001101));
-    out.outside[1].push_back(1'b1);
-    out.cands[1].push_back(guest_cand(5, 0, 6'b111100, 6'b111100));
-    out.outside[1].push_back(1'b0);
-    // a primary word in a layer without a hit does not count
+    add_cand(out, guest_cand(0, 0, 6'b001111, 6'b001111));
+    add_cand(out, guest_cand(1, 0, 6'b011011, 6'b011010));
+    add_cand(out, guest_cand(2, 0, 6'b011110, 6'b000000));
+    add_cand(out, guest_cand(3, 0, 6'b111110, 6'b100000));
+    add_cand(out, guest_cand(4, 0, 6'b001101, 6'b000000));
+    add_cand(out, guest_cand(5, 0, 6'b111101, 6'b111100));
     cand = guest_cand(6, 1, 6'b110110, 6'b000000);
     cand.stub[3].primary = 1'b1;
-    out.cands[1].push_back(cand);
-    out.outside[1].push_back(1'b0);
-    out.cands[1].push_back(guest_cand(7, 1, 6'b110110, 6'b100000));
-    out.outside[1].push_back(1'b0);
+    add_cand(out, cand);
+    add_cand(out, guest_cand(7, 1, 6'b110110, 6'b000010));
     model.admit(1, out);
 
     check(out.guests[1] == 3 && out.merges[1] == 0, "three guests");
-    check(out.lane[1][0].cid == cid(1, 0, 0), "home l1 stub admitted");
-    check(!out.lane[1][3].valid, "secondary l1 stub is a guest");
-    check(!out.lane[1][6].valid, "projection outside is a guest");
-    check(out.lane[1][7].cid == cid(1, 3, 0), "secondary l2 stub with the projection inside");
-    check(out.lane[1][8].cid == cid(1, 4, 0), "home l1 stub decides over the flag");
-    check(out.lane[1][9].cid == cid(1, 5, 0), "home l3 stub with the projection inside");
-    check(!out.lane[1][10].valid, "no primary stub after a refused copy is a guest");
-    check(out.lane[1][11].cid == cid(1, 7, 1), "one primary stub with the projection inside");
+    check(out.lane[1][0].cid == cid(1, 0, 0), "primary copies alone admitted");
+    check(out.lane[1][3].cid == cid(1, 1, 0), "l1 copy with primary copies above it admitted");
+    check(!out.lane[1][6].valid, "copies alone are a guest");
+    check(out.lane[1][7].cid == cid(1, 3, 0), "one primary copy in l6 is enough");
+    check(!out.lane[1][8].valid, "copies alone with an l1 copy are a guest");
+    check(out.lane[1][9].cid == cid(1, 5, 0), "l1 copy with own l3 to l6 admitted");
+    check(!out.lane[1][10].valid, "a primary copy in a layer without a hit does not count");
+    check(out.lane[1][11].cid == cid(1, 7, 1), "one primary copy in l2 is enough");
     check(valid_slots(out, 1) == 5, "five threads");
-
-    // the same candidates in an event in which only region 0 lost a copy
-    cands = out.cands[1];
-    outside = out.outside[1];
-    out = new();
-    out.refused[0] = 1'b1;
-    out.cands[1] = cands;
-    out.outside[1] = outside;
-    model.admit(1, out);
-    check(out.guests[1] == 2 && out.lane[1][10].cid == cid(1, 6, 1) && valid_slots(out, 1) == 6,
-          "no primary stub is taken while the region lost no copy");
   endtask
 
-  // the displaced build takes the d0 term into the projection into l1
-  task automatic test_guest_d0();
+  // merges into admitted candidates only, and quotas per seed type
+  task automatic test_merge_rule();
     gct_model model;
-    helix_t par;
+    slot_out out;
+    cand_t first;
+    cand_t copy;
 
-    model = new(BUILD_DISPLACED);
-    par = helix(0, 100, 0, 0);
-    check(!model.outside_of(8, par), "triplet without d0 inside");
-    check(model.outside_of(8, par, 100), "d0 of 100 moves the projection below the edge");
-    check(!model.outside_of(8, par, -100), "negative d0 keeps it inside");
+    model = new();
+    model.set_const(1'b0, test_consts());
+
+    out = new();
+    first = guest_cand(0, 0, 6'b001111, 6'b000001);
+    add_cand(out, first);
+    copy = first;
+    copy.cid = cid(1, 0, 1);
+    add_cand(out, copy);
+    copy.cid = cid(1, 1, 0);
+    add_cand(out, copy);
+    copy.hit[3] = 1'b0;
+    copy.cid = cid(1, 1, 1);
+    add_cand(out, copy);
+    add_cand(out, guest_cand(2, 0, 6'b000111, 6'b000111));
+    copy = guest_cand(2, 0, 6'b000111, 6'b000111);
+    copy.cid = cid(1, 2, 1);
+    copy.stub[2].origin = origin_of(9, 9);
+    add_cand(out, copy);
+    copy.cid = cid(1, 3, 0);
+    add_cand(out, copy);
+    model.admit(1, out);
+
+    check(out.merges[1] == 2 && out.guests[1] == 0, "two merges");
+    check(out.lane[1][0].cid == cid(1, 0, 0) && !out.lane[1][1].valid,
+          "the twin of the same type merged");
+    check(out.lane[1][3].cid == cid(1, 1, 1) && !out.lane[1][4].valid,
+          "the twin of another type merged, a different hit mask admitted");
+    check(out.lane[1][6].cid == cid(1, 2, 0) && out.fit_trunc[1][2] == 1,
+          "quota of type 2 truncates a candidate with another stub");
+    check(out.lane[1][7].cid == cid(1, 3, 0),
+          "the twin of a truncated candidate is no merge and takes its own quota");
+    check(valid_slots(out, 1) == 4, "four threads");
   endtask
 
-  // region 3's track shares five stubs with region 2's and has the lower chi-square
+  // tracks of neighbouring regions compared as tracks of one region
   task automatic test_region_duplicates();
     gct_model model;
     slot_out out;
@@ -1274,11 +1230,12 @@ module tb_model;
 
     out = new();
     out.fitted[6][4] = make_track(6, 2, 0, 30, 90, 6'b001110, 70);
-    out.fitted[6][8] = make_track(6, 5, 0, 31, 90, 6'b111100, 70);
+    out.fitted[6][8] = make_track(6, 5, 0, 31, 90, 6'b011100, 70);
     model.remove_duplicates(out);
     check(!out.removed[6][4] && out.removed[6][8] && out.dup_removed[6] == 1,
           "type 2 track removes the type 5 track of its region on the lower id");
 
+    // more hit layers win over a smaller chi-square
     out = new();
     home = make_track(2, 1, 0, -100, 500, 6'b111111, 60);
     neighbor = make_track(3, 3, 0, -99, 100, 6'b111110, 60);
@@ -1286,18 +1243,234 @@ module tb_model;
     out.fitted[3][7] = neighbor;
     check(model.shared_stubs(home, neighbor) == 5, "five shared stubs");
     model.remove_duplicates(out);
-    check(!out.removed[2][3] && !out.removed[3][7] && out.dup_removed.sum() == 0,
-          "a track of another region removes nothing");
+    check(!out.removed[2][3] && out.removed[3][7] && out.dup_removed[3] == 1 &&
+          out.dup_removed[2] == 0, "six layers of region 2 remove five of region 3");
     model.rank(out);
-    check(out.sent.size() == 2, "both tracks sent");
+    check(out.sent.size() == 1 && out.sent[0].cid == cid(2, 1, 0), "one track sent");
 
+    // as many layers, the smaller chi-square of the higher region
     out = new();
-    neighbor.cid.region = 2;
+    neighbor.hit = 6'b111111;
+    neighbor.origin[0] = home.origin[0];
     out.fitted[2][3] = home;
-    out.fitted[2][7] = neighbor;
+    out.fitted[3][7] = neighbor;
     model.remove_duplicates(out);
-    check(out.removed[2][3] && !out.removed[2][7] && out.dup_removed[2] == 1,
-          "the same pair within one region");
+    check(out.removed[2][3] && !out.removed[3][7] && out.dup_removed[2] == 1 &&
+          out.dup_removed[3] == 0, "smaller chi-square of region 3 stays");
+
+    // both equal, the smaller canonical id, across the wrap from region 7 to region 0
+    out = new();
+    home = make_track(7, 0, 0, 10, 80, 6'b011110, 5);
+    neighbor = make_track(0, 6, 3, 10, 80, 6'b111100, 5);
+    out.fitted[7][0] = home;
+    out.fitted[0][9] = neighbor;
+    model.remove_duplicates(out);
+    check(out.removed[7][0] && !out.removed[0][9] && out.dup_removed[7] == 1 &&
+          out.dup_removed[0] == 0, "region 0 stays over region 7 on the id");
+
+    // regions two apart never compare
+    out = new();
+    out.fitted[2][0] = make_track(2, 0, 0, 10, 80, 6'b111111, 20);
+    out.fitted[4][0] = make_track(4, 0, 0, 10, 90, 6'b111110, 20);
+    model.remove_duplicates(out);
+    check(!out.removed[2][0] && !out.removed[4][0] && out.dup_removed.sum() == 0,
+          "regions 2 and 4 both stay");
+
+    // a removed track still removes a worse one, here across two region boundaries
+    out = new();
+    out.fitted[1][0] = make_track(1, 0, 0, 10, 300, 6'b000111, 40);
+    out.fitted[2][0] = make_track(2, 0, 0, 10, 200, 6'b001110, 40);
+    out.fitted[3][0] = make_track(3, 0, 0, 10, 100, 6'b011100, 40);
+    model.remove_duplicates(out);
+    check(out.removed[1][0] && out.removed[2][0] && !out.removed[3][0],
+          "region 2 removed by region 3 and still removes region 1");
+    check(out.dup_removed[1] == 1 && out.dup_removed[2] == 1 && out.dup_removed[3] == 0,
+          "removed tracks counted in their own region");
+  endtask
+
+  // one event of placed stubs at the default radii, every link framed with its trailer in the
+  // cycle after its last stub
+  function automatic slot_in placed_slot(gct_model model, int unsigned layers[$], int phis[$],
+                                         int zs[$], int unsigned links[$],
+                                         int unsigned cycles[$]);
+    slot_in in;
+    in = new();
+    in.threshold = 1;
+    for (int unsigned link = 0; link < NumLinks; link++) begin
+      int unsigned link_cycles[$];
+      stub_word_t stubs[$];
+      foreach (links[index]) begin
+        if (links[index] != link) continue;
+        link_cycles.push_back(cycles[index]);
+        stubs.push_back(make_stub(layers[index], model.bank[model.active].radius[layers[index]],
+                                  phis[index] / RegionPhiSpan, phis[index] % RegionPhiSpan,
+                                  zs[index]));
+      end
+      make_frame(in, link, Tag, link_cycles, stubs,
+                 link_cycles.size() > 0 ? link_cycles[$] + 1 : 1, 1'b0);
+    end
+    return in;
+  endfunction
+
+  // the track words that share at least two stubs with a track, which must be exactly one
+  function automatic int sent_once(slot_out out, int unsigned links[$], int unsigned cycles[$],
+                                   int unsigned first, int unsigned count);
+    int found;
+    found = -1;
+    foreach (out.sent[index]) begin
+      int unsigned shared;
+      shared = 0;
+      for (int unsigned stub = first; stub < first + count; stub++) begin
+        for (int unsigned layer = 0; layer < NumLayers; layer++) begin
+          if (out.sent[index].hit[layer] &&
+              out.sent[index].origin[layer] == origin_of(links[stub], cycles[stub]))
+            shared++;
+        end
+      end
+      if (shared < 2) continue;
+      if (found >= 0) return -2;
+      found = index;
+    end
+    return found;
+  endfunction
+
+  // track words of the regions other than 0 and 1, as one string
+  function automatic string other_words(slot_out out);
+    string text;
+    text = "";
+    foreach (out.sent[index]) begin
+      if (out.sent[index].cid.region inside {0, 1}) continue;
+      text = {text, $sformatf(" %032h", out.words[index+1])};
+    end
+    return text;
+  endfunction
+
+  // a track without an l1 stub whose l2 stub lies in region 0 and the others in region 7's upper
+  // edge band, sent once with and without a flood of region 1's lower edge band in l3 or l1
+  task automatic test_far_edge_flood(build_e build);
+    gct_model model;
+    slot_out plain;
+    slot_out flooded;
+    int unsigned layers[$];
+    int phis[$];
+    int zs[$];
+    int unsigned links[$];
+    int unsigned cycles[$];
+    string name;
+
+    for (int unsigned variant = 0; variant < 3; variant++) begin
+      int unsigned track_phi[5] = '{39, 130978, 130812, 130647, 130444};
+      int track_z[5] = '{-4225, -5818, -7796, -9774, -12193};
+      int unsigned track_cycle;
+      int plain_index;
+      int flooded_index;
+
+      name = $sformatf("%s build, variant %0d", build.name(), variant);
+      layers = {};
+      phis = {};
+      zs = {};
+      links = {};
+      cycles = {};
+
+      // the track, moved down by 100 phi units in variant 2, its l3 stub first in variant 0
+      track_cycle = variant == 2 ? 4 : 2;
+      for (int unsigned stub = 0; stub < 5; stub++) begin
+        layers.push_back(stub + 1);
+        phis.push_back(variant == 2 ? (int'(track_phi[stub]) + 131072 - 100) % 131072 :
+                       track_phi[stub]);
+        zs.push_back(track_z[stub]);
+        links.push_back(stub + 3);
+        cycles.push_back(variant == 0 && stub == 1 ? 0 : track_cycle);
+      end
+      if (variant == 0) begin
+        for (int unsigned stub = 0; stub < 3; stub++) begin
+          layers.push_back(1);
+          phis.push_back(16300 + 20 * stub);
+          zs.push_back(-710);
+          links.push_back(stub);
+          cycles.push_back(0);
+        end
+      end
+
+      model = new(build);
+      plain = model.run_slot(placed_slot(model, layers, phis, zs, links, cycles));
+
+      // 128 stubs of region 1's lower edge band, in l1 for variant 2 and l3 otherwise
+      for (int unsigned stub = 0; stub < 128; stub++) begin
+        int z;
+        layers.push_back(variant == 2 ? 0 : 2);
+        phis.push_back(16384 + (7 * stub) % 60);
+        if (variant == 2) z = (200 + (13 * stub) % 8801) * (stub % 2 ? -1 : 1);
+        else z = -1100 + (13 * stub) % 201;
+        zs.push_back(z);
+        links.push_back(8 + stub % 16);
+        cycles.push_back(stub / 16);
+      end
+      model = new(build);
+      flooded = model.run_slot(placed_slot(model, layers, phis, zs, links, cycles));
+
+      plain_index = sent_once(plain, links, cycles, 0, 5);
+      flooded_index = sent_once(flooded, links, cycles, 0, 5);
+      check(plain_index >= 0, $sformatf("%s, the track sent once", name));
+      check(flooded_index >= 0, $sformatf("%s, the track sent once beside the flood", name));
+      check(plain.words[plain_index+1] == flooded.words[flooded_index+1],
+            $sformatf("%s, the flood changes no bit of the track word", name));
+      check(other_words(plain) == other_words(flooded),
+            $sformatf("%s, the words of regions 2 to 7 kept", name));
+    end
+  endtask
+
+  // tracks that cross a region edge, sent once
+  task automatic test_edge_tracks();
+    gct_model model;
+    slot_out out;
+    int unsigned layers[$] = '{0, 1, 2, 3, 4, 5};
+    int zs[$];
+    int phis[$];
+    int unsigned links[$] = '{0, 1, 2, 3, 4, 5};
+    int unsigned cycles[$] = '{2, 2, 2, 2, 2, 2};
+
+    // l2 to l6 in region 0 and region 7 with an l4 stub refused in region 0
+    for (int choice = 0; choice < 2; choice++) begin
+      build_e build;
+      int unsigned case_layers[$] = '{1, 2, 3, 4, 5, 3, 3, 3, 3, 3};
+      int case_phis[$] = '{131011, 130878, 130712, 130547, 130344, 8000, 8100, 8200, 8300, 8400};
+      int case_zs[$] = '{-4225, -5818, -7796, -9774, -12193, 0, 0, 0, 0, 0};
+      int unsigned case_links[$] = '{3, 4, 5, 6, 7, 19, 20, 21, 22, 23};
+      int unsigned case_cycles[$] = '{4, 4, 4, 4, 4, 10, 10, 10, 10, 10};
+      build = choice ? BUILD_DISPLACED : BUILD_PROMPT;
+      model = new(build);
+      out = model.run_slot(placed_slot(model, case_layers, case_phis, case_zs, case_links,
+                                       case_cycles));
+      check(out.port_trunc[5] == 1, $sformatf("%s build, one l4 stub refused", build.name()));
+      check(sent_once(out, case_links, case_cycles, 0, 5) >= 0,
+            $sformatf("%s build, the track beside a refused stub sent once", build.name()));
+    end
+
+    // l1 in region 3 and l2 to l6 in region 2's upper edge band
+    phis = '{49303, 48910, 48454, 47885, 47316, 46617};
+    zs = '{46, -13, -80, -164, -249, -353};
+    for (int choice = 0; choice < 2; choice++) begin
+      build_e build;
+      build = choice ? BUILD_DISPLACED : BUILD_PROMPT;
+      model = new(build);
+      out = model.run_slot(placed_slot(model, layers, phis, zs, links, cycles));
+      check(sent_once(out, links, cycles, 0, 6) >= 0,
+            $sformatf("%s build, the track of l1 in region 3 sent once", build.name()));
+    end
+
+    // displaced tracks across the edge between regions 3 and 4 and between regions 1 and 2
+    model = new(BUILD_DISPLACED);
+    phis = '{63122, 63843, 64601, 65505, 66396, 67483};
+    zs = '{-1382, -2237, -3230, -4469, -5715, -7253};
+    out = model.run_slot(placed_slot(model, layers, phis, zs, links, cycles));
+    check(sent_once(out, links, cycles, 0, 6) >= 0, "the track from region 3 into region 4 sent once");
+
+    model = new(BUILD_DISPLACED);
+    phis = '{33035, 32944, 32600, 32053, 31448, 30669};
+    zs = '{422, 637, 887, 1199, 1511, 1895};
+    out = model.run_slot(placed_slot(model, layers, phis, zs, links, cycles));
+    check(sent_once(out, links, cycles, 0, 6) >= 0, "the track from region 2 into region 1 sent once");
   endtask
 
   task automatic test_const_check();
@@ -1491,7 +1664,7 @@ module tb_model;
     out.fitted[5][6] = make_track(5, 1, 0, 6, 300, 6'b110011, 50);
 
     model.remove_duplicates(out);
-    check(out.removed[0][0] && !out.removed[0][1], "higher chi-square removed");
+    check(!out.removed[0][0] && out.removed[0][1], "fewer hit layers removed");
     check(!out.removed[3][6], "one shared stub is no duplicate");
     check(!out.removed[5][0] && out.removed[5][6], "equal chi-square, higher id removed");
     check(out.dup_removed[0] == 1 && out.dup_removed[5] == 1 && out.dup_removed[3] == 0,
@@ -1500,7 +1673,7 @@ module tb_model;
     model.rank(out);
     check(out.sent.size() == 3, "three tracks sent");
     check(out.sent[0].cid == cid_t'{region: 3, stype: 1, index: 0} && out.sent[1].cid == cid_t
-'{region: 5, stype: 0, index: 0} && out.sent[2].cid == cid_t'{region: 0, stype: 0, index: 1},
+'{region: 5, stype: 0, index: 0} && out.sent[2].cid == cid_t'{region: 0, stype: 0, index: 0},
           "rank by magnitude of rinv");
 
     consts = test_consts();
@@ -2009,19 +2182,21 @@ module tb_model;
     test_link_checks();
     test_port_budget();
     test_primary_rank();
-    test_secondary_limit();
-    test_secondary_pair();
-    test_secondary_position();
+    test_band_limit();
+    test_band_ports();
+    test_band_pairs();
+    test_band_position();
     test_visit_own();
     test_visit_groups();
     test_seed();
     test_minus_half();
     test_boundary();
     test_boundary_copies();
+    test_far_edge_flood(BUILD_PROMPT);
+    test_far_edge_flood(BUILD_DISPLACED);
+    test_edge_tracks();
     test_guest_rule();
-    test_outranked();
-    test_equal_rank();
-    test_guest_d0();
+    test_merge_rule();
     test_grant();
     test_grant_counts();
     test_const_check();
@@ -2032,6 +2207,7 @@ module tb_model;
     test_triplet();
     test_triplet_limits();
     test_triplet_primary();
+    test_late_triplets();
     test_fit5_steps();
     test_fit5();
     $display("PASS model unit test, %0d checks", checks);
