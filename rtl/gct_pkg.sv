@@ -565,8 +565,10 @@ package gct_pkg;
   } trip_bank_t;
 
   // third-layer stub of a pair, as it passes the selection tree
+  // late marks an upper-band copy taken by a pair of two primary copies
   typedef struct packed {
     logic                         hit;
+    logic                         late;
     logic [WindowW-1:0]           offset;
     logic [AddrW-1:0]             addr;
     logic signed [PhiStoredW-1:0] phi;
@@ -579,6 +581,14 @@ package gct_pkg;
                                               input logic [1:0] half);
     return region * MemsPerRegion + 32'(mem_of_layer(layer, half == HalfPlus));
   endfunction
+
+  // secondary copy of a stub of the region above
+  // verilator lint_off UNUSEDSIGNAL
+  // only the primary flag and phi are read
+  function automatic logic upper_band(input stub_t stub);
+    return !stub.primary && stub.phi >= $signed(PhiStoredW'(1 << PhiLocalW));
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
   // a pair seed in the record of the displaced build
   function automatic seed3_t seed3_of(input seed_t seed);

@@ -549,13 +549,38 @@ module gct_seed
   `GCT_ASSERT_INIT(record_of_build, ($bits(seed_rec_t) == $bits(seed3_t)
                    ) == (NumTypes > FirstTripletType))
 
+`ifndef SYNTHESIS
+  // cycles since the window start of each page, held once the match window takes the counts
+  localparam int unsigned MatchStart = WinMatch - WinSeed;
+  localparam int unsigned AgeW = $clog2(MatchStart + 1);
+
+  logic [AgeW-1:0] page_age_q[SeedPages];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int p = 0; p < SeedPages; p++) begin
+        page_age_q[p] <= AgeW'(MatchStart);
+      end
+    end else begin
+      for (int p = 0; p < SeedPages; p++) begin
+        if (start && win_seed_i.desc.number[0] == 1'(p)) begin
+          page_age_q[p] <= AgeW'(1);
+        end else if (page_age_q[p] != AgeW'(MatchStart)) begin
+          page_age_q[p] <= page_age_q[p] + 1'b1;
+        end
+      end
+    end
+  end
+
   for (genvar e = 0; e < NumEngines; e++) begin : g_check
     `GCT_ASSERT(engines_in_step,
                 done[e] == done[SeedLayers[e%NumTypes].triplet?FirstTripletType : 0])
     `GCT_ASSERT(count_in_range,
                 count_q[0][e] <= (SeedIdxW + 1)'(SeedsPerEngine)
                                 && count_q[1][e] <= (SeedIdxW + 1)'(SeedsPerEngine))
+    `GCT_ASSERT(write_before_match, wr_valid[e] |-> page_age_q[wr_page[e]] < AgeW'(MatchStart))
   end
+`endif
 
   // z0 cut defaults, the triplet rows from the triplet set
   function automatic logic [NumTypes-1:0][CutW-1:0] z0_default();

@@ -30,7 +30,7 @@ module gct_seed_engine
   localparam int unsigned BankW = $clog2(MemBanks);
   localparam int unsigned PtrW = AddrW + 1;
   localparam int unsigned DiffW = PhiStoredW + 2;
-  localparam int unsigned RankW = $clog2(SecondaryLimit);
+  localparam int unsigned RankW = $clog2(BandLimit);
 
   // cycles after the window start
   localparam int unsigned LoadLast = MemReadLatency + MemRows - 1;
@@ -131,12 +131,12 @@ module gct_seed_engine
   // page load
   logic                         loading;
   logic        [    CountW-1:0] inner_count_q;
-  logic        [    CountW-1:0] outer_count_q;
   logic signed [PhiStoredW-1:0] inner_phi_q    [MemDepth];
   logic signed [        ZW-1:0] inner_z_q      [MemDepth];
   logic        [   RadiusW-1:0] inner_r_q      [MemDepth];
-  // read by the assertions only, so synthesis removes it
+  // read by the assertions only, so synthesis removes them
   logic                         inner_primary_q[MemDepth];
+  logic                         inner_upper_q  [MemDepth];
   logic signed [PhiStoredW-1:0] outer_phi_q    [MemDepth];
   logic signed [        ZW-1:0] outer_z_q      [MemDepth];
   logic        [   RadiusW-1:0] outer_r_q      [MemDepth];
@@ -146,17 +146,10 @@ module gct_seed_engine
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       inner_count_q <= '0;
-      outer_count_q <= '0;
     end else if (start_i) begin
       inner_count_q <= '0;
-      outer_count_q <= '0;
-    end else if (loading) begin
-      if (inner_i.valid) begin
-        inner_count_q <= inner_i.count;
-      end
-      if (outer_i.valid) begin
-        outer_count_q <= outer_i.count;
-      end
+    end else if (loading && inner_i.valid) begin
+      inner_count_q <= inner_i.count;
     end
   end
 
@@ -167,6 +160,7 @@ module gct_seed_engine
         inner_z_q[{inner_i.row, BankW'(b)}] <= inner_i.entry[b].z;
         inner_r_q[{inner_i.row, BankW'(b)}] <= inner_i.entry[b].r;
         inner_primary_q[{inner_i.row, BankW'(b)}] <= inner_i.entry[b].primary;
+        inner_upper_q[{inner_i.row, BankW'(b)}] <= upper_band(inner_i.entry[b]);
       end
       if (loading && outer_i.valid) begin
         outer_phi_q[{outer_i.row, BankW'(b)}] <= outer_i.entry[b].phi;
@@ -176,41 +170,44 @@ module gct_seed_engine
     end
   end
 
-  // outer copy kinds and secondary ranks
-  // The rank of a secondary outer copy counts the secondary copies below it. The router stores
-  // at most eight of them in a memory, so the hits on them fit in eight bits.
+  // outer copy classes and upper-band ranks
+  // Lower-band copies are in neither mask, so no pair is formed on them. The rank of an
+  // upper-band outer copy counts the upper-band copies below it. The router stores at most four
+  // of them in a memory, so the hits on them fit in four bits.
   logic [MemBanks-1:0] outer_stored;
-  logic [MemBanks-1:0] outer_row_secondary;
-  logic [  CountW-1:0] outer_row_rank      [MemBanks];
-  logic [  CountW-1:0] secondary_seen_q;
+  logic [MemBanks-1:0] outer_row_primary;
+  logic [MemBanks-1:0] outer_row_upper;
+  logic [  CountW-1:0] outer_row_rank    [MemBanks];
+  logic [  CountW-1:0] upper_seen_q;
   logic [MemDepth-1:0] outer_primary_q;
-  logic [MemDepth-1:0] outer_secondary_q;
-  logic [   RankW-1:0] outer_rank_q        [MemDepth];
+  logic [MemDepth-1:0] outer_upper_q;
+  logic [   RankW-1:0] outer_rank_q      [MemDepth];
 
   always_comb begin
     for (int b = 0; b < MemBanks; b++) begin
-      outer_stored[b]        = CountW'({outer_i.row, BankW'(b)}) < outer_i.count;
-      outer_row_secondary[b] = outer_stored[b] && !outer_i.entry[b].primary;
+      outer_stored[b]      = CountW'({outer_i.row, BankW'(b)}) < outer_i.count;
+      outer_row_primary[b] = outer_stored[b] && outer_i.entry[b].primary;
+      outer_row_upper[b]   = outer_stored[b] && upper_band(outer_i.entry[b]);
     end
-    outer_row_rank[0] = secondary_seen_q;
+    outer_row_rank[0] = upper_seen_q;
     for (int b = 1; b < MemBanks; b++) begin
-      outer_row_rank[b] = outer_row_rank[b-1] + CountW'(outer_row_secondary[b-1]);
+      outer_row_rank[b] = outer_row_rank[b-1] + CountW'(outer_row_upper[b-1]);
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      secondary_seen_q  <= '0;
-      outer_primary_q   <= '0;
-      outer_secondary_q <= '0;
+      upper_seen_q    <= '0;
+      outer_primary_q <= '0;
+      outer_upper_q   <= '0;
     end else if (start_i) begin
-      secondary_seen_q  <= '0;
-      outer_primary_q   <= '0;
-      outer_secondary_q <= '0;
+      upper_seen_q    <= '0;
+      outer_primary_q <= '0;
+      outer_upper_q   <= '0;
     end else if (loading && outer_i.valid) begin
-      secondary_seen_q <= outer_row_rank[MemBanks-1] + CountW'(outer_row_secondary[MemBanks-1]);
-      outer_primary_q[{outer_i.row, BankW'(0)}+:MemBanks] <= outer_stored & ~outer_row_secondary;
-      outer_secondary_q[{outer_i.row, BankW'(0)}+:MemBanks] <= outer_row_secondary;
+      upper_seen_q <= outer_row_rank[MemBanks-1] + CountW'(outer_row_upper[MemBanks-1]);
+      outer_primary_q[{outer_i.row, BankW'(0)}+:MemBanks] <= outer_row_primary;
+      outer_upper_q[{outer_i.row, BankW'(0)}+:MemBanks] <= outer_row_upper;
     end
   end
 
@@ -222,15 +219,15 @@ module gct_seed_engine
     end
   end
 
-  // inner stub fetch, one per cycle, primary copies first
+  // inner stub fetch, one per cycle, primary copies first and then the upper band
   logic                         fetching;
   logic        [  MemBanks-1:0] row_stored;
   logic        [  MemBanks-1:0] row_primary;
-  logic        [  MemBanks-1:0] row_secondary;
+  logic        [  MemBanks-1:0] row_upper;
   logic        [  MemDepth-1:0] primary_left_q;
-  logic        [  MemDepth-1:0] secondary_left_q;
+  logic        [  MemDepth-1:0] upper_left_q;
   logic        [  MemDepth-1:0] primary_pick;
-  logic        [  MemDepth-1:0] secondary_pick;
+  logic        [  MemDepth-1:0] upper_pick;
   logic        [  MemDepth-1:0] fetch_pick;
   logic        [     AddrW-1:0] fetch_addr;
   logic                         fetch_valid;
@@ -242,35 +239,36 @@ module gct_seed_engine
 
   assign fetching = active_q && cycle_q >= PhaseW'(FetchFirst) && cycle_q <= PhaseW'(FetchLast);
   assign primary_pick = primary_left_q & ~(prefix_or(primary_left_q) << 1);
-  assign secondary_pick = secondary_left_q & ~(prefix_or(secondary_left_q) << 1);
-  assign fetch_pick = primary_left_q != '0 ? primary_pick : secondary_pick;
+  assign upper_pick = upper_left_q & ~(prefix_or(upper_left_q) << 1);
+  assign fetch_pick = primary_left_q != '0 ? primary_pick : upper_pick;
   assign fetch_addr = encode(fetch_pick);
-  assign fetch_valid = fetching && (primary_left_q | secondary_left_q) != '0;
+  assign fetch_valid = fetching && (primary_left_q | upper_left_q) != '0;
 
   always_comb begin
     for (int b = 0; b < MemBanks; b++) begin
-      row_stored[b]    = CountW'({inner_i.row, BankW'(b)}) < inner_i.count;
-      row_primary[b]   = row_stored[b] && inner_i.entry[b].primary;
-      row_secondary[b] = row_stored[b] && !inner_i.entry[b].primary;
+      row_stored[b]  = CountW'({inner_i.row, BankW'(b)}) < inner_i.count;
+      row_primary[b] = row_stored[b] && inner_i.entry[b].primary;
+      row_upper[b]   = row_stored[b] && upper_band(inner_i.entry[b]);
     end
   end
 
-  // The masks of the copies still to fetch fill row by row during the load, and the secondary
+  // The masks of the copies still to fetch fill row by row during the load, and the upper-band
   // mask is taken only once the primary one is empty. The n-th fetched copy is therefore
-  // probed in cycle FetchFirst + n. A copy is in one mask only, so the pick clears both.
+  // probed in cycle FetchFirst + n. A copy is in one mask only, so the pick clears both, and a
+  // lower-band copy is in neither and takes no visit.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      primary_left_q   <= '0;
-      secondary_left_q <= '0;
+      primary_left_q <= '0;
+      upper_left_q   <= '0;
     end else if (start_i) begin
-      primary_left_q   <= '0;
-      secondary_left_q <= '0;
+      primary_left_q <= '0;
+      upper_left_q   <= '0;
     end else if (loading && inner_i.valid) begin
-      primary_left_q[{inner_i.row, BankW'(0)}+:MemBanks]   <= row_primary;
-      secondary_left_q[{inner_i.row, BankW'(0)}+:MemBanks] <= row_secondary;
+      primary_left_q[{inner_i.row, BankW'(0)}+:MemBanks] <= row_primary;
+      upper_left_q[{inner_i.row, BankW'(0)}+:MemBanks]   <= row_upper;
     end else if (fetching) begin
-      primary_left_q   <= primary_left_q & ~fetch_pick;
-      secondary_left_q <= secondary_left_q & ~fetch_pick;
+      primary_left_q <= primary_left_q & ~fetch_pick;
+      upper_left_q   <= upper_left_q & ~fetch_pick;
     end
   end
 
@@ -290,47 +288,47 @@ module gct_seed_engine
     probe_z_q    <= inner_z_q[fetch_addr];
   end
 
-  // compare against every outer entry
-  logic [      MemDepth-1:0] hit;
-  logic [SecondaryLimit-1:0] hit_secondary;
-  logic                      store;
+  // compare against every primary and upper-band outer entry
+  logic [ MemDepth-1:0] hit;
+  logic [BandLimit-1:0] hit_upper;
+  logic                 store;
 
   assign store = probe_valid_q && probe_primary_q;
 
   always_comb begin
     for (int j = 0; j < MemDepth; j++) begin
-      hit[j] = probe_valid_q && CountW'(j) < outer_count_q &&
+      hit[j] = probe_valid_q && (outer_primary_q[j] || outer_upper_q[j]) &&
           in_window(DiffW'(outer_phi_q[j]) - DiffW'(probe_phi_q), pair_dphi_q) &&
           in_window(DiffW'(outer_z_q[j]) - DiffW'(probe_z_q), pair_dz_q);
     end
-    for (int k = 0; k < SecondaryLimit; k++) begin
+    for (int k = 0; k < BandLimit; k++) begin
       logic [MemDepth-1:0] at_rank;
       for (int j = 0; j < MemDepth; j++) begin
-        at_rank[j] = outer_secondary_q[j] && outer_rank_q[j] == RankW'(k);
+        at_rank[j] = outer_upper_q[j] && outer_rank_q[j] == RankW'(k);
       end
-      hit_secondary[k] = (hit & at_rank) != '0;
+      hit_upper[k] = (hit & at_rank) != '0;
     end
   end
 
-  // hits of the primary inner copies on the secondary outer copies
+  // hits of the primary inner copies on the upper-band outer copies
   // A stored mask is written from the probe itself rather than from its registered hit, so the
   // last primary copy is in place for a replay that follows its probe directly, which happens
-  // when there is no secondary inner copy.
-  logic [SecondaryLimit-1:0] stored_q      [MemDepth];
-  logic [      MemDepth-1:0] stored_left_q;
+  // when there is no upper-band inner copy.
+  logic [BandLimit-1:0] stored_q      [MemDepth];
+  logic [ MemDepth-1:0] stored_left_q;
 
   always_ff @(posedge clk_i) begin
     if (store) begin
-      stored_q[probe_addr_q] <= hit_secondary;
+      stored_q[probe_addr_q] <= hit_upper;
     end
   end
 
   // replay of the stored masks, one visit per cycle straight after the last probe
-  logic                      replay;
-  logic [      MemDepth-1:0] replay_pick;
-  logic [         AddrW-1:0] replay_addr;
-  logic [SecondaryLimit-1:0] replay_stored;
-  logic [      MemDepth-1:0] replay_mask;
+  logic                 replay;
+  logic [ MemDepth-1:0] replay_pick;
+  logic [    AddrW-1:0] replay_addr;
+  logic [BandLimit-1:0] replay_stored;
+  logic [ MemDepth-1:0] replay_mask;
 
   assign replay = active_q && cycle_q >= PhaseW'(ProbeFirst) && cycle_q <= PhaseW'(ReplayLast) &&
       !probe_valid_q && stored_left_q != '0;
@@ -343,7 +341,7 @@ module gct_seed_engine
       replay_stored = replay_stored | (replay_pick[a] ? stored_q[a] : '0);
     end
     for (int j = 0; j < MemDepth; j++) begin
-      replay_mask[j] = outer_secondary_q[j] && replay_stored[outer_rank_q[j]];
+      replay_mask[j] = outer_upper_q[j] && replay_stored[outer_rank_q[j]];
     end
   end
 
@@ -357,7 +355,7 @@ module gct_seed_engine
         stored_left_q <= stored_left_q & ~replay_pick;
       end
       if (store) begin
-        stored_left_q[probe_addr_q] <= hit_secondary != '0;
+        stored_left_q[probe_addr_q] <= hit_upper != '0;
       end
     end
   end
@@ -604,7 +602,7 @@ module gct_seed_engine
   assign pair_trunc_o = total_q - issued_q;
 
 `ifndef SYNTHESIS
-  // fetch order, secondary copies after the primary ones
+  // fetch order, upper-band copies after the primary ones
   logic [AddrW:0] fetch_key;
 
   assign fetch_key = {!inner_primary_q[fetch_addr], fetch_addr};
@@ -635,7 +633,7 @@ module gct_seed_engine
   always_comb begin
     stored_pairs = '0;
     for (int a = 0; a < MemDepth; a++) begin
-      for (int k = 0; k < SecondaryLimit; k++) begin
+      for (int k = 0; k < BandLimit; k++) begin
         stored_pairs = stored_pairs + TruncW'(stored_left_q[a] && stored_q[a][k]);
       end
     end
@@ -654,7 +652,7 @@ module gct_seed_engine
 
   `GCT_ASSERT_INIT(done_before_report, DoneCycle + 1 < ReportBy)
   `GCT_ASSERT_INIT(done_within_slot, DoneCycle < SlotCycles)
-  `GCT_ASSERT_INIT(ranks_cover_limit, SecondaryLimit == 2 ** RankW)
+  `GCT_ASSERT_INIT(ranks_cover_limit, BandLimit == 2 ** RankW)
 
   `GCT_ASSERT(start_when_idle, start_i |-> !active_q)
   `GCT_ASSERT(windows_held,
@@ -667,23 +665,24 @@ module gct_seed_engine
   `GCT_ASSERT(load_before_fetch, fetching |-> !inner_i.valid)
   `GCT_ASSERT(outer_rows_in_order,
               loading && outer_i.valid |-> 32'(outer_i.row) + MemReadLatency == 32'(cycle_q))
-  `GCT_ASSERT(secondary_within_limit, secondary_seen_q <= CountW'(SecondaryLimit))
+  `GCT_ASSERT(upper_within_limit, upper_seen_q <= CountW'(BandLimit))
   `GCT_ASSERT(fetch_valid_copy, fetch_valid |-> CountW'(fetch_addr) < inner_count_q)
   `GCT_ASSERT(fetch_primary_first,
               fetch_valid |-> inner_primary_q[fetch_addr] == (primary_left_q != '0))
   `GCT_ASSERT(fetch_in_order, fetch_valid && probe_valid_q |-> fetch_key > $past(fetch_key))
-  `GCT_ASSERT(
-      fetch_all,
-      active_q && cycle_q > PhaseW'(FetchLast) |-> (primary_left_q | secondary_left_q) == '0)
+  `GCT_ASSERT(fetch_no_lower_band,
+              fetch_valid |-> inner_primary_q[fetch_addr] || inner_upper_q[fetch_addr])
+  `GCT_ASSERT(fetch_all,
+              active_q && cycle_q > PhaseW'(FetchLast) |-> (primary_left_q | upper_left_q) == '0)
   `GCT_ASSERT(probe_group_flag, probe_valid_q |-> probe_primary_q == inner_primary_q[probe_addr_q])
   `GCT_ASSERT(visits_in_a_row,
               probe_valid_q || replay |-> 32'(cycle_q) == ProbeFirst + 32'(visit_q))
-  `GCT_ASSERT(replay_after_probes, replay |-> (primary_left_q | secondary_left_q) == '0 && !store)
+  `GCT_ASSERT(replay_after_probes, replay |-> (primary_left_q | upper_left_q) == '0 && !store)
   `GCT_ASSERT(no_probe_after_replay, probe_valid_q |-> !$past(replay))
   `GCT_ASSERT(replay_in_order, replay && $past(replay) |-> replay_addr > $past(replay_addr))
   `GCT_ASSERT(replay_primary_inner, replay |-> inner_primary_q[replay_addr])
-  `GCT_ASSERT(replay_secondary_outer,
-              replay |-> replay_mask != '0 && (replay_mask & outer_primary_q) == '0)
+  `GCT_ASSERT(replay_upper_outer,
+              replay |-> replay_mask != '0 && (replay_mask & ~outer_upper_q) == '0)
   `GCT_ASSERT(replay_left_too_late,
               active_q && 32'(cycle_q) == ReplayLast + 1 && stored_left_q != '0 |->
                   32'(visit_q) >= PairLastIssue)
@@ -695,6 +694,10 @@ module gct_seed_engine
   `GCT_ASSERT(primary_pair_flag,
               pair_valid_q |->
                   pair_primary_q == (inner_primary_q[pair_inner_q] && outer_primary_q[pair_outer_q]))
+  `GCT_ASSERT(no_lower_band_pair,
+              pair_valid_q |->
+                  (inner_primary_q[pair_inner_q] || inner_upper_q[pair_inner_q])
+                  && (outer_primary_q[pair_outer_q] || outer_upper_q[pair_outer_q]))
   `GCT_ASSERT(calc_in_step, calc_valid == calc_step_q[CalcLatency-1])
   `GCT_ASSERT(seed_write_after_hold, wr_valid_o |-> cycle_q > PhaseW'(PageHold))
   `GCT_ASSERT(calc_within_window, calc_valid |-> active_q && cycle_q < PhaseW'(DoneCycle))

@@ -43,12 +43,16 @@ module gct_seed_triplet
   localparam int unsigned PhiScale = 2;
   localparam int unsigned ZScale = 3;
 
-  // stages after the pair pipeline, which ends one cycle before the pair part is done
+  // stages after the pair pipeline, which ends one cycle before the pair part is done, then
+  // one write cycle for each late triplet
   localparam int unsigned ProjStages = 2;
   localparam int unsigned SelectStages = 4;
   localparam int unsigned CalcStages = 8;
   localparam int unsigned DrainCycles = ProjStages + SelectStages + CalcStages;
-  localparam int unsigned DrainW = $clog2(DrainCycles + 1);
+  localparam int unsigned DoneDrain = DrainCycles + LateLimit;
+  localparam int unsigned DrainW = $clog2(DoneDrain + 1);
+  localparam int unsigned LateW = $clog2(LateLimit + 1);
+  localparam int unsigned SlotW = $clog2(LateLimit);
 
   // selection tree, two levels in the first two stages and one in the last
   localparam int unsigned Level1 = MemDepth / 4;
@@ -66,9 +70,10 @@ module gct_seed_triplet
     return result;
   endfunction
 
-  // the lower address wins a tie
+  // a primary copy before a late one, then the smaller offset, and the lower address wins a tie
   function automatic third_pick_t better(input third_pick_t low, input third_pick_t high);
-    return (low.hit && (!high.hit || low.offset <= high.offset)) ? low : high;
+    return (low.hit && (!high.hit || {low.late, low.offset} <= {high.late, high.offset})) ?
+        low : high;
   endfunction
 
   // event tags, held for the drain into the next window
@@ -116,13 +121,19 @@ module gct_seed_triplet
   );
 
   // third page load
+  // A pair takes primary and upper-band copies, so the lower band is left out of the take mask.
   logic                         loading;
   logic                         third_write;
   logic        [     LoadW-1:0] load_cycle_q;
-  logic        [    CountW-1:0] third_count_q;
-  logic signed [PhiStoredW-1:0] third_phi_q     [MemDepth];
-  logic signed [        ZW-1:0] third_z_q       [MemDepth];
-  logic        [   RadiusW-1:0] third_r_q       [MemDepth];
+  logic        [  MemBanks-1:0] third_stored;
+  logic        [  MemBanks-1:0] third_row_primary;
+  logic        [  MemBanks-1:0] third_row_upper;
+  logic signed [PhiStoredW-1:0] third_phi_q       [MemDepth];
+  logic signed [        ZW-1:0] third_z_q         [MemDepth];
+  logic        [   RadiusW-1:0] third_r_q         [MemDepth];
+  logic        [  MemDepth-1:0] third_take_q;
+  logic        [  MemDepth-1:0] third_upper_q;
+  // read by the assertions only, so synthesis removes it
   logic        [  MemDepth-1:0] third_primary_q;
 
   assign loading     = load_cycle_q != '0;
@@ -138,24 +149,26 @@ module gct_seed_triplet
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      third_count_q <= '0;
-    end else if (start_i) begin
-      third_count_q <= '0;
-    end else if (third_write) begin
-      third_count_q <= third_i.count;
+  always_comb begin
+    for (int b = 0; b < MemBanks; b++) begin
+      third_stored[b]      = CountW'({third_i.row, BankW'(b)}) < third_i.count;
+      third_row_primary[b] = third_stored[b] && third_i.entry[b].primary;
+      third_row_upper[b]   = third_stored[b] && upper_band(third_i.entry[b]);
     end
   end
 
   always_ff @(posedge clk_i) begin
     for (int b = 0; b < MemBanks; b++) begin
       if (third_write) begin
-        third_phi_q[{third_i.row, BankW'(b)}]     <= third_i.entry[b].phi;
-        third_z_q[{third_i.row, BankW'(b)}]       <= third_i.entry[b].z;
-        third_r_q[{third_i.row, BankW'(b)}]       <= third_i.entry[b].r;
-        third_primary_q[{third_i.row, BankW'(b)}] <= third_i.entry[b].primary;
+        third_phi_q[{third_i.row, BankW'(b)}] <= third_i.entry[b].phi;
+        third_z_q[{third_i.row, BankW'(b)}]   <= third_i.entry[b].z;
+        third_r_q[{third_i.row, BankW'(b)}]   <= third_i.entry[b].r;
       end
+    end
+    if (third_write) begin
+      third_take_q[{third_i.row, BankW'(0)}+:MemBanks] <= third_row_primary | third_row_upper;
+      third_upper_q[{third_i.row, BankW'(0)}+:MemBanks] <= third_row_upper;
+      third_primary_q[{third_i.row, BankW'(0)}+:MemBanks] <= third_row_primary;
     end
   end
 
@@ -165,7 +178,7 @@ module gct_seed_triplet
   logic  [CarryDepth-1:0] carry_valid_q;
   logic  [CarryDepth-1:0] carry_bank_q;
   logic  [CarryDepth-1:0] carry_page_q;
-  logic  [ProjStages-1:0] carry_primary_q;
+  logic  [  ProjStages:0] carry_primary_q;
   seed_t                  carry_seed_q    [CarryDepth];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -179,7 +192,7 @@ module gct_seed_triplet
   always_ff @(posedge clk_i) begin
     carry_bank_q    <= {carry_bank_q[CarryDepth-2:0], bank_q};
     carry_page_q    <= {carry_page_q[CarryDepth-2:0], page_q};
-    carry_primary_q <= {carry_primary_q[ProjStages-2:0], pair_primary};
+    carry_primary_q <= {carry_primary_q[ProjStages-1:0], pair_primary};
     carry_seed_q[0] <= pair_seed;
     for (int k = 1; k < CarryDepth; k++) begin
       carry_seed_q[k] <= carry_seed_q[k-1];
@@ -214,11 +227,9 @@ module gct_seed_triplet
 
   // window test against every third entry
   // Both signs of each difference are formed side by side, so the window test and the
-  // distance need no negation after the subtraction. A pair of two primary copies sees the
-  // primary third copies only.
+  // distance need no negation after the subtraction.
   logic [ WindowW-1:0] trip_dphi;
   logic [ WindowW-1:0] trip_dz;
-  logic [MemDepth-1:0] third_seen;
   logic [MemDepth-1:0] hit;
   logic [ WindowW-1:0] offset   [MemDepth];
   logic [MemDepth-1:0] hit_q;
@@ -226,8 +237,6 @@ module gct_seed_triplet
 
   assign trip_dphi = trip_cuts_i[carry_bank_q[1]].trip_dphi;
   assign trip_dz   = trip_cuts_i[carry_bank_q[1]].trip_dz;
-
-  assign third_seen = carry_primary_q[1] ? third_primary_q : '1;
 
   always_comb begin
     for (int j = 0; j < MemDepth; j++) begin
@@ -239,9 +248,9 @@ module gct_seed_triplet
       down_phi = DiffW'(phi_w_q) - (DiffW'(third_phi_q[j]) <<< PhiScale);
       up_z = (DiffW'(third_z_q[j]) <<< ZScale) - DiffW'(z_w_q);
       down_z = DiffW'(z_w_q) - (DiffW'(third_z_q[j]) <<< ZScale);
-      hit[j] = CountW'(j) < third_count_q && up_phi <= $signed(DiffW'(trip_dphi)) &&
+      hit[j] = third_take_q[j] && up_phi <= $signed(DiffW'(trip_dphi)) &&
           down_phi <= $signed(DiffW'(trip_dphi)) && up_z <= $signed(DiffW'(trip_dz)) &&
-          down_z <= $signed(DiffW'(trip_dz)) && third_seen[j];
+          down_z <= $signed(DiffW'(trip_dz));
       offset[j] = up_phi[DiffW-1] ? down_phi[WindowW-1:0] : up_phi[WindowW-1:0];
     end
   end
@@ -262,7 +271,8 @@ module gct_seed_triplet
 
   // nearest in-window stub, first two levels
   // The stub fields are taken from the register file here, because a drain that overlaps the
-  // next window must be past this stage before the next page load overwrites the file.
+  // next window must be past this stage before the next page load overwrites the file. For a
+  // pair of two primary copies an upper-band copy is late and loses to any primary one.
   third_pick_t level1_q[Level1];
 
   always_ff @(posedge clk_i) begin
@@ -271,6 +281,7 @@ module gct_seed_triplet
       for (int q = 0; q < 4; q++) begin
         leaf[q] = '{
             hit: hit_q[4*k+q],
+            late: carry_primary_q[ProjStages] && third_upper_q[4*k+q],
             offset: offset_q[4*k+q],
             addr: AddrW'(4 * k + q),
             phi: third_phi_q[4*k+q],
@@ -321,11 +332,21 @@ module gct_seed_triplet
       .seed_o     (calc_seed)
   );
 
+  // late flag alongside the arithmetic
+  logic [CalcStages-1:0] calc_late_q;
+  logic                  calc_late;
+
+  always_ff @(posedge clk_i) begin
+    calc_late_q <= {calc_late_q[CalcStages-2:0], pick_q.late};
+  end
+
+  assign calc_late = calc_late_q[CalcStages-1];
+
   // drain after the pair part is done
   logic [DrainW-1:0] drain_q;
   logic [TruncW-1:0] pair_trunc_q;
 
-  assign done_o = drain_q == DrainW'(DrainCycles);
+  assign done_o = drain_q == DrainW'(DoneDrain);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -350,6 +371,39 @@ module gct_seed_triplet
   assign keep = calc_valid && calc_pass;
   assign room = seed_count_q < (SeedIdxW + 1)'(SeedsPerEngine);
 
+  // late triplets
+  // They wait here in the issue order of their pairs, and one is written in each of the
+  // LateLimit cycles after the last triplet of the event has left the arithmetic.
+  logic               late_store;
+  logic               flushing;
+  logic               flush;
+  logic   [SlotW-1:0] flush_slot;
+  logic   [LateW-1:0] late_count_q;
+  seed3_t             late_seed_q  [LateLimit];
+  logic               late_page_q;
+
+  assign late_store = keep && calc_late && late_count_q < LateW'(LateLimit);
+  assign flushing   = drain_q >= DrainW'(DrainCycles) && drain_q < DrainW'(DoneDrain);
+  assign flush_slot = SlotW'(drain_q - DrainW'(DrainCycles));
+  assign flush      = flushing && LateW'(flush_slot) < late_count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      late_count_q <= '0;
+    end else if (done_o) begin
+      late_count_q <= '0;
+    end else if (late_store) begin
+      late_count_q <= late_count_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (late_store) begin
+      late_seed_q[late_count_q[SlotW-1:0]] <= calc_seed;
+      late_page_q <= calc_page;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       seed_count_q <= '0;
@@ -357,29 +411,38 @@ module gct_seed_triplet
     end else if (done_o) begin
       seed_count_q <= '0;
       sbuf_trunc_q <= '0;
-    end else if (keep && room) begin
+    end else if (wr_valid_o) begin
       seed_count_q <= seed_count_q + 1'b1;
-    end else if (keep) begin
+    end else if ((keep && !late_store) || flush) begin
       sbuf_trunc_q <= sbuf_trunc_q + 1'b1;
     end
   end
 
-  assign wr_valid_o   = keep && room;
-  assign wr_page_o    = calc_page;
+  assign wr_valid_o   = ((keep && !calc_late) || flush) && room;
+  assign wr_page_o    = flush ? late_page_q : calc_page;
   assign wr_index_o   = seed_count_q[SeedIdxW-1:0];
-  assign wr_seed_o    = calc_seed;
+  assign wr_seed_o    = flush ? late_seed_q[flush_slot] : calc_seed;
   assign pair_trunc_o = pair_trunc_q;
   assign sbuf_trunc_o = sbuf_trunc_q;
 
   `GCT_ASSERT_INIT(triplet_type_only, SeedLayers[SeedType].triplet)
   `GCT_ASSERT_INIT(tree_covers_page, Level2 == 2)
+  `GCT_ASSERT_INIT(slots_cover_limit, LateLimit == 2 ** SlotW)
 
   `GCT_ASSERT(pair_done_once_per_drain, pair_done |-> drain_q == '0)
   `GCT_ASSERT(no_calc_after_done, done_o |-> !calc_valid && carry_valid_q == '0)
   `GCT_ASSERT(third_load_after_reads,
               third_write |-> carry_valid_q[ProjStages:0] == '0 && !pair_valid)
   `GCT_ASSERT(seed_count_in_range, seed_count_q <= (SeedIdxW + 1)'(SeedsPerEngine))
-  `GCT_ASSERT(primary_pair_primary_third,
-              carry_valid_q[1] && carry_primary_q[1] |-> (hit & ~third_primary_q) == '0)
+  `GCT_ASSERT(late_count_in_range, late_count_q <= LateW'(LateLimit))
+  `GCT_ASSERT(flush_after_calc, flushing |-> !calc_valid && carry_valid_q == '0)
+  `GCT_ASSERT(late_only_primary_pair,
+              carry_valid_q[1] && !carry_primary_q[1] |-> ##(SelectStages) !pick_q.late)
+  `GCT_ASSERT(primary_third_first,
+              carry_valid_q[1] && carry_primary_q[1] && (hit & third_primary_q) != '0 |->
+                  ##(SelectStages) !pick_q.late)
+  `GCT_ASSERT(late_on_upper_only,
+              carry_valid_q[1] && carry_primary_q[1] && (hit & third_primary_q) == '0
+                  && (hit & third_upper_q) != '0 |-> ##(SelectStages) pick_q.hit && pick_q.late)
 
 endmodule

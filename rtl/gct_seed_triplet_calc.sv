@@ -10,7 +10,7 @@ module gct_seed_triplet_calc
     input  logic              page_i,
     input  seed_t             pair_i,
     // verilator lint_off UNUSEDSIGNAL
-    // the selection offset is spent
+    // the selection offset and the late flag are spent
     input  third_pick_t       third_i,
     // only the rinv and z0 cuts of the pair columns apply here
     input  seed_cuts_t  [1:0] cuts_i,

@@ -18,11 +18,13 @@ module seed_pulse_trip_bench
   localparam int unsigned LastCycle = FirstStart + (NumEvents + 2) * SlotCycles;
 
   // design latencies: the single pair of an event, issued at deadline time t, is counted in
-  // cycle W + PairLatency + t by a pair engine and W + TripLatency + t by a triplet engine, and
-  // the report pulses in cycle W + ReportCycle
+  // cycle W + PairLatency + t by a pair engine and W + TripLatency + t by a triplet engine, a
+  // late triplet in cycle W + LateCount, and the report pulses in cycle W + ReportCycle
   localparam int unsigned PairLatency = 23;
   localparam int unsigned TripLatency = 37;
-  localparam int unsigned ReportCycle = 85;
+  localparam int unsigned LateCount = 85;
+  localparam int unsigned ReportCycle = 89;
+  localparam int unsigned MatchStart = WinMatch - WinSeed;
 
   // pair window of the pair types, so that a triplet pair two layers apart is never a pair seed
   localparam int PairTypeWindow = 16;
@@ -86,18 +88,21 @@ module seed_pulse_trip_bench
   );
 
   // constants of each type and bank, as written before the first event
-  trip_cfg_t              cfg         [        2] [NumSeedTypesMax];
+  trip_cfg_t              cfg            [        2] [NumSeedTypesMax];
 
   // one event per engine, each with a single seed in that engine's memories
-  int unsigned            start_at    [NumEvents];
-  int unsigned            target      [NumEvents];
-  int unsigned            issue_at    [NumEvents];
-  logic        [EvtW-1:0] number_of   [NumEvents];
-  page_t                  pages       [NumEvents] [    NumMemories];
-  seed3_t                 expected    [NumEvents];
+  int unsigned            start_at       [NumEvents];
+  int unsigned            target         [NumEvents];
+  int unsigned            issue_at       [NumEvents];
+  bit                     late_of        [NumEvents];
+  logic        [EvtW-1:0] number_of      [NumEvents];
+  page_t                  pages          [NumEvents] [    NumMemories];
+  seed3_t                 expected       [NumEvents];
   int                     responses;
-  int                     secondaries;
+  int                     uppers;
   int                     replays;
+  int                     lates;
+  int                     plain_triplets;
 
   function automatic int memory_of(int engine, int role);
     seed_layers_t layers;
@@ -154,6 +159,7 @@ module seed_pulse_trip_bench
     int          inner_address;
     int          outer_address;
     int          gap;
+    longint      phi;
     helix5_t     par;
     ref_result_t result;
     trip_cfg_t   own;
@@ -185,18 +191,24 @@ module seed_pulse_trip_bench
     end
     gap = is_triplet(target[n]) ? rand_range(150, 300) :
         rand_range(-PairTypeWindow, PairTypeWindow);
+    late_of[n] = is_triplet(target[n]) && n % 4 <= 1 && plain_triplets % 2 == 0;
+    plain_triplets += (is_triplet(target[n]) && n % 4 <= 1) ? 1 : 0;
+    phi = (n % 4 == 0 && !late_of[n]) ? 1000 : 17000;
     inner.entry[inner_address] =
-        make_stub(1000, rand_range(-100, 100), DefaultConsts.radius[SeedLayers[s].inner]);
+        make_stub(phi, rand_range(-100, 100), DefaultConsts.radius[SeedLayers[s].inner]);
     outer.entry[outer_address] =
-        make_stub(1000 + gap, rand_range(-100, 100), DefaultConsts.radius[SeedLayers[s].outer]);
+        make_stub(phi + gap, rand_range(-100, 100), DefaultConsts.radius[SeedLayers[s].outer]);
 
-    // Every other event makes the inner stub just below the pair a secondary copy, which is
+    // Every other event makes the inner stub just below the pair an upper-band copy, which is
     // fetched after the pair's inner stub, so the pair issues one cycle earlier. In every other
-    // pair of events the outer stub is a secondary copy, so the pair is issued by the replay
-    // that follows the fetch of every inner stub.
+    // pair of events the outer stub is an upper-band copy, so the pair is issued by the replay
+    // that follows the fetch of every inner stub. Every other triplet event without a replay
+    // confirms its pair of two primary copies with an upper-band copy, which makes a late
+    // triplet. All these pairs lie above the upper edge.
     if (n % 2 == 1) begin
+      inner.entry[inner_address-1].phi = PhiStoredW'(30000);
       inner.entry[inner_address-1].primary = 1'b0;
-      secondaries++;
+      uppers++;
     end
     if (n % 4 >= 2) begin
       outer.entry[outer_address].primary = 1'b0;
@@ -237,16 +249,21 @@ module seed_pulse_trip_bench
             DefaultConsts.radius[SeedLayers[s].third] + rand_range(
                 -8, 8)
         );
+        third.entry[address].primary = !late_of[n];
         result = run_triplet(inner, outer, third, own);
         pages[n][memory_of(target[n], 2)] = third;
         if (result.seeds == 1 && others_found(n) == 0) begin
           break;
         end
       end
-      if (result.seeds != 1 || result.pair_trunc != 0 || others_found(n) != 0) begin
+      if (result.seeds != 1 || result.seed[0].late != late_of[n]) begin
+        fail($sformatf("event %0d does not hold exactly one seed of its kind", n));
+      end
+      if (result.pair_trunc != 0 || others_found(n) != 0) begin
         fail($sformatf("event %0d does not hold exactly one seed", n));
       end
       expected[n] = result.seed[0].seed;
+      lates += late_of[n] ? 1 : 0;
     end else begin
       expected[n] = '0;
       expected[n].par = pair_helix(inner.entry[inner_address], outer.entry[outer_address], own);
@@ -289,6 +306,12 @@ module seed_pulse_trip_bench
       page = number_of[n][0];
       due = int'(start_at[n]) + int'(issue_at[n]) +
           (is_triplet(target[n]) ? int'(TripLatency) : int'(PairLatency));
+      if (late_of[n]) begin
+        due = int'(start_at[n] + LateCount);
+      end
+      if (due >= int'(start_at[n] + MatchStart)) begin
+        fail($sformatf("event %0d counts its seed after the match window start", n));
+      end
       for (int e = 0; e < int'(NumEngines); e++) begin
         int want;
         want = (e == int'(target[n]) && c >= due) ? 1 : 0;
@@ -453,8 +476,10 @@ module seed_pulse_trip_bench
     void'($value$plusargs("SEED=%d", run_seed));
     void'($urandom(Seed + 1000 * run_seed));
     responses = 0;
-    secondaries = 0;
+    uppers = 0;
     replays = 0;
+    lates = 0;
+    plain_triplets = 0;
 
     rst_n = 1'b0;
     win = '0;
@@ -487,8 +512,8 @@ module seed_pulse_trip_bench
     if (responses != int'(NumEvents)) begin
       fail($sformatf("%0d responses for %0d events", responses, NumEvents));
     end
-    if (secondaries == 0 || replays == 0) begin
-      fail("no event with a secondary inner stub or no replayed pair");
+    if (uppers == 0 || replays == 0 || (NumTypes > FirstTripletType && lates == 0)) begin
+      fail("no event with an upper-band inner stub, no replayed pair or no late triplet");
     end
     $display("PASS seed unit pulse %0dx%0d, %0d events", NumRegions, NumTypes, NumEvents);
     $finish;

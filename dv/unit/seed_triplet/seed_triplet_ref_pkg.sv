@@ -5,6 +5,8 @@ package seed_triplet_ref_pkg;
   localparam longint ParMax = (longint'(1) <<< (ParW - 1)) - 1;
   localparam longint ParMin = -(longint'(1) <<< (ParW - 1));
   localparam int LastIssue = 47;
+  localparam int RegionPhi = 16384;
+  localparam int Lates = 4;
 
   typedef struct {
     int    count;
@@ -28,10 +30,12 @@ package seed_triplet_ref_pkg;
     int radius;
   } trip_cfg_t;
 
-  // one triplet seed as the specification gives it
+  // one triplet seed as the specification gives it, late when its pair of two primary copies
+  // took an upper-band third stub
   typedef struct {
     seed3_t seed;
     int     issue;
+    bit     late;
   } ref_seed_t;
 
   // case counts, so that the bench can prove that each directed case was reached
@@ -52,7 +56,11 @@ package seed_triplet_ref_pkg;
     int e3_sat;
     int d0_cut_edge_in;
     int d0_cut_edge_out;
-    int third_secondary_skipped;
+    int third_lower_skipped;
+    int third_upper_passed_over;
+    int late_passed;
+    int late_dropped;
+    int late_full;
   } ref_cases_t;
 
   typedef struct {
@@ -89,6 +97,20 @@ package seed_triplet_ref_pkg;
     return longint'(stub.r);
   endfunction
 
+  // a secondary copy of the region above, and one of the region below
+  function automatic bit upper_copy(stub_t stub);
+    return !stub.primary && phi_of(stub) >= RegionPhi;
+  endfunction
+
+  function automatic bit lower_copy(stub_t stub);
+    return !stub.primary && phi_of(stub) < 0;
+  endfunction
+
+  // copies that pairs and triplets take
+  function automatic bit taken(stub_t stub);
+    return stub.primary || upper_copy(stub);
+  endfunction
+
   // pair helix of the tracklet arithmetic
   function automatic helix5_t pair_helix(stub_t a, stub_t b, trip_cfg_t cfg);
     helix5_t par;
@@ -119,6 +141,15 @@ package seed_triplet_ref_pkg;
     return sat(longint'($signed(par.z0)) + ((longint'($signed(par.tanl)) * cfg.radius) >>> 9));
   endfunction
 
+  // outer copies of the three visit groups
+  function automatic bit group_takes(int group, stub_t outer);
+    case (group)
+      1: return outer.primary;
+      2: return taken(outer);
+      default: return upper_copy(outer);
+    endcase
+  endfunction
+
   function automatic bit pair_fits(stub_t inner, stub_t outer, trip_cfg_t cfg);
     return magnitude(phi_of(outer) - phi_of(inner)) <= cfg.pair_dphi &&
         magnitude(z_of(outer) - z_of(inner)) <= cfg.pair_dz;
@@ -131,12 +162,13 @@ package seed_triplet_ref_pkg;
     int          last_issue;
     int          order      [$];
     int          group      [$];
+    ref_seed_t   waiting    [$];
     result = '{default: 0};
     last_issue = 0;
 
-    // visits: the primary inner copies with the primary outer copies, the secondary inner
-    // copies with all, then the primary inner copies that pair with a secondary outer copy, with
-    // the secondary outer copies
+    // visits: the primary inner copies with the primary outer copies, the upper-band inner
+    // copies with the primary and upper-band outer copies, then the primary inner copies that
+    // pair with an upper-band outer copy, with the upper-band outer copies
     for (int i = 0; i < inner.count; i++) begin
       if (inner.entry[i].primary) begin
         order.push_back(i);
@@ -144,7 +176,7 @@ package seed_triplet_ref_pkg;
       end
     end
     for (int i = 0; i < inner.count; i++) begin
-      if (!inner.entry[i].primary) begin
+      if (upper_copy(inner.entry[i])) begin
         order.push_back(i);
         group.push_back(2);
       end
@@ -153,7 +185,7 @@ package seed_triplet_ref_pkg;
       bit found;
       found = 1'b0;
       for (int j = 0; j < outer.count; j++) begin
-        found |= !outer.entry[j].primary && pair_fits(inner.entry[i], outer.entry[j], cfg);
+        found |= upper_copy(outer.entry[j]) && pair_fits(inner.entry[i], outer.entry[j], cfg);
       end
       if (inner.entry[i].primary && found) begin
         order.push_back(i);
@@ -170,12 +202,12 @@ package seed_triplet_ref_pkg;
         longint  z_w;
         int      best;
         longint  best_offset;
+        bit      best_late;
         int      issue;
         longint  pair_phi;
         longint  pair_z;
         bit      primary_pair;
-        if ((group[position] == 1 && !outer.entry[j].primary)
-            || (group[position] == 3 && outer.entry[j].primary)) begin
+        if (!group_takes(group[position], outer.entry[j])) begin
           continue;
         end
         primary_pair = group[position] == 1;
@@ -204,25 +236,30 @@ package seed_triplet_ref_pkg;
         end
         result.cases.issued++;
 
-        // third layer, the primary copies only for a pair of two primary copies
+        // third layer: the primary and upper-band copies, and for a pair of two primary copies
+        // an upper-band copy only when the window holds no primary copy
         par = pair_helix(inner.entry[i], outer.entry[j], cfg);
         phi_w = phi_window(par, cfg);
         z_w = z_window(par, cfg);
         best = -1;
         best_offset = 0;
+        best_late = 1'b0;
         for (int c = 0; c < third.count; c++) begin
           longint phi_offset;
           longint z_offset;
           bit     phi_in;
           bit     z_in;
+          bit     late;
+          bit     ahead;
           phi_offset = magnitude((phi_of(third.entry[c]) <<< 2) - phi_w);
           z_offset = magnitude((z_of(third.entry[c]) <<< 3) - z_w);
           phi_in = phi_offset <= cfg.trip_dphi;
           z_in = z_offset <= cfg.trip_dz;
-          if (primary_pair && !third.entry[c].primary) begin
-            result.cases.third_secondary_skipped += (phi_in && z_in) ? 1 : 0;
+          if (!taken(third.entry[c])) begin
+            result.cases.third_lower_skipped += (phi_in && z_in) ? 1 : 0;
             continue;
           end
+          late = primary_pair && upper_copy(third.entry[c]);
           if (phi_offset == cfg.trip_dphi && z_in) begin
             result.cases.phi_edge_in++;
           end
@@ -238,12 +275,17 @@ package seed_triplet_ref_pkg;
           if (!(phi_in && z_in)) begin
             continue;
           end
-          if (best >= 0 && phi_offset == best_offset) begin
+          if (best >= 0 && late != best_late) begin
+            result.cases.third_upper_passed_over++;
+          end
+          if (best >= 0 && late == best_late && phi_offset == best_offset) begin
             result.cases.ties++;
           end
-          if (best < 0 || phi_offset < best_offset) begin
+          ahead = (late == best_late) ? phi_offset < best_offset : best_late;
+          if (best < 0 || ahead) begin
             best = c;
             best_offset = phi_offset;
+            best_late = late;
           end
         end
         if (best < 0) begin
@@ -298,10 +340,6 @@ package seed_triplet_ref_pkg;
             continue;
           end
           result.cases.passed++;
-          if (result.seeds == SeedsPerEngine) begin
-            result.sbuf_trunc++;
-            continue;
-          end
           out.seed.par.rinv = ParW'(rinv);
           out.seed.par.phi0 = ParW'(phi0);
           out.seed.par.tanl = par.tanl;
@@ -311,10 +349,38 @@ package seed_triplet_ref_pkg;
           out.seed.outer_addr = AddrW'(j);
           out.seed.third_addr = AddrW'(best);
           out.issue = issue;
+          out.late = best_late;
+
+          // late triplets wait, the first four of them
+          if (best_late) begin
+            result.cases.late_passed++;
+            if (waiting.size() < Lates) begin
+              waiting.push_back(out);
+            end else begin
+              result.cases.late_dropped++;
+              result.sbuf_trunc++;
+            end
+            continue;
+          end
+          if (result.seeds == SeedsPerEngine) begin
+            result.sbuf_trunc++;
+            continue;
+          end
           result.seed[result.seeds] = out;
           result.seeds++;
         end
       end
+    end
+
+    // the waiting late triplets after every other one
+    foreach (waiting[k]) begin
+      if (result.seeds == SeedsPerEngine) begin
+        result.cases.late_full++;
+        result.sbuf_trunc++;
+        continue;
+      end
+      result.seed[result.seeds] = waiting[k];
+      result.seeds++;
     end
     result.pair_trunc = result.cases.pairs - result.cases.issued;
     return result;

@@ -5,16 +5,17 @@ module tb_seed_triplet
 ;
 
   localparam int unsigned NumKinds = NumTripletTypes;
-  localparam int unsigned NumDirected = 19;
+  localparam int unsigned NumDirected = 23;
   localparam int unsigned NumRandom = 40;
   localparam int unsigned NumEvents = NumDirected + NumRandom;
   localparam int unsigned FirstStart = 10;
   localparam int unsigned StreamFirst = 2;
 
-  // a pair issued at deadline time t is written in cycle W + WriteLatency + t, and the engine
-  // is done in cycle W + DoneCycle
+  // a pair issued at deadline time t is written in cycle W + WriteLatency + t, the k-th late
+  // triplet written in cycle W + LateFirst + k, and the engine is done in cycle W + DoneCycle
   localparam int unsigned WriteLatency = 36;
-  localparam int unsigned DoneCycle = 84;
+  localparam int unsigned LateFirst = 84;
+  localparam int unsigned DoneCycle = 88;
 
   // a reset in the middle of the seed writes of a full event, with the next event starting in
   // the first cycle after it
@@ -37,10 +38,14 @@ module tb_seed_triplet
     CASE_EMPTY,
     CASE_E3_SAT,
     CASE_PAIR_EDGE,
-    CASE_SECONDARY,
-    CASE_THIRD_SECONDARY,
+    CASE_UPPER_INNER,
+    CASE_THIRD_LATE,
     CASE_THIRD_REPLAY,
+    CASE_THIRD_LOWER,
     CASE_BAND,
+    CASE_LATE_ORDER,
+    CASE_LATE_FIVE,
+    CASE_LATE_FULL,
     CASE_RANDOM
   } case_e;
 
@@ -135,47 +140,57 @@ module tb_seed_triplet
     return page;
   endfunction
 
-  // The router stores at most eight secondary copies a memory, so any further one of a
-  // random page is made primary.
-  function automatic page_t limit_secondary(page_t page);
-    int secondaries;
-    secondaries = 0;
+  // The router stores a secondary copy below 0 or from 16384 up, and at most four copies of
+  // each band in a memory, so any other secondary copy of a random page is made primary.
+  function automatic page_t legal_page(page_t page);
+    int lower;
+    int upper;
+    lower = 0;
+    upper = 0;
     for (int a = 0; a < page.count; a++) begin
-      if (!page.entry[a].primary) begin
-        secondaries++;
-        page.entry[a].primary = secondaries > SecondaryLimit;
+      if (lower_copy(page.entry[a]) && lower < int'(BandLimit)) begin
+        lower++;
+      end else if (upper_copy(page.entry[a]) && upper < int'(BandLimit)) begin
+        upper++;
+      end else begin
+        page.entry[a].primary = 1'b1;
       end
     end
     return page;
   endfunction
 
-  // the page without its secondary copies, and the new address of every address, -1 for a
-  // secondary copy
-  function automatic page_t primary_only(page_t page, output int moved[MemDepth]);
-    page_t own;
-    own.count = 0;
+  // the page with its primary copies only, or without its lower band, and the new address of
+  // every address, -1 for a copy left out
+  function automatic page_t kept_copies(page_t page, bit upper, output int moved[MemDepth]);
+    page_t kept;
+    kept.count = 0;
     for (int a = 0; a < MemDepth; a++) begin
-      own.entry[a] = page.entry[a];
+      kept.entry[a] = page.entry[a];
       moved[a] = -1;
     end
     for (int a = 0; a < page.count; a++) begin
-      if (page.entry[a].primary) begin
-        own.entry[own.count] = page.entry[a];
-        moved[a] = own.count;
-        own.count++;
+      if (page.entry[a].primary || (upper && upper_copy(page.entry[a]))) begin
+        kept.entry[kept.count] = page.entry[a];
+        moved[a] = kept.count;
+        kept.count++;
       end
     end
-    return own;
+    return kept;
   endfunction
 
-  // a few copies of a page made secondary, at random addresses below its count
-  task automatic add_band(input int n, input int kind, input int m);
-    for (int k = rand_range(1, SecondaryLimit); k > 0;) begin
-      int a;
-      a = rand_range(0, pages[n][kind][m].count - 1);
-      if (pages[n][kind][m].entry[a].primary) begin
-        pages[n][kind][m].entry[a].primary = 1'b0;
-        k--;
+  // up to four copies of each band at random addresses below the count of a page, the upper
+  // band just above the upper edge and the lower band just below the lower edge
+  task automatic add_bands(input int n, input int kind, input int m);
+    for (int band = 0; band < 2; band++) begin
+      for (int k = rand_range(1, int'(BandLimit)); k > 0;) begin
+        int a;
+        a = rand_range(0, pages[n][kind][m].count - 1);
+        if (pages[n][kind][m].entry[a].primary) begin
+          pages[n][kind][m].entry[a].phi =
+              PhiStoredW'((band == 0) ? RegionPhi + rand_range(0, 300) : -rand_range(1, 300));
+          pages[n][kind][m].entry[a].primary = 1'b0;
+          k--;
+        end
       end
     end
   endtask
@@ -232,8 +247,8 @@ module tb_seed_triplet
     return (z_of(stub) <<< 3) - z_window(par, cfg[n][kind]);
   endfunction
 
-  // a single pair with its third page, the pair at random addresses
-  task automatic single_pair(input int n, input int kind, output int inner_addr,
+  // a single pair near phi with its third page, the pair at random addresses
+  task automatic single_pair(input int n, input int kind, input longint phi, output int inner_addr,
                              output int outer_addr, output helix5_t par);
     inner_addr = rand_range(0, 20);
     outer_addr = rand_range(0, 31);
@@ -243,11 +258,78 @@ module tb_seed_triplet
       pages[n][kind][0].entry[a] = make_stub(-30000, 0, radius_of(kind, 0));
       pages[n][kind][1].entry[a] = make_stub(30000, 0, radius_of(kind, 1));
     end
-    put_pair(n, kind, inner_addr, outer_addr, rand_range(-20000, 20000), rand_range(-3000, 3000));
+    put_pair(n, kind, inner_addr, outer_addr, phi, rand_range(-3000, 3000));
     par = helix_of(n, kind, inner_addr, outer_addr);
     pages[n][kind][2].count = 32;
     for (int a = 0; a < MemDepth; a++) begin
       pages[n][kind][2].entry[a] = third_at(n, kind, par, rand_range(4000, 30000), 0);
+    end
+  endtask
+
+  // A group of pairs of two primary copies near one phi: the inner stubs at consecutive
+  // addresses from first_inner, each compatible with every outer stub from first_outer, and a
+  // third stub at address third near the window centre of the first pair. The helices lie so
+  // close that every pair of the group has that stub in its window.
+  task automatic put_group(input int n, input int kind, input int first_inner, input int inners,
+                           input int first_outer, input int outers, input int third,
+                           input longint phi, input bit late);
+    helix5_t par;
+    for (int a = first_inner; a < first_inner + inners; a++) begin
+      pages[n][kind][0].entry[a] =
+          make_stub(phi + rand_range(-5, 5), rand_range(-10, 10), radius_of(kind, 0));
+    end
+    for (int a = first_outer; a < first_outer + outers; a++) begin
+      pages[n][kind][1].entry[a] =
+          make_stub(phi + 50 + rand_range(-5, 5), rand_range(-10, 10), radius_of(kind, 1));
+    end
+    par = helix_of(n, kind, first_inner, first_outer);
+    pages[n][kind][2].entry[third] =
+        third_at(n, kind, par, rand_range(-20, 20), rand_range(-50, 50));
+    pages[n][kind][2].entry[third].primary = !late;
+  endtask
+
+  // groups of late pairs issued ahead of pairs with a primary third stub
+  task automatic build_lates(input int n, input int kind, input case_e what);
+    int late_inners;
+    int late_outers;
+    int inners;
+    int outers;
+    cfg[n][kind].rinv_max = (1 << CutW) - 1;
+    cfg[n][kind].z0_max   = (1 << CutW) - 1;
+    cfg[n][kind].d0_max   = (1 << CutW) - 1;
+    case (what)
+      CASE_LATE_ORDER: begin
+        late_inners = rand_range(1, 2);
+        late_outers = 1;
+        inners = rand_range(2, 4);
+        outers = 2;
+      end
+      CASE_LATE_FIVE: begin
+        late_inners = 3;
+        late_outers = 2;
+        inners = 1;
+        outers = 1;
+      end
+      default: begin
+        late_inners = 1;
+        late_outers = 3;
+        inners = 5;
+        outers = 3;
+      end
+    endcase
+    pages[n][kind][0].count = late_inners + inners;
+    pages[n][kind][1].count = late_outers + outers;
+    pages[n][kind][2].count = 2;
+    put_group(n, kind, 0, late_inners, 0, late_outers, 0, rand_range(17500, 21000), 1'b1);
+    put_group(n, kind, late_inners, inners, late_outers, outers, 1, rand_range(24000, 28000), 1'b0);
+
+    // an upper-band copy at the window centre of the group with a primary third stub, which
+    // the primary copy still wins
+    if (what == CASE_LATE_ORDER) begin
+      pages[n][kind][2].count = 3;
+      pages[n][kind][2].entry[2] =
+          third_at(n, kind, helix_of(n, kind, late_inners, late_outers), 0, 0);
+      pages[n][kind][2].entry[2].primary = 1'b0;
     end
   endtask
 
@@ -257,7 +339,13 @@ module tb_seed_triplet
     helix5_t par;
     stub_t   stub;
     longint  offset;
-    single_pair(n, kind, inner_addr, outer_addr, par);
+    longint  phi;
+    case (what)
+      CASE_THIRD_LATE, CASE_THIRD_REPLAY: phi = rand_range(17000, 28000);
+      CASE_THIRD_LOWER: phi = rand_range(-12000, -2000);
+      default: phi = rand_range(-20000, 20000);
+    endcase
+    single_pair(n, kind, phi, inner_addr, outer_addr, par);
     case (what)
       CASE_PHI_EDGE_IN, CASE_PHI_EDGE_OUT: begin
         // the window is set to the offset of one stub, or to one less
@@ -393,20 +481,20 @@ module tb_seed_triplet
         pages[n][kind][2].entry[rand_range(0, 31)] =
             third_at(n, kind, par, rand_range(-300, 300), rand_range(-300, 300));
       end
-      CASE_SECONDARY: begin
-        // A secondary inner stub below the pair meets the pair windows of the 31 other outer
+      CASE_UPPER_INNER: begin
+        // An upper-band inner stub below the pair meets the pair windows of the 31 other outer
         // stubs. It is fetched after every primary one, so the pair is issued first and in time,
         // where the 31 pairs ahead of it in address order would push it past the deadline.
-        int    secondary_at;
+        int    upper_at;
         int    primary_at;
         stub_t inner;
-        secondary_at = rand_range(16, 22);
-        primary_at = rand_range(secondary_at + 1, 30);
+        upper_at = rand_range(16, 22);
+        primary_at = rand_range(upper_at + 1, 30);
         inner = pages[n][kind][0].entry[inner_addr];
         pages[n][kind][0].entry[inner_addr] = make_stub(-30000, 0, radius_of(kind, 0));
         pages[n][kind][0].entry[primary_at] = inner;
-        pages[n][kind][0].entry[secondary_at] = make_stub(30000, 0, radius_of(kind, 0));
-        pages[n][kind][0].entry[secondary_at].primary = 1'b0;
+        pages[n][kind][0].entry[upper_at] = make_stub(30000, 0, radius_of(kind, 0));
+        pages[n][kind][0].entry[upper_at].primary = 1'b0;
         pages[n][kind][0].count = primary_at + 1;
         cfg[n][kind].rinv_max = (1 << CutW) - 1;
         cfg[n][kind].z0_max = (1 << CutW) - 1;
@@ -414,9 +502,10 @@ module tb_seed_triplet
         pages[n][kind][2].entry[rand_range(0, 31)] =
             third_at(n, kind, par, rand_range(-300, 300), rand_range(-300, 300));
       end
-      CASE_THIRD_SECONDARY, CASE_THIRD_REPLAY: begin
-        // The only third stub in the window is a secondary copy, which a pair of two primary
-        // copies does not take and a replayed pair on a secondary outer copy does.
+      CASE_THIRD_LATE, CASE_THIRD_REPLAY, CASE_THIRD_LOWER: begin
+        // The only third stub in the window is an upper-band copy, which a pair of two primary
+        // copies takes as a late triplet and a replayed pair on an upper-band outer copy as an
+        // ordinary one, or a lower-band copy, which no pair takes.
         cfg[n][kind].rinv_max = (1 << CutW) - 1;
         cfg[n][kind].z0_max   = (1 << CutW) - 1;
         cfg[n][kind].d0_max   = (1 << CutW) - 1;
@@ -429,19 +518,26 @@ module tb_seed_triplet
         pages[n][kind][2].entry[third_only[n][kind]].primary = 1'b0;
       end
       CASE_BAND: begin
-        // own copies near one phi with a few band copies among them in every memory, and open
-        // triplet windows, so that every pair finds a third stub
+        // Own copies near both edges of the region with up to four copies of each band among
+        // them in every memory, and open triplet windows, so that every pair finds a third
+        // stub. The narrow pair window keeps the two edges apart.
         int inners;
         int outers;
-        inners = rand_range(6, 16);
-        outers = rand_range(6, 16);
+        inners = rand_range(8, 20);
+        outers = rand_range(8, 20);
         pages[n][kind][0].count = inners;
         pages[n][kind][1].count = outers;
-        for (int a = 0; a < MemDepth; a++) begin
-          pages[n][kind][0].entry[a] =
-              make_stub(1000 + rand_range(-300, 300), 100, radius_of(kind, 0) + rand_range(-4, 4));
-          pages[n][kind][1].entry[a] =
-              make_stub(1000 + rand_range(-300, 300), 200, radius_of(kind, 1) + rand_range(-4, 4));
+        pages[n][kind][2].count = rand_range(8, 32);
+        for (int m = 0; m < 3; m++) begin
+          for (int a = 0; a < MemDepth; a++) begin
+            longint centre;
+            longint z;
+            longint r;
+            centre = $urandom_range(1, 0) ? RegionPhi - rand_range(1, 300) : rand_range(0, 300);
+            z = 100 * m + rand_range(-200, 200);
+            r = radius_of(kind, m) + rand_range(-4, 4);
+            pages[n][kind][m].entry[a] = make_stub(centre, z, r);
+          end
         end
         cfg[n][kind].pair_dphi = 200;
         cfg[n][kind].trip_dphi = 65535;
@@ -449,15 +545,12 @@ module tb_seed_triplet
         cfg[n][kind].rinv_max = (1 << CutW) - 1;
         cfg[n][kind].z0_max = (1 << CutW) - 1;
         cfg[n][kind].d0_max = (1 << CutW) - 1;
-        par = helix_of(n, kind, 0, 0);
-        pages[n][kind][2].count = rand_range(8, 32);
-        for (int a = 0; a < MemDepth; a++) begin
-          pages[n][kind][2].entry[a] =
-              third_at(n, kind, par, rand_range(-3000, 3000), rand_range(-3000, 3000));
-        end
         for (int m = 0; m < 3; m++) begin
-          add_band(n, kind, m);
+          add_bands(n, kind, m);
         end
+      end
+      CASE_LATE_ORDER, CASE_LATE_FIVE, CASE_LATE_FULL: begin
+        build_lates(n, kind, what);
       end
       CASE_EMPTY: begin
         pages[n][kind][0].count = rand_range(0, 1) * 32;
@@ -495,6 +588,7 @@ module tb_seed_triplet
     for (int k = 0; k < tracks; k++) begin
       int      inner_addr;
       int      outer_addr;
+      int      third_addr;
       longint  phi;
       longint  z;
       helix5_t par;
@@ -517,10 +611,10 @@ module tb_seed_triplet
           ) + rand_range(
               -6, 6)
       );
+      pages[n][kind][1].entry[outer_addr].primary = rand_range(0, 7) != 0;
       par = helix_of(n, kind, inner_addr, outer_addr);
-      pages[n][kind][2].entry[rand_range(
-          0, pages[n][kind][2].count-1
-      )] = third_at(
+      third_addr = rand_range(0, pages[n][kind][2].count - 1);
+      pages[n][kind][2].entry[third_addr] = third_at(
           n,
           kind,
           par,
@@ -530,6 +624,7 @@ module tb_seed_triplet
           rand_range(
               -cfg[n][kind].trip_dz * 5 / 4 - 8, cfg[n][kind].trip_dz * 5 / 4 + 8)
       );
+      pages[n][kind][2].entry[third_addr].primary = rand_range(0, 3) != 0;
     end
   endtask
 
@@ -550,7 +645,11 @@ module tb_seed_triplet
     reached.e3_sat += cases.e3_sat;
     reached.d0_cut_edge_in += cases.d0_cut_edge_in;
     reached.d0_cut_edge_out += cases.d0_cut_edge_out;
-    reached.third_secondary_skipped += cases.third_secondary_skipped;
+    reached.third_lower_skipped += cases.third_lower_skipped;
+    reached.third_upper_passed_over += cases.third_upper_passed_over;
+    reached.late_passed += cases.late_passed;
+    reached.late_dropped += cases.late_dropped;
+    reached.late_full += cases.late_full;
   endfunction
 
   // engines under test, one of each triplet type, with both banks of their tables driven here
@@ -679,11 +778,25 @@ module tb_seed_triplet
   int writes[NumEvents][NumKinds];
   int dones [NumEvents][NumKinds];
 
+  // write cycle of seed i in the window, the late triplets after all the others
+  function automatic int write_cycle(int n, int k, int i);
+    int others;
+    others = 0;
+    for (int j = 0; j < expected[n][k].seeds; j++) begin
+      others += expected[n][k].seed[j].late ? 0 : 1;
+    end
+    if (expected[n][k].seed[i].late) begin
+      return int'(LateFirst) + i - others;
+    end
+    return int'(WriteLatency) + expected[n][k].seed[i].issue;
+  endfunction
+
   task automatic check(int c);
     for (int k = 0; k < NumKinds; k++) begin
       if (wr_valid[k] === 1'b1) begin
         int n;
         int i;
+        int due;
         // a write belongs to the oldest event still draining
         n = -1;
         for (int e = 0; e < int'(NumEvents); e++) begin
@@ -701,14 +814,15 @@ module tb_seed_triplet
                "event %0d kind %0d: seed %0d written, %0d expected", n, k, i, expected[n][k].seeds
                ));
         end
-        if (c != int'(start_at[n] + WriteLatency) + expected[n][k].seed[i].issue) begin
+        due = write_cycle(n, k, i);
+        if (c != int'(start_at[n]) + due) begin
           fail($sformatf(
                "event %0d kind %0d seed %0d written in cycle %0d, expected %0d",
                n,
                k,
                i,
                c - int'(start_at[n]),
-               int'(WriteLatency) + expected[n][k].seed[i].issue
+               due
                ));
         end
         if (wr_index[k] !== SeedIdxW'(i) || wr_page[k] !== page_of[n]) begin
@@ -770,30 +884,85 @@ module tb_seed_triplet
     end
   endtask
 
-  // The pairs of two primary copies come first and take only primary third copies, so the
-  // engine without the band copies gives the same first seeds at the same issue times, up to
-  // the moved addresses.
+  function automatic bit same_seed(ref_seed_t seed, ref_seed_t kept, int moved[3][MemDepth]);
+    return seed.issue == kept.issue && seed.late == kept.late && seed.seed.par == kept.seed.par
+        && moved[0][seed.seed.inner_addr] == int'(kept.seed.inner_addr)
+        && moved[1][seed.seed.outer_addr] == int'(kept.seed.outer_addr)
+        && moved[2][seed.seed.third_addr] == int'(kept.seed.third_addr);
+  endfunction
+
+  // A triplet of three primary copies keeps its place whatever band copies the memories hold,
+  // and the lower band changes nothing. The engine on the primary copies alone therefore gives
+  // the first seeds, and the engine without the lower band gives every seed and count, at the
+  // same issue times and up to the moved addresses.
   task automatic check_band(int n, int kind);
-    ref_result_t own;
-    page_t       kept [3];
-    int          moved[3] [MemDepth];
+    ref_result_t kept_result;
+    page_t       kept        [3];
+    int          moved       [3] [MemDepth];
     for (int m = 0; m < 3; m++) begin
-      kept[m] = primary_only(pages[n][kind][m], moved[m]);
+      kept[m] = kept_copies(pages[n][kind][m], 1'b0, moved[m]);
     end
-    own = run_triplet(kept[0], kept[1], kept[2], cfg[n][kind]);
-    if (own.seeds == 0 || expected[n][kind].cases.pairs == own.cases.pairs) begin
+    kept_result = run_triplet(kept[0], kept[1], kept[2], cfg[n][kind]);
+    if (kept_result.seeds == 0 || expected[n][kind].cases.pairs == kept_result.cases.pairs) begin
       fail($sformatf("event %0d kind %0d: no own seed or no band pair", n, kind));
     end
-    for (int k = 0; k < own.seeds; k++) begin
-      ref_seed_t seed;
-      seed = expected[n][kind].seed[k];
-      if (k >= expected[n][kind].seeds || seed.issue != own.seed[k].issue
-          || seed.seed.par != own.seed[k].seed.par
-          || moved[0][seed.seed.inner_addr] != int'(own.seed[k].seed.inner_addr)
-          || moved[1][seed.seed.outer_addr] != int'(own.seed[k].seed.outer_addr)
-          || moved[2][seed.seed.third_addr] != int'(own.seed[k].seed.third_addr)) begin
+    for (int k = 0; k < kept_result.seeds; k++) begin
+      if (k >= expected[n][kind].seeds) begin
+        fail($sformatf("event %0d kind %0d: own seed %0d missing", n, kind, k));
+      end
+      if (!same_seed(expected[n][kind].seed[k], kept_result.seed[k], moved)) begin
         fail($sformatf("event %0d kind %0d: own seed %0d moved by the band copies", n, kind, k));
       end
+    end
+
+    for (int m = 0; m < 3; m++) begin
+      kept[m] = kept_copies(pages[n][kind][m], 1'b1, moved[m]);
+    end
+    kept_result = run_triplet(kept[0], kept[1], kept[2], cfg[n][kind]);
+    if (kept_result.seeds != expected[n][kind].seeds
+        || kept_result.pair_trunc != expected[n][kind].pair_trunc
+        || kept_result.sbuf_trunc != expected[n][kind].sbuf_trunc
+        || kept_result.cases.pairs != expected[n][kind].cases.pairs) begin
+      fail($sformatf("event %0d kind %0d: the lower band changes the counts", n, kind));
+    end
+    for (int k = 0; k < kept_result.seeds; k++) begin
+      if (!same_seed(expected[n][kind].seed[k], kept_result.seed[k], moved)) begin
+        fail($sformatf("event %0d kind %0d: seed %0d moved by the lower band", n, kind, k));
+      end
+    end
+  endtask
+
+  // the first event of a directed case
+  function automatic int event_of(case_e what);
+    for (int n = 0; n < int'(NumDirected); n++) begin
+      if (case_of[n] == what) begin
+        return n;
+      end
+    end
+    return -1;
+  endfunction
+
+  // late triplets after the others, the last of a full count of waiting ones still written
+  task automatic check_lates(int kind);
+    ref_result_t result;
+    int          lates;
+    result = expected[event_of(CASE_LATE_ORDER)][kind];
+    lates  = result.cases.late_passed;
+    if (result.seeds < 3 || lates == 0 || result.seed[0].late
+        || !result.seed[result.seeds-1].late
+        || result.seed[result.seeds-lates].issue >= result.seed[0].issue
+        || result.cases.third_upper_passed_over == 0) begin
+      fail($sformatf("kind %0d: no late triplet behind a triplet issued after it", kind));
+    end
+    result = expected[event_of(CASE_LATE_FIVE)][kind];
+    if (result.seeds != 5 || result.cases.late_passed != 6 || result.cases.late_dropped != 2
+        || result.sbuf_trunc != 2 || !result.seed[1].late || result.seed[0].late) begin
+      fail($sformatf("kind %0d: late triplets beyond the fourth not truncated", kind));
+    end
+    result = expected[event_of(CASE_LATE_FULL)][kind];
+    if (result.seeds != int'(SeedsPerEngine) || result.cases.late_full != 2
+        || result.sbuf_trunc != 2 || !result.seed[SeedsPerEngine-1].late) begin
+      fail($sformatf("kind %0d: late triplets that find the buffer full not truncated", kind));
     end
   endtask
 
@@ -821,10 +990,14 @@ module tb_seed_triplet
         CASE_EMPTY,
         CASE_E3_SAT,
         CASE_PAIR_EDGE,
-        CASE_SECONDARY,
-        CASE_THIRD_SECONDARY,
+        CASE_UPPER_INNER,
+        CASE_THIRD_LATE,
         CASE_THIRD_REPLAY,
-        CASE_BAND
+        CASE_THIRD_LOWER,
+        CASE_BAND,
+        CASE_LATE_ORDER,
+        CASE_LATE_FIVE,
+        CASE_LATE_FULL
     };
 
     // events back to back, so that every drain overlaps the next window, with a few gaps
@@ -853,7 +1026,7 @@ module tb_seed_triplet
           build_directed(n, k, case_of[n]);
         end
         for (int m = 0; m < 3; m++) begin
-          pages[n][k][m] = limit_secondary(pages[n][k][m]);
+          pages[n][k][m] = legal_page(pages[n][k][m]);
         end
         expected[n][k] = run_triplet(pages[n][k][0], pages[n][k][1], pages[n][k][2], cfg[n][k]);
         add_cases(expected[n][k].cases);
@@ -891,7 +1064,7 @@ module tb_seed_triplet
         int cut;
         cut = 0;
         for (int i = 0; i < expected[n][k].seeds; i++) begin
-          if (int'(start_at[n] + WriteLatency) + expected[n][k].seed[i].issue <= reset_at) begin
+          if (int'(start_at[n]) + write_cycle(n, k, i) <= reset_at) begin
             cut++;
           end
         end
@@ -919,22 +1092,37 @@ module tb_seed_triplet
         || reached.z_edge_out == 0 || reached.ties == 0 || reached.d0_sat == 0
         || reached.rinv_sat == 0 || reached.d0_cut_edge_in == 0 || reached.d0_cut_edge_out == 0
         || reached.e3_sat == 0 || reached.pair_edge_in == 0 || reached.pair_edge_out == 0
-        || reached.third_secondary_skipped == 0) begin
+        || reached.third_lower_skipped == 0 || reached.third_upper_passed_over == 0
+        || reached.late_passed == 0 || reached.late_dropped == 0 || reached.late_full == 0) begin
       fail($sformatf("directed cases not reached: %p", reached));
     end
     for (int k = 0; k < int'(NumKinds); k++) begin
-      if (expected[10][k].pair_trunc == 0 || expected[11][k].sbuf_trunc == 0) begin
+      int n;
+      int late;
+      int replay;
+      n = event_of(CASE_DEADLINE);
+      late = event_of(CASE_OVERFLOW);
+      if (expected[n][k].pair_trunc == 0 || expected[late][k].sbuf_trunc == 0) begin
         fail($sformatf("kind %0d: deadline or overflow case truncates nothing", k));
       end
-      if (expected[15][k].seeds == 0
-          || int'(expected[15][k].seed[0].seed.inner_addr) != pages[15][k][0].count - 1) begin
-        fail($sformatf("kind %0d: the pair above the secondary inner stub is not seeded first", k));
+      n = event_of(CASE_UPPER_INNER);
+      if (expected[n][k].seeds == 0
+          || int'(expected[n][k].seed[0].seed.inner_addr) != pages[n][k][0].count - 1) begin
+        fail($sformatf("kind %0d: the pair above the upper-band inner stub is not first", k));
       end
-      if (expected[16][k].seeds != 0 || expected[17][k].seeds != 1
-          || int'(expected[17][k].seed[0].seed.third_addr) != third_only[17][k]) begin
-        fail($sformatf("kind %0d: a secondary third stub confirms a primary pair or no replay", k));
+      late   = event_of(CASE_THIRD_LATE);
+      replay = event_of(CASE_THIRD_REPLAY);
+      if (expected[late][k].seeds != 1 || !expected[late][k].seed[0].late
+          || int'(expected[late][k].seed[0].seed.third_addr) != third_only[late][k]
+          || expected[replay][k].seeds != 1 || expected[replay][k].seed[0].late
+          || int'(expected[replay][k].seed[0].seed.third_addr) != third_only[replay][k]) begin
+        fail($sformatf("kind %0d: an upper-band third stub confirms no pair or a wrong one", k));
       end
-      check_band(18, k);
+      if (expected[event_of(CASE_THIRD_LOWER)][k].seeds != 0) begin
+        fail($sformatf("kind %0d: a lower-band third stub confirms a pair", k));
+      end
+      check_band(event_of(CASE_BAND), k);
+      check_lates(k);
     end
     $display("cases %p", reached);
     $display("PASS seed triplet, %0d events of %0d kinds", NumEvents, NumKinds);
