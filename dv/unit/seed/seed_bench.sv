@@ -38,10 +38,12 @@ module seed_bench
     KIND_EMPTY,
     KIND_INVALID,
     KIND_TRACK,
-    KIND_SECONDARY,
+    KIND_UPPER,
     KIND_BAND,
     KIND_REPLAY,
     KIND_FULL,
+    KIND_LOWER,
+    KIND_FLOOD,
     NUM_KINDS
   } kind_e;
 
@@ -80,11 +82,13 @@ module seed_bench
   int                        gap_clamp_high;
   int                        track_seeds      [ NumTypes];
   int                        late_cut         [ NumTypes];
-  int                        secondary_passed;
+  int                        upper_passed;
   int                        model_checked;
   int                        timing_checked;
   int                        band_checked;
   int                        band_ahead;
+  int                        lower_checked;
+  int                        flood_checked;
   int                        replay_seen      [        3];
   int                        queue_full_seen;
 
@@ -145,7 +149,7 @@ module seed_bench
                 -100, 100)
         );
       end
-      pages[n][m] = limit_secondary(pages[n][m]);
+      pages[n][m] = legal_page(pages[n][m]);
     end
   endtask
 
@@ -458,14 +462,14 @@ module seed_bench
     end
   endtask
 
-  // A secondary inner stub that meets the windows of 31 outer stubs sits below a primary one with
-  // a single partner. The secondary stub is fetched after every primary one, so the primary pair
-  // is issued first and in time, where the 31 pairs ahead of it in address order would push it
-  // past the deadline. The primary pair lies close, because a helix that saturates at its
-  // negative limit fails the cuts.
-  int above_secondary[NumEvents][NumEngines];
+  // An upper-band inner stub that meets the windows of 31 outer stubs sits below a primary one
+  // with a single partner. The upper-band stub is fetched after every primary one, so the
+  // primary pair is issued first and in time, where the 31 pairs ahead of it in address order
+  // would push it past the deadline. The primary pair lies close, because a helix that
+  // saturates at its negative limit fails the cuts.
+  int above_upper[NumEvents][NumEngines];
 
-  task automatic build_secondary(int n);
+  task automatic build_upper(int n);
     bit taken[NumMemories] = '{default: 1'b0};
     for (int s = 0; s < NumSeedTypesMax; s++) begin
       consts[n][s].pair_dphi = 500;
@@ -474,42 +478,42 @@ module seed_bench
       consts[n][s].z0_max    = CutMax;
     end
     for (int e = 0; e < NumEngines; e++) begin
-      above_secondary[n][e] = -1;
+      above_upper[n][e] = -1;
     end
     /*verilator unroll_disable*/
     for (int turn = 0; turn < NumEngines; turn++) begin
       int e;
-      int secondary_at;
+      int upper_at;
       int primary_at;
       int partner;
       e = (turn + n) % NumEngines;
       if (!claim(taken, e)) begin
         continue;
       end
-      secondary_at = rand_range(16, 22);
-      primary_at   = rand_range(secondary_at + 1, 30);
-      partner      = rand_range(0, MemDepth - 1);
-      above_secondary[n][e] = primary_at;
+      upper_at   = rand_range(16, 22);
+      primary_at = rand_range(upper_at + 1, 30);
+      partner    = rand_range(0, MemDepth - 1);
+      above_upper[n][e] = primary_at;
       pages[n][inner_memory(e)].count = rand_range(primary_at + 1, MemDepth);
       pages[n][outer_memory(e)].count = MemDepth;
       /*verilator unroll_disable*/
       for (int a = 0; a < MemDepth; a++) begin
         pages[n][inner_memory(e)].entry[a] = make_stub(-20000, 0, rand_range(0, 4095));
         pages[n][outer_memory(e)].entry[a] =
-            make_stub(5000 + rand_range(-500, 500), rand_range(-500, 500), rand_range(0, 4095));
+            make_stub(20000 + rand_range(-500, 500), rand_range(-500, 500), rand_range(0, 4095));
       end
-      pages[n][inner_memory(e)].entry[secondary_at] = make_stub(5000, 0, rand_range(0, 4095));
-      pages[n][inner_memory(e)].entry[secondary_at].primary = 1'b0;
+      pages[n][inner_memory(e)].entry[upper_at] = make_stub(20000, 0, rand_range(0, 4095));
+      pages[n][inner_memory(e)].entry[upper_at].primary = 1'b0;
       pages[n][inner_memory(e)].entry[primary_at] = make_stub(12000, 0, rand_range(0, 4095));
       pages[n][outer_memory(e)].entry[partner] =
           make_stub(12000 + rand_range(-20, 20), rand_range(-20, 20), rand_range(0, 4095));
     end
   endtask
 
-  // Every memory holds the region's own primary copies and up to eight copies of the
-  // neighbour's band among them, all near one phi, so many band pairs fall between own ones in
-  // address order.
-  task automatic build_band(int n);
+  // Every memory holds the region's own primary copies near both edges and copies of each
+  // band among them, so many band pairs fall between own ones in address order. A flood puts
+  // the full four upper-band copies in every memory.
+  task automatic build_band(int n, bit flood);
     for (int s = 0; s < NumSeedTypesMax; s++) begin
       consts[n][s].pair_dphi = rand_range(300, 1500);
       consts[n][s].pair_dz   = rand_range(500, 3000);
@@ -517,36 +521,84 @@ module seed_bench
       consts[n][s].z0_max    = CutMax;
     end
     /*verilator unroll_disable*/
-    for (int r = 0; r < NumRegions; r++) begin
-      int centre;
-      centre = rand_range(-4000, 20000);
+    for (int m = 0; m < NumMemories; m++) begin
+      int own;
+      int upper;
+      int lower;
+      own = rand_range(4, 24);
+      upper = flood ? int'(BandLimit) : rand_range(1, BandLimit);
+      lower = rand_range(1, BandLimit);
+      pages[n][m].count = own + upper + lower;
       /*verilator unroll_disable*/
-      for (int m = r * MemsPerRegion; m < (r + 1) * MemsPerRegion; m++) begin
-        int own;
-        int band;
-        own = rand_range(4, 24);
-        band = rand_range(1, SecondaryLimit);
-        pages[n][m].count = own + band;
-        /*verilator unroll_disable*/
-        for (int a = 0; a < pages[n][m].count; a++) begin
-          pages[n][m].entry[a] = make_stub(centre + rand_range(-2000, 2000),
-                                           rand_range(-2000, 2000), rand_range(0, 4095));
+      for (int a = 0; a < pages[n][m].count; a++) begin
+        longint phi;
+        phi = $urandom_range(1, 0) ? RegionPhi - rand_range(1, 1500) : rand_range(0, 1500);
+        pages[n][m].entry[a] = make_stub(phi, rand_range(-2000, 2000), rand_range(0, 4095));
+      end
+      while (upper + lower > 0) begin
+        int a;
+        a = rand_range(0, pages[n][m].count - 1);
+        if (pages[n][m].entry[a].primary) begin
+          pages[n][m].entry[a].phi =
+              PhiStoredW'((upper > 0) ? RegionPhi + rand_range(0, 1500) : -rand_range(1, 1500));
+          pages[n][m].entry[a].primary = 1'b0;
+          upper -= (upper > 0) ? 1 : 0;
+          lower -= (upper > 0) ? 0 : 1;
         end
-        while (band > 0) begin
+      end
+    end
+  endtask
+
+  // Every compatible pair holds a lower-band copy: the primary inner and outer copies lie in
+  // z halves too far apart, and the lower-band copies of both memories sit between them.
+  bit lower_engine[NumEvents][NumEngines];
+
+  task automatic build_lower(int n);
+    bit taken[NumMemories] = '{default: 1'b0};
+    for (int s = 0; s < NumSeedTypesMax; s++) begin
+      consts[n][s].pair_dphi = 500;
+      consts[n][s].pair_dz   = 400;
+      consts[n][s].rinv_max  = CutMax;
+      consts[n][s].z0_max    = CutMax;
+    end
+    /*verilator unroll_disable*/
+    for (int turn = 0; turn < NumEngines; turn++) begin
+      int e;
+      e = (turn + n) % NumEngines;
+      lower_engine[n][e] = claim(taken, e);
+      if (!lower_engine[n][e]) begin
+        continue;
+      end
+      for (int outer = 0; outer < 2; outer++) begin
+        int m;
+        int lower;
+        m = (outer != 0) ? outer_memory(e) : inner_memory(e);
+        lower = rand_range(1, BandLimit);
+        pages[n][m].count = rand_range(lower + 1, MemDepth);
+        /*verilator unroll_disable*/
+        for (int a = 0; a < MemDepth; a++) begin
+          int z;
+          z = ((outer != 0) ? -300 : 300) + rand_range(-20, 20);
+          pages[n][m].entry[a] = make_stub(rand_range(100, 200), z, rand_range(0, 4095));
+        end
+        while (lower > 0) begin
           int a;
           a = rand_range(0, pages[n][m].count - 1);
           if (pages[n][m].entry[a].primary) begin
+            pages[n][m].entry[a] =
+                make_stub(-rand_range(1, 100), rand_range(-20, 20), rand_range(0, 4095));
             pages[n][m].entry[a].primary = 1'b0;
-            band--;
+            lower--;
           end
         end
       end
     end
   endtask
 
-  // Only primary inner copies pair, and only with secondary outer copies, so every pair is
-  // issued by the replay of the stored masks. With no secondary inner copy the first replay
-  // follows the probe of the last primary copy, whose mask it replays, directly.
+  // Only primary inner copies pair, and only with upper-band outer copies, so every pair is
+  // issued by the replay of the stored masks. With no upper-band inner copy the first replay
+  // follows the probe of the last primary copy, whose mask it replays, directly. Lower-band
+  // inner copies among several upper-band ones take no visit.
   int replay_class[NumEvents][NumEngines];
   int replay_first[NumEvents][NumEngines];
 
@@ -564,7 +616,8 @@ module seed_bench
     /*verilator unroll_disable*/
     for (int turn = 0; turn < NumEngines; turn++) begin
       int e;
-      int secondaries;
+      int uppers;
+      int lowers;
       int primaries;
       int outers;
       int last_primary;
@@ -574,33 +627,35 @@ module seed_bench
       end
       replay_class[n][e] = (turn + n) % 3;
       case (replay_class[n][e])
-        0: secondaries = 0;
-        1: secondaries = 1;
-        default: secondaries = rand_range(2, SecondaryLimit);
+        0: uppers = 0;
+        1: uppers = 1;
+        default: uppers = rand_range(2, BandLimit);
       endcase
-      primaries = rand_range(1, MemDepth - secondaries);
-      outers = rand_range(SecondaryLimit, MemDepth);
-      pages[n][inner_memory(e)].count = primaries + secondaries;
+      lowers = (replay_class[n][e] == 2) ? rand_range(1, BandLimit) : 0;
+      primaries = rand_range(1, MemDepth - uppers - lowers);
+      outers = rand_range(BandLimit, MemDepth);
+      pages[n][inner_memory(e)].count = primaries + uppers + lowers;
       pages[n][outer_memory(e)].count = outers;
       /*verilator unroll_disable*/
       for (int a = 0; a < MemDepth; a++) begin
         pages[n][inner_memory(e)].entry[a] = make_stub(-20000, 0, rand_range(0, 4095));
-        pages[n][outer_memory(e)].entry[a] = make_stub(20000, 0, rand_range(0, 4095));
+        pages[n][outer_memory(e)].entry[a] = make_stub(-30000, 0, rand_range(0, 4095));
       end
-      for (int k = secondaries; k > 0;) begin
+      for (int k = uppers + lowers; k > 0;) begin
         int a;
-        a = rand_range(0, primaries + secondaries - 1);
+        a = rand_range(0, primaries + uppers + lowers - 1);
         if (pages[n][inner_memory(e)].entry[a].primary) begin
+          pages[n][inner_memory(e)].entry[a].phi = PhiStoredW'((k > lowers) ? 31000 : -20000);
           pages[n][inner_memory(e)].entry[a].primary = 1'b0;
           k--;
         end
       end
-      for (int k = rand_range(1, SecondaryLimit); k > 0;) begin
+      for (int k = rand_range(1, BandLimit); k > 0;) begin
         int a;
         a = rand_range(0, outers - 1);
         if (pages[n][outer_memory(e)].entry[a].primary) begin
           pages[n][outer_memory(e)].entry[a] =
-              make_stub(5000 + rand_range(-200, 200), rand_range(-200, 200), rand_range(0, 4095));
+              make_stub(20000 + rand_range(-200, 200), rand_range(-200, 200), rand_range(0, 4095));
           pages[n][outer_memory(e)].entry[a].primary = 1'b0;
           k--;
         end
@@ -608,21 +663,21 @@ module seed_bench
 
       // the last primary copy pairs, and at times a few below it
       last_primary = 0;
-      for (int a = 0; a < primaries + secondaries; a++) begin
+      for (int a = 0; a < primaries + uppers + lowers; a++) begin
         if (pages[n][inner_memory(e)].entry[a].primary) begin
           last_primary = a;
           if ($urandom_range(3, 0) == 0) begin
-            pages[n][inner_memory(e)].entry[a].phi = PhiStoredW'(5000);
+            pages[n][inner_memory(e)].entry[a].phi = PhiStoredW'(20000);
           end
         end
       end
-      pages[n][inner_memory(e)].entry[last_primary].phi = PhiStoredW'(5000);
-      replay_first[n][e] = primaries + secondaries + 1;
+      pages[n][inner_memory(e)].entry[last_primary].phi = PhiStoredW'(20000);
+      replay_first[n][e] = primaries + uppers + 1;
     end
   endtask
 
-  // Every pair is compatible, with 24 primary and 8 secondary outer copies, so 32 visits with
-  // 24 pairs each fill the queue before the replays.
+  // Every pair is compatible, with 28 primary and 4 upper-band outer copies, so 32 visits with
+  // 28 pairs each fill the queue before the replays.
   task automatic build_full(int n);
     bit taken[NumMemories] = '{default: 1'b0};
     for (int s = 0; s < NumSeedTypesMax; s++) begin
@@ -647,10 +702,11 @@ module seed_bench
         pages[n][outer_memory(e)].entry[a] =
             make_stub(1000 + rand_range(-100, 100), rand_range(-100, 100), rand_range(0, 4095));
       end
-      for (int k = SecondaryLimit; k > 0;) begin
+      for (int k = BandLimit; k > 0;) begin
         int a;
         a = rand_range(0, MemDepth - 1);
         if (pages[n][outer_memory(e)].entry[a].primary) begin
+          pages[n][outer_memory(e)].entry[a].phi = PhiStoredW'(RegionPhi + rand_range(0, 100));
           pages[n][outer_memory(e)].entry[a].primary = 1'b0;
           k--;
         end
@@ -677,20 +733,22 @@ module seed_bench
       return;
     end
     case (kind[n])
-      KIND_RANDOM:    build_random(n);
-      KIND_LATE:      build_late(n);
-      KIND_FAN:       build_fan(n);
-      KIND_EXTREME:   build_extreme(n);
-      KIND_CUT:       build_cut(n);
-      KIND_GAP:       build_gap(n);
-      KIND_DENSE:     build_dense(n);
-      KIND_TRACK:     build_track(n);
-      KIND_SECONDARY: build_secondary(n);
-      KIND_BAND:      build_band(n);
-      KIND_REPLAY:    build_replay(n);
-      KIND_FULL:      build_full(n);
-      KIND_EMPTY:     ;
-      default:        build_random(n);
+      KIND_RANDOM:  build_random(n);
+      KIND_LATE:    build_late(n);
+      KIND_FAN:     build_fan(n);
+      KIND_EXTREME: build_extreme(n);
+      KIND_CUT:     build_cut(n);
+      KIND_GAP:     build_gap(n);
+      KIND_DENSE:   build_dense(n);
+      KIND_TRACK:   build_track(n);
+      KIND_UPPER:   build_upper(n);
+      KIND_BAND:    build_band(n, 1'b0);
+      KIND_REPLAY:  build_replay(n);
+      KIND_FULL:    build_full(n);
+      KIND_LOWER:   build_lower(n);
+      KIND_FLOOD:   build_band(n, 1'b1);
+      KIND_EMPTY:   ;
+      default:      build_random(n);
     endcase
     if (!own_recip(kind[n])) begin
       for (int s = 0; s < NumSeedTypesMax; s++) begin
@@ -701,21 +759,30 @@ module seed_bench
     end
   endtask
 
-  // The pairs of two primary copies come first, so the engine without the band copies gives
-  // the same first seeds at the same issue times, up to the moved addresses.
+  // seed k of an engine against the same seed with copies left out
+  function automatic bit same_seed(engine_result_t full, engine_result_t kept, int k,
+                                   int inner_moved[MemDepth], int outer_moved[MemDepth]);
+    return full.issue[k] == kept.issue[k] && full.seed[k].par == kept.seed[k].par
+        && inner_moved[full.seed[k].inner_addr] == int'(kept.seed[k].inner_addr)
+        && outer_moved[full.seed[k].outer_addr] == int'(kept.seed[k].outer_addr);
+  endfunction
+
+  // The pairs of two primary copies come first, so the engine on the primary copies alone gives
+  // the same first seeds at the same issue times, up to the moved addresses. The lower band
+  // forms no pair, so the engine without it gives every seed and count.
   task automatic check_band(int n, int e, page_t inner, page_t outer, type_consts_t cfg);
-    engine_result_t own;
+    engine_result_t kept;
     int             inner_moved[MemDepth];
     int             outer_moved[MemDepth];
     int             last_own;
     bit             ahead;
-    own = run_engine(primary_only(inner, inner_moved), primary_only(outer, outer_moved), cfg);
-    for (int k = 0; k < own.seeds; k++) begin
-      seed_t seed;
-      seed = expected[n][e].seed[k];
-      if (k >= expected[n][e].seeds || inner_moved[seed.inner_addr] != int'(own.seed[k].inner_addr)
-          || outer_moved[seed.outer_addr] != int'(own.seed[k].outer_addr)
-          || seed.par != own.seed[k].par || expected[n][e].issue[k] != own.issue[k]) begin
+    kept = run_engine(kept_copies(inner, 1'b0, inner_moved), kept_copies(outer, 1'b0, outer_moved),
+                      cfg);
+    for (int k = 0; k < kept.seeds; k++) begin
+      if (k >= expected[n][e].seeds) begin
+        fail($sformatf("event %0d engine %0d: own seed %0d missing", n, e, k));
+      end
+      if (!same_seed(expected[n][e], kept, k, inner_moved, outer_moved)) begin
         fail($sformatf("event %0d engine %0d: own seed %0d moved by the band copies", n, e, k));
       end
     end
@@ -724,9 +791,9 @@ module seed_bench
     // a band pair on an inner copy below the last own seed, which an address order would
     // have issued ahead of it
     last_own = -1;
-    for (int k = 0; k < own.seeds; k++) begin
+    for (int k = 0; k < kept.seeds; k++) begin
       for (int a = 0; a < inner.count; a++) begin
-        if (inner_moved[a] == int'(own.seed[k].inner_addr)) begin
+        if (inner_moved[a] == int'(kept.seed[k].inner_addr)) begin
           last_own = (a > last_own) ? a : last_own;
         end
       end
@@ -734,11 +801,45 @@ module seed_bench
     ahead = 1'b0;
     for (int i = 0; i < last_own; i++) begin
       for (int j = 0; j < outer.count; j++) begin
-        ahead |= inner.entry[i].primary && !outer.entry[j].primary &&
+        ahead |= inner.entry[i].primary && upper_copy(outer.entry[j]) &&
             compatible(inner.entry[i], outer.entry[j], cfg);
       end
     end
     band_ahead += ahead ? 1 : 0;
+
+    kept = run_engine(kept_copies(inner, 1'b1, inner_moved), kept_copies(outer, 1'b1, outer_moved),
+                      cfg);
+    if (kept.seeds != expected[n][e].seeds || kept.pairs != expected[n][e].pairs
+        || kept.pair_trunc != expected[n][e].pair_trunc
+        || kept.sbuf_trunc != expected[n][e].sbuf_trunc) begin
+      fail($sformatf("event %0d engine %0d: the lower band changes the counts", n, e));
+    end
+    for (int k = 0; k < kept.seeds; k++) begin
+      if (!same_seed(expected[n][e], kept, k, inner_moved, outer_moved)) begin
+        fail($sformatf("event %0d engine %0d: seed %0d moved by the lower band", n, e, k));
+      end
+    end
+  endtask
+
+  // no pair at all, where every compatible pair holds a lower-band copy
+  task automatic check_lower(int n, int e, page_t inner, page_t outer, type_consts_t cfg);
+    int lower_pairs;
+    lower_pairs = 0;
+    for (int i = 0; i < inner.count; i++) begin
+      for (int j = 0; j < outer.count; j++) begin
+        lower_pairs += compatible(inner.entry[i], outer.entry[j], cfg) ? 1 : 0;
+      end
+    end
+    if (lower_pairs == 0 || expected[n][e].pairs != 0 || expected[n][e].seeds != 0) begin
+      fail($sformatf(
+           "event %0d engine %0d: %0d pairs on %0d compatible lower-band pairs",
+           n,
+           e,
+           expected[n][e].pairs,
+           lower_pairs
+           ));
+    end
+    lower_checked++;
   endtask
 
   task automatic expect_event(int n);
@@ -764,8 +865,12 @@ module seed_bench
         end
         model_checked++;
       end
-      if (kind[n] == KIND_BAND) begin
+      if (kind[n] == KIND_BAND || kind[n] == KIND_FLOOD) begin
         check_band(n, e, inner, outer, cfg);
+        flood_checked += (kind[n] == KIND_FLOOD) ? 1 : 0;
+      end
+      if (kind[n] == KIND_LOWER && lower_engine[n][e]) begin
+        check_lower(n, e, inner, outer, cfg);
       end
       queue_full_seen += (expected[n][e].full_visits > 0) ? 1 : 0;
       if (!valid_of[n]) begin
@@ -790,13 +895,13 @@ module seed_bench
         late_cut[s]++;
       end
 
-      // the primary pair above a secondary inner stub, seeded first
-      if (kind[n] == KIND_SECONDARY && above_secondary[n][e] >= 0) begin
+      // the primary pair above an upper-band inner stub, seeded first
+      if (kind[n] == KIND_UPPER && above_upper[n][e] >= 0) begin
         if (expected[n][e].seeds == 0
-            || int'(expected[n][e].seed[0].inner_addr) != above_secondary[n][e]) begin
+            || int'(expected[n][e].seed[0].inner_addr) != above_upper[n][e]) begin
           fail($sformatf("event %0d engine %0d: the primary pair is not the first seed", n, e));
         end
-        secondary_passed++;
+        upper_passed++;
       end
 
       // a seed on the stubs of a track
@@ -1119,10 +1224,12 @@ module seed_bench
     gap_clamp_low = 0;
     gap_clamp_high = 0;
     model_checked = 0;
-    secondary_passed = 0;
+    upper_passed = 0;
     timing_checked = 0;
     band_checked = 0;
     band_ahead = 0;
+    lower_checked = 0;
+    flood_checked = 0;
     replay_seen = '{default: 0};
     queue_full_seen = 0;
     model = new();
@@ -1254,12 +1361,13 @@ module seed_bench
     $display("cut limits %0d on, %0d above, gap clamps %0d low, %0d high", cut_on_seen,
              cut_above_seen, gap_clamp_low, gap_clamp_high);
     $display("engine results equal to the model %0d", model_checked);
-    $display("primary pairs seeded ahead of a secondary inner stub below them %0d",
-             secondary_passed);
+    $display("primary pairs seeded ahead of an upper-band inner stub below them %0d", upper_passed);
     $display("seed counts checked in the write cycles %0d", timing_checked);
-    $display("band engines %0d, with a band pair below an own seed %0d", band_checked, band_ahead);
-    $display("replays after 0, 1 and several secondary inner copies %0d, %0d, %0d", replay_seen[0],
-             replay_seen[1], replay_seen[2]);
+    $display("band engines %0d, with a band pair below an own seed %0d, %0d of them flooded",
+             band_checked, band_ahead, flood_checked);
+    $display("engines with lower-band pairs only %0d", lower_checked);
+    $display("replays after 0, 1 and several upper-band inner copies %0d, %0d, %0d",
+             replay_seen[0], replay_seen[1], replay_seen[2]);
     $display("engines whose queue is full at a visit %0d", queue_full_seen);
     for (int s = 0; s < NumTypes; s++) begin
       $display("type %0d: %0d seeds on track stubs, %0d engines with late pairs cut", s,
@@ -1270,7 +1378,8 @@ module seed_bench
     end
     if (cut_on_seen == 0 || cut_above_seen == 0 || gap_clamp_low == 0 || gap_clamp_high == 0
         || saturated_seen == 0 || saturated_kinds != '1 || pair_trunc_total == 0
-        || sbuf_trunc_total == 0 || secondary_passed == 0 || band_ahead == 0
+        || sbuf_trunc_total == 0 || upper_passed == 0 || band_ahead == 0 || lower_checked == 0
+        || flood_checked == 0
         || replay_seen[0] == 0 || replay_seen[1] == 0 || replay_seen[2] == 0
         || queue_full_seen == 0) begin
       fail("a directed corner was not reached");

@@ -34,7 +34,7 @@ module seed_pulse_bench
   page_t                     pages     [NumEvents] [    NumMemories];
   engine_result_t            expected  [NumEvents];
   int                        responses;
-  int                        secondaries;
+  int                        uppers;
   int                        replays;
   gct_model                  model;
   slot_out                   model_out;
@@ -44,6 +44,7 @@ module seed_pulse_bench
   task automatic build_event(int n, const_bank_t held);
     int inner_address;
     int outer_address;
+    int phi;
 
     target[n] = n % NumEngines;
     inner_address = rand_range(n % 2, MemDepth - 1);
@@ -75,18 +76,20 @@ module seed_pulse_bench
       pages[n][outer_memory(target[n])].entry[a] =
           make_stub(20000, rand_range(-100, 100), rand_range(0, 4095));
     end
+    phi = (n % 4 >= 2) ? 17000 : 1000;
     pages[n][inner_memory(target[n])].entry[inner_address] =
-        make_stub(1000, rand_range(-100, 100), rand_range(0, 4095));
+        make_stub(phi, rand_range(-100, 100), rand_range(0, 4095));
     pages[n][outer_memory(target[n])].entry[outer_address] =
-        make_stub(1000 + rand_range(-200, 200), rand_range(-100, 100), rand_range(0, 4095));
+        make_stub(phi + rand_range(-200, 200), rand_range(-100, 100), rand_range(0, 4095));
 
-    // Every other event makes the inner stub just below the pair a secondary copy, which is
+    // Every other event makes the inner stub just below the pair an upper-band copy, which is
     // fetched after the pair's inner stub, so the pair issues one cycle earlier. In every other
-    // pair of events the outer stub is a secondary copy, so the pair is issued by the replay
-    // that follows the fetch of every inner stub.
+    // pair of events the pair lies above the upper edge and its outer stub is an upper-band copy,
+    // so the pair is issued by the replay that follows the fetch of every inner stub.
     if (n % 2 == 1) begin
+      pages[n][inner_memory(target[n])].entry[inner_address-1].phi = PhiStoredW'(30000);
       pages[n][inner_memory(target[n])].entry[inner_address-1].primary = 1'b0;
-      secondaries++;
+      uppers++;
     end
     if (n % 4 >= 2) begin
       pages[n][outer_memory(target[n])].entry[outer_address].primary = 1'b0;
@@ -236,7 +239,7 @@ module seed_pulse_bench
     void'($value$plusargs("SEED=%d", run_seed));
     void'($urandom(Seed + 1000 * run_seed));
     responses = 0;
-    secondaries = 0;
+    uppers = 0;
     replays = 0;
     model = new();
     model_out = new();
@@ -289,8 +292,8 @@ module seed_pulse_bench
     if (responses != int'(NumEvents)) begin
       fail($sformatf("%0d responses for %0d events", responses, NumEvents));
     end
-    if (secondaries == 0 || replays == 0) begin
-      fail("no event with a secondary inner stub or no replayed pair");
+    if (uppers == 0 || replays == 0) begin
+      fail("no event with an upper-band inner stub or no replayed pair");
     end
     $display("PASS seed unit pulse %0dx%0d, %0d events", NumRegions, NumTypes, NumEvents);
     $finish;

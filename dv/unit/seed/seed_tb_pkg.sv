@@ -6,6 +6,7 @@ package seed_tb_pkg;
 
   localparam longint ParMax = (longint'(1) <<< (ParW - 1)) - 1;
   localparam longint ParMin = -(longint'(1) <<< (ParW - 1));
+  localparam int RegionPhi = 16384;
 
   typedef struct {
     int    count;
@@ -36,11 +37,12 @@ package seed_tb_pkg;
     int    full_visits;
   } engine_result_t;
 
-  // visit groups: primary inner copies with the primary outer copies, secondary inner copies
-  // with all, primary inner copies with the secondary outer copies
+  // visit groups: primary inner copies with the primary outer copies, upper-band inner copies
+  // with the primary and upper-band outer copies, primary inner copies with the upper-band outer
+  // copies
   typedef enum int {
     GROUP_PRIMARY,
-    GROUP_SECONDARY,
+    GROUP_UPPER,
     GROUP_REPLAY
   } group_e;
 
@@ -73,6 +75,15 @@ package seed_tb_pkg;
 
   function automatic longint r_of(stub_t stub);
     return longint'(stub.r);
+  endfunction
+
+  // a secondary copy of the region above, and one of the region below
+  function automatic bit upper_copy(stub_t stub);
+    return !stub.primary && phi_of(stub) >= RegionPhi;
+  endfunction
+
+  function automatic bit lower_copy(stub_t stub);
+    return !stub.primary && phi_of(stub) < 0;
   endfunction
 
   function automatic bit compatible(stub_t inner, stub_t outer, type_consts_t cfg);
@@ -138,13 +149,13 @@ package seed_tb_pkg;
   function automatic bit group_takes(group_e group, stub_t outer);
     case (group)
       GROUP_PRIMARY: return outer.primary;
-      GROUP_REPLAY:  return !outer.primary;
-      default:       return 1'b1;
+      GROUP_REPLAY:  return upper_copy(outer);
+      default:       return outer.primary || upper_copy(outer);
     endcase
   endfunction
 
   // visits in order, the third group holding the primary inner copies that are compatible with
-  // a secondary outer copy
+  // an upper-band outer copy, and no visit of a lower-band copy
   function automatic void visit_order(page_t inner, page_t outer, type_consts_t cfg,
                                       output visit_t visits[$]);
     visits = {};
@@ -154,15 +165,15 @@ package seed_tb_pkg;
       end
     end
     for (int i = 0; i < inner.count; i++) begin
-      if (!inner.entry[i].primary) begin
-        visits.push_back(visit_t'{inner: i, group: GROUP_SECONDARY});
+      if (upper_copy(inner.entry[i])) begin
+        visits.push_back(visit_t'{inner: i, group: GROUP_UPPER});
       end
     end
     for (int i = 0; i < inner.count; i++) begin
       bit found;
       found = 1'b0;
       for (int j = 0; j < outer.count; j++) begin
-        found |= !outer.entry[j].primary && compatible(inner.entry[i], outer.entry[j], cfg);
+        found |= upper_copy(outer.entry[j]) && compatible(inner.entry[i], outer.entry[j], cfg);
       end
       if (inner.entry[i].primary && found) begin
         visits.push_back(visit_t'{inner: i, group: GROUP_REPLAY});
@@ -252,37 +263,42 @@ package seed_tb_pkg;
     return result;
   endfunction
 
-  // The router stores at most eight secondary copies a memory, so any further one of a
-  // random page is made primary.
-  function automatic page_t limit_secondary(page_t page);
-    int secondaries;
-    secondaries = 0;
+  // The router stores a secondary copy below 0 or from 16384 up, and at most four copies of
+  // each band in a memory, so any other secondary copy of a random page is made primary.
+  function automatic page_t legal_page(page_t page);
+    int lower;
+    int upper;
+    lower = 0;
+    upper = 0;
     for (int a = 0; a < page.count; a++) begin
-      if (!page.entry[a].primary) begin
-        secondaries++;
-        page.entry[a].primary = secondaries > SecondaryLimit;
+      if (lower_copy(page.entry[a]) && lower < int'(BandLimit)) begin
+        lower++;
+      end else if (upper_copy(page.entry[a]) && upper < int'(BandLimit)) begin
+        upper++;
+      end else begin
+        page.entry[a].primary = 1'b1;
       end
     end
     return page;
   endfunction
 
-  // the page without its secondary copies, and the new address of every address, -1 for a
-  // secondary copy
-  function automatic page_t primary_only(page_t page, output int moved[MemDepth]);
-    page_t own;
-    own.count = 0;
+  // the page with its primary copies only, or without its lower band, and the new address of
+  // every address, -1 for a copy left out
+  function automatic page_t kept_copies(page_t page, bit upper, output int moved[MemDepth]);
+    page_t kept;
+    kept.count = 0;
     for (int a = 0; a < MemDepth; a++) begin
-      own.entry[a] = page.entry[a];
+      kept.entry[a] = page.entry[a];
       moved[a] = -1;
     end
     for (int a = 0; a < page.count; a++) begin
-      if (page.entry[a].primary) begin
-        own.entry[own.count] = page.entry[a];
-        moved[a] = own.count;
-        own.count++;
+      if (page.entry[a].primary || (upper && upper_copy(page.entry[a]))) begin
+        kept.entry[kept.count] = page.entry[a];
+        moved[a] = kept.count;
+        kept.count++;
       end
     end
-    return own;
+    return kept;
   endfunction
 
   // stimulus helpers
@@ -309,7 +325,7 @@ package seed_tb_pkg;
     return stub;
   endfunction
 
-  // a primary or secondary copy at random
+  // a primary or secondary copy at random, of the band that its phi gives
   function automatic stub_t any_stub(longint phi, longint z, longint r);
     stub_t stub;
     stub         = make_stub(phi, z, r);
