@@ -657,10 +657,12 @@ event. A secondary copy therefore never takes a write port from a primary copy,
 and at most 8 secondary copies are stored per memory and event, which leaves at
 least 24 of the 32 places to the primary copies.
 
-A seeding engine visits its inner stubs one per cycle in three groups, each in
-address order (interface specification, section "Pairs and the issue deadline").
-Visit ``v`` counts from 0 across the groups and the pairs are ordered by
-``(v, j)``, so the pairs of the first group are a prefix of the pair list.
+A seeding engine forms pairs from the primary and upper-band copies of its
+memories and visits its inner stubs one per cycle in three groups, each in address
+order (interface specification, section "Pairs and the issue deadline"). A
+lower-band copy takes no visit and is in no pair. Visit ``v`` counts from 0 across
+the groups and the pairs are ordered by ``(v, j)``, so the pairs of the first
+group are a prefix of the pair list.
 
 .. list-table:: Visit groups of a seeding engine
    :header-rows: 1
@@ -672,32 +674,34 @@ Visit ``v`` counts from 0 across the groups and the pairs are ordered by
      - Every primary copy
      - Primary copies
    * - 2
-     - Every secondary copy
-     - All
+     - Every upper-band copy
+     - Primary and upper-band copies
    * - 3
-     - Every primary copy with a compatible secondary outer copy
-     - Secondary copies
+     - Every primary copy with a compatible upper-band outer copy
+     - Upper-band copies
 
 The visit number of a pair of two primary copies depends on the primary inner
 copies alone. These pairs therefore keep their issue cycles, their pair truncation
-and their seed buffer positions whatever copies of the band the inner and outer
-memories hold, and the seeds on the copies take the positions behind them.
+and their seed buffer positions whatever band copies the inner and outer memories
+hold, and the seeds on upper-band copies take the positions behind them. The lower
+band changes no pair.
 
-The load stream fills one mask of the primary and one of the secondary inner
-entries, and the outer entries are loaded with their primary flags. In groups 1
-and 2 each visit takes the lowest set bit of the primary mask while it is not
-empty, and of the secondary mask after that, and compares the stub with all 32
-outer entries. A visit of group 1 queues its hits on the primary outer entries
-and keeps its hits on the secondary outer entries in a store indexed by the inner
-address. A memory holds at most 8 secondary copies, so the store has 8 bits per
-inner address, one for each secondary outer copy in address order, and the load
-records the rank of each outer copy among the secondary ones. Group 3 needs no second fetch. After
-the last visit of group 2 the engine pushes the non-empty entries of the store in
-inner address order, one per cycle, each in the cycle in which a fetch of that
-visit would have pushed its hits. Visit ``n`` thus reaches the queue ``n`` cycles
-after visit 0, and the later stages keep their cycle numbers. Every issued pair
-carries a flag that it was formed in group 1, for the triplet engine (section
-"Triplet engines").
+The load stream fills a primary and an upper-band mask for the inner entries and
+another pair of masks for the outer entries. A copy is upper-band when its primary
+flag is clear and its stored phi is 16384 or more. In groups 1 and 2 each visit
+takes the lowest set bit of the primary mask while it is not empty, and of the
+upper-band mask after that, and compares the stub with the outer entries of both
+masks. A visit of group 1 queues its hits on the primary outer entries and keeps
+its hits on the upper-band outer entries in a store indexed by the inner address.
+A memory holds at most 4 upper-band copies (``BandLimit``), so the store has 4 bits
+per inner address, one for each upper-band outer copy in address order, and the
+load records the rank of each outer copy among the upper-band ones. Group 3 needs
+no second fetch. After the last visit of group 2 the engine pushes the non-empty
+entries of the store in inner address order, one per cycle, each in the cycle in
+which a fetch of that visit would have pushed its hits. Visit ``n`` thus reaches
+the queue ``n`` cycles after visit 0, and the later stages keep their cycle
+numbers. Every issued pair carries a flag that it was formed in group 1, for the
+triplet engine (section "Triplet engines").
 
 A track belongs to the region that holds its position in L1 (interface
 specification, sections "Admission" and "Duplicate removal"). Admission takes
@@ -772,19 +776,19 @@ and computes the pair helix exactly as for a pair type. Because its type is a
 triplet type, the pair engine applies no cut and admits nothing, and it hands every
 issued pair on with its helix, its addresses and the flag of a pair of two primary
 copies. The triplet engine loads the page of its third memory into a second
-register file of 32 entries (phi, z, r and the primary flag) in the same eight
-cycles as the outer page.
+register file of 32 entries (phi, z, r) in the same eight cycles as the outer page,
+with a mask of the primary and upper-band entries and one of the upper-band
+entries alone.
 
 Every issued pair then passes the stages below, one pair per cycle. The window
-test compares the pair with all 32 third entries at once, and for a pair of two
-primary copies it takes only the entries with the primary flag. Such a pair and
-its triplet are therefore independent of the copies of the band as well, and a
-track that crosses the edge between the outer and the third layer is not confirmed
-by its third stub in the region of its inner and outer stubs. Both signs of each
-difference are formed side by side, so the window test and the phi distance need
-one subtraction each. A tree of four-way, four-way and two-way stages picks the
-in-window entry with the smallest phi distance, the lower address winning a tie,
-and takes the stub's phi and r from the register file in its first stage. The
+test compares the pair with the primary and upper-band third entries at once, so a
+lower-band copy never confirms a pair. Both signs of each difference are formed
+side by side, so the window test and the phi distance need one subtraction each. A
+tree of four-way, four-way and two-way stages picks the in-window entry with the
+smallest phi distance, the lower address winning a tie, and takes the stub's phi
+and r from the register file in its first stage. For a pair of two primary copies
+an upper-band entry carries a late bit above its distance, so it is picked only
+when the window holds no primary entry, and the triplet is then late. The
 arithmetic and cuts sit in ``gct_seed_triplet_calc``.
 
 .. list-table:: Triplet stages after the pair pipeline
@@ -817,19 +821,25 @@ arithmetic and cuts sit in ``gct_seed_triplet_calc``.
    * - 14
      - ``rinv`` cut, registered seed
 
-The last pair of an event leaves the pair pipeline in cycle 69 of the seeding
-window, so a triplet engine writes its last seed in cycle 83 and is done in cycle
-84, in the next event's window. The event's bank and page bits travel with every
-pair through the stages, and the seed count and the truncation count of the seed
-buffer are cleared by done, not by the window start. The register file of the
-third page is read for the last time in cycle 72, and the next event's first row
-rewrites it in cycle 74, which an assertion checks. The next event issues no pair
+A passing late triplet is not written when it leaves the arithmetic. Up to 4 of
+them (``LateLimit``) wait in a buffer of seed records in the issue order of their
+pairs, and a further one is counted as seed-buffer truncation. The last pair of an
+event leaves the pair pipeline in cycle 69 of the seeding window, so the other
+triplets are written by cycle 83. The waiting ones follow in cycles 84 to 87, one
+per cycle, each counted as truncation instead when the buffer is full, and the
+engine is done in cycle 88, in the next event's window. The event's bank and page
+bits travel with every pair through the stages, and the seed count and the
+truncation count of the seed buffer are cleared by done, not by the window start.
+The register file of the third page is read for the last time in cycle 72, and the
+next event's first row rewrites it in cycle 74, which an assertion checks. The next event issues no pair
 before cycle 13 of its window, so the two events never meet in the stages. A
 triplet seed is written to the seed buffer page of its own event, while a pair
 engine writes the page of the current window. The report of the seeding unit takes
-the counts of every engine in its own done cycle and pulses in cycle 85 of the
-window in the displaced build, against cycle 71 in the prompt build, which is still
-before the match unit reads the counts.
+the counts of every engine in its own done cycle and pulses in cycle 89 of the
+window in the displaced build, against cycle 71 in the prompt build. The last late
+triplet is written in cycle 87, so the seed counts are complete in cycle 88, when
+the match window of the event takes them. An assertion of the seeding unit checks
+that no seed is written to a page from that cycle on.
 
 The seed records of the displaced build carry ``d0`` and the third stub address
 (``seed3_t``). The seeding unit has a type parameter, ``seed_rec_t``, for the record
@@ -850,9 +860,9 @@ constant set, which also holds the ``z0_max`` defaults of the triplet types in t
 displaced build.
 
 One triplet engine of type 8 synthesized alone (``make -C syn timing
-UNIT=gct_seed_triplet``) has 92,665 cells and the register file of its gap
-reciprocals. Its worst setup slack at the slow corner is 163.0 ps, on a path from
-the radius input, and 609.3 ps between registers.
+UNIT=gct_seed_triplet``) has 91,513 cells and the register file of its gap
+reciprocals. Its worst setup slack at the slow corner is 126.8 ps, on a path from
+the ``d0_gain`` input into the ``d0`` product, and 575.6 ps between registers.
 
 Constant tables
 ===============

@@ -691,7 +691,7 @@ respond, at the cycle the specification gives. ``make unit-<name>`` runs one tes
      - Pulses at 64, 1 and 2 memories through both streams, and at 2 memories with the banks on the models of the ASAP7 register files
    * - Seeding engines
      - ``seed``, ``seed_types``, ``seed_pulse_1x1``, ``_1x2``, ``_2x1``, ``_8x2``, ``_8x8``, ``seed_triplet``, ``seed_pulse_1x9``, ``_1x11``, ``_2x11``, ``_8x11``
-     - 192 events at full size (8 regions, 8 seed types) with the deadline, range edges, cuts at their limits, tracks through every seed type and late pairs per memory, and 144 events of seed types 0 to 7 in one region, against the reference model. Both banks are loaded before the first event, and events start at the slot rate except for drawn gaps of 15 to 40 cycles. An event whose kind needs a reciprocal table of its own waits for its writes while filler events on every table of the other bank take the slots, which makes about 60 % of the events fillers. Pulses at 1x1, 1x2, 2x1, 8x2 and 8x8 regions and seed types, one event per slot. Random pages hold primary and secondary copies, and the closed-form engines take the inner stubs in fetch order. In a directed case of ``seed``, ``seed_types`` and ``seed_triplet``, a secondary inner stub in the pair windows of 31 outer stubs lies below a primary inner stub with one partner, whose pair must be the first seed. Every other pulse event makes the inner stub below the single pair a secondary copy, which must not take a fetch cycle ahead of it. ``seed_triplet`` runs 56 events of the triplet engines of the displaced build, and its pulses run at 1x9, 1x11, 2x11 and 8x11
+     - 192 events at full size (8 regions, 8 seed types) with the deadline, range edges, cuts at their limits, tracks through every seed type and late pairs per memory, and 144 events of seed types 0 to 7 in one region, against the reference model. Both banks are loaded before the first event, and events start at the slot rate except for drawn gaps of 15 to 40 cycles. An event whose kind needs a reciprocal table of its own waits for its writes while filler events on every table of the other bank take the slots, which makes about 60 % of the events fillers. Pulses at 1x1, 1x2, 2x1, 8x2 and 8x8 regions and seed types, one event per slot. Random pages hold primary copies and up to four copies of each edge band, and the closed-form engines take the inner stubs in fetch order. In a directed case of ``seed``, ``seed_types`` and ``seed_triplet``, an upper-band inner stub in the pair windows of 31 outer stubs lies below a primary inner stub with one partner, whose pair must be the first seed. In other directed cases every compatible pair holds a lower-band copy and no pair is formed, and four upper-band copies in every memory leave the seeds of the pairs of two primary copies in place while the lower band changes no seed. Every other pulse event makes the inner stub below the single pair an upper-band copy, which must not take a fetch cycle ahead of it. ``seed_triplet`` runs 63 events of the triplet engines of the displaced build. In its directed cases a pair of two primary copies whose window holds only an upper-band copy gives a late triplet written after the other triplets, six late triplets leave the last two truncated, and of three late triplets behind 15 others two find the buffer full. Its pulses run at 1x9, 1x11, 2x11 and 8x11, and every other triplet event without a replay counts a late triplet in cycle 85 of its window
    * - Projection and match
      - ``arb``, ``arb_sat``, ``arb_n2``, ``arb_t11``, ``arb_swap``, ``match``, ``match_n1``, ``match_n2``, ``match_n16``, ``cand_buf``, ``cand_buf_t11``
      - Grant sequence against the closed-form loop and the reference model over 400 to 1,000 events at 64 requesters (88 in ``arb_t11``), with the passes granted per seed type checked in every event. ``arb_sat`` saturates every requester for 1,000 events on each of four weight sets (all 1, 2 on types 0 to 3, 4 on types 0 and 1, and 4, 3, 2 on types 0 to 2, the others 1). ``arb_swap`` swaps banks that lower a weight below the carried credit (four regions, two match engines). ``match`` runs 200 events at eight seed types against the reference model, and the pulse benches trace every match engine at 1, 2 and 16 engines. ``cand_buf`` writes two rows of one region in one cycle (a pass pair of one seed type, then the last pass of type 0 with the first of type 1 while the first queued row waits, then two rows of another region while the first drains), then 200 events of the rows of all eight regions at eight seed types, zero to two a cycle, in random order or grouped by region so that the queue fills, while every region reads the other page at random rows, out of range ones included. ``cand_buf_t11`` runs the same at eleven seed types

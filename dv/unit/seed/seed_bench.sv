@@ -757,6 +757,9 @@ module seed_bench
         end
       end
     end
+    for (int m = 0; m < NumMemories; m++) begin
+      pages[n][m] = legal_page(pages[n][m]);
+    end
   endtask
 
   // seed k of an engine against the same seed with copies left out
