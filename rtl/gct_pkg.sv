@@ -53,7 +53,6 @@ package gct_pkg;
   // capacities
   localparam int unsigned MaxStubsPerLink = SlotCycles;
   localparam int unsigned PortLimit = 4;
-  localparam int unsigned SecondaryLimit = 8;
   localparam int unsigned BandLimit = 4;
   localparam int unsigned MemBanks = 4;
   localparam int unsigned MemRows = 8;
