@@ -492,7 +492,7 @@ results".
    * - ``merges``
      - Two events of 40 chains near z = 0, five per region, where every chain is seeded in both halves and gives a track after the merge
    * - ``corner_boundary``
-     - Fifteen chains in the edge bands of five regions, one per event, three in each region (seed type 0, seed type 1 and a chain inside the z band). Each is sent once by its home region with the home phi0, and the record and the guest and merge counters show the guests and merges that the rules give, at least one guest and, for a chain in the z band, at least one merge. Every word of each event is also compared with the rules
+     - Fifteen chains in the edge bands of five regions, one per event, three in each region (seed type 0, seed type 1 and a chain inside the z band). Each is sent once by its home region with the home phi0, and the record and the guest and merge counters show the guests and merges that the rules give. The rules must give at least one guest to the region below a chain in a lower edge band, which pairs the copies in its upper band, none to the region above a chain in an upper edge band, and at least one merge for a chain in the z band. Every word of each event is also compared with the rules
    * - ``corner_range_edges``
      - Fourteen seed pairs that put ``rinv``, ``tanl``, ``phi0`` and ``z0`` exactly at, above and below their 18-bit limits, z projections past both limits with a stub only in the window of the saturated value, an L6 phi projection past its maximum with a stub only in the window of the wrapped value, a phi0 update that saturates in the fit and layer chi-squares at their clamp. Both events are compared word for word with the rules, with constants that make the fit move only phi0 of type 0 and match quotas of 0 for seed types 2 to 7
    * - ``corner_empty_between``
@@ -530,13 +530,13 @@ results".
    * - ``counter_clear``
      - A write of 0 and of every bit but bit 0 to ``COUNTER_CLEAR`` that clears nothing, a clear after a burst of busy events with link faults, then a clear at a random cycle inside a burst, after which each counter lies between the sums of the events wholly after the clear and of those with any step after it
    * - ``flood_boundary``
-     - Four pairs of events, each a chain that leaves region A (2, 7, 5 and 0) for its neighbour B between L1 and L2 with every stub in the edge band and its L1 stub in A, once alone and once with every memory of B offered four times its budget. The L1 flood arrives before the chain, so B refuses its copy of the chain's L1 stub, and the flood of L2 to L6 arrives after it, so B keeps its copies of the other stubs. Each chain is chosen through the model so that A sends it from seed type 0 and, with the flood, B matches it from seed type 2 on L2 to L6 with a home stub as its lowest, which B does not without the flood. Region A's track words must be equal with and without the flood
+     - Four pairs of events, each a chain that leaves region A (2, 7, 5 and 0) for its neighbour B between L1 and L2 with every stub in the edge band and its L1 stub in A, once alone and once with every memory of B offered four times its budget. The L1 flood arrives before the chain, so B refuses its copy of the chain's L1 stub, and the flood of L2 to L6 arrives after it, so B keeps the chain's other stubs. Each chain is chosen through the model so that it is sent in both runs and, with the flood, B matches it from seed type 2 on L2 to L6, which B does not without the flood. In both runs exactly one word must share two stubs or more with the chain and no two words may share two stubs, and the words of every region but B that hold fewer than two stubs of the chain must be equal
    * - ``boundary_pileup``
      - One event of a track that crosses from region 7 into region 0 between L1 and L2, with its L1 stub inside region 0's edge band, and a pile-up L2 stub of region 0 beside the track's L2 stub, so region 0 seeds the track from seed type 2 and misses the copy of the L1 stub in its windows. Checked against the model, and no two track words of the event may share two or more stubs
    * - ``boundary_port_truncation``
      - 12 events, each of a track that crosses from region A into A + 1 between L1 and L2, with its L1 stub inside A + 1's edge band on link 10 and four other L1 stubs of A + 1 in the same z half on links 0 to 3 in the same cycle, so port truncation refuses A + 1's copy of the L1 stub. The checks of ``boundary_pileup``
    * - ``boundary_outside_band``
-     - Four chains across a region edge whose L1 stub lies outside the neighbour's edge band, with quotas for every seed type and each chain chosen through the model so that the neighbour matches it without its L1 stub. The checks of ``boundary_pileup``
+     - Four chains across a region edge whose L1 stub lies outside the neighbour's edge band, with quotas for every seed type and each chain chosen through the model so that the neighbour admits a candidate of it without its L1 stub. The checks of ``boundary_pileup``
    * - ``flood_edge_band``
      - 12 events of 14 random tracks and pile-up, 560 stubs on links 0 to 7, run from reset alone and again with 1,024 stubs in the upper edge band of one region on links 8 to 23 from cycle 0, 128 for each of its memories. Every run is checked against the model, and the track words of every other region must be equal in both runs
    * - ``flood_band_own_stubs``
@@ -544,7 +544,17 @@ results".
    * - ``flood_band_interior``
      - Two runs from reset of one event: two L2 stubs of region 2 at local phi 20 and 40 and a track of L2 to L6 at local phi 8000 without an L1 stub, then the same words with 128 L3 stubs of region 1 at local phi 16324 to 16383 on links 8 to 23 in cycles 0 to 7. Region 2 must send the track as ``0x230`` in both runs with equal words
    * - ``boundary_no_l1``
-     - One event of a track from region 7 towards region 0 with L2 to L6 in region 7 near the edge and no L1 stub, then 12 events of such tracks of random curvature near random edges, every stub inside both regions' edge bands. Each must be sent exactly once, and no two words may share two stubs
+     - One event of a track from region 7 towards region 0 with L2 to L6 in region 7 near the edge and no L1 stub, then 12 events of such tracks of random curvature near random edges, every stub inside both regions' edge bands and each chosen through the model so that it is sent. Each must be sent exactly once, and no two words may share two stubs
+   * - ``flood_far_edge``
+     - Two runs from reset of one event with both TREADY high: a track T without an L1 stub, with its L2 stub at local phi 39 of region 0 and its L3 to L6 stubs in the upper edge band of region 7, T's L3 stub on link 3 in cycle 0 beside three L2 stubs of region 0 at local phi 16300 to 16340 on links 0 to 2 and the rest on links 4 to 7 in cycle 2. The second run adds 128 L3 stubs in the lower edge band of region 1 (local phi 0 to 59) on links 8 to 23 in cycles 0 to 7, four times the budget of that memory. In each run exactly one word must share two stubs or more with T and no two words may share two stubs. The words that hold T and every word of regions 2 to 7 must be equal in both runs
+   * - ``flood_band_places``
+     - The runs of ``flood_far_edge`` with T alone on links 3 to 7 in cycle 2, so that copies of the flood reach the L3 memory of region 0 from cycle 0, before T's copy in cycle 2. The checks of ``flood_far_edge``
+   * - ``flood_band_guest``
+     - The runs of ``flood_far_edge`` with T moved 100 phi units lower, all of it in region 7, on links 3 to 7 in cycle 4, and a flood of 128 L1 stubs in the same places with z alternating in sign, so that region 0 refuses copies of the flood in both L1 halves. The checks of ``flood_far_edge``
+   * - ``boundary_remote_truncation``
+     - One event of the track of ``flood_band_guest`` and five L4 stubs of region 0 at local phi 8000 to 8400 on links 19 to 23 in cycle 10, of which the router refuses one by port truncation, checked in the model before the run. Exactly one word must share two stubs or more with the track, and no two words may share two stubs
+   * - ``boundary_l1_across``
+     - One event of a six-stub track on links 0 to 5 in cycle 2, its L1 stub at local phi 151 of region 3 and L2 to L6 in region 2 at local phi 16142 down to 13849, so region 3 holds copies of L2 and L3 alone. The checks of ``boundary_remote_truncation``
    * - ``grant_counters``
      - Grant counters at 0 after reset and refusing writes, three events of tracks and two saturated events on the default constants with at least 224 grants, a clear, then a swap while running to weights of 4, 4 and six 1 with match quotas of 31, after which three saturated events give every seed type 24 times its weight. The counters must equal the model's grants at every read
    * - ``apb_readback_saturated``
@@ -605,9 +615,10 @@ reads the ``BUILD`` value), ``random``, ``full_links``, ``readout_isolation``,
 ``isolation``, ``grant_counters``, ``fairness_quick``, ``quota_flood``,
 ``late_header``, ``boundary_pileup``, ``boundary_port_truncation``,
 ``boundary_outside_band``, ``flood_edge_band``, ``flood_band_own_stubs``,
-``flood_band_interior``, ``boundary_no_l1``,
-``spy_track_section`` and ``spy_every_full`` of the prompt build at eleven seed
-types. Chains of the bench's own generator have ``d0 = 0``, so the
+``flood_band_interior``, ``boundary_no_l1``, ``flood_far_edge``,
+``flood_band_places``, ``flood_band_guest``, ``boundary_remote_truncation``,
+``boundary_l1_across``, ``spy_track_section`` and ``spy_every_full`` of the
+prompt build at eleven seed types. Chains of the bench's own generator have ``d0 = 0``, so the
 displaced tracks come from the event generator (``--d0-max``). The grant tests use
 weights of 3, 2 and nine 1, which sum to 14, so one round of the weights takes the
 14 grants of a region. ``make fairness TB_BUILD=displaced`` runs the weight sets 11111111111,
@@ -625,6 +636,10 @@ each.
      - One event of five stubs of a displaced track from the efficiency events whose L1 stub lies 4 phi units inside region 0, L2 to L5 in region 7, The pair seed of type 2 in region 7 projects the track into L1 inside region 7 and misses the copy of the L1 stub. The track must be sent exactly once
    * - ``boundary_displaced_l1``
      - One event of a track of about 2 mm of ``d0`` that crosses from region 7 into region 0 between L1 and L2, its L1 stub 33 phi units below the edge, then 128 events, each a track of 1 to 8 mm of ``|d0|`` of either sign whose L1 stub lies within 150 phi units of a random edge and whose stubs lie inside both regions' edge bands. Each must be sent exactly once, and no two words may share two stubs
+   * - ``boundary_late_triplet``
+     - One event of a track of about 4 mm of ``d0`` on links 0 to 5 in cycle 2, L1 to L4 in region 3 (local phi 13970 to 16353) and L5 and L6 in region 4 (local phi 860 and 1947), so that the L3 and L4 pair of region 3 finds its third stub only among the copies of its upper band. The checks of ``boundary_remote_truncation``
+   * - ``boundary_displaced_across``
+     - One event of a track of about 12 mm of ``d0`` on links 0 to 5 in cycle 2, L1 and L2 in region 2 (local phi 267 and 176) and L3 to L6 in region 1 (local phi 16216 down to 14285). The checks of ``boundary_remote_truncation``
    * - ``latency``
      - Two rounds of an event without stubs, a full event of 48 chains, an event whose region 3 or 4 takes four times the budget of every memory with 24 chains in it, a full event with region 6 flooded, and an empty slot. Every header must leave exactly 1,024 cycles after the event's cycle 0 with TREADY high, the event without stubs must send no track and every flooded event must truncate
    * - ``swap_tables``

@@ -280,12 +280,13 @@
       fail($sformatf("%s counter %04h reads %0d, expected %0d", what, address, value, expected));
   endtask
 
-  // edge band chains, sent by the home region and dropped as guests by the other
+  // edge band chains, each sent by its home region
 
   task automatic test_corner_boundary();
     tb_event events[$];
     int homes[$];
     int others[$];
+    int event_sides[$];
     int types[$];
     bit centrals[$];
     int unsigned guests[NumRegions];
@@ -309,6 +310,7 @@
         events.push_back(event_item);
         homes.push_back(regions[index]);
         others.push_back((regions[index] + sides[index] + NumRegions) % NumRegions);
+        event_sides.push_back(sides[index]);
         types.push_back(central ? 0 : stype);
         centrals.push_back(central);
       end
@@ -346,14 +348,16 @@
       end
       phi0 = 4.0 * (inner_phi - (outer_phi - inner_phi) * inner_r / (outer_r - inner_r));
 
-      // the candidates of every seed type that finds the chain in the other region are guests
+      // The region below holds the copies in its upper band, where they form pairs, and every
+      // candidate of copies alone is a guest. The region above holds them in its lower band and
+      // forms no candidate.
       rules = new(DefaultConsts, events[index].tag, index);
       rules.run(events[index]);
       guest_count = rules.guests[others[index]];
       merge_count = rules.merges[homes[index]];
-      if (guest_count == 0 || (centrals[index] && merge_count == 0))
-        fail($sformatf("boundary event %0d: %0d guests and %0d merges by the rules", index,
-                       guest_count, merge_count));
+      if ((guest_count > 0) != (event_sides[index] < 0) || (centrals[index] && merge_count == 0))
+        fail($sformatf("boundary event %0d: %0d guests of region %0d and %0d merges by the rules",
+                       index, guest_count, others[index], merge_count));
       guests[others[index]] += guest_count;
       merges[homes[index]] += merge_count;
 

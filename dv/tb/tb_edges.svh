@@ -58,18 +58,19 @@
     return count;
   endfunction
 
-  // a candidate of the other region without an L1 hit whose lowest hit is a home stub and which
-  // holds two or more stubs of the chain, which a guest rule by the innermost stub would admit
+  // a candidate of the other region without an L1 hit that holds a primary copy, so admission
+  // keeps it, and two or more stubs of the chain
   function automatic bit edge_home_copy(gct_model_pkg::slot_out out, edge_chain chain);
     foreach (out.cands[chain.other][index]) begin
       cand_t cand;
       origin_t stubs[$];
-      int unsigned lowest;
+      bit primary;
       cand = out.cands[chain.other][index];
       if (cand.hit[0]) continue;
-      lowest = 0;
-      while (!cand.hit[lowest]) lowest++;
-      if (!cand.stub[lowest].primary) continue;
+      primary = 1'b0;
+      for (int unsigned layer = 0; layer < NumLayers; layer++)
+        if (cand.hit[layer] && cand.stub[layer].primary) primary = 1'b1;
+      if (!primary) continue;
       edge_cand_stubs(cand, stubs);
       if (edge_shared(stubs, chain.stubs) >= 2) return 1'b1;
     end
@@ -281,7 +282,7 @@
       home_copies += edge_home_copy(out, chains[index]);
       edge_check_once(name, index, out, chains[index]);
     end
-    $display("%s: %0d events, each track sent once, %0d with a home candidate of the other region",
+    $display("%s: %0d events, each track sent once, %0d with an admitted candidate of the other region",
              name, events.size(), home_copies);
   endtask
 
@@ -950,7 +951,7 @@
 
   // A track across a region boundary between L1 and L2 without its L1 stub, L2 to L6 in the edge
   // band of the far region and the L1 projection at least 24 phi units inside the owner, so both
-  // regions hold every stub. The owner must form a candidate of three stubs that projects inside.
+  // regions hold every stub. The model must send a track of three of its stubs.
   function automatic edge_chain no_l1_random_event(const_bank_t bank, output tb_event event_item);
     int unsigned band;
     band = bank.edge_band;
@@ -968,7 +969,6 @@
       real tanl;
       longint phi[NumLayers];
       bit kept;
-      bit formed;
 
       // side 1 puts the owner above the boundary, so the track turns to lower phi
       owner = urange(0, NumRegions - 1);
@@ -1003,15 +1003,9 @@
       end
 
       out = preview_event(event_item, bank);
-      formed = 1'b0;
-      foreach (out.cands[owner][index]) begin
-        origin_t stubs[$];
-        edge_cand_stubs(out.cands[owner][index], stubs);
-        if (!out.outside[owner][index] && edge_shared(stubs, chain.stubs) >= 3) formed = 1'b1;
-      end
-      if (formed) return chain;
+      if (edge_sends(out, chain) > 0) return chain;
     end
-    fail("no track without its L1 stub forms a candidate of its owner region");
+    fail("no track without its L1 stub is sent by the model");
     return null;
   endfunction
 

@@ -1262,6 +1262,7 @@ module tb_top;
   `include "tb/tb_probe.svh"
   `include "tb/tb_types.svh"
   `include "tb/tb_edges.svh"
+  `include "tb/tb_bands.svh"
   `include "tb/tb_readback.svh"
   `include "tb/tb_readout.svh"
   `include "tb/tb_displaced.svh"
@@ -1340,6 +1341,13 @@ module tb_top;
       "flood_band_interior": test_flood_band_interior();
       "boundary_no_l1": test_boundary_no_l1();
       "boundary_displaced_l1": test_boundary_displaced_l1();
+      "flood_far_edge": test_flood_far_edge();
+      "flood_band_places": test_flood_band_places();
+      "flood_band_guest": test_flood_band_guest();
+      "boundary_remote_truncation": test_boundary_remote_truncation();
+      "boundary_late_triplet": test_boundary_late_triplet();
+      "boundary_l1_across": test_boundary_l1_across();
+      "boundary_displaced_across": test_boundary_displaced_across();
       "grant_counters": test_grant_counters();
       "fairness": test_fairness();
       "fairness_quick": test_fairness_quick();

@@ -86,20 +86,25 @@
     end
   endfunction
 
-  // the track of the chain, known by the origin of its lowest hit layer
-  function automatic int flood_track(gct_model_pkg::slot_out out, int unsigned region,
-                                     logic [NumLayers-1:0] hit, int unsigned stype);
-    for (int unsigned slot = 0; slot < ThreadsPerLane; slot++) begin
-      fitted_t track;
-      int unsigned lowest;
-      track = out.fitted[region][slot];
-      if (!track.valid || track.hit != hit || track.cid.stype != stype) continue;
-      lowest = 0;
-      while (!hit[lowest]) lowest++;
-      if (track.origin[lowest].link == ChainLink + lowest && track.origin[lowest].cycle == ChainCycle)
-        return int'(slot);
+  function automatic void flood_chain_stubs(output origin_t stubs[$]);
+    stubs = {};
+    for (int unsigned layer = 0; layer < NumLayers; layer++) begin
+      stubs.push_back(edge_origin(ChainLink + layer, ChainCycle));
     end
-    return -1;
+  endfunction
+
+  // tracks of the model's result that hold two or more stubs of the chain
+  function automatic int unsigned flood_sends(gct_model_pkg::slot_out out);
+    origin_t chain[$];
+    int unsigned count;
+    flood_chain_stubs(chain);
+    count = 0;
+    foreach (out.sent[index]) begin
+      origin_t stubs[$];
+      edge_track_stubs(out.sent[index], stubs);
+      if (edge_shared(stubs, chain) >= 2) count++;
+    end
+    return count;
   endfunction
 
   // the candidate of the chain, known by the origin of its lowest hit layer
@@ -119,9 +124,8 @@
     return 1'b0;
   endfunction
 
-  // the stimulus holds when A sends the chain from type 0, and the flood refuses B's copy of its
-  // L1 stub, so that B matches the chain from type 2 on L2 to L6 with a home stub as its lowest,
-  // while B has no such candidate without the flood
+  // The stimulus holds when the model sends the chain in both runs and the flood refuses B's copy
+  // of its L1 stub, so that B matches the chain from type 2 on L2 to L6 only with the flood.
   function automatic bit flood_pair(const_bank_t bank, int unsigned region, int side,
                                     output tb_event quiet, output tb_event flooded);
     int unsigned other;
@@ -146,7 +150,7 @@
 
       quiet_out = preview_event(quiet, bank);
       flooded_out = preview_event(flooded, bank);
-      if (flood_track(flooded_out, region, 6'b111111, 0) < 0) continue;
+      if (flood_sends(quiet_out) == 0 || flood_sends(flooded_out) == 0) continue;
       if (!flood_cand(flooded_out, other, 6'b111110, 2) || flood_cand(quiet_out, other, 6'b111110, 2))
         continue;
       for (int unsigned mem = 0; mem < MemsPerRegion; mem++) begin
@@ -166,6 +170,9 @@
     int sides[4] = '{1, 1, -1, -1};
     const_bank_t bank;
     tb_event events[$];
+    origin_t chain[$];
+    string problems[$];
+    int unsigned first;
 
     bank = all_types_bank();
     types_setup(bank);
@@ -178,36 +185,39 @@
       events.push_back(quiet);
       events.push_back(flooded);
     end
+    first = sb.state.history.size();
     send_all(events);
     corner_wait_outputs(events.size());
 
-    // region A's words are the same with and without the flood of region B
+    // The chain is sent once in both runs. The words of every region but B that hold no two of
+    // its stubs are the same with and without the flood of B.
+    flood_chain_stubs(chain);
     foreach (regions[index]) begin
-      logic [TrackW-1:0] quiet_words[$];
-      logic [TrackW-1:0] flooded_words[$];
+      int unsigned other;
+      other = (regions[index] + NumRegions + sides[index]) % NumRegions;
       for (int unsigned run = 0; run < 2; run++) begin
-        tb_rules_pkg::tb_port_event seen;
-        seen = corner_tracks[2*index+run];
-        for (int unsigned word = 1; word < seen.words.size(); word++) begin
-          track_word_t track;
-          track = seen.words[word];
-          if (track.cid.region != regions[index]) continue;
-          if (run == 0) quiet_words.push_back(seen.words[word]);
-          else flooded_words.push_back(seen.words[word]);
-        end
+        logic [TrackW-1:0] holding[$];
+        string name;
+        name = $sformatf("boundary flood of region %0d, %s", other, run == 0 ? "alone" : "flooded");
+        band_once(name, corner_tracks[2*index+run], sb.state.history[first+2*index+run], chain,
+                  problems, holding);
       end
-      if (quiet_words.size() == 0)
-        fail($sformatf("boundary flood: region %0d sends no track without the flood",
-                       regions[index]));
-      if (flooded_words.size() != quiet_words.size())
-        fail($sformatf("boundary flood: region %0d sends %0d tracks without the flood, %0d with it",
-                       regions[index], quiet_words.size(), flooded_words.size()));
-      foreach (quiet_words[word]) begin
-        if (flooded_words[word] !== quiet_words[word])
-          fail($sformatf("boundary flood: region %0d track %0d is %032h alone, %032h flooded",
-                         regions[index], word, quiet_words[word], flooded_words[word]));
+      for (int unsigned region = 0; region < NumRegions; region++) begin
+        logic [TrackW-1:0] quiet_words[$];
+        logic [TrackW-1:0] flooded_words[$];
+        if (region == other) continue;
+        band_region_rest(corner_tracks[2*index], sb.state.history[first+2*index], region, chain,
+                         quiet_words);
+        band_region_rest(corner_tracks[2*index+1], sb.state.history[first+2*index+1], region, chain,
+                         flooded_words);
+        if (flooded_words != quiet_words)
+          problems.push_back($sformatf(
+              "boundary flood of region %0d: region %0d sends %0d other words alone and %0d flooded",
+              other, region, quiet_words.size(), flooded_words.size()));
       end
     end
+    foreach (problems[index]) $display("%s", problems[index]);
+    if (problems.size() > 0) fail(problems[0]);
   endtask
 
   // saturation
