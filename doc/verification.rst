@@ -1768,10 +1768,10 @@ over the job of its old one:
      - Line now
    * - M24
      - truncation count of a seed type decremented instead of incremented
-     - ``gct_admit_lane.sv`` 542, which adds the refusals of a row
+     - ``gct_admit_lane.sv`` 355, which adds the fit truncations of a row
    * - M25
      - truncation count taken for every seed type but the row's own
-     - ``gct_admit_lane.sv`` 541, the same line and fault as M82
+     - ``gct_admit_lane.sv`` 354, the same line and fault as M82
    * - M26
      - compare loop over the stored tracks runs one past the last
      - ``gct_dup_row.sv`` 91
@@ -1780,13 +1780,13 @@ over the job of its old one:
      - ``gct_dup_row.sv`` 66, since the valid bits moved from ``gct_dup`` into the row
    * - M36
      - layers of the pass type looked up for every other type
-     - ``gct_match_engine.sv`` 374, where the lookup now reads the pass register
+     - ``gct_match_engine.sv`` 358, where the lookup now reads the pass register
    * - M45
      - read valid taken when the request is valid or in range instead of both
-     - ``gct_cand_buf.sv`` 354, which now builds the four read-seed bits of a row, the same line and fault as M67
+     - ``gct_cand_buf.sv`` 352, which now builds the four read-seed bits of a row, the same line and fault as M67
    * - M56
      - last read of the read counter compared one past the end
-     - ``gct_admit.sv`` 107, where the counter now counts rows
+     - ``gct_admit.sv`` 103, where the counter now counts rows
 
 The mutants are deliberate test bugs, applied by ``make mutants`` to a copy of the
 tree and never to the product. Each test that the rows name must first pass

@@ -29,14 +29,15 @@ flow is OpenROAD on ASAP7.
 - Link framing with CRC-32 and event-tag checks, majority alignment, and per-link
   failure that costs only that link's stubs of the event.
 - Router from 24 links to 64 memories with edge-band and z-band copies, four copies
-  per memory and cycle with a memory's primary copies ranked first, a budget of 32
-  per event of which a neighbour's copies take at most 8, and counted truncation by
-  cause.
+  per memory and cycle with a memory's primary copies ranked first and the ports
+  they leave split between the two edge bands, a budget of 32 per event of which
+  each edge band takes at most 4, and counted truncation by cause.
 - Stub memories of four banks in two copies, with every bank on two
   `fakeregfile_32x46` register files in the ASAP7 build.
-- Seeding engines that issue the pairs of two primary copies before every pair
-  with a neighbour's copy, with a pair issue deadline and a fixed-point tracklet
-  pipeline.
+- Seeding engines that pair a region's own stubs and the copies of its upper edge
+  band, issue the pairs of two primary copies first, and meet a pair issue deadline
+  with a fixed-point tracklet pipeline. Triplet engines that confirm a pair of two
+  primary copies on an upper-band copy put that triplet behind all others.
 - 16 match engines behind a weighted deficit round-robin arbiter counted in passes,
   with per-requester quotas, two grants per cycle from ranks computed once per event,
   and grant counters per seed type (0x0F40 + 4 s, 32 bits, saturating) from which
@@ -46,17 +47,18 @@ flow is OpenROAD on ASAP7.
   grants and a grant that its region does not need stays unused.
 - Constants check code 4, which refuses a weight set whose grant shares cannot be
   met under saturation within the 14 grants of one region.
-- Admission that reads one candidate row of four positions per cycle, with guest
-  removal, merging and fit quotas per region and seed type.
+- Admission that reads one candidate row of four positions per cycle, which drops
+  candidates of the neighbour's stubs alone as guests, merges twins and applies the
+  fit quotas per region and seed type.
 - Kalman fitter, 8 lanes of 24-stage update pipelines with 24 thread contexts each,
   residuals predicted on the exact circle through an arcsine series, rounded
   prediction and state update, determinant reciprocal from a table and one Newton
   step.
-- Duplicate removal within each region, one row of comparators per lane. Boundary
-  duplicates are removed by ownership. A track belongs to the region that holds its
-  L1 stub, or its projection into L1 where the candidate has no L1 stub, and the
-  other region's copy is dropped at admission as a guest. A region sends no track
-  without a stub of its own.
+- Duplicate removal within each region and between neighbouring regions, one row of
+  comparators per lane, keeping of two tracks that share two stubs the one with
+  more layers, then the smaller chi-square. A track found on both sides of a region
+  edge is therefore sent once, and a region sends no track without a stub of its
+  own.
 - Output ranking by pT with per-region and global caps.
 - Double-banked constant tables, copied at the units that read them, with swaps at
   event boundaries, saturating counters, and readout records on a second
@@ -90,8 +92,8 @@ the first parts of release 3.0. The `BUILD` register of the prompt build reads
 was the same block with seed types 0 and 1 (`BUILD` 0x00100200).
 
 Release 2.0 contains every seed type of the prompt build, the weighted arbiter with
-its quotas and weight check, duplicate removal within a region with boundary
-duplicates removed by ownership, and the bad-link tests. The efficiency, isolation
+its quotas and weight check, duplicate removal within a region and across
+region edges, and the bad-link tests. The efficiency, isolation
 and fairness targets of this release are measured by `make measure` and
 `make fairness`. The figures of `make measure` in the table below were made at
 commit `a16f740`, where all of them were met at full size. That was before the
