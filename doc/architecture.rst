@@ -731,7 +731,11 @@ the band:
   tracks of the event.
 
 An added candidate of copies alone is a guest, which takes no slot and changes no
-other candidate.
+other candidate. A flood of the lower band forms no pair, and the seeds that a flood
+of the upper band adds follow every seed of two primary copies in the seed buffer
+and, within their seed type, in admission. The copies of one band keep their ports
+and places whatever the other band receives. A flood of one edge band therefore
+changes no track at the region's other edge.
 
 A boundary track with stubs in both regions is admitted in each region that forms
 a candidate of it with a primary copy. Duplicate removal then keeps one of the fits
