@@ -735,7 +735,8 @@ other candidate. A flood of the lower band forms no pair, and the seeds that a f
 of the upper band adds follow every seed of two primary copies in the seed buffer
 and, within their seed type, in admission. The copies of one band keep their ports
 and places whatever the other band receives. A flood of one edge band therefore
-changes no pair, seed or candidate at the region's other edge, and it reaches a track there only through the caps above.
+changes no pair, seed or candidate at the region's other edge, and it reaches a
+track there only through the caps above.
 
 A boundary track with stubs in both regions is admitted in each region that forms
 a candidate of it with a primary copy. Duplicate removal then keeps one of the fits
