@@ -604,6 +604,7 @@ module seed_bench
 
   task automatic build_replay(int n);
     bit taken[NumMemories] = '{default: 1'b0};
+    int claimed = 0;
     for (int s = 0; s < NumSeedTypesMax; s++) begin
       consts[n][s].pair_dphi = 500;
       consts[n][s].pair_dz   = 500;
@@ -625,7 +626,8 @@ module seed_bench
       if (!claim(taken, e)) begin
         continue;
       end
-      replay_class[n][e] = (turn + n) % 3;
+      replay_class[n][e] = (claimed + n) % 3;
+      claimed++;
       case (replay_class[n][e])
         0: uppers = 0;
         1: uppers = 1;
