@@ -514,7 +514,7 @@ results".
    * - ``const_check``
      - 34 swap requests with the run bit clear, each rule of the constants check at and one over its limit (fit quotas summing to 12 and 13, ``NumRegions * sum(weight)`` of 112, 120 and 128, a zero weight of seed type 0 and of 7, caps summing to 64, 65 and 127), the weight rule of code 4 at its bounds on weight sets it accepts (4, 4 and six 1, 4, 3, 2 and five 1, 3, 3, 2, 2 and four 1, six 2 and two 1) and refuses (3 beside seven 1, 4, 2, 2 and five 1, 4, 2 and six 1, 5, 2 and six 1), 3, 2, 2, 2 and four 1 among the accepted sets, quotas and weights of seed types that are not built, and the lowest code of several failing rules, with the bank, pending bit, code, ``SWAP``, interrupt status and ``irq_o`` after each request. The bench's and the model's constants checks must give the planned code before each request
    * - ``limits``
-     - Two events at and one over the port limit (four copies for one memory in a cycle, edge copies among them, and z-band stubs that copy to both halves), the budget of 32, the pair issue deadline (47 and 48 pairs) and the seed buffer (16 and 17 seeds), then two events at and one over a fit quota, a region cap and a match quota of 5 set in bank 1 before the run, with fit quotas of 6 for seed types 0 and 1 and 0 for the others. The model's counts must show each event at its limit
+     - Two events at and one over the port limit (four copies for one memory in a cycle, a copy of each neighbour's edge band among them, and z-band stubs that copy to both halves), the budget of 32, the pair issue deadline (47 and 48 pairs) and the seed buffer (16 and 17 seeds), then two events at and one over a fit quota, a region cap and a match quota of 5 set in bank 1 before the run, with fit quotas of 6 for seed types 0 and 1 and 0 for the others. The model's counts must show each event at its limit
    * - ``stream_patterns``
      - Track and readout TREADY low in every other cycle under events of 40 chains, low in cycle 1024 of every slot, low for 30 of every 73 cycles, and held low for 20 slots before a slow drain, with page drops of events that carry region-cap drops
    * - ``irq_run``

@@ -579,12 +579,13 @@
     extra = over ? 1 : 0;
     event_item = new(random_tag());
 
-    // four copies for the L3 memory of region 4 in cycle 10, two of them edge copies from region 5
+    // four copies for the L3 memory of region 4 in cycle 10, one from each neighbour's edge band,
+    // so each band takes one of the two ports that the primary copies leave
     for (int unsigned link = 0; link < PortLimit + extra; link++) begin
       int local_phi;
       int unsigned region;
-      region = link % 2 == 1 ? 5 : 4;
-      local_phi = link % 2 == 1 ? 100 + 50 * link : 8000 + 50 * link;
+      region = link == 1 ? 5 : link == 3 ? 3 : 4;
+      local_phi = link == 1 ? 150 : link == 3 ? RegionSpan - 250 : 8000 + 50 * link;
       probe_add(event_item, link, 10, probe_stub(2, region, local_phi, 300 * link));
     end
 
