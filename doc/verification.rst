@@ -700,7 +700,7 @@ respond, at the cycle the specification gives. ``make unit-<name>`` runs one tes
      - 500 link frames with every failure cause, vote in every cycle, replay contents. Pulses at 24, 1 and 2 links
    * - Stub router
      - ``router``
-     - 40 events, every write, count and truncation report against a closed-form router that stores copies in (arrival cycle, primary first, link) order under the limits of 4 per cycle, 32 per event and 8 secondary copies per event. Three directed events give secondary copies on low links with primary copies on high links of one memory in one cycle, twelve secondary copies into one memory followed by primary ones, and a mix in which the secondary limit and then the budget of 32 refuse copies
+     - 40 events, every write, count and truncation report against a closed-form router that stores copies in (arrival cycle, class, link) order under the limits of 4 per cycle with the band shares of the ports left by the primary copies, 32 per event and 4 copies of each edge band per event. Directed events give secondary copies on low links with primary copies on high links of one memory in one cycle, twelve secondary copies into one memory followed by primary ones, a mix in which the band limit and then the budget of 32 refuse copies, a flood of the upper band in cycles 0 to 2 followed by a lower-band copy that must be stored, the reverse, and one cycle of 1 primary, 3 lower-band and 3 upper-band copies that stores 1, 2 and 1
    * - Stub memories
      - ``stubmem``, ``stubmem_n1``, ``stubmem_n2``, ``stubmem_macro``
      - Pulses at 64, 1 and 2 memories through both streams, and at 2 memories with the banks on the models of the ASAP7 register files
@@ -2257,12 +2257,16 @@ assumed.
 
 The router proof follows one copy per event, picked freely by the solver by link,
 arrival cycle and memory. The copy must be written at the address given by its
-rank, primary copies first, with the stored fields of the routing rules, or be
-refused. Per memory and event, the written copies plus the port and budget
-truncation counts must equal the copies the rules select, each count must match
-its closed form, and at most 8 secondary copies may be stored. The covers
-``secondary_refused`` and ``follow_secondary_refused`` reach a copy refused as
-budget truncation while the memory has room. The addresses of an event must be
+rank, primary copies first and then the lower and the upper edge band, with the
+stored fields of the routing rules, or be refused. Per memory and event, the
+written copies plus the port and budget truncation counts must equal the copies
+the rules select, each count must match its closed form, and at most 4 copies of
+each band may be stored. The covers ``band_refused`` and ``follow_band_refused``
+reach a copy refused as budget truncation while the memory has room, and
+``follow_lower_past_upper`` and ``follow_upper_past_lower`` reach a copy of one
+band stored after the other band of its memory reached its limit. At two links
+no memory receives more than two copies in a cycle, so the proof reaches no port
+truncation, which ``unit-router`` covers. The addresses of an event must be
 written once each, in order from 0. Writes and counts must carry the page of
 their own event, and the counts must be out before the seeding window of the
 event opens.
