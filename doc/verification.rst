@@ -2720,9 +2720,9 @@ and does not fail ``make test`` (section "Regression runs").
    * - Issue
      - Reason or status
    * - The displaced build misses its efficiency and fit accuracy targets
-     - On the four quick events of seed 1 at commit ``f08bfa7`` the chip, equal to the reference model in the bench steps, finds 84.38 % of the tracks in acceptance (81.25 % at commit ``92f24ac``) against the 90 % target and gives RMS ratios of 1.239, 1.206 and 1.174 for ``rinv``, ``phi0`` and ``d0`` against 1.05, mostly on tracks of pair seeds (section "Displaced build"). Only the measure steps ``dmeas-efficiency.measure`` and ``dmeas-fit.measure`` are listed in ``dv/known_failures.txt``. The full-size runs were not made
+     - On the four quick events of seed 1 at commit ``f08bfa7`` the chip, equal to the reference model in the bench steps, finds 84.38 % of the tracks in acceptance (81.25 % at commit ``92f24ac``) against the 90 % target and gives RMS ratios of 1.239, 1.206 and 1.174 for ``rinv``, ``phi0`` and ``d0`` against 1.05, mostly on tracks of pair seeds (section "Displaced build"). Only the measure steps ``dmeas-efficiency.measure`` and ``dmeas-fit.measure`` are listed in ``dv/known_failures.txt``. The full-size runs were not made. On the reference model at full size the displaced build finds 85.56 % (6,782 of 7,927 tracks in acceptance), 12 tracks fewer than the 85.71 % measured on the same events at commit ``3fb2459`` and above the 85.54 % that followed it. Because a lower-band copy forms no pair, a pair across a region edge is formed in the region below only where its upper stub lies in the lower edge band of its own region, which the default ``pair_dphi`` of seed types 2 to 10 does not ensure. The same model with lower-band pairs allowed finds 86.16 %, but the two edge bands of a region would then share its visit order and seed buffer, which a flood of one band must not reach
    * - Prompt-build record proofs not passing at the head
-     - ``dv/eqy/records/run.sh a16f740`` fails its formatter proof at commit ``f339bdf``, because spy capture added ports to the formatter after the gold commit, and the Kalman lane proof had not ended there (section "Unit tests"). The other five record proofs pass there. The two admission rules and the refusal input change admission after ``f339bdf``, so the proofs of the admission lane, admission and ``gct_dupr`` against ``a16f740`` cannot pass at the head and were not run
+     - ``dv/eqy/records/run.sh a16f740`` fails its formatter proof at commit ``f339bdf``, because spy capture added ports to the formatter after the gold commit, and the Kalman lane proof had not ended there (section "Unit tests"). The other five record proofs pass there. Admission and duplicate removal follow other rules after ``f339bdf`` (guests by primary copies alone, removal across neighbouring regions), so the proofs of the admission lane, admission, duplicate removal and ``gct_dupr`` against ``a16f740`` cannot pass at the head and were not run
    * - ``make seeds`` not run at eight seed types
      - The top-level tests run on seed 1 in ``make test`` and on seeds 1 to 10 in ``make seeds``, which was not run at eight seed types
    * - ``make ci`` misses its time target on two cores
@@ -2771,10 +2771,6 @@ and does not fail ``make test`` (section "Regression runs").
      - The router, stub memory and unpacker benches use their own generator, so their seeds change only the random initial values
    * - A flood of a region's edge band can add a track of the band's stubs to the neighbouring region
      - A flood of a region's upper edge band leaves the region above it every pair of two primary copies, its triplets and its seed buffer positions, and it truncates none of that region's own stubs while the region holds at most 24 per memory (architecture manual, section "Edge bands"). The copies of the band's stubs are still the neighbour's data, so a track of the neighbour whose match windows reach into the band, or one that the band's stubs form with the neighbour's own stubs, can change or be added. ``flood_edge_band`` passes on seeds 1 to 10 in the prompt build and on 9 of the 10 seeds in the displaced build (``make tb-flood_edge_band SEED=<n>``, with ``TB_BUILD=displaced``, commit ``a8347a6``). On seed 3 of the displaced build one of the 12 events gives region 5 a third track, of seed type 8 and index 3, made of four copies of the flooded band of region 4 in L3 to L6 and one L2 stub of region 5 itself. Its L1 position lies in region 5, which therefore owns it, and the chip equals the model. The run is not listed in ``dv/known_failures.txt``, because CI runs seed 1 only
-   * - A boundary track can still be decided differently by the two regions
-     - The two regions decide a boundary track alike when both hold every stub of it and form the same candidates (interface specification, section "Duplicate removal"). The track can still be sent twice or lost when a stub lies outside the other region's edge band or the router refused its copy, when one region truncates a seed or candidate of it that the other keeps, when two candidates of the same seed type with L1 positions of the same rank fall on opposite sides of the edge, or when the guest that rule 2 needs comes after 8 other guests of rank 1 or 2 of its region. ``boundary_no_l1`` and ``boundary_displaced_l1``, whose stubs lie in both edge bands, pass on seeds 1 to 10 in the builds that run them (commit ``a8347a6``). The other cases have no test of their own
-   * - The refusal bit acts on the whole region
-     - A router refusal for any memory of a region makes guests of every candidate of that region without an L1 hit and without a primary stub, in the event. A flood of the upper edge band of region A whose copies the router refuses in region A + 1 therefore sets the bit of A + 1, which then drops its tracks of the stubs of A + 2 alone in that event. No test floods one edge of a region and checks a boundary track at its other edge
    * - ``isolation`` of the displaced build stops on its starting condition
      - The test asks that the arbiter state before the probe after the flood differ from that before the probe after the quiet event, so that the probe meets another grant order. With the grants divided between the regions, the model gives every region the same pointer and credit at both probes in the displaced build on seed 1, and the test fails before its comparison. It passes in the prompt build. The stimulus was not changed in time, and ``dtb-isolation`` is listed in ``dv/known_failures.txt``
    * - ``make spy-full-long`` fails its stimulus check
