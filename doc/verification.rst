@@ -880,30 +880,18 @@ that have no eight-type counterpart are given in a table of their own.
      - 98.52 % ± 0.14 % (7,848 of 7,966 tracks in acceptance). The chip's track log of the same 1,000 events equals the model's byte for byte
      - The same events
      - ``make meas-efficiency MEAS_ON=model MEAS_SIZE=full``, commit ``a16f740``
-   * - Efficiency and boundary tracks, reference model alone, grants divided between the regions and guest rule by the position in L1
-     - 98.52 % ± 0.14 % (7,848 of 7,966 tracks in acceptance), met, and 0 of 7,966 boundary tracks sent by two regions. The chip was not run on these events at this commit
+   * - Efficiency and tracks sent by two regions, reference model alone, router band classes, pairs from primary and upper-band copies, late triplets, guests without a primary copy and duplicate removal across neighbouring regions
+     - 98.41 % ± 0.14 % (7,839 of 7,966 tracks in acceptance), met, and none of the 7,851 generated tracks that are sent is sent by two regions. The chip was not run on these events at this commit
      - The 1,000 efficiency events
-     - ``make meas-efficiency MEAS_ON=model MEAS_SIZE=full``, commit ``64705fb``
-   * - Efficiency and boundary tracks, reference model alone, primary copies ranked first, at most 8 secondary copies per memory and event, secondary inner stubs fetched after the primary ones and candidates without a primary stub taken as guests
-     - 98.51 % ± 0.14 % (7,847 of 7,966 tracks in acceptance), met, and 0 of 7,966 boundary tracks sent by two regions. The chip was not run on these events at this commit
-     - The 1,000 efficiency events
-     - ``make meas-efficiency MEAS_ON=model MEAS_SIZE=full``, commit ``3fb2459``
-   * - Efficiency and boundary tracks of the displaced build, reference model alone, the same rules
-     - 85.71 % ± 0.39 % (6,794 of 7,927 tracks in acceptance), missed (target 90 %), and 2 of 7,927 boundary tracks sent by two regions. Before the three rules above the same run gave 85.88 % (6,808) and the same 2 tracks sent twice
+     - ``make meas-efficiency MEAS_ON=model MEAS_SIZE=full``, commit ``354c90c``
+   * - Efficiency and tracks sent by two regions of the displaced build, reference model alone, the same rules
+     - 85.56 % ± 0.39 % (6,782 of 7,927 tracks in acceptance), missed (target 90 %), and none of the 6,844 generated tracks that are sent is sent by two regions. The same events gave 85.71 % (6,794) at commit ``3fb2459`` and 85.54 % (6,781) at commit ``c96c0c0`` (section "Known issues")
      - The 1,000 efficiency events of the displaced build
-     - ``make meas-efficiency MEAS_ON=model MEAS_SIZE=full MEAS_BUILD=displaced``, commit ``3fb2459``
-   * - Efficiency and boundary tracks, reference model alone, seeding engines in three visit groups, primary third copies and the two admission rules
-     - 98.51 % ± 0.14 % (7,847 of 7,966 tracks in acceptance), met, and 0 of 7,966 boundary tracks sent by two regions. The chip was not run on these events at this commit
-     - The 1,000 efficiency events
-     - ``make meas-efficiency MEAS_ON=model MEAS_SIZE=full``, commit ``c96c0c0``
-   * - Efficiency and boundary tracks of the displaced build, reference model alone, the same rules
-     - 85.54 % ± 0.39 % (6,781 of 7,927 tracks in acceptance), missed (target 90 %), and 0 of 7,927 boundary tracks sent by two regions
-     - The 1,000 efficiency events of the displaced build
-     - ``make meas-efficiency MEAS_ON=model MEAS_SIZE=full MEAS_BUILD=displaced``, commit ``c96c0c0``
+     - ``make meas-efficiency MEAS_ON=model MEAS_SIZE=full MEAS_BUILD=displaced``, commit ``354c90c``
    * - Boundary and edge-band tests on ten seeds
-     - 169 of 170 runs passed. ``flood_edge_band`` of the displaced build fails on seed 3 (section "Known issues")
-     - ``flood_edge_band``, ``flood_band_interior``, ``flood_band_own_stubs``, ``boundary_no_l1``, ``boundary_pileup``, ``boundary_port_truncation`` and ``boundary_outside_band`` of both builds, ``corner_boundary`` of the prompt build, ``boundary_displaced_l1`` and ``boundary_displaced_pair`` of the displaced build, seeds 1 to 10
-     - ``make tb-<test> SEED=<n>``, with ``TB_BUILD=displaced``, commit ``a8347a6``
+     - 300 of 300 runs passed
+     - ``flood_edge_band``, ``flood_band_interior``, ``flood_band_own_stubs``, ``flood_far_edge``, ``flood_band_places``, ``flood_band_guest``, ``boundary_no_l1``, ``boundary_pileup``, ``boundary_port_truncation``, ``boundary_outside_band``, ``boundary_remote_truncation`` and ``boundary_l1_across`` of both builds, ``corner_boundary`` and ``flood_boundary`` of the prompt build, ``boundary_late_triplet``, ``boundary_displaced_across``, ``boundary_displaced_l1`` and ``boundary_displaced_pair`` of the displaced build, seeds 1 to 10
+     - ``make tb-<test> SEED=<n>``, with ``TB_BUILD=displaced``, commit ``b175a1f``
    * - Boundary tracks sent by two regions
      - 0 of 7,966 tracks in acceptance. No target
      - The 1,000 efficiency events
@@ -1302,10 +1290,13 @@ two-type build and were not run on the eight-type RTL. The link unpacker is
 unchanged since that commit, but the package constants that it imports have
 changed. The arbiter at two seed types was left out for lack of machine time.
 The router rows were measured at commit ``f7626c1`` in the same way, and the
-router's timing at commit ``a16f740`` is not known. The rows of commit ``91671c3``
-hold the seeding engines with three visit groups and admission with its two rules.
-The triplet engine's worst path starts at its radius input, and its slack between
-registers is 609.3 ps.
+router's timing at commit ``a16f740`` is not known. The row of seeding at commit ``91671c3`` was not
+run again after the seeding engines took their band rules. The rows of commits
+``db96523``, ``102cf8e``, ``dcf3823`` and ``37b3bb4`` hold the band rules of the
+router and the seeding engines, admission by primary copies and duplicate removal
+across neighbouring regions. The worst paths of the seeding and triplet engines
+start at inputs whose logic those rules left as it was (``cuts_i`` and
+``d0_gain``), and their slacks between registers are 628.2 ps and 575.6 ps.
 
 .. csv-table:: Units alone at the slow corner
    :header-rows: 1
@@ -1320,17 +1311,18 @@ registers is 609.3 ps.
    Match arbiter (``gct_match_arb``) | ``NumTypes`` = 2 (16 requesters) | 22,505 | 1,895 | 0 | 2,793 | 656 | ``make -C syn timing-gct_match_arb`` | ``b2f4540``
    Match arbiter (``gct_match_arb``) | ``NumTypes`` = 8 (64 requesters) | 104,146 | 7,888 | 0 | 12,751 | 579.5 | ``make -C syn timing-gct_match_arb_t8`` | ``a16f740``
    Match arbiter (``gct_match_arb``) | ``NumTypes`` = 11 (88 requesters) | 143,338 | 10,809 | 0 | 17,560 | 630.5 | ``make -C syn timing-gct_match_arb_t11`` | ``a16f740``
-   Admission and duplicate removal (``gct_dupr``) | Full size | 790,933 | 97,942 | 0 | 104,698 | 1,018.9 | ``make -C syn timing-gct_dupr`` | ``91671c3``
-   Admission lane (``gct_admit_lane``) | Full size | 94,662 | 10,900 | 0 | 12,063 | 905.1 | ``make -C syn timing-gct_admit_lane`` | ``36d27e8``
+   Admission and duplicate removal (``gct_dupr``) | Full size | 715,569 | 92,833 | 0 | 93,944 | 996.9 | ``make -C syn timing-gct_dupr`` | ``37b3bb4``
+   Duplicate removal (``gct_dup``) | ``NumRegions`` = 2 | 15,082 | 2,915 | 0 | 2,310 | 1,064.8 | ``make -C syn timing UNIT=gct_dup UNIT_PARAMS="NumRegions 2"`` | ``37b3bb4``
+   Admission lane (``gct_admit_lane``) | Full size | 83,492 | 10,110 | 0 | 10,636 | 824.7 | ``make -C syn timing-gct_admit_lane`` | ``dcf3823``
    Admission lane (``gct_admit_lane``) | ``NumTypes`` = 11 | 78,630 | 10,161 | 0 | 10,543 | 808.1 | ``make -C syn timing UNIT=gct_admit_lane PARAMS="-G NumTypes=11"`` | ``14e6330``
    Control and constants (``gct_ctrl``) | Full size | 26,325 | 4,327 | 2 | 10,448 | 111.3 | ``make -C syn timing-gct_ctrl`` | ``8c698bd``
    Monitor and readout (``gct_monitor``) | Full size | 144,327 | 17,959 | 0 | 19,066 | 787.5 | ``make -C syn timing-gct_monitor`` | ``a16f740``
    Kalman fitter (``gct_kf``) | ``NumLanes`` = 1 | 252,530 | 24,190 | 20 | 38,793 | 439.0 | ``make -C syn timing-gct_kf`` | ``a16f740``
    Output formatter (``gct_format``) | Full size | 207,681 | 35,506 | 18 | 33,210 | 869.0 | ``make -C syn timing-gct_format`` | ``a16f740``
-   Router memory slice (``gct_router_mem``) | One memory | 14,774 | 597 | 0 | 1,472 | 604.7 | ``make -C syn timing UNIT=gct_router_mem`` | ``f7626c1``
+   Router memory slice (``gct_router_mem``) | One memory | 15,720 | 640 | 0 | 1,582 | 760.1 | ``make -C syn timing UNIT=gct_router_mem`` | ``db96523``
    Stub router (``gct_router``) | Full size | 802,698 | 42,478 | 0 | 83,048 | 908.3 | ``make -C syn timing-gct_router`` | ``f7626c1``
-   Seeding engine (``gct_seed_engine``) | ``SeedType`` 0 | 55,588 | 5,629 | 1 | 7,269 | 539.6 | ``make -C syn timing UNIT=gct_seed_engine`` | ``91671c3``
-   Triplet engine (``gct_seed_triplet``) | ``SeedType`` 8 | 92,665 | 9,638 | 1 | 12,308 | 163.0 | ``make -C syn timing UNIT=gct_seed_triplet`` | ``91671c3``
+   Seeding engine (``gct_seed_engine``) | ``SeedType`` 0 | 52,416 | 5,462 | 1 | 6,854 | 487.0 | ``make -C syn timing UNIT=gct_seed_engine`` | ``102cf8e``
+   Triplet engine (``gct_seed_triplet``) | ``SeedType`` 8 | 91,513 | 9,942 | 1 | 12,240 | 126.8 | ``make -C syn timing UNIT=gct_seed_triplet`` | ``102cf8e``
 
 .. csv-table:: Worst path of each run at commit ``a16f740``
    :header-rows: 1

@@ -114,7 +114,10 @@ top-level tests. These parts of release 3.0 are open:
   ratios of 1.239, 1.206 and 1.174 for `rinv`, `phi0` and `d0` against the
   double-precision fit (target 1.05). The constants or the arithmetic of the
   displaced build must change before the targets can be met, and the full-size
-  runs of `make measure MEAS_BUILD=displaced` were not made.
+  runs of `make measure MEAS_BUILD=displaced` were not made. On the reference model
+  at full size the displaced build finds 85.56 % of the tracks in acceptance, 12
+  tracks fewer than the 85.71 % of commit `3fb2459` on the same events, because a
+  lower-band copy forms no pair (verification report, section "Known issues").
 - Flooding isolation and fairness at eleven seed types run only in their quick
   forms.
 - The triplet engine and four of the five stages of the five-parameter Kalman lane
@@ -125,25 +128,15 @@ These items of release 2.0 are open:
 - The arbiter is proved at one region of two requesters and at two regions of two
   requesters each, not at full size.
 - No unit with table copies has been laid out.
-- At eight seed types one stub memory, duplicate removal at one region, one match
+- At eight seed types one stub memory, duplicate removal at two regions, one match
   lane, one seeding engine and the link unpacker at two links are laid out without
   violations against the fast-corner minimum port delays. The formatter layout failed twice, once out of
   memory in detailed routing and once in detailed placement.
-- A flood of a region's edge band leaves the neighbour's pairs of two primary
-  copies, their seed buffer positions and the neighbour's own stubs as they are,
-  but the band's stubs are still the neighbour's data: a track of the neighbour
-  whose match windows reach into the band, or one that the band's stubs form with
-  the neighbour's own stubs, can change or be added (architecture manual, section
-  "Edge bands"). `flood_edge_band` passes on seeds 1 to 10 in the prompt build and
-  on 9 of 10 in the displaced build, where on seed 3 the band's copies and one own
-  L2 stub give the neighbour an added triplet track in one of 12 events.
-- A boundary track can still be sent twice or lost when one region lacks a stub or
-  a candidate of it that the other holds (a stub outside the other region's edge
-  band, a refused copy, a truncated seed or candidate), when two candidates of one
-  seed type and rank fall on opposite sides of the edge, or when the guest that
-  decides it comes after 8 other guests (interface specification, section
-  "Duplicate removal"). A router refusal anywhere in a region also drops that
-  region's tracks of a neighbour's stubs alone at both of its edges in the event.
+- A flood of a region's edge band changes no pair, seed or candidate of the
+  neighbour away from that band, but the tracks that the band's copies add to the
+  neighbour take places under its region cap and the 64 tracks of the event
+  (architecture manual, section "Edge bands").
+
 - The default constants give match and fit quotas to seed types 0 to 3 only, so
   the efficiency and isolation figures come from those four types, and the floods
   of seed types 4 to 7 ask the arbiter for nothing.
@@ -243,12 +236,9 @@ keeps them marked as figures of the two-type build.
 | Bad-link isolation, the same nine tests with 200 events, commit `a16f740` | 9 of 9 passed on seed 1, every word and counter equal with the link's error bit masked | `make bad-link-long` |
 | Efficiency, 60 % pile-up (target 98 %), 1,000 events, commit `a16f740` | 98.52 % ± 0.14 % (7,848 of 7,966 tracks in acceptance), met | `make meas-efficiency MEAS_SIZE=full` |
 | Boundary tracks sent by two regions, commit `a16f740`, guest rule by the innermost stub | 0 of 7,966 in the efficiency events, 0 of 3,147 in 200 events with a track across every region edge. That rule sends the tracks of `boundary_pileup`, `boundary_port_truncation` and `boundary_outside_band` twice | `meas-efficiency`, `meas-iso-base` with `measure.py duplicates` |
-| Efficiency and boundary tracks sent by two regions on the reference model alone, grants divided between the regions and guest rule by the position in L1, 1,000 events, commit `64705fb` | 98.52 % ± 0.14 % (7,848 of 7,966 tracks in acceptance), met, and 0 of 7,966 boundary tracks sent by two regions | `make meas-efficiency MEAS_ON=model MEAS_SIZE=full` |
-| Efficiency and boundary tracks sent by two regions on the reference model alone, primary copies ranked first, at most 8 secondary copies per memory and event secondary inner stubs fetched last and candidates without a primary stub taken as guests, 1,000 events, commit `3fb2459` | 98.51 % ± 0.14 % (7,847 of 7,966 tracks in acceptance), met, and 0 of 7,966 boundary tracks sent by two regions | `make meas-efficiency MEAS_ON=model MEAS_SIZE=full` |
-| Efficiency and boundary tracks sent by two regions of the displaced build on the reference model alone, the same rules, 1,000 events, commit `3fb2459` | 85.71 % ± 0.39 % (6,794 of 7,927 tracks in acceptance), missed (target 90 %), and 2 of 7,927 boundary tracks sent by two regions | `make meas-efficiency MEAS_ON=model MEAS_SIZE=full MEAS_BUILD=displaced` |
-| Efficiency and boundary tracks sent by two regions on the reference model alone, seeding engines in three visit groups, primary third copies and the two admission rules, 1,000 events, commit `c96c0c0` | 98.51 % ± 0.14 % (7,847 of 7,966 tracks in acceptance), met, and 0 of 7,966 boundary tracks sent by two regions | `make meas-efficiency MEAS_ON=model MEAS_SIZE=full` |
-| The same for the displaced build, commit `c96c0c0` | 85.54 % ± 0.39 % (6,781 of 7,927 tracks in acceptance), missed (target 90 %), and 0 of 7,927 boundary tracks sent by two regions | `make meas-efficiency MEAS_ON=model MEAS_SIZE=full MEAS_BUILD=displaced` |
-| Boundary and edge-band tests on seeds 1 to 10, commit `a8347a6` | 169 of 170 runs passed: `flood_edge_band`, `flood_band_interior`, `flood_band_own_stubs`, `boundary_no_l1`, `boundary_pileup`, `boundary_port_truncation`, `boundary_outside_band` in both builds, `corner_boundary` in the prompt build, `boundary_displaced_l1` and `boundary_displaced_pair` in the displaced build. `flood_edge_band` of the displaced build fails on seed 3 (section "Release") | `make tb-<test> SEED=<n>`, with `TB_BUILD=displaced` |
+| Efficiency and tracks sent by two regions on the reference model alone, router band classes, pairs from primary and upper-band copies, late triplets, guests without a primary copy and duplicate removal across neighbouring regions, 1,000 events, commit `354c90c` | 98.41 % ± 0.14 % (7,839 of 7,966 tracks in acceptance), met, and 0 of the 7,851 generated tracks sent, sent by two regions | `make meas-efficiency MEAS_ON=model MEAS_SIZE=full` |
+| The same for the displaced build, commit `354c90c` | 85.56 % ± 0.39 % (6,782 of 7,927 tracks in acceptance), missed (target 90 %, and 85.71 % on the same events at commit `3fb2459`), and 0 of 6,844 sent by two regions | `make meas-efficiency MEAS_ON=model MEAS_SIZE=full MEAS_BUILD=displaced` |
+| Boundary and edge-band tests on seeds 1 to 10, commit `b175a1f` | 300 of 300 runs passed: `flood_edge_band`, `flood_band_interior`, `flood_band_own_stubs`, `flood_far_edge`, `flood_band_places`, `flood_band_guest`, `boundary_no_l1`, `boundary_pileup`, `boundary_port_truncation`, `boundary_outside_band`, `boundary_remote_truncation` and `boundary_l1_across` in both builds, `corner_boundary` and `flood_boundary` in the prompt build, and `boundary_late_triplet`, `boundary_displaced_across`, `boundary_displaced_l1` and `boundary_displaced_pair` in the displaced build | `make tb-<test> SEED=<n>`, with `TB_BUILD=displaced` |
 | Fit accuracy, RMS against truth of the chip over that of a double-precision fit (target 1.05), 500 events, commit `a16f740` | 1.012 for `rinv`, 1.015 for `phi0`, 1.000 for `tanl` and `z0` (3,983 tracks), met | `make meas-fit MEAS_SIZE=full` |
 | Isolation, each region flooded in turn at four times its budget with stubs that select only its own memories, 200 events each, commit `a16f740` | No track word of another region changed in any of the eight floods, met | `make meas-isolation MEAS_SIZE=full` |
 | Isolation, each seed type of region 5 flooded in turn at four times its quota, 200 events each, commit `a16f740` | No track word of another region changed in any of the eight floods, met | `make meas-isolation MEAS_SIZE=full` |
@@ -259,11 +249,11 @@ keeps them marked as figures of the two-type build.
 | Timing at 450 MHz, ASAP7 slow corner, before placement, commit `a16f740` | Every unit timed meets it, with worst slack 111.3 ps for control (commit `8c698bd`, after its APB response decode was registered), 401.6 ps for the candidate buffer, 419.5 ps for the match unit with one engine, 439.0 ps for the Kalman lane, 783.5 ps and 723.8 ps for the arbiter at 64 and 88 requesters (commit `7b75323`, grants divided between the regions), 787.5 ps for the monitor, 869.0 ps for the formatter and 1,287.4 ps for one stub memory | `make -C syn timing-<unit>` |
 | Timing of spy capture, the monitor with it and the readout unit, commit `dc907c7` | 429.2 ps, 483.9 ps and 539.6 ps of slack at 450 MHz | `make -C syn timing UNIT=<module>` |
 | Timing of the router at 450 MHz, ASAP7 slow corner, before placement, commit `f7626c1` | 908.3 ps of slack at full size and 604.7 ps for the slice of one memory (`gct_router_mem`), met | `make -C syn timing-gct_router`, `make -C syn timing UNIT=gct_router_mem` |
-| Timing at 450 MHz, ASAP7 slow corner, before placement, of the units that the visit groups and admission rules change, commit `91671c3` | Met, with worst slack 539.6 ps for one seeding engine, 163.0 ps for one triplet engine (from its radius input), 548.6 ps for seeding (one region, eight seed types) and 1,018.9 ps for admission with duplicate removal, and 905.1 ps for one admission lane with the seed-type order of its rule 2 (commit `36d27e8`) | `make -C syn timing UNIT=gct_seed_engine`, `UNIT=gct_seed_triplet`, `make -C syn timing-gct_seed`, `timing-gct_dupr`, `timing-gct_admit_lane` |
+| Timing at 450 MHz, ASAP7 slow corner, before placement, of the units that the edge-band rules change | Met, with worst slack 760.1 ps for the router slice of one memory (commit `db96523`), 487.0 ps for one seeding engine and 126.8 ps for one triplet engine (commit `102cf8e`, both on input paths that did not change), 824.7 ps for one admission lane (commit `dcf3823`), 1,064.8 ps for duplicate removal at two regions and 996.9 ps for admission with duplicate removal at eight regions (commit `37b3bb4`). Seeding at one region was last timed at commit `91671c3` (548.6 ps) | `make -C syn timing UNIT=gct_router_mem`, `UNIT=gct_seed_engine`, `UNIT=gct_seed_triplet`, `UNIT=gct_admit_lane`, `UNIT=gct_dup UNIT_PARAMS="NumRegions 2"`, `make -C syn timing-gct_dupr`, `timing-gct_seed` |
 | Whole design at full size | Not measured at this release. No run at eight seed types has mapped every class in the machine time available | `make synth` |
 | Register files and RAM macros of the ASAP7 build, commit `a16f740` | 1,564: 1,024 32x46 in the stub memory banks, 506 64x64 (the candidate buffers and one gap reciprocal table per seeding engine), 32 128x64 (four fit reciprocal tables per Kalman lane) and two 2048x39 RAMs for table read-back | `make -C syn macros` |
 | Layout of one stub memory with its 16 register files at 450 MHz, both corners, commit `f4be64d` | 3,339 cells, 1,913 µm² at 23 % utilization, worst setup slack 988.0 ps at WC, worst hold slack 7.5 ps at BC, no DRC or antenna violations | `make -C syn pnr UNIT=gct_stubmem NUM_CORES=2` |
-| Layout of duplicate removal at one region, both corners, commit `f4be64d` | 6,491 cells, 1,057 µm² at 47 % utilization, worst setup slack 1,178.6 ps at WC, worst hold slack 15.4 ps at BC, no DRC or antenna violations | `make -C syn pnr UNIT=gct_dup UNIT_PARAMS="NumRegions 1" NUM_CORES=2` |
+| Layout of duplicate removal at two regions, both corners, commit `70a857d` | 14,735 cells, 2,373 µm² at 47 % utilization, worst setup slack 935.5 ps at WC, worst hold slack 10.5 ps at BC, no DRC or antenna violations | `make -C syn pnr UNIT=gct_dup NUM_CORES=2` |
 | Layout of the link unpacker at two links, both corners, commit `f4be64d` | 11,808 cells, 3,094 µm² at 49 % utilization, worst setup slack 574.5 ps at WC, worst hold slack 3.2 ps at BC, no DRC or antenna violations | `make -C syn pnr UNIT=gct_unpack NUM_CORES=2` |
 | Layout of the five-parameter slope stage of the displaced build, both corners, commit `3856fc3` | 9,277 cells and 4 register files, 2,299 µm² at 47 % utilization, worst setup slack 470.3 ps at WC, worst hold slack 6.1 ps at BC, no DRC or antenna violations | `make -C syn pnr UNIT=gct_kf_slope INPUT_MAX_SHARE=0.10 SYNTH_MEMORY_MAX_BITS=8192 NUM_CORES=2` |
 | Layout of one match lane (`gct_match_lane`, a sub-module of the match engine), both corners, commit `fdbb610` | 5,818 cells, 668 µm² at 48 % utilization, worst setup slack 943.2 ps at WC, worst hold slack 10.6 ps at BC, no DRC or antenna violations | `make -C syn pnr UNIT=gct_match_lane NUM_CORES=2` |
