@@ -130,17 +130,22 @@ RTL was fixed.
      - The spy follows the page of the kept event until it holds the header and as many track words as the readout record counts. The spy bench writes the last words of an event as late as cycle 104 of its window, as the formatter can.
      - Unit test ``spy`` (last output words of an event up to cycle 104 of its window, in the next event's window).
 
-Isolation and ownership
-=======================
+Isolation and edge bands
+========================
 
 The faults below were found in the built block with match quotas on every seed
 type, with boundary tracks that lose their L1 stub, with a flood placed in an
-edge band and with displaced boundary tracks. The last three rows were found
-after the fixes of the first three had been built, with a flood ahead of a
-region's interior track, a boundary track without its L1 stub and a displaced
-boundary track at the other edge. The architecture was changed for each of them,
-and the fix of the last row also covers the fourth. Those changes had no review of
-their own.
+edge band and with displaced boundary tracks. The first seven rows were answered
+one by one, by a guest rule that decided in each region which region owns a
+track. The next five rows were found in the block built that way, and they showed
+that a region cannot decide ownership without the other region's view of the
+track, and that a region's two edge bands shared its copy places and its pair
+order. The plan was then changed as a whole: the router ranks and limits the
+copies of each edge band apart, a seeding engine pairs the primary and upper-band
+copies only, a candidate is a guest only when none of its stubs is a primary copy,
+and duplicate removal compares the tracks of neighbouring regions. The fix column
+gives the mechanism of the current plan for every row. That plan was reviewed
+again with concrete cases, and the rows after the first twelve are its findings.
 
 .. list-table::
    :header-rows: 1
@@ -156,25 +161,45 @@ their own.
      - Unit tests ``arb``, ``arb_n2``, ``arb_sat``, ``arb_swap``, ``arb_t11``, ``model``. Proofs of ``make formal`` at one and two regions. Top-level test ``quota_flood``, both builds.
    * - A track crosses from region 7 into region 0 between L1 and L2. Region 0 seeds it from L2 and L3, misses the copy of the L1 stub in its windows, and its candidate has a home innermost stub, so both regions send the track. The same follows when port truncation refuses the copy of the L1 stub, or when the L1 stub lies outside the neighbour's edge band.
      - High
-     - The guest rule takes the track's position in L1, from the L1 stub where the candidate has one and from the projection into L1 otherwise, so each region decides from its own candidates.
-     - Unit tests ``match``, ``cand_buf``, ``admit``, ``model``. Top-level tests ``boundary_pileup``, ``boundary_port_truncation``, ``boundary_outside_band``, both builds.
+     - Both regions fit the track, and duplicate removal, which compares the tracks of neighbouring regions, keeps the one with more layers where the two share at least two stubs.
+     - Unit tests ``dup``, ``dupr_n2``, ``dupr_n8``, ``model``. Top-level tests ``boundary_pileup``, ``boundary_port_truncation``, ``boundary_outside_band``, both builds.
    * - Region A's upper edge band is flooded with 128 stubs for each of its memories. Their copies take the write ports and the budget of region A + 1's memories, whose own later stubs are truncated, and they form pairs and take seed buffer positions there. The tracks of A + 1 change.
      - High
-     - Within each arrival cycle the router ranks a memory's primary copies ahead of the secondary copies and stores at most 8 secondary copies per memory and event. The flood then truncates none of A + 1's own stubs while A + 1 holds at most 24 per memory. The seeding engines form the pairs of two primary copies ahead of every pair with a copy, as given for the interior track below, and a candidate without an L1 hit and without a primary stub is a guest while the router refused a copy for its region, so the copies alone make no track of A + 1. What the flood can still change is listed in the architecture manual, section "Edge bands".
-     - Unit tests ``router``, ``seed``, ``seed_types``, ``seed_triplet``, ``admit``, ``model`` and the router proof. Top-level tests ``flood_band_own_stubs``, ``flood_band_interior`` and ``flood_edge_band``, both builds. The results of ``flood_edge_band`` are given in the verification report, section "Known issues".
-   * - In the displaced build a track of ``d0`` = 3.5 mm crosses from region 0 at L1 into region 7. Region 7 seeds it as a pair of type 2, which assumes ``d0 = 0``, and its projection into L1 misses the copy of the L1 stub and lies inside region 7, while region 0 keeps the track on its primary L1 stub. Both regions send it.
+     - The router ranks a memory's primary copies ahead of the band copies in each arrival cycle and stores at most 4 copies of each edge band per memory and event, so the flood truncates none of A + 1's own stubs while A + 1 holds at most 24 per memory. The flooded band is the lower band of A + 1, whose copies form no pair, and a candidate of its copies alone is a guest.
+     - Unit tests ``router``, ``seed``, ``seed_types``, ``seed_triplet``, ``admit``, ``model`` and the router proof. Top-level tests ``flood_band_own_stubs``, ``flood_band_interior`` and ``flood_edge_band``, both builds.
+   * - In the displaced build a track of ``d0`` = 3.5 mm crosses from region 0 at L1 into region 7. Region 7 seeds it as a pair of type 2, which assumes ``d0 = 0``, and its projection into L1 misses the copy of the L1 stub, while region 0 keeps the track on its primary L1 stub. Both regions send it.
      - Medium
-     - Rule 2 of admission, as for the displaced track at the other edge in the last row. Where region 7 also forms a candidate of the track that holds the copy of the L1 stub, or a triplet candidate whose projection into L1 lies in region 0, that candidate is a guest of rule 1 of rank 2 or 1, and the pair candidate of type 2, which shares at least two stubs with it, becomes a guest as well.
-     - Unit tests ``admit``, ``model``. Top-level tests ``boundary_displaced_pair`` and ``boundary_displaced_l1``, displaced build.
-   * - Region 2 holds two L2 stubs at local phi 20 and 40, in its lower edge band, at lower addresses than the L2 stub of a track at local phi 8000 with hits in L2 to L6, and region 1's upper edge band is flooded with 128 L3 stubs, of which region 2 stores 8 copies. The seeding engine of type 3 fetches the primary inner stubs first, each with all outer copies, so the two edge stubs form 16 pairs with the copies, which take the issue cycles and the 16 seed buffer positions ahead of the track's pair. The prompt build loses the track, and the displaced build sends it as a triplet of type 8 instead of the pair of type 3.
+     - Duplicate removal across neighbouring regions removes the fit with fewer layers where the two share at least two stubs.
+     - Unit tests ``dup``, ``model``. Top-level tests ``boundary_displaced_pair`` and ``boundary_displaced_l1``, displaced build.
+   * - Region 2 holds two L2 stubs at local phi 20 and 40, in its lower edge band, at lower addresses than the L2 stub of a track at local phi 8000 with hits in L2 to L6, and region 1's upper edge band is flooded with 128 L3 stubs, of which region 2 stores copies. The seeding engine of type 3 pairs the two edge stubs with the copies first, fills its seed buffer and loses the track.
      - High
-     - The seeding engines visit the primary inner copies with the primary outer copies first, then the secondary inner copies with all outer copies, and last the primary inner copies with the secondary outer copies, from hits kept in the first group. The pairs of two primary copies keep their issue cycles and seed buffer positions whatever copies the memories hold, and a triplet engine confirms them with primary third copies only (architecture manual, section "Edge bands").
+     - The seeding engines visit the primary inner copies with the primary outer copies first, so the pairs of two primary copies keep their issue cycles and seed buffer positions whatever copies the memories hold. The copies of region 1 lie in region 2's lower band and form no pair.
      - Unit tests ``seed``, ``seed_triplet``, ``model``. Top-level tests ``flood_band_interior`` and ``flood_edge_band``, both builds.
-   * - A track crosses from region 7 into region 0 inward of L2 and has no L1 stub. Its L2 to L6 stubs lie in region 7 at local phi 16323 to 15656, inside its upper edge band, so region 0 holds copies of all of them, and its projection into L1 lies in region 0. Region 7 takes its candidates as guests because the projection lies outside region 7, and region 0 takes its own as guests because none of their stubs is a primary copy. The track is lost in both builds.
+   * - A track crosses from region 7 into region 0 inward of L2 and has no L1 stub. Its L2 to L6 stubs lie in region 7 at local phi 16323 to 15656, inside its upper edge band, so region 0 holds copies of all of them, and its projection into L1 lies in region 0. Each region takes its candidates as guests and the track is lost.
      - Medium
-     - A candidate without an L1 hit and without a primary stub is a guest only when the router refused a copy for some memory of its region in the event. Admission takes one refusal bit per region and event from the router's truncation report, so region 0 keeps the track while the router refuses no copy for it, and a flood beyond the router's limits still adds no track of the band's stubs alone.
+     - Region 0's candidates hold no primary copy and are guests. Region 7's candidates hold its own stubs and are admitted, since the projection into L1 no longer decides anything.
      - Unit tests ``admit``, ``model``. Top-level test ``boundary_no_l1``, both builds.
-   * - In the displaced build a track has its L1 stub in region 7 at local phi 16351 and its L2 to L6 stubs in region 0 at local phi 181 to 1101. Region 7 sends it from its primary L1 stub as a triplet of type 8. Region 0 seeds it as a pair of type 3, which assumes ``d0 = 0``, so the pair's projection into L1 misses the copy of the L1 stub and lies inside region 0, and region 0 sends the track too. The two tracks share L2 to L5.
+   * - In the displaced build a track has its L1 stub in region 7 at local phi 16351 and its L2 to L6 stubs in region 0 at local phi 181 to 1101. Region 7 sends it from its primary L1 stub as a triplet of type 8. Region 0 seeds it as a pair of type 3, which assumes ``d0 = 0``, so the pair's projection into L1 misses the copy of the L1 stub, and region 0 sends the track too.
      - Medium
-     - Rule 2 of admission. A candidate that rule 1 leaves home is a guest when it shares at least two stubs with a guest of rule 1 of its region whose L1 position ranks higher, 2 with an L1 hit, 1 for a triplet type without one and 0 for a pair type without one. Where region 0 also forms a candidate of the track that holds the copy of the L1 stub, or a triplet candidate whose projection into L1 lies in region 7, that candidate is a guest of rule 1 of rank 2 or 1, and the pair candidate, which shares at least two stubs with it, becomes a guest. A lane keeps the first 8 guests of rank 1 or 2 of the event for the candidates after them, and a later guest empties the slot of an admitted candidate, which is then counted as a guest and not taken again.
-     - Unit tests ``admit``, ``model``. Top-level tests ``boundary_displaced_l1`` and ``boundary_displaced_pair``, displaced build.
+     - Duplicate removal across neighbouring regions, as in the fourth row.
+     - Unit tests ``dup``, ``model``. Top-level tests ``boundary_displaced_l1`` and ``boundary_displaced_pair``, displaced build.
+   * - A track without an L1 stub has its L2 stub in region 0 at local phi 39 and its L3 to L6 stubs in region 7's upper edge band. Region 0 also holds three L2 stubs at local phi 15,916 to 15,956, and region 1's lower edge band is flooded with 128 L3 stubs. In region 0 the pairs of those L2 stubs with the flood's copies fill the seed buffer of type 2 ahead of the track's pair of the other band, and the track is lost or sent under another ID.
+     - High
+     - A seeding engine pairs no lower-band copy, so the track is seeded in region 7, from its own stubs and the copy of the L2 stub in its upper band, and the flood of region 1 reaches region 0's upper band only.
+     - Unit tests ``seed``, ``seed_types``, ``model``. Top-level test ``flood_far_edge``, both builds.
+   * - The same track alone, and with the flood, of which region 0's L3 memory stores 8 copies before the track's L3 copy arrives. The secondary limit of 8 per memory and event, shared by both bands, refuses the track's copy.
+     - High
+     - Each edge band of a memory has its own limit of 4 copies per event and its own share of the write ports that the primary copies leave.
+     - Unit test ``router`` and the router proof. Top-level test ``flood_band_places``, both builds.
+   * - The track lies entirely in region 7's upper edge band and is sent by region 0, which owns its position in L1 but holds its stubs as copies alone. A flood of L1 stubs in region 1's lower edge band makes the router refuse a copy in region 0, whose refusal bit then makes the track a guest, and the track is lost. An unrelated port truncation in region 0 loses it too.
+     - High
+     - No refusal bit. A candidate without a primary copy is always a guest, and region 7 sends the track from its own stubs.
+     - Unit tests ``admit``, ``model``. Top-level tests ``flood_band_guest`` and ``boundary_remote_truncation``, both builds.
+   * - In the displaced build a track of about 4 mm of ``d0`` has L1 to L4 in region 3 and L5 and L6 in region 4. Region 3's pair of L3 and L4, two primary copies, may take only a primary third stub, and region 4 holds no copy of L1 or L2. No region forms a candidate.
+     - High
+     - A pair of two primary copies whose window holds no primary third stub takes an upper-band copy, and the late triplet enters the seed buffer after every other triplet of the event, at most 4 of them, so it moves no seed of the region's own stubs.
+     - Unit test ``seed_triplet``, ``model``. Top-level test ``boundary_late_triplet``, displaced build.
+   * - A track has its L1 stub in region 3 at local phi 151 and its L2 to L6 stubs in region 2 at local phi 16,142 down to 13,849. Region 2 takes its candidates as guests because they hold the copy of the L1 stub, and region 3 holds copies of L2 and L3 alone and forms no candidate, so the track is lost. A displaced track across the same kind of edge is lost in the same way.
+     - High
+     - Region 2's candidates hold primary copies and are admitted, and no region decides that the other owns the track.
+     - Unit tests ``admit``, ``model``. Top-level tests ``boundary_l1_across``, both builds, and ``boundary_displaced_across``, displaced build.
