@@ -422,9 +422,10 @@ Pairs and the issue deadline
 
 A seeding engine forms pairs from the primary copies and the upper-band copies of
 its memories. The lower-band copies are match targets only. The region below forms
-a pair of a lower-band copy from its own stubs and its upper band whenever the
-pair's stub of this region lies in its lower edge band, which holds for every
-compatible pair where ``pair_dphi[s] <= edge_band``.
+the same pair from its own stubs and its upper band where the pair's stub of this
+region lies in this region's lower edge band. A pair whose stub of this region
+lies beyond that band, which the constants allow where ``pair_dphi[s]`` exceeds
+``edge_band``, is formed in neither region.
 
 Inner stub ``i`` and outer stub ``j`` form a compatible pair when
 
@@ -547,10 +548,10 @@ passing triplets, in the issue order of their pairs. A triplet of three primary
 copies therefore keeps its seed buffer position whatever copies of the bands the
 memories hold. A triplet seed holds its helix with ``d0`` and the addresses of its three stubs. The
 pair truncation of a triplet type counts its pairs as for a pair type, and its
-seed-buffer truncation counts the passing triplets beyond the sixteenth. A pair
-that finds no third stub, or whose triplet fails a cut, is not counted. Seed-buffer
-truncation counts the passing late triplets beyond the fourth and the passing
-triplets that find the buffer full.
+seed-buffer truncation counts every passing triplet that does not enter the buffer,
+that is, the passing late triplets beyond the fourth and the other passing
+triplets that find the buffer full, each once. A pair that finds no third stub, or
+whose triplet fails a cut, is not counted.
 
 Projection and match
 ====================
@@ -965,9 +966,8 @@ layers.
 A track near a region edge can be found in both regions, in each from its own
 stubs and the copies of the edge band. Both regions fit it, and the rule keeps one
 fit when the two share at least two stubs. A track that one region alone finds is
-sent by that region. A flood of one region therefore changes a track of its
-neighbour only through a candidate that holds two stubs of that track and a stub
-of the flooded region.
+sent by that region. A track of the neighbour's stubs alone is a guest, so a
+flood of one region adds no such track to its neighbour.
 
 Output
 ======

@@ -2763,6 +2763,16 @@ and does not fail ``make test`` (section "Regression runs").
      - The router, stub memory and unpacker benches use their own generator, so their seeds change only the random initial values
    * - A flood of a region's edge band can add a track of the band's stubs to the neighbouring region
      - A flood of a region's upper edge band leaves the region above it every pair of two primary copies, its triplets and its seed buffer positions, and it truncates none of that region's own stubs while the region holds at most 24 per memory (architecture manual, section "Edge bands"). The copies of the band's stubs are still the neighbour's data, so a track of the neighbour whose match windows reach into the band, or one that the band's stubs form with the neighbour's own stubs, can change or be added. ``flood_edge_band`` passes on seeds 1 to 10 in the prompt build and on 9 of the 10 seeds in the displaced build (``make tb-flood_edge_band SEED=<n>``, with ``TB_BUILD=displaced``, commit ``a8347a6``). On seed 3 of the displaced build one of the 12 events gives region 5 a third track, of seed type 8 and index 3, made of four copies of the flooded band of region 4 in L3 to L6 and one L2 stub of region 5 itself. Its L1 position lies in region 5, which therefore owns it, and the chip equals the model. The run is not listed in ``dv/known_failures.txt``, because CI runs seed 1 only
+   * - Boundary tracks that neither region finds
+     - A lower-band copy forms no pair, so a track whose seed pairs need a copy of the lower band is seeded only in the region below, which can miss its projection layers beyond the edge band (interface specification, section "Pairs and the issue deadline"). An example in the prompt build is a track of pT 2.48 GeV with L1 and L2 in region 3 at local phi 15,270 and 15,871 and L3 to L6 in region 4 at 185 to 3,016: region 3 matches one projection layer with each seed type, and region 4 holds the L2 stub only as a lower-band copy, so no candidate forms. A sweep of the rules alone, without windows, cuts or pile-up, loses 2.2 % of prompt tracks at pT 2 to 2.5 GeV, 1.2 % at 2.5 to 3 GeV and 0.3 % at 3 to 4 GeV, none above 4.5 GeV, and 1.6 to 1.8 % of displaced tracks in reach of a triplet type at pT 3 to 5 GeV. The efficiency events draw pT from 3 GeV, below which the loss is not measured. Pairing the lower band as well would need the two bands to keep fixed shares of the issue cycles and seed positions, so that neither moves the other, and that is not built. The displaced efficiency on the model falls to 85.56 % from 85.71 % for this reason (first row)
+   * - A flood can reach a neighbour's own stubs, grants and region cap
+     - The band limits leave a memory's own stubs untouched only while it holds at most 24 of them, since the band copies of a flood can take the last places of the 32 first. With match quotas above a region's 14 grants, which the constants check accepts, the seeds that a flood adds on the upper band ask for passes in the deficit round-robin of the neighbour and can take grants from its own seeds. The tracks that the copies add to the neighbour take places under its region cap. In each case a track of the neighbour that holds no stub of the flooded region can change. The default quotas need exactly the 14 grants of a region, and no test floods a region whose own memories hold more than 24 stubs or whose quotas exceed its grants
+   * - The odd free write port can go unused
+     - Of an odd number of ports that the primary copies leave in a cycle, the lower band may take the larger share. When only upper-band copies arrive with three primary copies, the upper-band copy is refused while a port stays free (interface specification, section "Routing")
+   * - Duplicate removal compares layers before chi-square
+     - The requirement keeps the best chi-square of duplicates. The rule keeps the track with more hit layers and compares the total chi-square between tracks of equal layer count, because a total chi-square grows with the number of layers and would otherwise favour the shorter of two fits. A 6-layer track of chi-square 40 therefore stays against a 5-layer one of 10
+   * - Reduced builds drop copies to regions that are not built
+     - Below eight regions the router drops a copy whose neighbour region is not built without counting it. The unit benches at one and two regions are the only builds of that kind
    * - ``isolation`` of the displaced build stops on its starting condition
      - The test asks that the arbiter state before the probe after the flood differ from that before the probe after the quiet event, so that the probe meets another grant order. With the grants divided between the regions, the model gives every region the same pointer and credit at both probes in the displaced build on seed 1, and the test fails before its comparison. It passes in the prompt build. The stimulus was not changed in time, and ``dtb-isolation`` is listed in ``dv/known_failures.txt``
    * - ``make spy-full-long`` fails its stimulus check
