@@ -203,3 +203,27 @@ again with concrete cases, and the rows after the first twelve are its findings.
      - High
      - Region 2's candidates hold primary copies and are admitted, and no region decides that the other owns the track.
      - Unit tests ``admit``, ``model``. Top-level tests ``boundary_l1_across``, both builds, and ``boundary_displaced_across``, displaced build.
+   * - A prompt track of pT 2.48 GeV has L1 and L2 in region 3 at local phi 15,270 and 15,871 and L3 to L6 in region 4 at 185 to 3,016. Region 3 matches one projection layer with each seed type, and region 4 holds its L2 stub only as a lower-band copy, which forms no pair. No region forms a candidate. Displaced tracks of pT 3 to 5 GeV are lost in the same way.
+     - High
+     - None in this plan. Pairing the lower band again needs fixed shares of the issue cycles and seed positions for the two bands. Listed in the verification report, section "Known issues".
+     - None. The efficiency events draw pT from 3 GeV.
+   * - Region 5 is flooded with 128 L3 stubs, four of them in its lower edge band in cycles 0 and 1, and region 4 holds 29 L3 stubs of its own, the last of them an interior track's. The four band copies take places first, and the track's stub is refused as budget truncation.
+     - High
+     - None in this plan. The band limits keep a memory's own stubs while it holds at most 24. Listed in the known issues.
+     - None.
+   * - Match quotas of 16 for seed types 0 to 3 in region 4, which the constants check accepts. A flood of region 5 adds 12 seeds on region 4's upper band, its requesters ask for 15 passes against 14 grants, and a pass of seeds of two primary copies is cut.
+     - High
+     - None in this plan. The default quotas need exactly the 14 grants of a region. Listed in the known issues.
+     - None.
+   * - Region 4 sends 8 interior tracks under a region cap of 8, and a flood of region 5 adds a track of a primary L2 stub near the upper edge and the flood's copies, which ranks ahead and drops the eighth interior track.
+     - Medium
+     - None in this plan. Listed in the known issues.
+     - None.
+   * - Three primary copies and one upper-band copy reach a memory in one cycle. The lower band may take the free port, the upper band none, and the upper-band copy is refused with a port unused.
+     - Low
+     - None in this plan. Listed in the known issues.
+     - Unit test ``router`` (band shares of the ports).
+   * - Two tracks share five stubs, one of 6 layers and chi-square 40 and one of 5 layers and chi-square 10. Keeping the best chi-square keeps the shorter fit.
+     - Low
+     - The layer count is compared first, because a total chi-square grows with the number of layers, and the deviation from the requirement's wording is listed in the known issues.
+     - Unit tests ``dup``, ``dupr_n8``.
