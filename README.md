@@ -135,7 +135,14 @@ These items of release 2.0 are open:
 - A flood of a region's edge band changes no pair, seed or candidate of the
   neighbour away from that band, but the tracks that the band's copies add to the
   neighbour take places under its region cap and the 64 tracks of the event
-  (architecture manual, section "Edge bands").
+  (architecture manual, section "Edge bands"). It can also take the last places of
+  a memory that holds more than 24 of its own stubs, and grants where the match
+  quotas exceed a region's 14 grants.
+- A lower-band copy forms no pair, so a boundary track whose seed pairs need one is
+  found by neither region where the region below lacks its other layers. A sweep of
+  the rules loses 2.2 % of prompt tracks at pT 2 to 2.5 GeV and none above 4.5 GeV,
+  and the efficiency events, which start at 3 GeV, do not see it (verification
+  report, section "Known issues").
 
 - The default constants give match and fit quotas to seed types 0 to 3 only, so
   the efficiency and isolation figures come from those four types, and the floods
