@@ -2778,6 +2778,8 @@ and does not fail ``make test`` (section "Regression runs").
      - The requirement keeps the best chi-square of duplicates. The rule keeps the track with more hit layers and compares the total chi-square between tracks of equal layer count, because a total chi-square grows with the number of layers and would otherwise favour the shorter of two fits. A 6-layer track of chi-square 40 therefore stays against a 5-layer one of 10
    * - Reduced builds drop copies to regions that are not built
      - Below eight regions the router drops a copy whose neighbour region is not built without counting it. The unit benches at one and two regions are the only builds of that kind
+   * - A flood moves a boundary track to the neighbouring region
+     - Duplicate removal compares the fits of a boundary track in the two regions and keeps one. When a flood of one region truncates or changes that region's fit, the neighbour's fit is sent instead, so the neighbour's words change although the track holds no stub of the flood. On seed 1 of ``make test`` the quick isolation measurement finds this in 1 of 4 events for the flood of region 2 (regions 1 and 3 each send a track that region 2 sent before) and in 1 of 4 for the flood of seed type 0 of region 5 (region 4). Every run equals the model and every track is sent once. ``meas-isolation`` is listed in ``dv/known_failures.txt``. The full-size isolation runs were not made with these rules
    * - ``isolation`` of the displaced build stops on its starting condition
      - The test asks that the arbiter state before the probe after the flood differ from that before the probe after the quiet event, so that the probe meets another grant order. With the grants divided between the regions, the model gives every region the same pointer and credit at both probes in the displaced build on seed 1, and the test fails before its comparison. It passes in the prompt build. The stimulus was not changed in time, and ``dtb-isolation`` is listed in ``dv/known_failures.txt``
    * - ``make spy-full-long`` fails its stimulus check
