@@ -140,6 +140,12 @@ These items of release 2.0 are open:
   (architecture manual, section "Edge bands"). It can also take the last places of
   a memory that holds more than 24 of its own stubs, and grants where the match
   quotas exceed a region's 14 grants.
+- Duplicate removal keeps one of the two regions' fits of a boundary track, so a
+  flood of one region that spoils its fit lets the neighbour send the track
+  instead. The quick isolation measurement of `make test` therefore finds changed
+  words of other regions in 1 of 4 events for each of its two floods, every track
+  still sent once, and is listed as a known failure. The full-size isolation runs
+  were not made with these rules.
 - A lower-band copy forms no pair, so a boundary track whose seed pairs need one is
   found by neither region where the region below lacks its other layers. A sweep of
   the rules loses 2.2 % of prompt tracks at pT 2 to 2.5 GeV and none above 4.5 GeV,
