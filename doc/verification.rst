@@ -1005,7 +1005,9 @@ not read its sources because slang cannot black-box a module with a type
 parameter. Both were mended in the bench and the proof file, with no change to the
 RTL, and the run on six cores at commit ``95a49e3`` had only the M18 failure. A
 run on all eight cores at commit ``77e0ee5`` took 1,219 s and 8,375 s of CPU and
-ended with ``303 passed, 0 failed``.
+ended with ``303 passed, 0 failed``. A run on all eight cores at commit
+``484d716`` took 2,161 s and 13,894 s of CPU and ended with ``345 passed, 0
+failed``, with four steps failed as listed in ``dv/known_failures.txt``.
 Lint, elaboration and the proofs run beside the tests, so the step times do not
 add up to the total.
 

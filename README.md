@@ -104,10 +104,11 @@ divided between the regions.
 
 Of release 3.0, spy capture and readout isolation are built and pass their unit
 and top-level tests in the prompt build, and the displaced build passes its
-top-level tests. These parts of release 3.0 are open:
+top-level tests but one. These parts of release 3.0 are open:
 
-- The displaced build passes its ten top-level tests against the reference model
-  on seed 1 (`make tb-<test> TB_BUILD=displaced`, commit `e59504f`), but
+- The displaced build passes 29 of its 30 top-level tests against the reference
+  model on seed 1 (`make tb-<test> TB_BUILD=displaced`, commit `b175a1f`), with
+  `isolation` failing on its starting condition as listed, but
   misses its targets on the four quick events of `make test`: the chip, equal to
   the model, finds 81.25 % of the tracks in acceptance at commit `92f24ac` (target
   90 %, 84.38 % before the edge-band rules) and gives RMS
@@ -277,7 +278,7 @@ keeps them marked as figures of the two-type build.
 | Layout of the other units | Not measured at eight seed types | `make -C syn pnr UNIT=<module>` |
 | Line and branch coverage of `rtl/` (target 90 % per file) | Not measured at eight seed types | `make coverage-run` |
 | CI on a fresh clone (target 45 minutes on two cores), commit `e59504f` | 3,971 s on two cores (`taskset -c 0,1`), 7,893 s of CPU, 301 passed, 2 failed. The target is missed. The two failures, a bench fault of `ctrl_disp` and a proof file of M18 that could not be read, were mended without an RTL change | `.ci/run` |
-| CI on a fresh clone, all eight cores, commit `ee27f7c` | 1,381 s, 9,234 s of CPU, 328 passed, 0 failed, with the measure steps of `dmeas-efficiency` and `dmeas-fit`, `isolation` and `boundary_displaced_pair` of the displaced build failed as listed | `.ci/run` |
+| CI on a fresh clone, all eight cores, commit `484d716` | 2,161 s, 13,894 s of CPU, 345 passed, 0 failed, with the measure steps of `dmeas-efficiency` and `dmeas-fit`, `isolation` of the displaced build and `meas-isolation` failed as listed | `.ci/run` |
 
 The verification report gives every figure with its conditions, and its
 known-issues list says what is missing or failing.
