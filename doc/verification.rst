@@ -2582,14 +2582,16 @@ none of which those modules use, so their layouts hold for the current RTL. A la
 one region (``make -C syn pnr UNIT=gct_router NUM_CORES=2``, commit ``5779361``)
 was stopped in detailed routing for lack of memory with 2,910 violations left, and
 it has no row. The seeding engine with its band rules and duplicate removal
-across neighbouring regions were laid out at commit ``70a857d``. The seeding
-engine's first detailed routing, on four cores beside bench builds, was killed by
-the out-of-memory killer at 10.7 GB, and the flow was resumed at detailed routing
-with fewer jobs beside it, peaking at 14.1 GB. Its run time counts the second
-routing only. It misses hold at the BC corner by 9.7 ps on 19 inputs of the gap
-reciprocal register file, whose hold requirement at the macro pins the repair
-before routing met with its 10 ps margin and routing then took away (section
-"Known issues"). Duplicate removal is laid out at the two regions of
+across neighbouring regions were laid out at commit ``70a857d``. The first
+layout of the seeding engine, with the hold margin of 10 ps of the common
+configuration, met setup at both corners but missed hold at the BC corner by
+9.7 ps on 19 inputs of its gap reciprocal register file (48,659 cells). The margin
+was met by the repair before routing and taken away by routing. The row above is a
+second run from clock tree synthesis with a hold margin of 30 ps
+(``HOLD_SLACK_MARGIN=30``), which inserted 1,591 hold buffers. Its detailed
+routing was killed twice by the out-of-memory killer beside other jobs, at 10.7 GB
+and 11.5 GB, and was resumed on four cores with the machine to itself. Its run time
+counts the last routing only. Duplicate removal is laid out at the two regions of
 ``PNR_PARAMS_gct_dup``, the smallest size with a neighbour pass.
 
 .. csv-table:: Layout at eight seed types
@@ -2601,7 +2603,7 @@ before routing met with its 10 ps margin and routing then took away (section
    Duplicate removal (``gct_dup``) | ``NumRegions`` 2 | 14,735 | 0 | 2,373 | 47 % | 935.5 | 19.5 | 1,238.9 | 10.5 | 0 | 0 | 0:32 | ``70a857df5dd4`` | ``make -C syn pnr UNIT=gct_dup NUM_CORES=2``
    Link unpacker (``gct_unpack``) | ``NumLinks`` 2 | 11,808 | 6 | 3,094 | 49 % | 574.5 | 10.4 | 1,164.8 | 3.2 | 0 | 0 | 0:58 | ``f4be64db9030`` | ``make -C syn pnr UNIT=gct_unpack NUM_CORES=2``
    Match lane (``gct_match_lane``) | Default | 5,818 | 0 | 668 | 48 % | 943.2 | 18.7 | 1,435.2 | 10.6 | 0 | 0 | 0:10 | ``fdbb6105e64b`` | ``make -C syn pnr UNIT=gct_match_lane NUM_CORES=2``
-   Seeding engine (``gct_seed_engine``) | ``SeedType`` 0 | 48,659 | 1 | 6,748 | 46 % | 142.0 | 8.2 | 951.5 | -9.7 (19) | 0 | 0 | 1:05 | ``70a857df5dd4`` | ``make -C syn pnr UNIT=gct_seed_engine NUM_CORES=4``
+   Seeding engine (``gct_seed_engine``) | ``SeedType`` 0 | 50,241 | 1 | 6,863 | 47 % | 140.9 | 45.3 | 949.9 | 12.9 | 0 | 0 | 1:16 | ``70a857df5dd4`` | ``HOLD_SLACK_MARGIN=30 make -C syn pnr UNIT=gct_seed_engine NUM_CORES=4``
 
 The displaced build is laid out by the modules that it adds. The slope stage
 ``gct_kf_slope`` keeps its copy of ``fit_recip`` in four register files
@@ -2737,7 +2739,7 @@ and does not fail ``make test`` (section "Regression runs").
    * - Register-file count of the ASAP7 build
      - The build needs 1,564 macros (section "Synthesis and timing"). A stub memory bank takes two ``fakeregfile_32x46``, because the 61-bit entry is not packed to the 46 bits of one macro (architecture manual, section "Memories"). Only one stub memory with its 16 macros is laid out, and no floorplan of the whole block has been tried
    * - Layout at eight seed types
-     - One stub memory, duplicate removal at two regions, one match lane and the link unpacker at two links are laid out at eight seed types without violations against the current minimum port delays (section "Layout results"). One seeding engine is laid out with its band rules and meets setup at both corners, but misses hold at the BC corner by 9.7 ps on 19 inputs of its gap reciprocal register file. A second run from clock tree synthesis with a larger hold margin was not finished. The formatter (one lane) has no layout at eight seed types. Its two attempts, on RTL that has no commit in this repository, failed, the first killed by the out-of-memory killer in detailed routing at 10.1 GB and the second in detailed placement, which could not place one cell (DPL-0036). The match engine's own logic, three stages of the Kalman lane and the units with table copies have no layout (section "Units without a figure")
+     - One stub memory, duplicate removal at two regions, one match lane, one seeding engine (with a hold margin of 30 ps) and the link unpacker at two links are laid out at eight seed types without violations against the current minimum port delays (section "Layout results"). The formatter (one lane) has no layout at eight seed types. Its two attempts, on RTL that has no commit in this repository, failed, the first killed by the out-of-memory killer in detailed routing at 10.1 GB and the second in detailed placement, which could not place one cell (DPL-0036). The match engine's own logic, three stages of the Kalman lane and the units with table copies have no layout (section "Units without a figure")
    * - Displaced build laid out in part
      - Of the modules that the displaced build adds, only the slope stage of the five-parameter Kalman lane is laid out (section "Layout results"). The residual stage ``gct_kf_residual5`` (58,763 cells after synthesis) and the column stage ``gct_kf_cols5`` (45,827) have no finished layout, the five-parameter update ``gct_kf_update5`` was not tried, and the triplet engine has not been laid out (section "Units without a figure")
    * - ``make synth`` has not finished at eight seed types

@@ -130,10 +130,8 @@ These items of release 2.0 are open:
   requesters each, not at full size.
 - No unit with table copies has been laid out.
 - At eight seed types one stub memory, duplicate removal at two regions, one match
-  lane and the link unpacker at two links are laid out without violations against
-  the fast-corner minimum port delays. One seeding engine with the band rules meets
-  setup at both corners but misses hold at the BC corner by 9.7 ps on 19 inputs of
-  its register file. The formatter layout failed twice, once out of
+  lane, one seeding engine and the link unpacker at two links are laid out without
+  violations against the fast-corner minimum port delays. The formatter layout failed twice, once out of
   memory in detailed routing and once in detailed placement.
 - A flood of a region's edge band changes no pair, seed or candidate of the
   neighbour away from that band, but the tracks that the band's copies add to the
@@ -273,7 +271,7 @@ keeps them marked as figures of the two-type build.
 | Layout of the link unpacker at two links, both corners, commit `f4be64d` | 11,808 cells, 3,094 µm² at 49 % utilization, worst setup slack 574.5 ps at WC, worst hold slack 3.2 ps at BC, no DRC or antenna violations | `make -C syn pnr UNIT=gct_unpack NUM_CORES=2` |
 | Layout of the five-parameter slope stage of the displaced build, both corners, commit `3856fc3` | 9,277 cells and 4 register files, 2,299 µm² at 47 % utilization, worst setup slack 470.3 ps at WC, worst hold slack 6.1 ps at BC, no DRC or antenna violations | `make -C syn pnr UNIT=gct_kf_slope INPUT_MAX_SHARE=0.10 SYNTH_MEMORY_MAX_BITS=8192 NUM_CORES=2` |
 | Layout of one match lane (`gct_match_lane`, a sub-module of the match engine), both corners, commit `fdbb610` | 5,818 cells, 668 µm² at 48 % utilization, worst setup slack 943.2 ps at WC, worst hold slack 10.6 ps at BC, no DRC or antenna violations | `make -C syn pnr UNIT=gct_match_lane NUM_CORES=2` |
-| Layout of one seeding engine (`gct_seed_engine`, seed type 0) at 450 MHz, both corners, commit `70a857d` | 48,659 cells and one register file, 6,748 µm² at 46 % utilization, worst setup slack 142.0 ps at WC and 951.5 ps at BC, worst hold slack 8.2 ps at WC and -9.7 ps at BC on 19 inputs of the gap reciprocal register file, no DRC or antenna violations. Hold at BC is missed (section "Release") | `make -C syn pnr UNIT=gct_seed_engine NUM_CORES=4` |
+| Layout of one seeding engine (`gct_seed_engine`, seed type 0) at 450 MHz, both corners, commit `70a857d`, hold repaired with a 30 ps margin | 50,241 cells and one register file, 6,863 µm² at 47 % utilization, worst setup slack 140.9 ps at WC, worst hold slack 12.9 ps at BC, no DRC or antenna violations | `HOLD_SLACK_MARGIN=30 make -C syn pnr UNIT=gct_seed_engine NUM_CORES=4` |
 | Layout of the formatter (one lane) | Failed twice, out of memory in detailed routing and in detailed placement (DPL-0036), on RTL of an earlier state of the formatter | `make -C syn pnr UNIT=gct_format` |
 | Layout of the other units | Not measured at eight seed types | `make -C syn pnr UNIT=<module>` |
 | Line and branch coverage of `rtl/` (target 90 % per file) | Not measured at eight seed types | `make coverage-run` |
