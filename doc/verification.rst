@@ -1006,7 +1006,7 @@ parameter. Both were mended in the bench and the proof file, with no change to t
 RTL, and the run on six cores at commit ``95a49e3`` had only the M18 failure. A
 run on all eight cores at commit ``77e0ee5`` took 1,219 s and 8,375 s of CPU and
 ended with ``303 passed, 0 failed``. A run on all eight cores at commit
-``484d716`` took 2,161 s and 13,894 s of CPU and ended with ``345 passed, 0
+``e1c32fd`` took 1,731 s and 11,450 s of CPU and ended with ``345 passed, 0
 failed``, with four steps failed as listed in ``dv/known_failures.txt``.
 Lint, elaboration and the proofs run beside the tests, so the step times do not
 add up to the total.
@@ -1286,19 +1286,19 @@ figures cannot be read. ``make -C syn timing UNIT=<module> PARAMS="-G
 <name>=<value>"`` times any other module or size. Cells and area are those of the
 mapped netlist before buffering.
 
-The rows of commit ``a16f740`` were measured at this release, one run at a time
-on a machine shared with other jobs. The rows of commit ``b2f4540`` are of the
-two-type build and were not run on the eight-type RTL. The link unpacker is
-unchanged since that commit, but the package constants that it imports have
-changed. The arbiter at two seed types was left out for lack of machine time.
-The router rows were measured at commit ``f7626c1`` in the same way, and the
-router's timing at commit ``a16f740`` is not known. The row of seeding at commit ``91671c3`` was not
-run again after the seeding engines took their band rules. The rows of commits
-``db96523``, ``102cf8e``, ``dcf3823`` and ``37b3bb4`` hold the band rules of the
-router and the seeding engines, admission by primary copies and duplicate removal
-across neighbouring regions. The worst paths of the seeding and triplet engines
-start at inputs whose logic those rules left as it was (``cuts_i`` and
-``d0_gain``), and their slacks between registers are 628.2 ps and 575.6 ps.
+The rows of commit ``a16f740`` were measured at this release, one run at a time on a
+machine shared with other jobs. The rows of commit ``b2f4540`` are of the two-type
+build and were not run on the eight-type RTL. The link unpacker is unchanged since
+that commit, but the package constants that it imports have changed. The arbiter at
+two seed types was left out for lack of machine time. The router rows were measured
+at commit ``f7626c1`` in the same way, and the router's timing at commit ``a16f740``
+is not known. The row of seeding at commit ``91671c3`` was not run again after the
+seeding engines took their band rules. The rows of commits ``db96523``, ``102cf8e``,
+``dcf3823`` and ``37b3bb4`` hold the band rules of the router and the seeding
+engines, admission by primary copies and duplicate removal across neighbouring
+regions. The worst paths of the seeding and triplet engines start at inputs whose
+logic those rules left as it was (``cuts_i`` and ``d0_gain``), and their slacks
+between registers are 628.2 ps and 575.6 ps.
 
 .. csv-table:: Units alone at the slow corner
    :header-rows: 1

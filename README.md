@@ -150,7 +150,6 @@ These items of release 2.0 are open:
   the rules loses 2.2 % of prompt tracks at pT 2 to 2.5 GeV and none above 4.5 GeV,
   and the efficiency events, which start at 3 GeV, do not see it (verification
   report, section "Known issues").
-
 - The default constants give match and fit quotas to seed types 0 to 3 only, so
   the efficiency and isolation figures come from those four types, and the floods
   of seed types 4 to 7 ask the arbiter for nothing.
@@ -276,7 +275,7 @@ keeps them marked as figures of the two-type build.
 | Layout of the other units | Not measured at eight seed types | `make -C syn pnr UNIT=<module>` |
 | Line and branch coverage of `rtl/` (target 90 % per file) | Not measured at eight seed types | `make coverage-run` |
 | CI on a fresh clone (target 45 minutes on two cores), commit `e59504f` | 3,971 s on two cores (`taskset -c 0,1`), 7,893 s of CPU, 301 passed, 2 failed. The target is missed. The two failures, a bench fault of `ctrl_disp` and a proof file of M18 that could not be read, were mended without an RTL change | `.ci/run` |
-| CI on a fresh clone, all eight cores, commit `484d716` | 2,161 s, 13,894 s of CPU, 345 passed, 0 failed, with the measure steps of `dmeas-efficiency` and `dmeas-fit`, `isolation` of the displaced build and `meas-isolation` failed as listed | `.ci/run` |
+| CI on a fresh clone, all eight cores, commit `e1c32fd` | 1,731 s, 11,450 s of CPU, 345 passed, 0 failed, with the measure steps of `dmeas-efficiency` and `dmeas-fit`, `isolation` of the displaced build and `meas-isolation` failed as listed | `.ci/run` |
 
 The verification report gives every figure with its conditions, and its
 known-issues list says what is missing or failing.
